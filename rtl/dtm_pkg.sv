@@ -1,0 +1,201 @@
+// =============================================================================
+// dtm_pkg.sv : configuration struct, constants and fixed types
+// =============================================================================
+
+package dtm_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Build configuration
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    int unsigned ports;
+    int unsigned banks;
+    int unsigned bank_rows;
+    int unsigned mc_groups;
+    int unsigned slice_lanes;
+    int unsigned lane_descs;
+  } cfg_t;
+
+  localparam cfg_t FULL_CFG = '{
+      ports: 16,
+      banks: 16,
+      bank_rows: 2048,
+      mc_groups: 4096,
+      slice_lanes: 8,
+      lane_descs: 1024
+  };
+
+  localparam cfg_t REDUCED_CFG = '{
+      ports: 4,
+      banks: 4,
+      bank_rows: 256,
+      mc_groups: 256,
+      slice_lanes: 8,
+      lane_descs: 64
+  };
+
+  // ---------------------------------------------------------------------------
+  // Fixed sizes
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned BEAT_BYTES = 32;
+  localparam int unsigned BEAT_W = 8 * BEAT_BYTES;
+  localparam int unsigned KEEP_W = BEAT_BYTES;
+  localparam int unsigned CELL_BEATS = 4;
+  localparam int unsigned CELL_BYTES = BEAT_BYTES * CELL_BEATS;
+  localparam int unsigned CELL_W = 8 * CELL_BYTES;
+  localparam int unsigned ECC_WORDS = CELL_W / 64;
+  localparam int unsigned ECC_WORD_W = 72;
+  localparam int unsigned CLASSES = 8;
+  localparam int unsigned CLASS_W = 3;
+  localparam int unsigned PGS = 8;
+  localparam int unsigned PG_W = 3;
+  localparam int unsigned MAX_FRAME = 9216;
+  localparam int unsigned MAX_CELLS = MAX_FRAME / CELL_BYTES;
+  localparam int unsigned LEN_W = 14;
+  localparam int unsigned CELLS_W = 7;
+  localparam int unsigned DEST_W = 16;
+  localparam int unsigned GROUP_IDX_W = 12;
+  localparam int unsigned SEQ_W = 48;
+  localparam int unsigned SPEED_W = 2;
+  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned EGR_FIFO_CELLS = 8;
+  localparam int unsigned TAG_W = 3;
+  localparam int unsigned RD_DATA_LAT = 4;
+  localparam int unsigned PTR_RET_LAT = 2;
+  localparam int unsigned ADM_LAT_MAX = 8;
+  localparam int unsigned WALK_CHAINS = 4;
+  localparam int unsigned AXIL_ADDR_W = 16;
+  localparam int unsigned AXIL_DATA_W = 32;
+
+  // Port speeds, register encoding
+  typedef enum logic [SPEED_W-1:0] {
+    SPEED_100G = 2'd0,
+    SPEED_50G  = 2'd1,
+    SPEED_25G  = 2'd2,
+    SPEED_10G  = 2'd3
+  } speed_e;
+
+  // Admission drop reasons
+  typedef enum logic [2:0] {
+    DROP_NONE     = 3'd0,
+    DROP_EMPTY    = 3'd1,
+    DROP_SHARED   = 3'd2,
+    DROP_QUEUE    = 3'd3,
+    DROP_DESC     = 3'd4,
+    DROP_LOSSLESS = 3'd5,
+    DROP_LENGTH   = 3'd6,
+    DROP_MCAST    = 3'd7
+  } drop_e;
+
+  // ---------------------------------------------------------------------------
+  // Ingress sideband (tuser), valid on the first beat except err
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic               mcast;
+    logic [DEST_W-1:0]  dest;
+    logic [PG_W-1:0]    pg;
+    logic [CLASS_W-1:0] tc;
+    logic [LEN_W-1:0]   len;
+  } sideband_t;
+
+  typedef struct packed {
+    logic      err;
+    sideband_t sb;
+  } in_user_t;
+
+  localparam int unsigned IN_USER_W = $bits(in_user_t);
+
+  typedef struct packed {
+    logic ecn;
+    logic err;
+  } out_user_t;
+
+  localparam int unsigned OUT_USER_W = $bits(out_user_t);
+
+  // Cell payload and tag as written by an ingress
+  typedef struct packed {
+    logic last;
+    logic err;
+  } cell_tag_t;
+
+  typedef struct packed {
+    cell_tag_t         tag;
+    logic [CELL_W-1:0] data;
+  } cell_t;
+
+  // ---------------------------------------------------------------------------
+  // Derived widths
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned clog2_min1(int unsigned value);
+    return (value <= 2) ? 1 : $clog2(value);
+  endfunction
+
+  function automatic int unsigned port_w(cfg_t cfg);
+    return clog2_min1(cfg.ports);
+  endfunction
+
+  function automatic int unsigned bank_w(cfg_t cfg);
+    return clog2_min1(cfg.banks);
+  endfunction
+
+  function automatic int unsigned row_w(cfg_t cfg);
+    return clog2_min1(cfg.bank_rows);
+  endfunction
+
+  function automatic int unsigned slices(cfg_t cfg);
+    return cfg.ports / 2;
+  endfunction
+
+  function automatic int unsigned slice_w(cfg_t cfg);
+    return clog2_min1(cfg.ports / 2);
+  endfunction
+
+  function automatic int unsigned lane_w(cfg_t cfg);
+    return clog2_min1(cfg.slice_lanes);
+  endfunction
+
+  function automatic int unsigned desc_idx_w(cfg_t cfg);
+    return clog2_min1(cfg.lane_descs);
+  endfunction
+
+  function automatic int unsigned queues(cfg_t cfg);
+    return cfg.ports * CLASSES;
+  endfunction
+
+  function automatic int unsigned queue_w(cfg_t cfg);
+    return clog2_min1(cfg.ports * CLASSES);
+  endfunction
+
+  function automatic int unsigned group_w(cfg_t cfg);
+    return clog2_min1(cfg.mc_groups);
+  endfunction
+
+  function automatic int unsigned total_cells(cfg_t cfg);
+    return cfg.banks * cfg.bank_rows;
+  endfunction
+
+  function automatic int unsigned cell_count_w(cfg_t cfg);
+    return $clog2(cfg.banks * cfg.bank_rows + 1);
+  endfunction
+
+  // Shared-pool guard: one maximum frame per port
+  function automatic int unsigned guard_cells(cfg_t cfg);
+    return cfg.ports * MAX_CELLS;
+  endfunction
+
+  function automatic int unsigned slice_descs(cfg_t cfg);
+    return cfg.slice_lanes * cfg.lane_descs;
+  endfunction
+
+  // Cells occupied by a frame of len bytes
+  function automatic logic [CELLS_W-1:0] len_to_cells(logic [LEN_W-1:0] len);
+    logic [LEN_W:0] rounded;
+    rounded = {1'b0, len} + (LEN_W + 1)'(CELL_BYTES - 1);
+    return CELLS_W'(rounded >> $clog2(CELL_BYTES));
+  endfunction
+
+endpackage
