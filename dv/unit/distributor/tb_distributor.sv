@@ -1,0 +1,935 @@
+// =============================================================================
+// tb_distributor.sv : distributor unit testbench
+// =============================================================================
+
+module tb_distributor;
+
+  localparam dtm_pkg::cfg_t CFG = dtm_pkg::FULL_CFG;
+  import dtm_pkg::*;
+  `include "dtm_types.svh"
+
+  localparam int unsigned TotalCells = Banks * Rows;
+  localparam int unsigned History = 32;
+  localparam int unsigned CountLag = 5;
+  localparam int unsigned RankLag = 4;
+  localparam int unsigned SettleWindow = 16;
+  localparam int unsigned GrantWait = 3;
+  localparam int unsigned ReadDelay = 3;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and unit
+  // ---------------------------------------------------------------------------
+
+  logic                      clk;
+  logic                      rst_n;
+  logic                      wr_req_valid[Ports];
+  wr_req_t                   wr_req      [Ports];
+  logic                      wr_gnt_valid[Ports];
+  cell_id_t                  wr_gnt_cell [Ports];
+  bank_wr_t                  bank_wr     [Banks];
+  link_wr_t                  link_wr     [Banks];
+  bank_rd_t                  bank_rd     [Banks];
+  logic     [CellCountW-1:0] free_cells;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  dtm_distributor #(
+      .CFG      (CFG),
+      .wr_req_t (wr_req_t),
+      .cell_id_t(cell_id_t),
+      .bank_wr_t(bank_wr_t),
+      .link_wr_t(link_wr_t),
+      .bank_rd_t(bank_rd_t)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_req_valid(wr_req_valid),
+      .wr_req      (wr_req),
+      .wr_gnt_valid(wr_gnt_valid),
+      .wr_gnt_cell (wr_gnt_cell),
+      .bank_wr     (bank_wr),
+      .link_wr     (link_wr),
+      .bank_rd     (bank_rd),
+      .free_cells  (free_cells)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Row model
+  // ---------------------------------------------------------------------------
+
+  bit          row_used      [  Banks] [ Rows];
+  int unsigned row_granted_at[  Banks] [ Rows];
+  int unsigned row_pos       [  Banks] [ Rows];
+  int unsigned row_list      [  Banks] [    $];
+  int unsigned fresh_next    [  Banks];
+  bit          fresh_order   [  Banks];
+  int unsigned used_hist     [History] [Banks];
+  int unsigned free_hist     [History];
+  int unsigned used_total;
+
+  function automatic int unsigned used_rows(input int b);
+    return row_list[b].size();
+  endfunction
+
+  task automatic model_reset();
+    for (int b = 0; b < Banks; b++) begin
+      for (int r = 0; r < Rows; r++) row_used[b][r] = 1'b0;
+      row_list[b].delete();
+      fresh_next[b]  = 0;
+      fresh_order[b] = 1'b1;
+    end
+    for (int h = 0; h < History; h++) begin
+      for (int b = 0; b < Banks; b++) used_hist[h][b] = 0;
+      free_hist[h] = TotalCells;
+    end
+    used_total = 0;
+  endtask
+
+  task automatic model_allocate(input int b, input int r, input int unsigned when);
+    row_used[b][r]       = 1'b1;
+    row_granted_at[b][r] = when;
+    row_pos[b][r]        = row_list[b].size();
+    row_list[b].push_back(r);
+    used_total++;
+  endtask
+
+  task automatic model_free(input int b, input int r);
+    int unsigned position;
+    int unsigned last_row;
+    position = row_pos[b][r];
+    last_row = row_list[b][row_list[b].size()-1];
+    row_list[b][position] = last_row;
+    row_pos[b][last_row] = position;
+    void'(row_list[b].pop_back());
+    row_used[b][r] = 1'b0;
+    used_total--;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test state
+  // ---------------------------------------------------------------------------
+
+  string       test_name;
+  int unsigned seed;
+  int unsigned cycle;
+  int unsigned cycle_limit;
+  int unsigned reset_cycle;
+  bit          in_reset;
+  bit          trace;
+
+  // Ingress models
+  bit          req_on            [Ports];
+  wr_req_t     req               [Ports];
+  int unsigned req_since         [Ports];
+  int unsigned cells_left        [Ports];
+  bit          chain_on          [Ports];
+  cell_id_t    chain_last        [Ports];
+  int unsigned last_grant        [Ports];
+  bit          granted_now       [Ports];
+  cell_id_t    granted_cell      [Ports];
+
+  // Traffic policy
+  int unsigned load_pct;
+  int unsigned prev_mode;
+  int unsigned prev_bank;
+  int unsigned max_cells;
+  int unsigned free_pct;
+  int unsigned read_pct;
+  int unsigned target_used;
+  bit          check_wait;
+  bit          auto_reads;
+  bit          port_enable       [Ports];
+  int unsigned alloc_limit;
+
+  // Reads driven toward the unit
+  bank_rd_t    rd_drive          [Banks];
+
+  // Statistics
+  int unsigned grants_total;
+  int unsigned full_grant_cycles;
+  int unsigned rank_checks;
+  int unsigned last_row_hits;
+  int unsigned conflict_cycle;
+  int unsigned max_wait_seen;
+
+  localparam int unsigned PrevNone = 0;
+  localparam int unsigned PrevChain = 1;
+  localparam int unsigned PrevFixed = 2;
+
+  function automatic string cell_text(input cell_id_t id);
+    return $sformatf("%0d/%0d", id.bank, id.row);
+  endfunction
+
+  task automatic fail(input string reason);
+    $display("TEST %s FAIL: %s (cycle %0d)", test_name, reason, cycle);
+    $fatal(1, "test failed");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Per-cycle checks
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned hist_free(input int unsigned at);
+    return free_hist[at%History];
+  endfunction
+
+  function automatic bit bank_settled(input int b);
+    for (int unsigned k = 1; k <= SettleWindow; k++) begin
+      if (Rows - used_hist[(cycle-k)%History][b] < 2) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic check_cycle();
+    int bank_port   [Banks];
+    int link_port   [Banks];
+    int grant_count;
+    int requesting;
+    int free_before;
+    int free_low;
+    int free_high;
+    int count;
+    bit settled     [Banks];
+    bit conflict;
+
+    for (int b = 0; b < Banks; b++) begin
+      bank_port[b] = -1;
+      link_port[b] = -1;
+    end
+    grant_count = 0;
+
+    // Grants
+    for (int p = 0; p < Ports; p++) begin
+      granted_now[p] = 1'b0;
+      if ($isunknown(wr_gnt_valid[p])) fail($sformatf("wr_gnt_valid[%0d] unknown", p));
+      if (!wr_gnt_valid[p]) continue;
+      if (!req_on[p] || req_since[p] >= cycle) begin
+        fail($sformatf("grant to port %0d without an earlier request", p));
+      end
+      if (cycle < last_grant[p] + 2) fail($sformatf("port %0d granted in consecutive cycles", p));
+      if ($isunknown(
+              wr_gnt_cell[p]
+          ) || wr_gnt_cell[p].bank >= Banks || wr_gnt_cell[p].row >= Rows) begin
+        fail($sformatf("port %0d granted bad cell %s", p, cell_text(wr_gnt_cell[p])));
+      end
+      begin
+        int b;
+        int r;
+        b = int'(wr_gnt_cell[p].bank);
+        r = int'(wr_gnt_cell[p].row);
+        if (row_used[b][r]) fail($sformatf("bank %0d row %0d granted while allocated", b, r));
+        if (bank_port[b] != -1) fail($sformatf("bank %0d granted to two ports", b));
+        if (fresh_order[b] && r != int'(fresh_next[b])) begin
+          fail($sformatf("bank %0d handed out row %0d, fresh counter at %0d", b, r, fresh_next[b]));
+        end
+        bank_port[b] = p;
+      end
+      if (req[p].prev_valid) begin
+        int link_bank;
+        link_bank = int'(req[p].prev.bank);
+        if (link_port[link_bank] != -1) begin
+          fail($sformatf(
+               "ports %0d and %0d granted with prev in link bank %0d",
+               link_port[link_bank],
+               p,
+               link_bank
+               ));
+        end
+        link_port[link_bank] = p;
+      end
+      granted_now[p]  = 1'b1;
+      granted_cell[p] = wr_gnt_cell[p];
+      if (trace) begin
+        $display("cycle %0d grant port %0d bank %0d row %0d used %0d", cycle, p,
+                 wr_gnt_cell[p].bank, wr_gnt_cell[p].row, used_rows(wr_gnt_cell[p].bank));
+      end
+      grant_count++;
+    end
+
+    // Bank writes
+    for (int b = 0; b < Banks; b++) begin
+      if ($isunknown(bank_wr[b].valid)) fail($sformatf("bank_wr[%0d].valid unknown", b));
+      if (bank_wr[b].valid !== (bank_port[b] != -1)) begin
+        fail($sformatf("bank_wr[%0d].valid %0b without matching grant", b, bank_wr[b].valid));
+      end
+      if (bank_port[b] != -1) begin
+        int p;
+        p = bank_port[b];
+        if (bank_wr[b].port !== PortW'(p) || bank_wr[b].row !== wr_gnt_cell[p].row) begin
+          fail($sformatf(
+               "bank_wr[%0d] port %0d row %0d, grant port %0d row %0d",
+               b,
+               bank_wr[b].port,
+               bank_wr[b].row,
+               p,
+               wr_gnt_cell[p].row
+               ));
+        end
+      end
+    end
+
+    // Pointer writes
+    for (int b = 0; b < Banks; b++) begin
+      if ($isunknown(link_wr[b].valid)) fail($sformatf("link_wr[%0d].valid unknown", b));
+      if (link_wr[b].valid !== (link_port[b] != -1)) begin
+        fail($sformatf(
+             "link_wr[%0d].valid %0b, expected %0b", b, link_wr[b].valid, link_port[b] != -1));
+      end
+      if (link_port[b] != -1) begin
+        int p;
+        p = link_port[b];
+        if (link_wr[b].row !== req[p].prev.row || link_wr[b].next !== wr_gnt_cell[p]) begin
+          string seen_next;
+          string want_next;
+          seen_next = cell_text(link_wr[b].next);
+          want_next = cell_text(wr_gnt_cell[p]);
+          fail($sformatf(
+               "link_wr[%0d] row %0d next %s, expected row %0d next %s",
+               b,
+               link_wr[b].row,
+               seen_next,
+               req[p].prev.row,
+               want_next
+               ));
+        end
+      end
+    end
+
+    // Bank ranking: no chosen bank may be beaten by an unchosen, settled bank
+    // over the whole window of counts the unit may have ranked with. A request
+    // that lost link arbitration may have held a rank, so after a conflict one
+    // such skip is allowed per request left waiting.
+    for (int b = 0; b < Banks; b++) settled[b] = bank_settled(b);
+    if (grant_count > 0 && cycle >= reset_cycle + SettleWindow + 2) begin
+      int skips;
+      int waiting;
+      skips   = 0;
+      waiting = 0;
+      for (int p = 0; p < Ports; p++) waiting += int'(req_on[p] && !granted_now[p]);
+      rank_checks++;
+      for (int b = 0; b < Banks; b++) begin
+        bit beaten_once;
+        if (bank_port[b] == -1) continue;
+        beaten_once = 1'b0;
+        for (int other = 0; other < Banks; other++) begin
+          bit beaten;
+          if (bank_port[other] != -1 || !settled[other]) continue;
+          beaten = 1'b1;
+          for (int unsigned k = 1; k <= RankLag; k++) begin
+            if (used_hist[(cycle-k)%History][other] >= used_hist[(cycle-k)%History][b]) begin
+              beaten = 1'b0;
+            end
+          end
+          if (beaten && !beaten_once) begin
+            beaten_once = 1'b1;
+            skips++;
+            if (cycle >= conflict_cycle + RankLag + 2 || skips > waiting) begin
+              fail($sformatf(
+                   "bank %0d chosen (%0d used) over bank %0d (%0d used)",
+                   b,
+                   used_hist[(cycle-1)%History][b],
+                   other,
+                   used_hist[(cycle-1)%History][other]
+                   ));
+            end
+          end
+        end
+      end
+    end
+
+    // Free count, allowing the register lag
+    free_before = int'(TotalCells - used_total);
+    free_low    = free_before - grant_count;
+    free_high   = free_before;
+    for (int unsigned k = 1; k <= CountLag; k++) begin
+      if (cycle >= k) begin
+        if (int'(hist_free(cycle - k)) < free_low) free_low = int'(hist_free(cycle - k));
+        if (int'(hist_free(cycle - k)) > free_high) free_high = int'(hist_free(cycle - k));
+      end
+    end
+    if ($isunknown(free_cells) || int'(free_cells) < free_low || int'(free_cells) > free_high) begin
+      fail($sformatf("free_cells %0d outside model range %0d..%0d", free_cells, free_low, free_high
+           ));
+    end
+
+    // Last free row of a bank taken while another row of it is freed
+    for (int b = 0; b < Banks; b++) begin
+      if (bank_port[b] != -1 && used_rows(
+              b
+          ) == Rows - 1 && rd_drive[b].valid && rd_drive[b].free) begin
+        last_row_hits++;
+      end
+    end
+
+    // Commit grants, then frees of this cycle
+    for (int p = 0; p < Ports; p++) begin
+      if (!granted_now[p]) continue;
+      model_allocate(granted_cell[p].bank, granted_cell[p].row, cycle);
+      if (fresh_order[granted_cell[p].bank]) fresh_next[granted_cell[p].bank]++;
+      last_grant[p] = cycle;
+      grants_total++;
+      if (cycle - req_since[p] > max_wait_seen) max_wait_seen = cycle - req_since[p];
+    end
+    if (grant_count == Ports) full_grant_cycles++;
+    for (int b = 0; b < Banks; b++) begin
+      if (rd_drive[b].valid && rd_drive[b].free) begin
+        if (!row_used[b][rd_drive[b].row]) fail("testbench freed a free row");
+        model_free(b, rd_drive[b].row);
+        fresh_order[b] = 1'b0;
+      end
+    end
+    for (int b = 0; b < Banks; b++) used_hist[cycle%History][b] = used_rows(b);
+    free_hist[cycle%History] = TotalCells - used_total;
+
+    // Waiting is allowed only for link conflicts or missing rows
+    conflict = 1'b0;
+    requesting = 0;
+    for (int p = 0; p < Ports; p++) begin
+      if (!req_on[p]) continue;
+      requesting++;
+      for (int other = p + 1; other < Ports; other++) begin
+        if (req_on[other] && req[p].prev_valid && req[other].prev_valid &&
+            req[p].prev.bank == req[other].prev.bank) begin
+          conflict = 1'b1;
+        end
+      end
+    end
+    if (conflict) conflict_cycle = cycle;
+    count = 0;
+    for (int b = 0; b < Banks; b++) count += int'(settled[b]);
+    if (check_wait && cycle >= conflict_cycle + RankLag + 2 && count == Banks) begin
+      for (int p = 0; p < Ports; p++) begin
+        if (req_on[p] && !granted_now[p] && cycle - req_since[p] >= GrantWait &&
+            cycle >= reset_cycle + SettleWindow + 2) begin
+          fail($sformatf(
+               "port %0d waited %0d cycles with rows free and no conflict", p, cycle - req_since[p]
+               ));
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+
+  task automatic new_request(input int p);
+    if (cells_left[p] == 0) begin
+      cells_left[p] = $urandom_range(1, max_cells);
+      chain_on[p]   = 1'b0;
+    end
+    req_on[p]    = 1'b1;
+    req_since[p] = cycle;
+    req[p]       = '0;
+    case (prev_mode)
+      PrevChain: begin
+        req[p].prev_valid = chain_on[p];
+        req[p].prev       = chain_last[p];
+      end
+      PrevFixed: begin
+        req[p].prev_valid = 1'b1;
+        req[p].prev.bank  = BankW'(prev_bank);
+        req[p].prev.row   = RowW'($urandom_range(Rows - 1));
+      end
+      default: ;
+    endcase
+  endtask
+
+  function automatic int unsigned pending_requests();
+    int unsigned count;
+    count = 0;
+    for (int p = 0; p < Ports; p++) count += int'(req_on[p]);
+    return count;
+  endfunction
+
+  // Granted cells extend their chain, idle ports may start a new request
+  task automatic update_ports();
+    for (int p = 0; p < Ports; p++) begin
+      if (granted_now[p]) begin
+        req_on[p]     = 1'b0;
+        chain_on[p]   = 1'b1;
+        chain_last[p] = granted_cell[p];
+        if (cells_left[p] > 0) cells_left[p]--;
+      end
+    end
+    for (int p = 0; p < Ports; p++) begin
+      if (!req_on[p] && port_enable[p] && $urandom_range(
+              99
+          ) < load_pct && used_total + pending_requests() < alloc_limit) begin
+        new_request(p);
+      end
+    end
+  endtask
+
+  // Frees and plain reads of rows allocated long enough ago
+  task automatic update_reads();
+    int unsigned free_chance;
+    free_chance = free_pct;
+    if (used_total > target_used) free_chance = 90;
+    for (int b = 0; b < Banks; b++) begin
+      rd_drive[b]      = '0;
+      rd_drive[b].port = PortW'($urandom);
+      rd_drive[b].tag  = TAG_W'($urandom);
+      rd_drive[b].src  = PortW'($urandom);
+      rd_drive[b].pg   = PG_W'($urandom);
+      rd_drive[b].tc   = CLASS_W'($urandom);
+      rd_drive[b].row  = RowW'($urandom);
+      if (used_rows(b) == 0) continue;
+      if ($urandom_range(99) < free_chance) begin
+        int unsigned r;
+        r = row_list[b][$urandom_range(used_rows(b)-1)];
+        if (row_granted_at[b][r] + ReadDelay <= cycle) begin
+          rd_drive[b].valid  = 1'b1;
+          rd_drive[b].free   = 1'b1;
+          rd_drive[b].walker = 1'($urandom);
+          rd_drive[b].row    = RowW'(r);
+        end
+      end else if ($urandom_range(99) < read_pct) begin
+        rd_drive[b].valid = 1'b1;
+        rd_drive[b].free  = 1'b0;
+        rd_drive[b].row   = RowW'(row_list[b][$urandom_range(used_rows(b)-1)]);
+      end
+    end
+  endtask
+
+  task automatic clear_reads();
+    for (int b = 0; b < Banks; b++) rd_drive[b] = '0;
+  endtask
+
+  task automatic clear_ports();
+    for (int p = 0; p < Ports; p++) begin
+      req_on[p]      = 1'b0;
+      req[p]         = '0;
+      cells_left[p]  = 0;
+      chain_on[p]    = 1'b0;
+      chain_last[p]  = '0;
+      granted_now[p] = 1'b0;
+      last_grant[p]  = 0;
+      port_enable[p] = 1'b1;
+    end
+  endtask
+
+  // Inputs change just after the falling edge, once the test thread has set
+  // up the cycle, and outputs are sampled just before the rising edge. Reads
+  // set by a test last one cycle unless random reads are on.
+  always begin
+    @(negedge clk);
+    #1;
+    for (int p = 0; p < Ports; p++) begin
+      wr_req_valid[p] = req_on[p];
+      wr_req[p]       = req[p];
+    end
+    for (int b = 0; b < Banks; b++) bank_rd[b] = rd_drive[b];
+    #3;
+    if (in_reset) begin
+      for (int p = 0; p < Ports; p++) begin
+        if (wr_gnt_valid[p] !== 1'b0) fail($sformatf("grant to port %0d in reset", p));
+        granted_now[p] = 1'b0;
+      end
+      for (int b = 0; b < Banks; b++) begin
+        if (bank_wr[b].valid !== 1'b0 || link_wr[b].valid !== 1'b0) begin
+          fail($sformatf("bank %0d write in reset", b));
+        end
+      end
+    end else begin
+      check_cycle();
+    end
+    cycle++;
+    if (cycle > cycle_limit) fail("watchdog expired");
+    if (!in_reset) begin
+      update_ports();
+      if (auto_reads) update_reads();
+      else clear_reads();
+    end
+  end
+
+  task automatic step();
+    @(negedge clk);
+  endtask
+
+  task automatic apply_reset(input int unsigned cycles);
+    auto_reads = 1'b0;
+    load_pct   = 0;
+    clear_ports();
+    clear_reads();
+    rst_n    = 1'b0;
+    in_reset = 1'b1;
+    repeat (cycles) step();
+    rst_n = 1'b1;
+    step();
+    in_reset    = 1'b0;
+    reset_cycle = cycle;
+    model_reset();
+    for (int p = 0; p < Ports; p++) last_grant[p] = cycle - 2;
+  endtask
+
+  task automatic set_policy(input int unsigned load, input int unsigned mode,
+                            input int unsigned cells, input int unsigned frees,
+                            input int unsigned reads, input int unsigned target);
+    load_pct    = load;
+    prev_mode   = mode;
+    max_cells   = cells;
+    free_pct    = frees;
+    read_pct    = reads;
+    target_used = target;
+    alloc_limit = TotalCells;
+  endtask
+
+  task automatic wait_no_requests(input int unsigned limit, input string what);
+    int unsigned start;
+    start = cycle;
+    while (pending_requests() > 0) begin
+      step();
+      if (cycle - start > limit) fail(what);
+    end
+  endtask
+
+  task automatic quiesce();
+    load_pct = 0;
+    wait_no_requests(2000, "requests never drained");
+    auto_reads = 1'b0;
+    repeat (CountLag + 2) step();
+  endtask
+
+  task automatic expect_free_count();
+    if (free_cells !== CellCountW'(TotalCells - used_total)) begin
+      fail($sformatf("free_cells %0d when idle, model %0d", free_cells, TotalCells - used_total));
+    end
+  endtask
+
+  // Every row allocated with single-cell requests from all ports, none left
+  // waiting at the end
+  task automatic fill_all();
+    set_policy(100, PrevNone, 1, 0, 0, TotalCells);
+    auto_reads = 1'b0;
+    check_wait = 1'b1;
+    while (used_total < TotalCells) step();
+    check_wait = 1'b0;
+    quiesce();
+  endtask
+
+  task automatic free_rows(input int b, input int unsigned count);
+    for (int unsigned k = 0; k < count; k++) begin
+      rd_drive[b].valid = 1'b1;
+      rd_drive[b].free  = 1'b1;
+      rd_drive[b].row   = RowW'(row_list[b][$urandom_range(used_rows(b)-1)]);
+      step();
+    end
+  endtask
+
+  // Frees every row, granting any request still waiting on the way
+  task automatic free_everything();
+    load_pct   = 0;
+    auto_reads = 1'b0;
+    while (used_total > 0 || pending_requests() > 0) begin
+      for (int b = 0; b < Banks; b++) begin
+        if (used_rows(b) > 0) begin
+          int unsigned r;
+          r = row_list[b][$urandom_range(used_rows(b)-1)];
+          if (row_granted_at[b][r] + ReadDelay <= cycle) begin
+            rd_drive[b].valid = 1'b1;
+            rd_drive[b].free  = 1'b1;
+            rd_drive[b].row   = RowW'(r);
+          end
+        end
+      end
+      step();
+    end
+    repeat (CountLag + 2) step();
+    expect_free_count();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  // All ports raise a request in the same cycle without link conflicts
+  task automatic test_all_ports();
+    set_policy(0, PrevNone, 72, 0, 0, TotalCells);
+    repeat (SettleWindow + 4) step();
+    for (int round = 0; round < 40; round++) begin
+      int unsigned start;
+      int unsigned first;
+      start = cycle;
+      for (int p = 0; p < Ports; p++) begin
+        cells_left[p] = 2;
+        new_request(p);
+        req[p].prev_valid = (round > 0) && (round % 4 != 3);
+        req[p].prev       = chain_last[p];
+      end
+      first = 0;
+      while (pending_requests() > 0) begin
+        step();
+        for (int p = 0; p < Ports; p++) begin
+          if (granted_now[p]) begin
+            if (first == 0) first = cycle;
+            if (cycle != first)
+              fail($sformatf("port %0d granted %0d cycles after the others", p, cycle - first));
+          end
+        end
+        if (cycle - start > 10) fail("requests of all ports not granted");
+      end
+      free_pct    = 30;
+      target_used = 400;
+      auto_reads  = 1'b1;
+      repeat (3 + $urandom_range(4)) step();
+      auto_reads = 1'b0;
+      step();
+    end
+    if (full_grant_cycles < 40) fail("fewer full grant cycles than rounds");
+    quiesce();
+    expect_free_count();
+  endtask
+
+  // Every request has its previous cell in one link bank
+  task automatic test_link_conflict();
+    for (int round = 0; round < 20; round++) begin
+      set_policy(0, PrevFixed, 72, 20, 0, 2000);
+      auto_reads = 1'b1;
+      prev_bank  = $urandom_range(Banks - 1);
+      for (int p = 0; p < Ports; p++) begin
+        cells_left[p] = 1;
+        new_request(p);
+      end
+      wait_no_requests(Ports + 8, "link-bank round robin left a port waiting");
+      repeat (2) step();
+    end
+
+    // Two groups of ports on two link banks
+    set_policy(80, PrevFixed, 72, 20, 10, 4000);
+    auto_reads = 1'b1;
+    for (int c = 0; c < 3000; c++) begin
+      prev_bank = $urandom_range(1);
+      step();
+    end
+    quiesce();
+  endtask
+
+  // Skewed occupancy: the emptiest banks must be chosen first
+  task automatic test_least_occupied();
+    set_policy(100, PrevNone, 1, 0, 0, TotalCells);
+    alloc_limit = 64 * Banks;
+    while (used_total < 64 * Banks) step();
+    quiesce();
+    for (int round = 0; round < 8; round++) begin
+      int          low_bank;
+      int          mid_bank;
+      int unsigned low_used;
+      int unsigned least;
+      low_bank = $urandom_range(Banks - 1);
+      mid_bank = (low_bank + 1 + $urandom_range(Banks - 2)) % Banks;
+      least    = Rows;
+      for (int b = 0; b < Banks; b++) if (used_rows(b) < least) least = used_rows(b);
+      free_rows(low_bank, used_rows(low_bank) - (least - 16));
+      free_rows(mid_bank, used_rows(mid_bank) - (least - 6));
+      repeat (SettleWindow + 4) step();
+      low_used = used_rows(low_bank);
+      if (trace) begin
+        $display("low bank %0d used %0d, middle bank %0d used %0d", low_bank, low_used, mid_bank,
+                 used_rows(mid_bank));
+      end
+
+      // Single requests from random ports go to the emptiest bank
+      set_policy(0, PrevNone, 1, 0, 0, TotalCells);
+      for (int k = 0; k < 10; k++) begin
+        new_request($urandom_range(Ports - 1));
+        wait_no_requests(20, "single request not granted");
+        repeat (2) step();
+      end
+      if (used_rows(low_bank) != low_used + 10) begin
+        fail($sformatf(
+             "bank %0d with the fewest rows used got %0d of 10 grants",
+             low_bank,
+             used_rows(
+                 low_bank
+             ) - low_used
+             ));
+      end
+
+      // Then all ports at once
+      set_policy(100, PrevNone, 1, 0, 0, TotalCells);
+      alloc_limit = used_total + 200;
+      repeat (40) step();
+      quiesce();
+    end
+  endtask
+
+  // Fill every bank, stall, then release rows of one bank, then of all but one
+  task automatic test_exhaust();
+    int unsigned start;
+    fill_all();
+    set_policy(100, PrevNone, 1, 0, 0, TotalCells);
+    alloc_limit = TotalCells + Ports;
+    repeat (60) step();
+    if (free_cells !== '0) fail($sformatf("free_cells %0d with every row allocated", free_cells));
+    if (pending_requests() != Ports) fail("requests not all waiting with no free row");
+
+    begin
+      int b;
+      b = $urandom_range(Banks - 1);
+      free_rows(b, 40);
+      start = cycle;
+      while (used_total < TotalCells) begin
+        step();
+        if (cycle - start > 200) fail($sformatf("rows freed in bank %0d not granted", b));
+      end
+    end
+
+    begin
+      int full_bank;
+      full_bank = $urandom_range(Banks - 1);
+      load_pct  = 0;
+      for (int k = 0; k < 200; k++) begin
+        for (int b = 0; b < Banks; b++) begin
+          if (b == full_bank || used_rows(b) == 0) continue;
+          rd_drive[b].valid = 1'b1;
+          rd_drive[b].free  = 1'b1;
+          rd_drive[b].row   = RowW'(row_list[b][$urandom_range(used_rows(b)-1)]);
+        end
+        step();
+      end
+      load_pct = 100;
+      start    = cycle;
+      while (used_total < TotalCells) begin
+        step();
+        if (cycle - start > 1000) fail("rows freed in the other banks not granted");
+      end
+    end
+    free_everything();
+  endtask
+
+  // The last free row of a bank is granted in the cycle another row of that
+  // bank is freed. The grant latency is not known, so the second free is
+  // swept over a range of offsets.
+  task automatic test_last_row();
+    fill_all();
+    set_policy(0, PrevNone, 1, 0, 0, TotalCells);
+    for (int offset = 1; offset < 25; offset++) begin
+      int          b;
+      int unsigned start;
+      int unsigned first_row;
+      int unsigned second_row;
+      b          = offset % Banks;
+      first_row  = row_list[b][$urandom_range(used_rows(b)-1)];
+      second_row = first_row;
+      while (second_row == first_row) second_row = row_list[b][$urandom_range(used_rows(b)-1)];
+      cells_left[0] = 2;
+      new_request(0);
+      rd_drive[b].valid = 1'b1;
+      rd_drive[b].free = 1'b1;
+      rd_drive[b].row = RowW'(first_row);
+      start = cycle;
+      while (used_total != TotalCells || cycle <= start + offset || req_on[0]) begin
+        step();
+        if (cycle == start + offset) begin
+          rd_drive[b].valid = 1'b1;
+          rd_drive[b].free  = 1'b1;
+          rd_drive[b].row   = RowW'(second_row);
+        end
+        if (!req_on[0] && used_total < TotalCells) new_request(0);
+        if (cycle - start > 100) fail($sformatf("freed rows of bank %0d not granted", b));
+      end
+      repeat (CountLag + 2) step();
+      expect_free_count();
+    end
+    if (last_row_hits == 0) fail("last free row never granted in the cycle of a free");
+    free_everything();
+  endtask
+
+  task automatic test_random();
+    set_policy(60, PrevChain, 72, 10, 15, TotalCells / 2);
+    auto_reads = 1'b1;
+    for (int c = 0; c < 30000; c++) begin
+      if (c % 3000 == 0) begin
+        set_policy($urandom_range(10, 100), (c % 6000 == 0) ? PrevChain : PrevNone, $urandom_range(
+                   1, 72), $urandom_range(0, 40), $urandom_range(0, 30), $urandom_range(
+                   100, TotalCells - 100));
+      end
+      step();
+    end
+    quiesce();
+    expect_free_count();
+    free_everything();
+  endtask
+
+  task automatic test_reset();
+    for (int round = 0; round < 4; round++) begin
+      set_policy(80, PrevChain, 72, 10, 10, TotalCells / 4);
+      auto_reads = 1'b1;
+      repeat (1000 + $urandom_range(1000)) step();
+      apply_reset(1 + $urandom_range(3));
+      set_policy(80, PrevNone, 72, 10, 10, TotalCells / 4);
+      auto_reads = 1'b1;
+      repeat (500) step();
+      quiesce();
+      expect_free_count();
+    end
+    free_everything();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  task automatic run_one(input string name);
+    test_name         = name;
+    cycle             = 0;
+    cycle_limit       = 200000;
+    grants_total      = 0;
+    full_grant_cycles = 0;
+    rank_checks       = 0;
+    last_row_hits     = 0;
+    conflict_cycle    = 0;
+    max_wait_seen     = 0;
+    check_wait        = 1'b0;
+    set_policy(0, PrevNone, 1, 0, 0, TotalCells);
+    apply_reset(4);
+    case (name)
+      "all_ports":      test_all_ports();
+      "link_conflict":  test_link_conflict();
+      "least_occupied": test_least_occupied();
+      "exhaust":        test_exhaust();
+      "last_row":       test_last_row();
+      "random":         test_random();
+      "reset":          test_reset();
+      default:          fail("unknown test");
+    endcase
+    if (rank_checks == 0) fail("bank ranking never checked");
+    $display("%s: %0d grants, %0d ranking checks, longest wait %0d cycles", name, grants_total,
+             rank_checks, max_wait_seen);
+    $display("TEST %s PASS", name);
+  endtask
+
+  initial begin
+    string names[$];
+    string name;
+    names = '{
+        "all_ports",
+        "link_conflict",
+        "least_occupied",
+        "exhaust",
+        "last_row",
+        "random",
+        "reset"
+    };
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("test=%s", name)) name = "all";
+    trace = $test$plusargs("trace");
+    rst_n    = 1'b0;
+    in_reset = 1'b1;
+    cycle_limit = 1000;
+    clear_ports();
+    clear_reads();
+    model_reset();
+    @(negedge clk);
+    if (name == "all") begin
+      foreach (names[i]) run_one(names[i]);
+    end else begin
+      run_one(name);
+    end
+    $finish;
+  end
+
+endmodule

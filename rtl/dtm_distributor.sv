@@ -1,0 +1,444 @@
+// =============================================================================
+// dtm_distributor.sv : bank choice, free-row lists and link writes
+// =============================================================================
+
+module dtm_distributor #(
+    parameter  dtm_pkg::cfg_t CFG        = dtm_pkg::FULL_CFG,
+    parameter  type           wr_req_t   = logic,
+    parameter  type           cell_id_t  = logic,
+    parameter  type           bank_wr_t  = logic,
+    parameter  type           link_wr_t  = logic,
+    parameter  type           bank_rd_t  = logic,
+    localparam int unsigned   Ports      = CFG.ports,
+    localparam int unsigned   Banks      = CFG.banks,
+    localparam int unsigned   CellCountW = dtm_pkg::cell_count_w(CFG)
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      wr_req_valid[Ports],
+    input  wr_req_t                   wr_req      [Ports],
+    output logic                      wr_gnt_valid[Ports],
+    output cell_id_t                  wr_gnt_cell [Ports],
+    output bank_wr_t                  bank_wr     [Banks],
+    output link_wr_t                  link_wr     [Banks],
+    input  bank_rd_t                  bank_rd     [Banks],
+    output logic     [CellCountW-1:0] free_cells
+);
+
+  localparam int unsigned Rows = CFG.bank_rows;
+  localparam int unsigned PortW = dtm_pkg::port_w(CFG);
+  localparam int unsigned BankW = dtm_pkg::bank_w(CFG);
+  localparam int unsigned RowW = dtm_pkg::row_w(CFG);
+  localparam int unsigned OccW = $clog2(Rows + 1);
+  localparam int unsigned RankW = $clog2(((Ports > Banks) ? Ports : Banks) + 1);
+  localparam int unsigned PrefetchDepth = 4;
+
+  if (Banks < Ports) begin : g_config_check
+    $error("dtm_distributor needs at least as many banks as ports");
+  end
+
+  // ===========================================================================
+  // Bank free lists
+  // ===========================================================================
+
+  logic [Banks-1:0] bank_pop;
+  logic [Banks-1:0] bank_avail;
+  logic [ RowW-1:0] bank_head  [Banks];
+  logic [ OccW-1:0] bank_occ   [Banks];
+  logic [Banks-1:0] bank_free;
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    assign bank_free[bank] = bank_rd[bank].valid && bank_rd[bank].free;
+
+    dtm_distributor_bank #(
+        .Rows         (Rows),
+        .PrefetchDepth(PrefetchDepth)
+    ) u_bank (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .pop       (bank_pop[bank]),
+        .committed (bank_wr[bank].valid),
+        .free_valid(bank_free[bank]),
+        .free_row  (bank_rd[bank].row),
+        .avail     (bank_avail[bank]),
+        .head_row  (bank_head[bank]),
+        .occupancy (bank_occ[bank])
+    );
+  end
+
+  // ===========================================================================
+  // Bank ranking
+  // ===========================================================================
+  // bank_ahead[b][i] is set when bank i ranks ahead of bank b. Occupancy is
+  // compared one stage ahead of the match, which then sees grants and frees
+  // up to two cycles late. Ties go to the lower bank number.
+
+  logic [Banks-1:0] bank_ahead[Banks];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int bank = 0; bank < Banks; bank++) begin
+        bank_ahead[bank] <= '0;
+      end
+    end else begin
+      for (int bank = 0; bank < Banks; bank++) begin
+        for (int other = 0; other < Banks; other++) begin
+          bank_ahead[bank][other] <= (bank_occ[other] < bank_occ[bank]) ||
+                                     ((bank_occ[other] == bank_occ[bank]) && (other < bank));
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Port order
+  // ===========================================================================
+  // port_ahead[p][q] is set when port q comes before port p in this cycle's
+  // order. The order rotates by one port every cycle, which is a diagonal
+  // shift of the matrix.
+
+  logic [Ports-1:0] port_ahead[Ports];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < Ports; port++) begin
+        for (int other = 0; other < Ports; other++) begin
+          port_ahead[port][other] <= (other < port);
+        end
+      end
+    end else begin
+      for (int port = 0; port < Ports; port++) begin
+        for (int other = 0; other < Ports; other++) begin
+          port_ahead[port][other] <= port_ahead[(port+Ports-1)%Ports][(other+Ports-1)%Ports];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Request side
+  // ===========================================================================
+
+  logic [Ports-1:0] req_active;
+  logic [Ports-1:0] req_link;
+  logic [Ports-1:0] link_lose;
+  logic [Ports-1:0] req_eligible;
+  logic [RankW-1:0] req_rank[Ports];
+
+  // A port granted last cycle still shows the old request, so it sits out
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      req_active[port] = wr_req_valid[port] && !wr_gnt_valid[port];
+      req_link[port]   = req_active[port] && wr_req[port].prev_valid;
+    end
+  end
+
+  // Link bank arbitration in port order
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      link_lose[port] = 1'b0;
+      for (int other = 0; other < Ports; other++) begin
+        if (req_link[other] && port_ahead[port][other] &&
+            (wr_req[other].prev.bank == wr_req[port].prev.bank)) begin
+          link_lose[port] = 1'b1;
+        end
+      end
+      req_eligible[port] = req_active[port] && !(req_link[port] && link_lose[port]);
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      req_rank[port] = RankW'($countones(req_eligible & port_ahead[port]));
+    end
+  end
+
+  // ===========================================================================
+  // Bank side
+  // ===========================================================================
+
+  logic [RankW-1:0] bank_rank[Banks];
+
+  always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      bank_rank[bank] = RankW'($countones(bank_avail & bank_ahead[bank]));
+    end
+  end
+
+  // ===========================================================================
+  // Match
+  // ===========================================================================
+  // The k-th eligible port in port order takes the k-th available bank in
+  // rank order.
+
+  logic     [Banks-1:0] match    [Ports];
+  logic     [Ports-1:0] port_gnt;
+  cell_id_t             port_cell[Ports];
+  bank_wr_t             bank_wr_d[Banks];
+  link_wr_t             link_wr_d[Banks];
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      for (int bank = 0; bank < Banks; bank++) begin
+        match[port][bank] = req_eligible[port] && bank_avail[bank] &&
+                            (req_rank[port] == bank_rank[bank]);
+      end
+    end
+  end
+
+  always_comb begin
+    bank_pop = '0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      bank_wr_d[bank]     = '0;
+      bank_wr_d[bank].row = bank_head[bank];
+    end
+    for (int port = 0; port < Ports; port++) begin
+      port_gnt[port]  = 1'b0;
+      port_cell[port] = '0;
+      for (int bank = 0; bank < Banks; bank++) begin
+        if (match[port][bank]) begin
+          port_gnt[port]        = 1'b1;
+          port_cell[port].bank  = port_cell[port].bank | BankW'(bank);
+          port_cell[port].row   = port_cell[port].row | bank_head[bank];
+          bank_pop[bank]        = 1'b1;
+          bank_wr_d[bank].valid = 1'b1;
+          bank_wr_d[bank].port  = bank_wr_d[bank].port | PortW'(port);
+        end
+      end
+    end
+  end
+
+  // Link writes of the granted ports that carry a previous cell
+  always_comb begin
+    for (int link = 0; link < Banks; link++) begin
+      link_wr_d[link] = '0;
+      for (int port = 0; port < Ports; port++) begin
+        if (port_gnt[port] && wr_req[port].prev_valid &&
+            (wr_req[port].prev.bank == BankW'(link))) begin
+          link_wr_d[link].valid = 1'b1;
+          link_wr_d[link].row   = link_wr_d[link].row | wr_req[port].prev.row;
+          link_wr_d[link].next  = link_wr_d[link].next | port_cell[port];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Output registers
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < Ports; port++) begin
+        wr_gnt_valid[port] <= 1'b0;
+        wr_gnt_cell[port]  <= '0;
+      end
+      for (int bank = 0; bank < Banks; bank++) begin
+        bank_wr[bank] <= '0;
+        link_wr[bank] <= '0;
+      end
+    end else begin
+      for (int port = 0; port < Ports; port++) begin
+        wr_gnt_valid[port] <= port_gnt[port];
+        wr_gnt_cell[port]  <= port_cell[port];
+      end
+      for (int bank = 0; bank < Banks; bank++) begin
+        bank_wr[bank] <= bank_wr_d[bank];
+        link_wr[bank] <= link_wr_d[bank];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Free cell count
+  // ===========================================================================
+
+  logic [Banks-1:0] bank_committed;
+
+  always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      bank_committed[bank] = bank_wr[bank].valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_cells <= CellCountW'(Banks * Rows);
+    end else begin
+      free_cells <= free_cells + CellCountW'($countones(bank_free)) -
+          CellCountW'($countones(bank_committed));
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  localparam int unsigned TotalRows = Banks * Rows;
+
+  // Reference allocation map
+  bit          row_allocated  [Banks][Rows];
+  int unsigned allocated_rows;
+  int unsigned double_alloc;
+  int unsigned bad_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int bank = 0; bank < Banks; bank++) begin
+        for (int row = 0; row < Rows; row++) begin
+          row_allocated[bank][row] <= 1'b0;
+        end
+      end
+      allocated_rows <= 0;
+    end else begin
+      for (int bank = 0; bank < Banks; bank++) begin
+        if (bank_free[bank]) begin
+          row_allocated[bank][bank_rd[bank].row] <= 1'b0;
+        end
+        if (bank_wr[bank].valid) begin
+          row_allocated[bank][bank_wr[bank].row] <= 1'b1;
+        end
+      end
+      allocated_rows <= allocated_rows + $countones(bank_committed) - $countones(bank_free);
+    end
+  end
+
+  always_comb begin
+    double_alloc = 0;
+    bad_free     = 0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      if (bank_wr[bank].valid && row_allocated[bank][bank_wr[bank].row]) begin
+        double_alloc++;
+      end
+      if (bank_free[bank] && !row_allocated[bank][bank_rd[bank].row]) begin
+        bad_free++;
+      end
+    end
+  end
+
+  a_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(free_cells) + allocated_rows == TotalRows)
+  else
+    $error(
+        "free cells %0d plus allocated %0d differ from %0d", free_cells, allocated_rows, TotalRows
+    );
+  a_no_double_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) double_alloc == 0)
+  else $error("row granted while still allocated");
+  a_no_bad_free :
+  assert property (@(posedge clk) disable iff (!rst_n) bad_free == 0)
+  else $error("free of a row that is not allocated");
+
+  // Grants against bank and link writes
+  // The ingress still holds the granted request in the grant cycle, so its
+  // prev field is checked here.
+  int unsigned grants;
+  int unsigned bank_writes;
+  int unsigned link_needed;
+  int unsigned link_writes;
+  int unsigned bad_grant;
+  int unsigned link_clash;
+
+  always_comb begin
+    grants      = 0;
+    bank_writes = 0;
+    link_needed = 0;
+    link_writes = 0;
+    bad_grant   = 0;
+    link_clash  = 0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      if (bank_wr[bank].valid) bank_writes++;
+      if (link_wr[bank].valid) link_writes++;
+    end
+    for (int port = 0; port < Ports; port++) begin
+      if (wr_gnt_valid[port]) begin
+        grants++;
+        if (!bank_wr[wr_gnt_cell[port].bank].valid ||
+            bank_wr[wr_gnt_cell[port].bank].port != PortW'(port) ||
+            bank_wr[wr_gnt_cell[port].bank].row != wr_gnt_cell[port].row) begin
+          bad_grant++;
+        end
+        if (wr_req[port].prev_valid) begin
+          link_needed++;
+          if (!link_wr[wr_req[port].prev.bank].valid ||
+              link_wr[wr_req[port].prev.bank].row != wr_req[port].prev.row ||
+              link_wr[wr_req[port].prev.bank].next != wr_gnt_cell[port]) begin
+            link_clash++;
+          end
+        end
+      end
+    end
+  end
+
+  a_one_write_per_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) grants == bank_writes && bad_grant == 0)
+  else $error("grants and bank writes disagree");
+  a_one_link_write_per_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_needed == link_writes && link_clash == 0)
+  else $error("link writes disagree with grants");
+
+  // Expected grant count
+  // Every port without a previous cell and one port per link bank can go,
+  // up to the number of banks with a prefetched row.
+  int unsigned expect_grants;
+
+  always_comb begin
+    automatic logic        [Banks-1:0] links_used = '0;
+    automatic int unsigned             ready_ports = 0;
+    for (int port = 0; port < Ports; port++) begin
+      if (req_active[port]) begin
+        if (!wr_req[port].prev_valid) begin
+          ready_ports++;
+        end else if (!links_used[wr_req[port].prev.bank]) begin
+          links_used[wr_req[port].prev.bank] = 1'b1;
+          ready_ports++;
+        end
+      end
+    end
+    expect_grants = (ready_ports < $countones(bank_avail)) ? ready_ports : $countones(bank_avail);
+  end
+
+  a_grant_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(port_gnt) == expect_grants)
+  else $error("granted %0d of %0d possible", $countones(port_gnt), expect_grants);
+
+  // Waiting requests of the last cycle
+  // Kept in flops because the simulator stops with an internal error on
+  // $stable of a type-parameter array element.
+  logic    req_waiting_q[Ports];
+  wr_req_t req_last_q   [Ports];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < Ports; port++) begin
+        req_waiting_q[port] <= 1'b0;
+      end
+    end else begin
+      for (int port = 0; port < Ports; port++) begin
+        req_waiting_q[port] <= wr_req_valid[port] && !wr_gnt_valid[port];
+        req_last_q[port]    <= wr_req[port];
+      end
+    end
+  end
+
+  for (genvar port = 0; port < Ports; port++) begin : g_port_assert
+    a_req_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_waiting_q[port] |-> wr_req_valid[port] && (wr_req[port] == req_last_q[port]))
+    else $error("port %0d dropped or changed its write request before the grant", port);
+    a_gnt_requested :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_gnt_valid[port] |-> wr_req_valid[port])
+    else $error("grant to port %0d without a request", port);
+    a_gnt_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_gnt_valid[port] |=> !wr_gnt_valid[port])
+    else $error("grants to port %0d in consecutive cycles", port);
+    a_match_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match[port]))
+    else $error("port %0d matched to two banks", port);
+  end
+`endif
+
+endmodule

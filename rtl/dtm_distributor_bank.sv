@@ -1,0 +1,171 @@
+// =============================================================================
+// dtm_distributor_bank.sv : free-row list and prefetch of one bank
+// =============================================================================
+
+module dtm_distributor_bank #(
+    parameter  int unsigned Rows          = 2048,
+    parameter  int unsigned PrefetchDepth = 4,
+    localparam int unsigned RowW          = (Rows <= 2) ? 1 : $clog2(Rows),
+    localparam int unsigned OccW          = $clog2(Rows + 1)
+) (
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic            pop,
+    input  logic            committed,
+    input  logic            free_valid,
+    input  logic [RowW-1:0] free_row,
+    output logic            avail,
+    output logic [RowW-1:0] head_row,
+    output logic [OccW-1:0] occupancy
+);
+
+  localparam int unsigned PrefetchCountW = $clog2(PrefetchDepth + 1);
+
+  // ===========================================================================
+  // Sources of free rows
+  // ===========================================================================
+
+  logic [          OccW-1:0] fresh_row;
+  logic                      fresh_left;
+  logic [          RowW-1:0] list_wr_ptr;
+  logic [          RowW-1:0] list_rd_ptr;
+  logic [          OccW-1:0] list_count;
+  logic                      list_read_q;
+  logic [          RowW-1:0] list_rd_data;
+
+  logic                      prefetch_push;
+  logic [          RowW-1:0] prefetch_push_row;
+  logic                      prefetch_empty;
+  logic                      prefetch_full;
+  logic [PrefetchCountW-1:0] prefetch_count;
+
+  logic                      take_fresh;
+  logic                      bypass_free;
+  logic                      list_write;
+  logic                      list_read;
+
+  assign fresh_left = (fresh_row != OccW'(Rows));
+
+  // Fresh rows go first. Once they are used up the list RAM refills the
+  // prefetch, and a freed row skips the RAM when the RAM is empty and idle.
+  assign take_fresh = fresh_left && !prefetch_full;
+  assign bypass_free = free_valid && !fresh_left && !list_read_q && (list_count == '0) &&
+                       !prefetch_full;
+  assign list_write = free_valid && !bypass_free;
+
+  // A read is issued only if its row has room when it lands, even with no pop
+  assign list_read   = !fresh_left && (list_count != '0) &&
+                       ({1'b0, prefetch_count} + (PrefetchCountW + 1)'(list_read_q) <
+                        (PrefetchCountW + 1)'(PrefetchDepth));
+
+  assign prefetch_push = list_read_q || take_fresh || bypass_free;
+  assign prefetch_push_row = list_read_q ? list_rd_data :
+                             take_fresh  ? fresh_row[RowW-1:0] : free_row;
+
+  function automatic logic [RowW-1:0] ptr_inc(logic [RowW-1:0] ptr);
+    return (ptr == RowW'(Rows - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_row   <= '0;
+      list_wr_ptr <= '0;
+      list_rd_ptr <= '0;
+      list_count  <= '0;
+      list_read_q <= 1'b0;
+    end else begin
+      if (take_fresh) begin
+        fresh_row <= fresh_row + 1'b1;
+      end
+      if (list_write) begin
+        list_wr_ptr <= ptr_inc(list_wr_ptr);
+      end
+      if (list_read) begin
+        list_rd_ptr <= ptr_inc(list_rd_ptr);
+      end
+      list_count  <= list_count + OccW'(list_write) - OccW'(list_read);
+      list_read_q <= list_read;
+    end
+  end
+
+  // ===========================================================================
+  // Free-row list RAM
+  // ===========================================================================
+
+  dtm_ram_1r1w #(
+      .DEPTH(Rows),
+      .WIDTH(RowW)
+  ) u_list (
+      .clk    (clk),
+      .wr_en  (list_write),
+      .wr_addr(list_wr_ptr),
+      .wr_data(free_row),
+      .rd_en  (list_read),
+      .rd_addr(list_rd_ptr),
+      .rd_data(list_rd_data)
+  );
+
+  // ===========================================================================
+  // Prefetched rows
+  // ===========================================================================
+
+  dtm_fifo #(
+      .T    (logic [RowW-1:0]),
+      .DEPTH(PrefetchDepth)
+  ) u_prefetch (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (prefetch_push),
+      .push_data(prefetch_push_row),
+      .pop      (pop),
+      .head     (head_row),
+      .empty    (prefetch_empty),
+      .full     (prefetch_full),
+      .count    (prefetch_count)
+  );
+
+  assign avail = !prefetch_empty;
+
+  // ===========================================================================
+  // Occupancy
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occupancy <= '0;
+    end else begin
+      occupancy <= occupancy + OccW'(committed) - OccW'(free_valid);
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Every free row is fresh, listed, in flight or prefetched, and a row
+  // popped last cycle is counted by occupancy one cycle later.
+  logic [OccW+2:0] free_rows;
+
+  assign free_rows = (OccW + 3)'(OccW'(Rows) - fresh_row) + (OccW + 3)'(list_count) +
+                     (OccW + 3)'(list_read_q) + (OccW + 3)'(prefetch_count);
+
+  a_row_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_rows + (OccW + 3)'(committed) + (OccW + 3)'(occupancy) == (OccW + 3)'(Rows))
+  else $error("bank rows not conserved");
+  a_pop_avail :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> avail)
+  else $error("grant from a bank with no prefetched row");
+  a_free_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> occupancy != '0)
+  else $error("free into a bank with no allocated row");
+  a_list_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) list_count <= OccW'(Rows))
+  else $error("free-row list overflow");
+  a_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) prefetch_push |-> !prefetch_full)
+  else $error("push into a full prefetch");
+`endif
+
+endmodule

@@ -1,0 +1,108 @@
+// =============================================================================
+// dtm_secded_dec.sv : Hsiao SECDED (72,64) decoder and corrector
+// =============================================================================
+
+module dtm_secded_dec #(
+    localparam int unsigned DataW  = 64,
+    localparam int unsigned CheckW = 8,
+    localparam int unsigned CodeW  = DataW + CheckW
+) (
+    input  logic [ CodeW-1:0] code,
+    output logic [ DataW-1:0] data,
+    output logic [CheckW-1:0] syndrome,
+    output logic              sbe,
+    output logic              dbe
+);
+
+  // Code word is {check, data}
+
+  // ---------------------------------------------------------------------------
+  // Data columns of the parity-check matrix
+  // ---------------------------------------------------------------------------
+  // Must match the column function of dtm_secded_enc.
+
+  function automatic logic [CheckW-1:0] code_column(int unsigned index);
+    logic        [CheckW-1:0] vector;
+    int unsigned              found;
+    vector = '0;
+    found  = 0;
+    if (index >= 56) begin
+      vector = 8'h1F;
+      for (int unsigned shift = 0; shift < index - 56; shift++) begin
+        vector = {vector[CheckW-2:0], vector[CheckW-1]};
+      end
+    end else begin
+      for (int unsigned value = 0; value < 256; value++) begin
+        if ($countones(value[CheckW-1:0]) == 3) begin
+          if (found == index) begin
+            vector = value[CheckW-1:0];
+          end
+          found++;
+        end
+      end
+    end
+    return vector;
+  endfunction
+
+  function automatic logic [DataW-1:0][CheckW-1:0] data_columns();
+    logic [DataW-1:0][CheckW-1:0] columns;
+    for (int unsigned bit_index = 0; bit_index < DataW; bit_index++) begin
+      columns[bit_index] = code_column(bit_index);
+    end
+    return columns;
+  endfunction
+
+  localparam logic [DataW-1:0][CheckW-1:0] Column = data_columns();
+
+  // ---------------------------------------------------------------------------
+  // Syndrome
+  // ---------------------------------------------------------------------------
+
+  logic [CheckW-1:0] recomputed;
+
+  dtm_secded_enc u_enc (
+      .data (code[DataW-1:0]),
+      .check(recomputed)
+  );
+
+  assign syndrome = recomputed ^ code[CodeW-1:DataW];
+
+  // ---------------------------------------------------------------------------
+  // Correction and classification
+  // ---------------------------------------------------------------------------
+
+  logic [DataW-1:0] flip;
+  logic             check_hit;
+  logic             odd_weight;
+
+  always_comb begin
+    for (int unsigned bit_index = 0; bit_index < DataW; bit_index++) begin
+      flip[bit_index] = (syndrome == Column[bit_index]);
+    end
+  end
+
+  assign check_hit  = $onehot(syndrome);
+  assign odd_weight = ^syndrome;
+  assign data       = code[DataW-1:0] ^ flip;
+  assign sbe        = (flip != '0) || check_hit;
+
+  // Odd syndromes that match no column (weight 7, unused weight 3 and 5) come
+  // from three or more flipped bits and are reported as uncorrectable.
+  assign dbe        = (syndrome != '0) && !sbe;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  always_comb begin
+    a_flip_onehot :
+    assert ($onehot0(flip))
+    else $error("syndrome matches two data columns");
+    a_sbe_odd :
+    assert (!sbe || odd_weight)
+    else $error("correctable syndrome with even weight");
+  end
+`endif
+
+endmodule
