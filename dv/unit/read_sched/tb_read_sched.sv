@@ -1,0 +1,712 @@
+// =============================================================================
+// tb_read_sched.sv : read scheduler unit testbench
+// =============================================================================
+
+module tb_read_sched;
+
+  localparam dtm_pkg::cfg_t CFG = dtm_pkg::FULL_CFG;
+  import dtm_pkg::*;
+  `include "dtm_types.svh"
+
+  localparam int unsigned Chains = WALK_CHAINS;
+  localparam int unsigned WalkerAge = 16;
+  localparam int unsigned PortWaitLimit = 4 * Ports;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and unit
+  // ---------------------------------------------------------------------------
+
+  logic     clk;
+  logic     rst_n;
+  logic     rd_req_valid[ Ports] [2];
+  rd_req_t  rd_req      [ Ports] [2];
+  logic     rd_gnt      [ Ports] [2];
+  logic     wk_req_valid[Chains];
+  rd_req_t  wk_req      [Chains];
+  logic     wk_gnt      [Chains];
+  bank_rd_t bank_rd     [ Banks];
+  release_t release_cell[ Banks];
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  dtm_read_sched #(
+      .CFG      (CFG),
+      .rd_req_t (rd_req_t),
+      .bank_rd_t(bank_rd_t),
+      .release_t(release_t)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_req_valid(rd_req_valid),
+      .rd_req      (rd_req),
+      .rd_gnt      (rd_gnt),
+      .wk_req_valid(wk_req_valid),
+      .wk_req      (wk_req),
+      .wk_gnt      (wk_gnt),
+      .bank_rd     (bank_rd),
+      .release_cell(release_cell)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Test state
+  // ---------------------------------------------------------------------------
+
+  string       test_name;
+  int unsigned seed;
+  int unsigned cycle;
+  int unsigned cycle_limit;
+  bit          in_reset;
+  bit          trace;
+
+  // Requests held by the port and walker models
+  bit          port_valid       [ Ports] [2];
+  rd_req_t     port_req         [ Ports] [2];
+  bit          chain_valid      [Chains];
+  rd_req_t     chain_req        [Chains];
+  int unsigned chain_age        [Chains];
+  int unsigned port_wait        [ Ports];
+  bit          check_port_wait;
+
+  // Grants seen in the current cycle
+  bit          granted_port     [ Ports] [2];
+  bit          granted_chain    [Chains];
+
+  // Expected bank reads one cycle after the grant
+  bit          expect_valid     [ Banks];
+  bank_rd_t    expect_rd        [ Banks];
+
+  // Statistics for coverage checks
+  int unsigned total_grants;
+  int unsigned walker_grants;
+  int unsigned aged_walker_wins;
+  int unsigned urgent_contests;
+
+  // ---------------------------------------------------------------------------
+  // Pass and fail
+  // ---------------------------------------------------------------------------
+
+  task automatic fail(input string reason);
+    $display("TEST %s FAIL: %s (cycle %0d)", test_name, reason, cycle);
+    $fatal(1, "test failed");
+  endtask
+
+  function automatic rd_req_t random_req(input bit urgent, input int bank);
+    rd_req_t request;
+    request.addr.bank = BankW'(bank);
+    request.addr.row  = RowW'($urandom_range(Rows - 1));
+    request.tag       = TAG_W'($urandom);
+    request.free      = 1'($urandom);
+    request.urgent    = urgent;
+    request.src       = PortW'($urandom_range(Ports - 1));
+    request.pg        = PG_W'($urandom);
+    request.tc        = CLASS_W'($urandom);
+    return request;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Drive, sample and check one cycle
+  // ---------------------------------------------------------------------------
+
+  task automatic drive_inputs();
+    for (int p = 0; p < Ports; p++) begin
+      for (int r = 0; r < 2; r++) begin
+        rd_req_valid[p][r] = port_valid[p][r];
+        rd_req[p][r]       = port_req[p][r];
+      end
+    end
+    for (int c = 0; c < Chains; c++) begin
+      wk_req_valid[c] = chain_valid[c];
+      wk_req[c]       = chain_req[c];
+    end
+  endtask
+
+  task automatic check_bank_reads();
+    for (int b = 0; b < Banks; b++) begin
+      if (bank_rd[b].valid !== expect_valid[b]) begin
+        fail($sformatf("bank_rd[%0d].valid %0b, expected %0b", b, bank_rd[b].valid, expect_valid[b]
+             ));
+      end
+      if (release_cell[b].valid !== expect_valid[b]) begin
+        fail($sformatf(
+             "release_cell[%0d].valid %0b, expected %0b", b, release_cell[b].valid, expect_valid[b]
+             ));
+      end
+      if (expect_valid[b]) begin
+        bank_rd_t seen;
+        bank_rd_t want;
+        seen = bank_rd[b];
+        want = expect_rd[b];
+        if (seen.walker !== want.walker || seen.row !== want.row || seen.free !== want.free ||
+            seen.src !== want.src || seen.pg !== want.pg || seen.tc !== want.tc ||
+            seen.tag !== want.tag || (!want.walker && seen.port !== want.port)) begin
+          fail($sformatf(
+               "bank_rd[%0d] walker %0b port %0d row %0d tag %0d free %0b, expected %0b %0d %0d %0d %0b",
+               b,
+               seen.walker,
+               seen.port,
+               seen.row,
+               seen.tag,
+               seen.free,
+               want.walker,
+               want.port,
+               want.row,
+               want.tag,
+               want.free
+               ));
+        end
+        if (release_cell[b].buf_cell !== want.free || release_cell[b].queue_cell !== !want.walker) begin
+          fail($sformatf(
+               "release_cell[%0d] flags buf_cell %0b queue %0b, expected %0b %0b",
+               b,
+               release_cell[b].buf_cell,
+               release_cell[b].queue_cell,
+               want.free,
+               !want.walker
+               ));
+        end
+        if (want.free && (release_cell[b].src !== want.src || release_cell[b].pg !== want.pg)) begin
+          fail($sformatf(
+               "release_cell[%0d] group %0d/%0d, expected %0d/%0d",
+               b,
+               release_cell[b].src,
+               release_cell[b].pg,
+               want.src,
+               want.pg
+               ));
+        end
+        if (!want.walker && (release_cell[b].dst !== want.port || release_cell[b].tc !== want.tc))
+        begin
+          fail($sformatf(
+               "release_cell[%0d] queue %0d/%0d, expected %0d/%0d",
+               b,
+               release_cell[b].dst,
+               release_cell[b].tc,
+               want.port,
+               want.tc
+               ));
+        end
+      end
+    end
+  endtask
+
+  task automatic check_grants();
+    int bank_owner  [Banks];
+    bit bank_urgent [Banks];
+    bit bank_walker [Banks];
+    bit port_wants  [Banks];
+    bit urgent_wants[Banks];
+    bit port_got    [Ports];
+
+    for (int b = 0; b < Banks; b++) begin
+      bank_owner[b]   = -1;
+      bank_urgent[b]  = 1'b0;
+      bank_walker[b]  = 1'b0;
+      port_wants[b]   = 1'b0;
+      urgent_wants[b] = 1'b0;
+    end
+
+    // Port grants
+    for (int p = 0; p < Ports; p++) begin
+      port_got[p] = 1'b0;
+      for (int r = 0; r < 2; r++) begin
+        granted_port[p][r] = 1'b0;
+        if (rd_gnt[p][r] === 1'bx || rd_gnt[p][r] === 1'bz) begin
+          fail($sformatf("rd_gnt[%0d][%0d] unknown", p, r));
+        end
+        if (port_valid[p][r]) port_wants[port_req[p][r].addr.bank] = 1'b1;
+        if (port_valid[p][r] && port_req[p][r].urgent)
+          urgent_wants[port_req[p][r].addr.bank] = 1'b1;
+        if (rd_gnt[p][r]) begin
+          int b;
+          if (!port_valid[p][r]) fail($sformatf("rd_gnt[%0d][%0d] without a request", p, r));
+          if (port_got[p]) fail($sformatf("port %0d granted twice", p));
+          b = int'(port_req[p][r].addr.bank);
+          if (bank_owner[b] != -1) fail($sformatf("bank %0d granted twice", b));
+          port_got[p]        = 1'b1;
+          bank_owner[b]      = p;
+          bank_urgent[b]     = port_req[p][r].urgent;
+          granted_port[p][r] = 1'b1;
+        end
+      end
+    end
+
+    // Walker grants
+    for (int c = 0; c < Chains; c++) begin
+      granted_chain[c] = 1'b0;
+      if (wk_gnt[c] === 1'bx || wk_gnt[c] === 1'bz) fail($sformatf("wk_gnt[%0d] unknown", c));
+      if (wk_gnt[c]) begin
+        int b;
+        if (!chain_valid[c]) fail($sformatf("wk_gnt[%0d] without a request", c));
+        b = int'(chain_req[c].addr.bank);
+        if (bank_owner[b] != -1) fail($sformatf("bank %0d granted twice (walker %0d)", b, c));
+        bank_owner[b]    = Ports + c;
+        bank_walker[b]   = 1'b1;
+        granted_chain[c] = 1'b1;
+      end
+    end
+
+    // Urgent ports that got nothing must not lose their bank to a lesser request
+    for (int p = 0; p < Ports; p++) begin
+      if (port_got[p]) continue;
+      for (int r = 0; r < 2; r++) begin
+        int b;
+        if (!port_valid[p][r] || !port_req[p][r].urgent) continue;
+        b = int'(port_req[p][r].addr.bank);
+        if (bank_owner[b] != -1) urgent_contests++;
+        if (bank_owner[b] != -1 && (bank_walker[b] || !bank_urgent[b])) begin
+          fail($sformatf("urgent port %0d lost bank %0d to a non-urgent request", p, b));
+        end
+      end
+    end
+
+    // Walker rules
+    for (int c = 0; c < Chains; c++) begin
+      int b;
+      if (!chain_valid[c]) continue;
+      b = int'(chain_req[c].addr.bank);
+      if (trace) begin
+        $display("cycle %0d walker %0d bank %0d age %0d owner %0d urgent %0b wanted %0b %0b", cycle,
+                 c, b, chain_age[c], bank_owner[b], bank_urgent[b], port_wants[b], urgent_wants[b]);
+      end
+      if (!port_wants[b] && !bank_walker[b]) begin
+        fail($sformatf("walker chain %0d not granted bank %0d that no port wants", c, b));
+      end
+      if (chain_age[c] >= WalkerAge) begin
+        // An urgent request served on its other bank may leave this one idle
+        if ((bank_owner[b] == -1 && !urgent_wants[b]) ||
+            (bank_owner[b] != -1 && !bank_walker[b] && !bank_urgent[b])) begin
+          fail($sformatf(
+               "walker chain %0d waited %0d cycles and lost bank %0d to %s",
+               c,
+               chain_age[c],
+               b,
+               (bank_owner[b] == -1) ? "no one" : $sformatf(
+                   "port %0d", bank_owner[b]
+               )
+               ));
+        end
+        if (granted_chain[c] && port_wants[b]) aged_walker_wins++;
+      end
+    end
+
+    // Expected bank reads for the next cycle
+    for (int b = 0; b < Banks; b++) begin
+      expect_valid[b] = (bank_owner[b] != -1);
+      expect_rd[b]    = '0;
+      if (bank_owner[b] == -1) continue;
+      total_grants++;
+      if (bank_owner[b] >= Ports) begin
+        rd_req_t request;
+        request = chain_req[bank_owner[b]-Ports];
+        walker_grants++;
+        expect_rd[b].walker = 1'b1;
+        expect_rd[b].tag    = request.tag;
+        expect_rd[b].row    = request.addr.row;
+        expect_rd[b].free   = request.free;
+        expect_rd[b].src    = request.src;
+        expect_rd[b].pg     = request.pg;
+        expect_rd[b].tc     = request.tc;
+      end else begin
+        int p;
+        rd_req_t request;
+        p                   = bank_owner[b];
+        request             = granted_port[p][0] ? port_req[p][0] : port_req[p][1];
+        expect_rd[b].walker = 1'b0;
+        expect_rd[b].port   = PortW'(p);
+        expect_rd[b].tag    = request.tag;
+        expect_rd[b].row    = request.addr.row;
+        expect_rd[b].free   = request.free;
+        expect_rd[b].src    = request.src;
+        expect_rd[b].pg     = request.pg;
+        expect_rd[b].tc     = request.tc;
+      end
+      expect_rd[b].valid = 1'b1;
+    end
+
+    // Waiting time per port
+    for (int p = 0; p < Ports; p++) begin
+      if ((port_valid[p][0] || port_valid[p][1]) && !port_got[p]) begin
+        port_wait[p]++;
+        if (check_port_wait && port_wait[p] > PortWaitLimit) begin
+          fail($sformatf("port %0d waited more than %0d cycles", p, PortWaitLimit));
+        end
+      end else begin
+        port_wait[p] = 0;
+      end
+    end
+  endtask
+
+  // Inputs change just after the falling edge, once the test thread has set
+  // up the cycle, and outputs are sampled just before the rising edge, where
+  // same-cycle grants have settled.
+  always begin
+    @(negedge clk);
+    #1;
+    drive_inputs();
+    #3;
+    if (in_reset) begin
+      for (int b = 0; b < Banks; b++) begin
+        if (bank_rd[b].valid !== 1'b0 || release_cell[b].valid !== 1'b0) begin
+          fail($sformatf("bank %0d read valid in reset", b));
+        end
+        expect_valid[b] = 1'b0;
+      end
+      for (int p = 0; p < Ports; p++) begin
+        for (int r = 0; r < 2; r++) granted_port[p][r] = 1'b0;
+        port_wait[p] = 0;
+      end
+      for (int c = 0; c < Chains; c++) granted_chain[c] = 1'b0;
+    end else begin
+      check_bank_reads();
+      check_grants();
+    end
+    cycle++;
+    if (cycle > cycle_limit) fail("watchdog expired");
+
+    // Granted requests leave, the rest age
+    for (int p = 0; p < Ports; p++) begin
+      for (int r = 0; r < 2; r++) begin
+        if (granted_port[p][r]) port_valid[p][r] = 1'b0;
+      end
+    end
+    for (int c = 0; c < Chains; c++) begin
+      if (granted_chain[c]) begin
+        chain_valid[c] = 1'b0;
+        chain_age[c]   = 0;
+      end else if (chain_valid[c]) begin
+        chain_age[c]++;
+      end
+    end
+  end
+
+  task automatic step();
+    @(negedge clk);
+  endtask
+
+  task automatic clear_requests();
+    for (int p = 0; p < Ports; p++) begin
+      for (int r = 0; r < 2; r++) begin
+        port_valid[p][r] = 1'b0;
+        port_req[p][r]   = '0;
+      end
+      port_wait[p] = 0;
+    end
+    for (int c = 0; c < Chains; c++) begin
+      chain_valid[c] = 1'b0;
+      chain_req[c]   = '0;
+      chain_age[c]   = 0;
+    end
+  endtask
+
+  task automatic apply_reset(input int unsigned cycles);
+    clear_requests();
+    rst_n    = 1'b0;
+    in_reset = 1'b1;
+    repeat (cycles) step();
+    rst_n = 1'b1;
+
+    // The unit may hold its own reset stage, so idle two more cycles
+    repeat (2) step();
+    in_reset = 1'b0;
+    for (int b = 0; b < Banks; b++) expect_valid[b] = 1'b0;
+  endtask
+
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) step();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Request policies
+  // ---------------------------------------------------------------------------
+
+  // Random traffic: each free request slot is refilled with some probability
+  task automatic refill_random(input int unsigned load_pct, input int unsigned urgent_pct,
+                               input int unsigned walker_pct, input int unsigned bank_span);
+    for (int p = 0; p < Ports; p++) begin
+      bit urgent;
+      urgent = ($urandom_range(99) < urgent_pct);
+      for (int r = 0; r < 2; r++) begin
+        if (port_valid[p][r]) begin
+          port_req[p][r].urgent = urgent;
+        end else if ($urandom_range(99) < load_pct) begin
+          port_valid[p][r] = 1'b1;
+          port_req[p][r]   = random_req(urgent, $urandom_range(bank_span - 1));
+        end
+      end
+    end
+    for (int c = 0; c < Chains; c++) begin
+      if (!chain_valid[c] && $urandom_range(99) < walker_pct) begin
+        chain_valid[c]    = 1'b1;
+        chain_req[c]      = random_req(1'b0, $urandom_range(Banks - 1));
+        chain_req[c].free = 1'b1;
+        chain_age[c]      = 0;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  // Every port alone on every bank, both request slots
+  task automatic test_basic();
+    for (int p = 0; p < Ports; p++) begin
+      for (int b = 0; b < Banks; b++) begin
+        int r;
+        r = (p + b) % 2;
+        port_valid[p][r] = 1'b1;
+        port_req[p][r] = random_req(1'($urandom), b);
+        step();
+        if (!granted_port[p][r])
+          fail($sformatf("lone request of port %0d bank %0d not granted", p, b));
+      end
+    end
+    idle(2);
+    if (total_grants != Ports * Banks) fail("grant count differs from requests");
+  endtask
+
+  // Request 0 goes before request 1 when nothing else competes
+  task automatic test_request_order();
+    for (int trial = 0; trial < 64; trial++) begin
+      int p;
+      int bank0;
+      int bank1;
+      bit urgent;
+      p                = $urandom_range(Ports - 1);
+      bank0            = $urandom_range(Banks - 1);
+      bank1            = (bank0 + 1 + $urandom_range(Banks - 2)) % Banks;
+      urgent           = 1'($urandom);
+      port_valid[p][0] = 1'b1;
+      port_valid[p][1] = 1'b1;
+      port_req[p][0]   = random_req(urgent, bank0);
+      port_req[p][1]   = random_req(urgent, bank1);
+      step();
+      if (!granted_port[p][0]) fail($sformatf("port %0d request 0 not granted first", p));
+      step();
+      if (!granted_port[p][1]) fail($sformatf("port %0d request 1 not granted after request 0", p));
+      idle(1);
+    end
+  endtask
+
+  // All ports on one bank: one grant per cycle, each port once
+  task automatic test_bank_conflict();
+    for (int round = 0; round < 8; round++) begin
+      int bank;
+      int served;
+      bank = $urandom_range(Banks - 1);
+      for (int p = 0; p < Ports; p++) begin
+        port_valid[p][0] = 1'b1;
+        port_req[p][0]   = random_req(1'b0, bank);
+      end
+      served = 0;
+      for (int c = 0; c < Ports; c++) begin
+        int grants;
+        step();
+        grants = 0;
+        for (int p = 0; p < Ports; p++) grants += int'(granted_port[p][0]);
+        if (grants != 1)
+          fail($sformatf("bank %0d gave %0d grants with %0d waiting", bank, grants, Ports - served
+               ));
+        served += grants;
+      end
+      for (int p = 0; p < Ports; p++) begin
+        if (port_valid[p][0]) fail($sformatf("port %0d not served in %0d cycles", p, Ports));
+      end
+      idle(1);
+    end
+  endtask
+
+  // Urgent requests against a crowd of non-urgent ones on the same banks
+  task automatic test_urgent();
+    check_port_wait = 1'b0;
+    for (int c = 0; c < 2000; c++) begin
+      for (int p = 0; p < Ports; p++) begin
+        for (int r = 0; r < 2; r++) begin
+          if (!port_valid[p][r] && $urandom_range(99) < 70) begin
+            port_valid[p][r] = 1'b1;
+            port_req[p][r]   = random_req(1'b0, $urandom_range(3));
+          end
+        end
+      end
+      if ($urandom_range(99) < 30) begin
+        int p;
+        p = $urandom_range(Ports - 1);
+        for (int r = 0; r < 2; r++) begin
+          port_valid[p][r] = 1'b1;
+          port_req[p][r]   = random_req(1'b1, $urandom_range(3));
+        end
+      end
+      step();
+    end
+    if (urgent_contests == 0) fail("no urgent request met contention");
+  endtask
+
+  // Walker alone on banks no port wants
+  task automatic test_walker_idle();
+    for (int c = 0; c < 500; c++) begin
+      for (int p = 0; p < Ports; p++) begin
+        if (!port_valid[p][0] && $urandom_range(99) < 60) begin
+          port_valid[p][0] = 1'b1;
+          port_req[p][0]   = random_req(1'($urandom), $urandom_range(Banks / 2 - 1));
+        end
+      end
+      for (int w = 0; w < Chains; w++) begin
+        if (!chain_valid[w] && $urandom_range(99) < 70) begin
+          chain_valid[w]    = 1'b1;
+          chain_req[w]      = random_req(1'b0, Banks / 2 + $urandom_range(Banks / 2 - 1));
+          chain_req[w].free = 1'b1;
+        end
+      end
+      step();
+    end
+    if (walker_grants == 0) fail("walker never granted");
+  endtask
+
+  // Walker behind a bank that non-urgent ports keep busy
+  task automatic test_walker_age();
+    for (int round = 0; round < 10; round++) begin
+      int bank;
+      int waited;
+      bank              = $urandom_range(Banks - 1);
+      chain_valid[0]    = 1'b1;
+      chain_req[0]      = random_req(1'b0, bank);
+      chain_req[0].free = 1'b1;
+      chain_age[0]      = 0;
+      waited            = 0;
+      while (chain_valid[0]) begin
+        for (int p = 0; p < Ports; p++) begin
+          if (!port_valid[p][0]) begin
+            port_valid[p][0] = 1'b1;
+            port_req[p][0]   = random_req(1'b0, bank);
+          end
+        end
+        step();
+        if (chain_valid[0]) waited++;
+        if (waited > WalkerAge)
+          fail($sformatf("walker waited %0d cycles on bank %0d", waited, bank));
+      end
+      clear_requests();
+      idle(2);
+    end
+    if (aged_walker_wins == 0) fail("walker never had to win by age");
+
+    // Urgent ports keep the bank from an aged walker
+    begin
+      int bank;
+      bank              = $urandom_range(Banks - 1);
+      chain_valid[0]    = 1'b1;
+      chain_req[0]      = random_req(1'b0, bank);
+      chain_req[0].free = 1'b1;
+      chain_age[0]      = 0;
+      for (int c = 0; c < 3 * WalkerAge; c++) begin
+        for (int p = 0; p < Ports; p++) begin
+          if (!port_valid[p][0]) begin
+            port_valid[p][0] = 1'b1;
+            port_req[p][0]   = random_req(1'b1, bank);
+          end
+        end
+        step();
+        if (granted_chain[0]) fail("aged walker won over urgent ports");
+      end
+      clear_requests();
+      idle(2);
+    end
+  endtask
+
+  // Heavy contention at one urgency level, every port served within the bound
+  task automatic test_fairness();
+    check_port_wait = 1'b1;
+    for (int c = 0; c < 4000; c++) begin
+      refill_random(90, (c < 2000) ? 0 : 100, 0, 3);
+      step();
+    end
+  endtask
+
+  task automatic test_random();
+    check_port_wait = 1'b0;
+    for (int c = 0; c < 20000; c++) begin
+      refill_random($urandom_range(20, 90), $urandom_range(0, 40), 30, Banks);
+      step();
+    end
+    if (walker_grants == 0 || total_grants < 20000) fail("random traffic too thin");
+  endtask
+
+  task automatic test_reset();
+    check_port_wait = 1'b0;
+    for (int round = 0; round < 4; round++) begin
+      for (int c = 0; c < 500 + $urandom_range(200); c++) begin
+        refill_random(70, 20, 30, Banks);
+        step();
+      end
+      apply_reset(1 + $urandom_range(4));
+      for (int c = 0; c < 300; c++) begin
+        refill_random(70, 20, 30, Banks);
+        step();
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  task automatic run_one(input string name);
+    test_name        = name;
+    cycle            = 0;
+    cycle_limit      = 100000;
+    total_grants     = 0;
+    walker_grants    = 0;
+    aged_walker_wins = 0;
+    urgent_contests  = 0;
+    check_port_wait  = 1'b0;
+    apply_reset(4);
+    case (name)
+      "basic":         test_basic();
+      "request_order": test_request_order();
+      "bank_conflict": test_bank_conflict();
+      "urgent":        test_urgent();
+      "walker_idle":   test_walker_idle();
+      "walker_age":    test_walker_age();
+      "fairness":      test_fairness();
+      "random":        test_random();
+      "reset":         test_reset();
+      default:         fail("unknown test");
+    endcase
+    clear_requests();
+    idle(3);
+    $display("TEST %s PASS", name);
+  endtask
+
+  initial begin
+    string names[$];
+    string name;
+    names = '{
+        "basic",
+        "request_order",
+        "bank_conflict",
+        "urgent",
+        "walker_idle",
+        "walker_age",
+        "fairness",
+        "random",
+        "reset"
+    };
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("test=%s", name)) name = "all";
+    trace = $test$plusargs("trace");
+    rst_n    = 1'b0;
+    in_reset = 1'b1;
+    clear_requests();
+    cycle_limit = 1000;
+    @(negedge clk);
+    if (name == "all") begin
+      foreach (names[i]) run_one(names[i]);
+    end else begin
+      run_one(name);
+    end
+    $finish;
+  end
+
+endmodule

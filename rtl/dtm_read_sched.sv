@@ -1,0 +1,338 @@
+// =============================================================================
+// dtm_read_sched.sv : per-bank read arbitration for egress and walker
+// =============================================================================
+
+module dtm_read_sched #(
+    parameter  dtm_pkg::cfg_t CFG       = dtm_pkg::FULL_CFG,
+    parameter  type           rd_req_t  = logic,
+    parameter  type           bank_rd_t = logic,
+    parameter  type           release_t = logic,
+    localparam int unsigned   Ports     = CFG.ports,
+    localparam int unsigned   Banks     = CFG.banks,
+    localparam int unsigned   Chains    = dtm_pkg::WALK_CHAINS
+) (
+    input  logic     clk,
+    input  logic     rst_n,
+    input  logic     rd_req_valid[ Ports][2],
+    input  rd_req_t  rd_req      [ Ports][2],
+    output logic     rd_gnt      [ Ports][2],
+    input  logic     wk_req_valid[Chains],
+    input  rd_req_t  wk_req      [Chains],
+    output logic     wk_gnt      [Chains],
+    output bank_rd_t bank_rd     [ Banks],
+    output release_t release_cell[ Banks]
+);
+
+  localparam int unsigned PortW = dtm_pkg::port_w(CFG);
+  localparam int unsigned BankW = dtm_pkg::bank_w(CFG);
+  localparam int unsigned ChainW = (Chains <= 2) ? 1 : $clog2(Chains);
+  localparam int unsigned WalkerPatience = 16;
+  localparam int unsigned AgeW = $clog2(WalkerPatience + 1);
+
+  // ---------------------------------------------------------------------------
+  // Walker ageing
+  // ---------------------------------------------------------------------------
+
+  logic [  AgeW-1:0] walk_age [Chains];
+  logic [Chains-1:0] walk_old;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < Chains; i++) begin
+        walk_age[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < Chains; i++) begin
+        if (!wk_req_valid[i] || wk_gnt[i]) begin
+          walk_age[i] <= '0;
+        end else if (!walk_old[i]) begin
+          walk_age[i] <= walk_age[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < Chains; i++) begin
+      walk_old[i] = (walk_age[i] == AgeW'(WalkerPatience));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bank pickers
+  // ---------------------------------------------------------------------------
+  // Port requests come in two levels, urgent and plain. An aged walker request
+  // sits between them, and a fresh one below both.
+
+  logic [ Ports-1:0] port_onehot[Banks];
+  logic [ PortW-1:0] port_idx   [Banks];
+  logic              port_valid [Banks];
+  logic              port_second[Banks];
+  logic [Chains-1:0] walk_onehot[Banks];
+  logic [ChainW-1:0] walk_idx   [Banks];
+  logic              walk_valid [Banks];
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    logic [ Ports-1:0] first_req;
+    logic [ Ports-1:0] first_urgent;
+    logic [ Ports-1:0] second_req;
+    logic [ Ports-1:0] second_urgent;
+    logic [ Ports-1:0] level_first;
+    logic [ Ports-1:0] level_ports;
+    logic [ Ports-1:0] upper_ports;
+    logic [ Ports-1:0] rr_onehot;
+    logic [ PortW-1:0] next_port;
+    logic [Chains-1:0] walk_req;
+    logic [Chains-1:0] walk_level;
+    logic              any_urgent;
+    logic              any_port;
+    logic              walk_first;
+
+    // Requests for this bank
+    always_comb begin
+      for (int p = 0; p < Ports; p++) begin
+        first_req[p]     = rd_req_valid[p][0] && (rd_req[p][0].addr.bank == BankW'(b));
+        second_req[p]    = rd_req_valid[p][1] && (rd_req[p][1].addr.bank == BankW'(b));
+        first_urgent[p]  = first_req[p] && rd_req[p][0].urgent;
+        second_urgent[p] = second_req[p] && rd_req[p][1].urgent;
+      end
+      for (int i = 0; i < Chains; i++) begin
+        walk_req[i] = wk_req_valid[i] && (wk_req[i].addr.bank == BankW'(b));
+      end
+    end
+
+    // Priority level
+    assign any_urgent  = |{first_urgent, second_urgent};
+    assign any_port    = |{first_req, second_req};
+    assign walk_first  = !any_urgent && ((walk_req & walk_old) != '0);
+    assign level_first = any_urgent ? first_urgent : first_req;
+    assign level_ports = any_urgent ? (first_urgent | second_urgent) : (first_req | second_req);
+
+    // Round robin from next_port
+    always_comb begin
+      for (int p = 0; p < Ports; p++) begin
+        upper_ports[p] = level_ports[p] && (PortW'(p) >= next_port);
+      end
+    end
+
+    assign rr_onehot = (upper_ports != '0) ? (upper_ports & ~(upper_ports - 1'b1))
+                                           : (level_ports & ~(level_ports - 1'b1));
+
+    assign port_valid[b] = any_port && !walk_first;
+    assign port_onehot[b] = port_valid[b] ? rr_onehot : '0;
+    assign port_second[b] = ((rr_onehot & level_first) == '0);
+
+    always_comb begin
+      port_idx[b] = '0;
+      for (int p = 0; p < Ports; p++) begin
+        if (rr_onehot[p]) begin
+          port_idx[b] = PortW'(p);
+        end
+      end
+    end
+
+    // The pointer moves past every pick, also one that the port resolution
+    // drops, so a port that keeps losing there cannot hold this bank.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        next_port <= '0;
+      end else if (port_valid[b]) begin
+        next_port <= (port_idx[b] == PortW'(Ports - 1)) ? '0 : port_idx[b] + 1'b1;
+      end
+    end
+
+    // Walker pick, aged chains first, then lowest index
+    assign walk_level     = walk_first ? (walk_req & walk_old) : walk_req;
+    assign walk_valid[b]  = walk_first || (!any_port && (walk_req != '0));
+    assign walk_onehot[b] = walk_valid[b] ? (walk_level & ~(walk_level - 1'b1)) : '0;
+
+    always_comb begin
+      walk_idx[b] = '0;
+      for (int i = 0; i < Chains; i++) begin
+        if (walk_onehot[b][i]) begin
+          walk_idx[b] = ChainW'(i);
+        end
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_port_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) port_valid[b] |-> $onehot(port_onehot[b]))
+    else $error("port pick not one-hot");
+    a_urgent_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_valid[b] && any_urgent |->
+        (port_second[b] ? second_urgent[port_idx[b]] : first_urgent[port_idx[b]]))
+    else $error("plain request picked over an urgent one");
+    a_walk_yields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        walk_valid[b] && any_port |-> !any_urgent && (walk_onehot[b] & walk_old) != '0)
+    else $error("walker took a port bank without ageing");
+`endif
+  end
+
+  // ---------------------------------------------------------------------------
+  // One grant per port
+  // ---------------------------------------------------------------------------
+  // A port picked by two banks keeps its request 0. The bank that picked its
+  // request 1 stays idle for the cycle.
+
+  logic [ Ports-1:0] picked_first;
+  logic [ Ports-1:0] picked_second;
+  logic [Chains-1:0] walk_granted;
+  logic              bank_port_win [Banks];
+
+  always_comb begin
+    picked_first  = '0;
+    picked_second = '0;
+    walk_granted  = '0;
+    for (int b = 0; b < Banks; b++) begin
+      if (port_second[b]) begin
+        picked_second |= port_onehot[b];
+      end else begin
+        picked_first |= port_onehot[b];
+      end
+      walk_granted |= walk_onehot[b];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      rd_gnt[p][0] = picked_first[p];
+      rd_gnt[p][1] = picked_second[p] && !picked_first[p];
+    end
+    for (int i = 0; i < Chains; i++) begin
+      wk_gnt[i] = walk_granted[i];
+    end
+    for (int b = 0; b < Banks; b++) begin
+      bank_port_win[b] = port_valid[b] && (!port_second[b] || !picked_first[port_idx[b]]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bank read and release registers
+  // ---------------------------------------------------------------------------
+
+  logic    bank_valid_q [Banks];
+  logic    bank_walker_q[Banks];
+  logic    [PortW-1:0] bank_port_q[Banks];
+  rd_req_t bank_req_q   [Banks];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < Banks; b++) begin
+        bank_valid_q[b] <= 1'b0;
+      end
+    end else begin
+      for (int b = 0; b < Banks; b++) begin
+        bank_valid_q[b] <= bank_port_win[b] || walk_valid[b];
+      end
+    end
+  end
+
+  // A walker read carries its chain index in the port field.
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < Banks; b++) begin
+      bank_walker_q[b] <= !bank_port_win[b];
+      if (bank_port_win[b]) begin
+        bank_port_q[b] <= port_idx[b];
+        bank_req_q[b]  <= rd_req[port_idx[b]][port_second[b]];
+      end else begin
+        bank_port_q[b] <= PortW'(walk_idx[b]);
+        bank_req_q[b]  <= wk_req[walk_idx[b]];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      bank_rd[b]                 = '0;
+      bank_rd[b].valid           = bank_valid_q[b];
+      bank_rd[b].walker          = bank_walker_q[b];
+      bank_rd[b].port            = bank_port_q[b];
+      bank_rd[b].tag             = bank_req_q[b].tag;
+      bank_rd[b].row             = bank_req_q[b].addr.row;
+      bank_rd[b].free            = bank_req_q[b].free;
+      bank_rd[b].src             = bank_req_q[b].src;
+      bank_rd[b].pg              = bank_req_q[b].pg;
+      bank_rd[b].tc              = bank_req_q[b].tc;
+
+      release_cell[b]            = '0;
+      release_cell[b].valid      = bank_valid_q[b];
+      release_cell[b].buf_cell   = bank_req_q[b].free;
+      release_cell[b].queue_cell = !bank_walker_q[b];
+      release_cell[b].src        = bank_req_q[b].src;
+      release_cell[b].pg         = bank_req_q[b].pg;
+      release_cell[b].dst        = bank_port_q[b];
+      release_cell[b].tc         = bank_req_q[b].tc;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  logic [Ports+Chains-1:0] grant_bank_hits[Banks];
+  logic [       Banks-1:0] bank_granted;
+  logic                    checks_armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_armed <= 1'b0;
+    end else begin
+      checks_armed <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      grant_bank_hits[b] = '0;
+    end
+    for (int p = 0; p < Ports; p++) begin
+      for (int r = 0; r < 2; r++) begin
+        if (rd_gnt[p][r]) begin
+          grant_bank_hits[rd_req[p][r].addr.bank][p] = 1'b1;
+        end
+      end
+    end
+    for (int i = 0; i < Chains; i++) begin
+      if (wk_gnt[i]) begin
+        grant_bank_hits[wk_req[i].addr.bank][Ports+i] = 1'b1;
+      end
+    end
+    for (int b = 0; b < Banks; b++) begin
+      bank_granted[b] = (grant_bank_hits[b] != '0);
+    end
+  end
+
+  for (genvar p = 0; p < Ports; p++) begin : g_port_checks
+    a_one_per_port :
+    assert property (@(posedge clk) disable iff (!rst_n) !(rd_gnt[p][0] && rd_gnt[p][1]))
+    else $error("two grants to one port");
+    for (genvar r = 0; r < 2; r++) begin : g_req
+      a_grant_valid :
+      assert property (@(posedge clk) disable iff (!rst_n) rd_gnt[p][r] |-> rd_req_valid[p][r])
+      else $error("grant without request");
+    end
+  end
+
+  for (genvar i = 0; i < Chains; i++) begin : g_walk_checks
+    a_walk_grant_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) wk_gnt[i] |-> wk_req_valid[i])
+    else $error("walker grant without request");
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank_checks
+    a_one_per_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_bank_hits[b]))
+    else $error("two grants to one bank");
+    a_bank_rd_follows :
+    assert property (@(posedge clk) disable iff (!rst_n) checks_armed |-> bank_rd[b].valid == $past(
+        bank_granted[b]
+    ))
+    else $error("bank read does not match the grants");
+  end
+`endif
+
+endmodule
