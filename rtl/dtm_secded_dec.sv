@@ -81,7 +81,7 @@ module dtm_secded_dec #(
     end
   end
 
-  assign check_hit  = $onehot(syndrome);
+  assign check_hit  = (syndrome != '0) && ((syndrome & (syndrome - 1'b1)) == '0);
   assign odd_weight = ^syndrome;
   assign data       = code[DataW-1:0] ^ flip;
   assign sbe        = (flip != '0) || check_hit;
