@@ -1,0 +1,56 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_tests.sh : run the listed simulations in parallel and summarize
+# =============================================================================
+# Usage: run_tests.sh LIST BUILD_DIR JOBS
+# A list line is: <name> <binary under BUILD_DIR> +test=<test> [plusargs...]
+# A run passes when it exits 0 and prints "TEST <test> PASS". Runs named in
+# dv/known_failures.list are run and reported, but do not fail the run.
+set -u
+list=$1
+build=$2
+jobs=${3:-4}
+logs=$build/logs
+mkdir -p "$logs"
+
+run_one() {
+  local name=$1 binary=$2
+  shift 2
+  local log=$logs/$name.log
+  local start=$SECONDS
+  local test
+  test=$(printf '%s\n' "$@" | sed -n 's/^+test=//p')
+  timeout 1500 "$build/$binary" "$@" +verilator+rand+reset+2 >"$log" 2>&1
+  local code=$?
+  if [ $code -eq 0 ] && grep -q "^TEST ${test:-$name} PASS" "$log"; then
+    echo "pass $name $((SECONDS - start))s"
+  else
+    echo "FAIL $name $((SECONDS - start))s (exit $code, log $log)"
+  fi
+}
+export -f run_one
+export logs build
+
+results=$(grep -v '^\s*#' "$list" | grep -v '^\s*$' |
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _)
+echo "$results" | sort -k2
+
+known=$(grep -v '^\s*#' dv/known_failures.list 2>/dev/null | awk '{print $1}')
+passed=0
+failed=0
+expected=0
+while read -r status name _; do
+  [ -n "$name" ] || continue
+  if [ "$status" = pass ]; then
+    passed=$((passed + 1))
+  elif echo "$known" | grep -qx "$name"; then
+    expected=$((expected + 1))
+    echo "known failure, listed in the README: $name"
+  else
+    failed=$((failed + 1))
+  fi
+done <<<"$results"
+
+echo "known failures: $expected"
+echo "tests: $passed passed, $failed failed"
+[ $passed -gt 0 ] && [ $failed -eq 0 ]
