@@ -64,8 +64,7 @@ endfunction
 // Tests one frame against counters moved by delta cells (and delta_descs
 // descriptors). Returns the failing rules as a reason mask, zero when it fits.
 function automatic logic [7:0] model_fit(input adm_req_t request, input int delta,
-                                         input int delta_descs, output bit in_min,
-                                         output bit on_edge);
+                                         input int delta_descs, output bit on_edge);
   int         n;
   int         i;
   int         g;
@@ -101,9 +100,8 @@ function automatic logic [7:0] model_fit(input adm_req_t request, input int delt
             (!lossless && (queue_used + n == queue_limit)) ||
             (!lossless && (slice_used + 1 == int'(cfg.slice_desc_limit)));
 
-  in_min = (min_used + n <= int'(cfg.pg_min[g]));
   reasons = '0;
-  if (in_min) return reasons;
+  if (min_used + n <= int'(cfg.pg_min[g])) return reasons;
   if (shared_used + n > pg_limit) begin
     reasons[DROP_SHARED] = 1'b1;
     if (lossless) reasons[DROP_LOSSLESS] = 1'b1;
@@ -115,7 +113,6 @@ endfunction
 
 function automatic decision_t model_decide(input adm_req_t request);
   decision_t       decision;
-  bit              in_min;
   bit              edge_unused;
   logic      [7:0] hard;
   logic      [7:0] easy;
@@ -129,12 +126,12 @@ function automatic decision_t model_decide(input adm_req_t request);
     return decision;
   end
 
-  decision.reasons = model_fit(request, 0, 0, in_min, decision.on_edge);
+  decision.reasons = model_fit(request, 0, 0, decision.on_edge);
   decision.accept = (decision.reasons == '0);
 
   // Within the slack the outcome may go either way
-  hard = model_fit(request, int'(SlackCells), int'(SlackDescs), in_min, edge_unused);
-  easy = model_fit(request, -int'(SlackCells), -int'(SlackDescs), in_min, edge_unused);
+  hard = model_fit(request, int'(SlackCells), int'(SlackDescs), edge_unused);
+  easy = model_fit(request, -int'(SlackCells), -int'(SlackDescs), edge_unused);
   decision.near_edge = ((hard == '0) != (easy == '0));
   return decision;
 endfunction

@@ -244,14 +244,16 @@ module tb_qm_slice;
           end
         end
         if (found < 0) begin
+          int unsigned seen_seq;
+          int unsigned head_seq;
+          seen_seq = deq_desc[k].seq;
+          head_seq = queue_list[q][0].desc.seq;
           fail($sformatf(
-               "port %0d class %0d delivered src %0d seq %0d, not a head (first src %0d seq %0d)",
+               "port %0d class %0d delivered seq %0d, queue head seq %0d",
                k,
                deq_prev_tc[k],
-               deq_desc[k].src,
-               deq_desc[k].seq,
-               queue_list[q][0].desc.src,
-               queue_list[q][0].desc.seq
+               seen_seq,
+               head_seq
                ));
         end
         if (deq_desc[k].len != LEN_W'(deq_prev_len[k])) begin

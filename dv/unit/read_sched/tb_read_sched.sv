@@ -139,7 +139,7 @@ module tb_read_sched;
         want = expect_rd[b];
         if (seen.walker !== want.walker || seen.row !== want.row || seen.free !== want.free ||
             seen.src !== want.src || seen.pg !== want.pg || seen.tc !== want.tc ||
-            seen.tag !== want.tag || (!want.walker && seen.port !== want.port)) begin
+            seen.tag !== want.tag || seen.port !== want.port) begin
           fail($sformatf(
                "bank_rd[%0d] walker %0b port %0d row %0d tag %0d free %0b, expected %0b %0d %0d %0d %0b",
                b,
@@ -175,8 +175,8 @@ module tb_read_sched;
                want.pg
                ));
         end
-        if (!want.walker && (release_cell[b].dst !== want.port || release_cell[b].tc !== want.tc))
-        begin
+        if (release_cell[b].dst !== want.port ||
+            (!want.walker && release_cell[b].tc !== want.tc)) begin
           fail($sformatf(
                "release_cell[%0d] queue %0d/%0d, expected %0d/%0d",
                b,
@@ -246,6 +246,22 @@ module tb_read_sched;
       end
     end
 
+    // Among chains on one bank, aged chains first, then the lowest index
+    for (int c = 0; c < Chains; c++) begin
+      if (!granted_chain[c]) continue;
+      for (int other = 0; other < Chains; other++) begin
+        bit other_aged;
+        bit this_aged;
+        if (other == c || !chain_valid[other]) continue;
+        if (chain_req[other].addr.bank != chain_req[c].addr.bank) continue;
+        other_aged = (chain_age[other] >= WalkerAge);
+        this_aged  = (chain_age[c] >= WalkerAge);
+        if ((other_aged && !this_aged) || (other_aged == this_aged && other < c)) begin
+          fail($sformatf("walker chain %0d granted ahead of chain %0d on one bank", c, other));
+        end
+      end
+    end
+
     // Urgent ports that got nothing must not lose their bank to a lesser request
     for (int p = 0; p < Ports; p++) begin
       if (port_got[p]) continue;
@@ -301,6 +317,7 @@ module tb_read_sched;
         request = chain_req[bank_owner[b]-Ports];
         walker_grants++;
         expect_rd[b].walker = 1'b1;
+        expect_rd[b].port   = PortW'(bank_owner[b] - Ports);
         expect_rd[b].tag    = request.tag;
         expect_rd[b].row    = request.addr.row;
         expect_rd[b].free   = request.free;
