@@ -68,3 +68,11 @@ test: sim
 
 clean:
 	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Mutants: deliberate one-line faults, each run on a copy against its tests
+# -----------------------------------------------------------------------------
+
+.PHONY: mutants
+mutants:
+	dv/mutants/run.sh
