@@ -24,7 +24,8 @@ run_mutant() {
   copy=$root/build/mutants/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  (cd "$root" && tar cf - rtl dv sw syn Makefile) | tar xf - -C "$copy"
+  # Copy the committed sources, so edits in the work tree do not leak in
+  git -C "$root" archive HEAD rtl dv sw syn Makefile | tar xf - -C "$copy"
 
   # Apply the fault where the line still reads as drawn. A line that moved is
   # found again by its text when that text is unique in the file.
