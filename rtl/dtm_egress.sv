@@ -49,6 +49,8 @@ module dtm_egress #(
   localparam int unsigned DescDepth = 4;
   localparam int unsigned DescCountW = $clog2(DescDepth + 1);
   localparam int unsigned MaxInFlight = 4;
+  localparam int unsigned MaxChosen = 6;
+  localparam int unsigned ChosenW = $clog2(MaxChosen + 1) + 1;
 
   typedef logic [AddrW-1:0] addr_t;
 
@@ -107,14 +109,6 @@ module dtm_egress #(
   );
 
   assign desc_count_next = desc_count + DescCountW'(deq_desc_valid) - DescCountW'(desc_pop);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      egr_ready <= 1'b0;
-    end else begin
-      egr_ready <= (desc_count_next <= DescCountW'(DescDepth - 2));
-    end
-  end
 
   // Packet fields of the queue head
   packet_t             desc_packet;
@@ -521,6 +515,44 @@ module dtm_egress #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Chosen packets and egr_ready
+  // ---------------------------------------------------------------------------
+  // A packet counts from its descriptor until its first beat is transferred.
+  // No chosen packet is dropped before it starts, because an underrun can only
+  // cut a frame that has already begun.
+
+  logic               output_in_frame;
+  logic               frame_started;
+  logic [ChosenW-1:0] chosen_count;
+  logic [ChosenW-1:0] chosen_count_next;
+
+  assign frame_started = m_axis_tvalid && m_axis_tready && !output_in_frame;
+  assign chosen_count_next = chosen_count + ChosenW'(deq_desc_valid) - ChosenW'(frame_started);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      output_in_frame <= 1'b0;
+    end else if (m_axis_tvalid && m_axis_tready) begin
+      output_in_frame <= !m_axis_tlast;
+    end
+  end
+
+  // Two places are kept free below the bound. One covers a dequeue the
+  // scheduler may already have in flight, the other the dequeue it can decide
+  // while egr_ready is high. The descriptor queue term is still needed while
+  // the older engine reads a packet that has already started.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chosen_count <= '0;
+      egr_ready    <= 1'b0;
+    end else begin
+      chosen_count <= chosen_count_next;
+      egr_ready    <= (chosen_count_next <= ChosenW'(MaxChosen - 2)) &&
+                      (desc_count_next <= DescCountW'(DescDepth - 2));
+    end
+  end
+
   // Cut-through progress, multicast and the cell tag are not used yet
   logic unused_progress;
   logic unused_inputs;
@@ -631,6 +663,21 @@ module dtm_egress #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !in_frame && !discarding && reserved_count != '0 |-> head_meta.sop)
   else $error("port %0d: frame does not start at a first cell", PORT);
+  a_frame_continues :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_frame && !discarding && beat_idx == '0 && reserved_count != '0 |-> !head_meta.sop)
+  else $error("port %0d: first cell of a packet inside a frame", PORT);
+  a_chosen_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) chosen_count <= ChosenW'(MaxChosen))
+  else $error("port %0d: more than %0d chosen packets not started", PORT, MaxChosen);
+  a_chosen_start :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_started |-> chosen_count != '0)
+  else $error("port %0d: frame start without a chosen packet", PORT);
+  a_chosen_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_empty && !engine_active[0] && !engine_active[1] && reserved_count == '0 &&
+      !stage_valid && !m_axis_tvalid |-> chosen_count == '0)
+  else $error("port %0d: chosen packet count left over with the port empty", PORT);
   a_pop_filled :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_ready)
   else $error("port %0d: pop of an empty slot", PORT);
