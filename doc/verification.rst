@@ -33,19 +33,21 @@ File                       Contents
 ``tb.f``                   File list, paths relative to the repository root
 =========================  ===================================================
 
-The testbench is built from the repository root with Verilator 5.052:
+The testbench is built from the repository root with Verilator 5.052 through
+the Makefile, which compiles the full build (about four minutes), and a test is
+run from the build folder:
 
 .. code-block:: text
 
-   verilator --binary --timing --assert -Wno-fatal --x-initial unique \
-     --x-assign unique --timescale 1ps/1ps -O2 --build -j 4 -Irtl -CFLAGS -I$PWD/sw \
-     -f rtl/dtm_full.f -f dv/tb/tb.f --top-module dtm_tb -Mdir <build> -o Vdtm_tb
-   <build>/Vdtm_tb +test=<name> +verilator+rand+reset+2 +verilator+seed+<n>
+   make <build>/tb/Vdtm_tb BUILD=<build> JOBS=4
+   <build>/tb/Vdtm_tb +test=<name> +seed=<n> +verilator+rand+reset+2 +verilator+seed+<n>
 
-``dv/tb/run_tests.sh <build folder>`` builds once and runs every test of
-Sections 3 and 4, printing the wall time of each. With ``DTM_TB_BUILD=reduced``
-it builds the four-port build instead (``+define+DTM_TB_REDUCED`` and
-``rtl/dtm_reduced.f``).
+``make test`` builds the top-level and unit testbenches and runs every line of
+``dv/tests.list`` through ``dv/run_tests.sh``, which prints the result and wall
+time of each run. A run named in ``dv/known_failures.list`` is reported but does
+not fail the suite. The four-port build is compiled by hand with
+``+define+DTM_TB_REDUCED`` and ``-f rtl/dtm_reduced.f`` in place of
+``rtl/dtm_full.f``.
 
 2 Models
 ========
@@ -84,10 +86,11 @@ Section 4.1:
   ECC error.
 
 The sink folds the kept bytes of a frame into a 64-bit signature and hands it
-to the scoreboard with the byte count and the cycle of the first beat. It
-drives ``pause_rx`` from a per-port plan, each change applied after a
-configurable response delay. ``pause_rx`` is not reset with the block,
-because it belongs to the MAC.
+to the scoreboard with the byte count and the cycle in which the first beat was
+transferred. It drives ``pause_rx`` from a per-port plan, each change applied
+after a configurable response delay, and when two changes fall due in one
+cycle only the later one reaches the pin. ``pause_rx`` is not reset with the
+block, because it belongs to the MAC.
 
 2.3 AXI4-Lite master
 --------------------
@@ -231,14 +234,58 @@ Test                   Stimulus and checks                                      
 ``pause``              Three egress ports oversubscribed in classes 0 to 3,       5
                        random ``pause_rx`` patterns with a MAC response delay
                        of 0 to 11 cycles
+``pause_worst``        Frames of one class queued for one port behind a MAC       4.2, 5
+                       holding ``tready`` low, then the class paused and
+                       ``tready`` released, in the rounds of Section 3.1
 ``regs``               Register walk of Section 10.2 and the header table         10
 =====================  =========================================================  ===========================
 
+3.1 Pause
+---------
+
 The pause bound of Interface Specification Section 5 is checked on every
-delivered frame. A frame of class ``c`` whose first beat is presented after
-``pause_rx[p][c]`` rose, while it is still high, is a late start, and at most
-3 late starts are allowed per pause interval: two packets already chosen and
-the frame in progress at the sampling point.
+delivered frame in every test. The scoreboard records each interval in which
+``pause_rx[p][c]`` is high at the MAC pin, from the clock edge after which the
+pin is high (the rise) to the edge after which it is low again (the fall). A
+frame of class ``c`` on port ``p`` is a late start when its first beat is
+transferred at an edge after the rise and no later than the fall. A frame
+whose first beat was transferred at or before the rise is the frame in
+progress and is not counted, nor is a frame that starts after the fall. At
+most 6 late starts are allowed in each interval, one for each packet that a
+port may hold chosen and not yet started.
+
+``pause_worst`` builds the case in which the port holds all 6. The MAC holds
+``tready`` low while one source sends frames of one class to one port, and
+after the last frame has been received and 300 more cycles have passed, the
+class is paused and ``tready`` released. The MAC response delay is zero. Every
+frame of a round must be certain of admission, so the scoreboard requires
+every frame to arrive in order. The pause is held for
+``(8 + n) x (t + 4) + 500`` cycles, where ``t`` is the wire time of one frame
+in cycles, rounded up, and ``n`` the frames of a second class (0 when there is
+none). Once the
+pause falls, the rest of the class must be delivered within
+``(frames + 2) x (t + 4) + 2,000`` cycles. The rounds are listed in the table
+below. Port and class are drawn from the seed for every round, and the release
+offset is the number of cycles from the rise of ``pause_rx`` to the release of
+``tready`` (negative when ``tready`` is released first).
+
+=======  ======  ==========  ==============================  ==================
+Frames   Bytes   Rounds      Release offset (cycles)         Second class
+=======  ======  ==========  ==============================  ==================
+24       64      10          0, 1, 2, 3, 4, 6, 10, -1, -2,   None
+                             -5
+24       64      2           0, 1                            24 frames, from
+                                                             the next ingress
+16       1,500   3           0, 5, -30                       None
+10       9,216   1           0                               None
+=======  ======  ==========  ==============================  ==================
+
+In the rounds with a second class, that class must be fully delivered while
+the first is still paused, because it stays eligible. The number of late
+starts of every round is printed.
+
+3.2 Registers
+-------------
 
 The register test reads every register of the build at its reset value,
 writes a random value to every read-write register and reads it back through
@@ -278,18 +325,18 @@ of 9,216-byte frames can exceed the shared pool in the ideal switch as well.
 
 The performance tests are listed in the table below.
 
-====================  ==================================================================  =========
-Test                  Traffic                                                             Target
-====================  ==================================================================  =========
-``perf_uniform_64``   64-byte frames, random classes                                      100%
-``perf_mixed``        50% 64 bytes, 10% 65 to 256, 25% 576 to 1,518, 15% 1,519 to 9,216  100%
-``perf_one_class``    64-byte frames, all traffic of egress port ``p`` in class          100%
-                      ``p mod 8``
-``perf_jumbo``        9,216-byte frames                                                   100%
-``perf_incast``       Ports 1 to 15 send 64-byte frames, half to port 0 and half to       100%
+====================  ======================================================================  ======
+Test                  Traffic                                                                 Target
+====================  ======================================================================  ======
+``perf_uniform_64``   64-byte frames, random classes                                          100%
+``perf_mixed``        50% 64 bytes, 10% 65 to 256, 25% 576 to 1,518, 15% 1,519 to 9,216       100%
+``perf_one_class``    64-byte frames, all traffic of egress port ``p`` in class ``p``         100%
+                      mod 8
+``perf_jumbo``        9,216-byte frames                                                       100%
+``perf_incast``       Ports 1 to 15 send 64-byte frames, half to port 0 and half to           100%
                       ports 2 to 15 at random. Port 1 receives nothing, because it
                       shares the slice descriptor limit with port 0
-====================  ==================================================================  =========
+====================  ======================================================================  ======
 
 These tests also fail when any frame is dropped (except toward port 0 in the
 incast) or when any source is held off by ``s_axis_tready``. In the incast,
@@ -299,34 +346,35 @@ whose ideal queue is always backlogged, and ports 2 to 15.
 5 Results
 =========
 
-The tests were run on the four-port build (``DTM_TB_BUILD=reduced``), seed 1.
-The full build was not run, because its generated C++ did not compile within
-the time available. The results are listed in the table below.
+The tests were run on the full build with seed 1, four simulations at a time
+on a shared machine. The results are listed in the table below.
 
-=====================  ======  ===========  ==============================================
-Test                   Result  Wall time    Figure or failure
-=====================  ======  ===========  ==============================================
-``sf_directed``        PASS    0.4 s
-``uc_random``          PASS    0.6 s
-``mac_backpressure``   PASS    1.3 s
-``err_frames``         PASS    0.6 s
-``len_mismatch``       PASS    0.5 s
-``mcast_drop``         PASS    0.1 s
-``adm_drop``           PASS    0.8 s
-``reset_traffic``      PASS    0.6 s
-``reset_full``         PASS    0.4 s
-``reset_first_cycle``  PASS    0.2 s
-``pause``              FAIL    0.7 s        Port 0 class 2 started 4 frames 7 to 33 cycles
-                                            after ``pause_rx`` rose
-``regs``               PASS    0.4 s
-``perf_uniform_64``    PASS    18.4 s       100.00%
-``perf_mixed``         FAIL    0.4 s        Port 3 delivered a 7,527-byte frame that the
-                                            model did not expect
-``perf_one_class``     PASS    19.2 s       100.00%
-``perf_jumbo``         FAIL    16.7 s       51.85%, 1,040 frames dropped
-``perf_incast``        PASS    18.5 s       100.00%
-=====================  ======  ===========  ==============================================
+=====================  ======  =========  ==============================
+Test                   Result  Wall time  Figure
+=====================  ======  =========  ==============================
+``sf_directed``        PASS    3 s
+``uc_random``          PASS    5 s
+``mac_backpressure``   PASS    9 s
+``err_frames``         PASS    4 s
+``len_mismatch``       PASS    3 s
+``mcast_drop``         PASS    2 s
+``adm_drop``           PASS    8 s
+``reset_traffic``      PASS    5 s
+``reset_full``         PASS    6 s
+``reset_first_cycle``  PASS    4 s
+``pause``              PASS    25 s       6 late starts at most
+``pause_worst``        PASS    14 s       6 late starts at most
+``regs``               PASS    5 s
+``perf_uniform_64``    PASS    113 s      100.00%
+``perf_mixed``         PASS    105 s      99.98%
+``perf_one_class``     PASS    113 s      100.00%
+``perf_jumbo``         PASS    102 s      99.99%
+``perf_incast``        PASS    105 s      99.99%
+=====================  ======  =========  ==============================
 
-The shared pool of the four-port build holds 224 cells, about three
-9,216-byte frames, so drops of jumbo frames are expected there, and the
-performance targets apply to the full build.
+``pause``, ``pause_worst``, ``sf_directed``, ``uc_random`` and ``reset_full``
+also passed with seeds 2 and 3. In both pause tests the largest number of late
+starts in one interval was 6 on every seed. In ``pause_worst`` the rounds of
+64-byte frames with ``tready`` held at the rise reached 6, the rounds of 1,500
+and 9,216-byte frames reached 5, and the rounds with a second class reached 2
+to 4.

@@ -60,16 +60,21 @@ module dtm_mac_bfm
   // Pause
   // ---------------------------------------------------------------------------
 
-  // pause_rx comes from the MAC, so it keeps its value through a block reset
+  // pause_rx comes from the MAC, so it keeps its value through a block reset.
+  // Only the last change due in a cycle reaches the pin and the scoreboard.
   always @(posedge clk) begin
-    if (tb_cycle == 0) begin
-      pause_rx <= '0;
-      sb.set_pause(PORT, '0);
-    end
+    logic [CLASSES-1:0] next_pause;
+    bit                 changed;
+    next_pause = (tb_cycle == 0) ? '0 : pause_rx;
+    changed    = (tb_cycle == 0);
     while (pause_plan[PORT].size() != 0 && pause_plan[PORT][0].cycle <= tb_cycle) begin
-      pause_rx <= pause_plan[PORT][0].value;
-      sb.set_pause(PORT, pause_plan[PORT][0].value);
+      next_pause = pause_plan[PORT][0].value;
+      changed    = 1'b1;
       void'(pause_plan[PORT].pop_front());
+    end
+    if (changed) begin
+      pause_rx <= next_pause;
+      sb.set_pause(PORT, next_pause);
     end
   end
 

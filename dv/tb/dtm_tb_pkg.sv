@@ -249,7 +249,7 @@ package dtm_tb_pkg;
     recent_t                walker              [          $];
 
     // Expected deliveries per ingress, egress and class
-    expect_t                expected            [  MAX_PORTS]          [MAX_PORTS] [CLASSES][$];
+    expect_t                expected            [  MAX_PORTS]          [MAX_PORTS] [CLASSES] [$];
     int unsigned            pending             [  MAX_PORTS]          [  CLASSES];
     int unsigned            must_pending;
     int unsigned            either_pending;
@@ -266,7 +266,7 @@ package dtm_tb_pkg;
 
     // Pause state seen at pause_rx, kept through block resets
     bit                     paused              [  MAX_PORTS]          [  CLASSES];
-    pause_span_t            pause_spans         [  MAX_PORTS]          [  CLASSES][$];
+    pause_span_t            pause_spans         [  MAX_PORTS]          [  CLASSES] [      $];
 
     // Statistics
     int unsigned            delivered;

@@ -435,6 +435,7 @@ task automatic pause_worst_round(int unsigned src, int unsigned dst, int unsigne
   int unsigned     other_src;
   int unsigned     hold;
   int unsigned     admitted;
+  longint unsigned released;
   longint unsigned deadline;
   admitted = sb.verdicts[VERDICT_ADMIT];
 
@@ -484,7 +485,8 @@ task automatic pause_worst_round(int unsigned src, int unsigned dst, int unsigne
 
   // Release the pause, then the rest must follow in order
   request_pause(dst, '0);
-  deadline = tb_cycle + (count + 2) * (frame_cycles(len) + 4) + 2000;
+  released = tb_cycle;
+  deadline = tb_cycle + longint'((count + 2) * (frame_cycles(len) + 4) + 2000);
   while (sb.pending[dst][tc] != 0 || mac_busy[dst]) begin
     @(posedge clk);
     if (tb_cycle > deadline) begin
@@ -493,7 +495,7 @@ task automatic pause_worst_round(int unsigned src, int unsigned dst, int unsigne
            dst,
            tc,
            sb.pending[dst][tc],
-           deadline - tb_cycle + (count + 2) * (frame_cycles(len) + 4) + 2000
+           tb_cycle - released
            ));
     end
   end
@@ -507,7 +509,8 @@ task automatic test_pause_worst();
 
   // Small frames, tready released around the rise
   foreach (release_offsets[k]) begin
-    pause_worst_round($urandom % P, $urandom % P, $urandom % CLASSES, 64, 24, release_offsets[k], -1);
+    pause_worst_round($urandom % P, $urandom % P, $urandom % CLASSES, 64, 24, release_offsets[k],
+                      -1);
   end
 
   // A second class stays eligible while the first is paused
