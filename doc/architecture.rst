@@ -433,6 +433,13 @@ urgency ports are served round robin, request 0 of a port ahead of its request
 1. The walker gets banks that no port requests, and a walker request that has
 waited 16 cycles wins its bank over non-urgent ports.
 
+Each bank has its own round-robin pointer, which moves past every port it
+picks. When two banks pick the same port in one cycle, the port keeps its
+request 0 and the other bank stays idle for that cycle. Among walker chains on
+one bank, aged chains go first, then the lowest index. For a walker grant,
+``bank_rd.port`` and ``release_cell.dst`` carry the chain index and
+``bank_rd.tag`` is copied from the walker request.
+
 4.10 Egress (``dtm_egress``, one per port)
 ------------------------------------------
 
@@ -456,8 +463,17 @@ Port                           Dir   Type              Function
 The egress keeps up to two dequeued packets whose reads are in progress and up
 to four reads in flight, each tagged with a reserved cell slot of its
 ``EGR_FIFO_CELLS``-cell FIFO, so data can return out of order and beats leave in
-order. A request is urgent when the FIFO holds fewer than ``EGR_LOW`` cells.
-A unicast read sets ``free``.
+order. A request is urgent when the FIFO holds fewer than ``EGR_LOW`` cells
+whose data has arrived, judged when the request is registered. A unicast read
+sets ``free``. Request slot ``e`` belongs to read engine ``e``, and at most 4
+reads are requested and not yet returned. The packets that have been
+dequeued and have not started on ``m_axis`` (in the descriptor queue, in the
+read engines or waiting in the FIFO) number at most 6, counting a dequeue the
+scheduler may have in flight, and ``egr_ready`` is low when another dequeue
+could exceed that. This bounds how many frames of a paused class can still
+start. ``EGR_START`` of 0 counts as 1 and values above the FIFO size count as
+the FIFO size. ``tx_event`` follows the cycle after the last beat is
+transferred.
 
 4.11 Control (``dtm_control``)
 ------------------------------

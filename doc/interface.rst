@@ -156,8 +156,9 @@ transferred, so the MAC sees no idle cycle inside a frame. ``tuser`` bit 1
 (ECN) is constant over a frame. ``tuser`` bit 0 (error) is zero on every beat
 but the last, and is set on the last beat when the frame must be discarded by
 the MAC: a cell of the frame had an uncorrectable ECC error, or the port ran
-out of data inside a frame (underrun). The MAC may hold ``tready`` low at any
-time.
+out of data inside a frame (underrun). An underrun ends the frame at once with
+one extra beat that carries ``tlast``, the error flag and ``tkeep`` all ones,
+with undefined data. The MAC may hold ``tready`` low at any time.
 
 4.2 Order
 ---------
@@ -198,10 +199,12 @@ strict class is eligible, the bytes each class sends are proportional to its
 quantum within one maximum frame per round.
 
 ``pause_rx[p][c]`` is a level. While it is high, no new packet of class ``c``
-is chosen for port ``p``. At most two packets of the class chosen before the
-pause was sampled, and the frame in progress, may still start on ``m_axis``
-after the bit rises. The bit is sampled every cycle, with a delay of at most
-4 cycles.
+is chosen for port ``p``. The bit is sampled every cycle, with a delay of at
+most 4 cycles. A port holds at most 6 packets that have been chosen and have
+not started on ``m_axis``, which covers the 10 cycles from a choice to the
+first beat at the 64-byte frame rate with room for read conflicts. So at most
+6 frames of class ``c`` start after the bit rises, besides the frame in
+progress.
 
 The minimum and maximum shapers of Section 13 are not built.
 
@@ -362,7 +365,7 @@ Name                     Address              Access  Reset                     
 ``PG_XOFF[g]``           0x0208 + 0x10 g      RW      1024                                  15:0 XOFF point in cells (not built)
 ``PG_HEADROOM[g]``       0x020C + 0x10 g      RW      420                                   15:0 headroom in cells (not built)
 ``PORT_CFG[p]``          0x0400 + 0x10 p      RW      0                                     1:0 speed: 0 100G, 1 50G, 2 25G, 3 10G
-``PORT_CT[p]``           0x0404 + 0x10 p      RW      0                                     15:0 cut-through per egress port
+``PORT_CT[p]``           0x0404 + 0x10 p      RW      0                                     P-1:0 cut-through per egress port
                                                                                             (not built)
 ``PORT_CT_START[p]``     0x0408 + 0x10 p      RW      2                                     6:0 cut-through start cells (not built)
 ``RX_PKTS[p]``           0x1000 + 0x40 p      RO      0                                     Frames received
