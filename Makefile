@@ -22,7 +22,7 @@ TB_SRC    := $(wildcard dv/tb/* dv/unit/*/* sw/*.h)
 
 all: lint elab test
 
-ci: lint elab test
+ci: lint elab test mutants
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on both builds
