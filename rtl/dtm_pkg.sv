@@ -47,6 +47,7 @@ package dtm_pkg;
   localparam int unsigned CELL_W = 8 * CELL_BYTES;
   localparam int unsigned ECC_WORDS = CELL_W / 64;
   localparam int unsigned ECC_WORD_W = 72;
+  localparam int unsigned ECC_CHECK_W = 8;
   localparam int unsigned CLASSES = 8;
   localparam int unsigned CLASS_W = 3;
   localparam int unsigned PGS = 8;
@@ -189,6 +190,30 @@ package dtm_pkg;
 
   function automatic int unsigned slice_descs(cfg_t cfg);
     return cfg.slice_lanes * cfg.lane_descs;
+  endfunction
+
+  // Hsiao (72,64) parity-check column of a data bit
+  function automatic logic [ECC_CHECK_W-1:0] secded_column(int unsigned index);
+    logic        [ECC_CHECK_W-1:0] vector;
+    int unsigned                   found;
+    vector = '0;
+    found  = 0;
+    if (index >= 56) begin
+      vector = 8'h1F;
+      for (int unsigned shift = 0; shift < index - 56; shift++) begin
+        vector = {vector[ECC_CHECK_W-2:0], vector[ECC_CHECK_W-1]};
+      end
+    end else begin
+      for (int unsigned value = 0; value < 256; value++) begin
+        if ($countones(value[ECC_CHECK_W-1:0]) == 3) begin
+          if (found == index) begin
+            vector = value[ECC_CHECK_W-1:0];
+          end
+          found++;
+        end
+      end
+    end
+    return vector;
   endfunction
 
   // Cells occupied by a frame of len bytes

@@ -19,35 +19,11 @@ module dtm_secded_dec #(
   // ---------------------------------------------------------------------------
   // Data columns of the parity-check matrix
   // ---------------------------------------------------------------------------
-  // Must match the column function of dtm_secded_enc.
-
-  function automatic logic [CheckW-1:0] code_column(int unsigned index);
-    logic        [CheckW-1:0] vector;
-    int unsigned              found;
-    vector = '0;
-    found  = 0;
-    if (index >= 56) begin
-      vector = 8'h1F;
-      for (int unsigned shift = 0; shift < index - 56; shift++) begin
-        vector = {vector[CheckW-2:0], vector[CheckW-1]};
-      end
-    end else begin
-      for (int unsigned value = 0; value < 256; value++) begin
-        if ($countones(value[CheckW-1:0]) == 3) begin
-          if (found == index) begin
-            vector = value[CheckW-1:0];
-          end
-          found++;
-        end
-      end
-    end
-    return vector;
-  endfunction
 
   function automatic logic [DataW-1:0][CheckW-1:0] data_columns();
     logic [DataW-1:0][CheckW-1:0] columns;
     for (int unsigned bit_index = 0; bit_index < DataW; bit_index++) begin
-      columns[bit_index] = code_column(bit_index);
+      columns[bit_index] = dtm_pkg::secded_column(bit_index);
     end
     return columns;
   endfunction

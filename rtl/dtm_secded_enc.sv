@@ -16,36 +16,13 @@ module dtm_secded_enc #(
   // Hsiao code. Data bits 0 to 55 take the 56 weight-3 columns in increasing
   // order, data bits 56 to 63 take 8'h1F rotated left by 0 to 7, and check bit
   // i has column 1 << i. Every check bit then covers 26 data bits. The decoder
-  // carries the same column function and the two must stay identical.
-
-  function automatic logic [CheckW-1:0] column(int unsigned index);
-    logic        [CheckW-1:0] vector;
-    int unsigned              found;
-    vector = '0;
-    found  = 0;
-    if (index >= 56) begin
-      vector = 8'h1F;
-      for (int unsigned shift = 0; shift < index - 56; shift++) begin
-        vector = {vector[CheckW-2:0], vector[CheckW-1]};
-      end
-    end else begin
-      for (int unsigned value = 0; value < 256; value++) begin
-        if ($countones(value[CheckW-1:0]) == 3) begin
-          if (found == index) begin
-            vector = value[CheckW-1:0];
-          end
-          found++;
-        end
-      end
-    end
-    return vector;
-  endfunction
+  // takes its columns from the same package function.
 
   function automatic logic [CheckW-1:0][DataW-1:0] row_masks();
     logic [CheckW-1:0][DataW-1:0] masks;
     logic [CheckW-1:0]            vector;
     for (int unsigned bit_index = 0; bit_index < DataW; bit_index++) begin
-      vector = column(bit_index);
+      vector = dtm_pkg::secded_column(bit_index);
       for (int unsigned row = 0; row < CheckW; row++) begin
         masks[row][bit_index] = vector[row];
       end
