@@ -343,7 +343,46 @@ incast) or when any source is held off by ``s_axis_tready``. In the incast,
 the ingress figure covers the 15 senders and the egress figure covers port 0,
 whose ideal queue is always backlogged, and ports 2 to 15.
 
-5 Results
+5 Planned tests
+===============
+
+The tests below cover features that are not built yet, and the design-review
+cases that need them. Each will be added when its feature is built, and none
+of them runs now.
+
+============  ======================================================================
+Case          Planned test
+============  ======================================================================
+DR-4          Cut-through at equal and slower ingress speeds with forced link-bank
+              conflicts on the last cell. Free plus allocated cells checked every
+              cycle.
+DR-9          A port's speed raised while cut-through frames from a slower port
+              wait in its queue. No underrun and no error flag.
+DR-13         A cut-through frame declaring 10 cells that ends after 5, its class
+              paused while its ingress goes on. After the pause the frame ends
+              with the error flag and no other packet's cell is read or freed.
+DR-15         A complete 10-cell cut-through packet held paused while its ingress
+              sends more than 65,536 further packets, then resumed with the
+              ingress idle. The packet is read as complete and the port does not
+              hang.
+DR-2, DR-3    Lossless 15-to-1 incast of 64, 129 and 9,216-byte frames, with the
+              dynamic threshold below the XOFF point, MAC pause response of 1,024
+              cycles. Zero lossless drops, XOFF within 16 cycles of the crossing,
+              headroom peak reported.
+DR-5, DR-17   Lossless 64-byte unicast and multicast incast into a paused slice.
+              No stall of other traffic from the senders, zero lossless drops.
+DR-14         A lossless group with 100 cells of shared use, XOFF point 150 and
+              hysteresis 20 takes a 72-cell frame into headroom. XOFF stays set
+              until headroom is empty and shared use is below the clear level.
+DR-10         Errored multicast frames to lossy queues. All counters return to
+              zero.
+DR-16         All ports at 50% load of 129-byte frames, each to two ports, for
+              100,000 cycles. No drops and the buffer occupancy stays bounded.
+DR-18         One 72-cell stored multicast frame to 16 idle ports after the banks
+              were left unbalanced. No underrun on any copy.
+============  ======================================================================
+
+6 Results
 =========
 
 The tests were run on the full build with seed 1, four simulations at a time
