@@ -114,25 +114,30 @@ index bits above the group table size.
 Every frame received has exactly one of the outcomes below. The decision to
 admit or drop is taken at the first beat from the sideband alone (Section 6).
 A dropped frame is still accepted beat by beat at the full rate and then
-discarded.
+discarded. The target set is the bitmap masked to the ``P`` ports, or the
+group table entry of Section 7 for a multicast frame.
 
-================================================  =========================================  =================
-Condition                                         Outcome                                    Counted in
-================================================  =========================================  =================
-``len`` is 0 or above 9,216                       Dropped                                    ``RX_DROP``
-Target set empty after masking with ``P``         Dropped                                    ``RX_DROP``
-Admission refuses (Section 6)                     Dropped                                    ``RX_DROP``, ``Q_DROP``
-Admitted, ``err`` set on the last beat            Discarded, not sent                        ``RX_ERR``
-Admitted, byte count differs from ``len``         Discarded, not sent                        ``RX_ERR``
-Admitted, none of the above                       Sent once on every target port             ``TX_PKTS``
-================================================  =========================================  =================
+================================================  =============================================  ===========================
+Condition                                         Outcome                                        Counted in
+================================================  =============================================  ===========================
+``len`` is 0 or above 9,216                       Dropped                                        ``RX_DROP``
+Target set empty                                  Dropped                                        ``RX_DROP``
+Admission refuses every target (Section 6)        Dropped                                        ``RX_DROP``, ``Q_DROP_*``
+Admission refuses some targets                    Sent on the admitted targets only              ``Q_DROP_*``
+Admitted, store-and-forward, ``err`` set on the   Discarded, not sent                            ``RX_ERR``
+last beat or byte count differs from ``len``
+Admitted, cut-through, the same                   Sent with the error flag, or discarded at the  ``RX_ERR``, ``TX_ERR`` or
+                                                  egress if it had not started (Section 4.4)     ``TX_DISCARD``
+Admitted, none of the above                       Sent once on every admitted target port        ``TX_PKTS``
+================================================  =============================================  ===========================
 
 Every received frame is counted once in ``RX_PKTS`` and its byte count in
 ``RX_BYTES``. A frame longer than ``len`` is cut after ``ceil(len/128)``
 cells, and the rest of its beats are accepted and discarded.
 
-A frame that is sent leaves each target port with the same bytes, the same
-``tkeep`` on every beat and the same number of beats as it arrived with.
+A frame that is sent without the error flag leaves each target port with the
+same bytes, the same ``tkeep`` on every beat and the same number of beats as
+it arrived with.
 
 3.4 Ready
 ---------
@@ -153,50 +158,134 @@ for lossy traffic.
 Frames leave in the beat format of Section 3.1. Once the first beat of a frame
 has been presented, ``m_axis_tvalid`` stays high until the last beat has been
 transferred, so the MAC sees no idle cycle inside a frame. ``tuser`` bit 1
-(ECN) is constant over a frame. ``tuser`` bit 0 (error) is zero on every beat
-but the last, and is set on the last beat when the frame must be discarded by
-the MAC: a cell of the frame had an uncorrectable ECC error, or the port ran
-out of data inside a frame (underrun). An underrun ends the frame at once with
-one extra beat that carries ``tlast``, the error flag and ``tkeep`` all ones,
-with undefined data. The MAC may hold ``tready`` low at any time.
+(ECN) is the frame's ECN mark (Section 6.4) and is constant over the frame.
+``tuser`` bit 0 (error) is zero on every beat but the last, and is set on the
+last beat when the frame must be discarded by the MAC: a cell of the frame had
+an uncorrectable ECC error, the port ran out of data inside a frame
+(underrun), or a cut-through frame ended errored, short or long at its
+ingress. The MAC may hold ``tready`` low at any time.
 
 4.2 Order
 ---------
 
 For every ingress port, egress port and class, frames leave in the order in
-which their first beats arrived. Order between different classes of one egress
-port is set by the scheduler (Section 5). Order between frames of different
-ingress ports in one queue is the order of their enqueue, which the test
-cannot observe and is free. Frames of different ingress ports that arrive in
-the same cycle for one queue may leave in either order.
+which their first beats arrived, whether they are unicast or multicast and
+stored or cut through. Order between different classes of one egress port is
+set by the scheduler (Section 5). Order between frames of different ingress
+ports in one queue is the order of their enqueue, which the test cannot
+observe and is free. Frames of different ingress ports that arrive in the
+same cycle for one queue may leave in either order.
 
-4.3 Store-and-forward start
----------------------------
+4.3 Start of a frame
+--------------------
 
 A store-and-forward frame is enqueued after its last beat has been received
-and all its cells are written. Its first beat leaves when the egress FIFO
-holds ``min(cells, EGR_START)`` of its cells, and no underrun can then occur
-while the MAC takes at most one beat per cycle at an average no faster than
-its line rate.
+and all its cells are written. A cut-through frame is enqueued when its first
+cell is written. The egress starts a frame on ``m_axis`` when it holds the
+number of the frame's cells given below, or all of them.
 
-5 Scheduling and pause
-======================
+=====================================  ==================================================
+Frame                                  Cells held before the first beat
+=====================================  ==================================================
+Store-and-forward, unicast             ``min(cells, EGR_START)``
+Cut-through, unicast                   ``min(cells, PORT_CT_START[p])``
+Multicast, either mode                 ``min(cells, max(S, 4))``, ``S`` the value above
+=====================================  ==================================================
 
-Each egress port schedules its eight class queues. A class is eligible when its
-queue is not empty and its ``pause_rx`` bit is clear. One packet is chosen at a
-time, at most one every two cycles.
+``EGR_START`` and ``PORT_CT_START`` of 0 count as 1, and values above 8 count
+as 8. With these rules no underrun occurs in a stored frame while the MAC
+takes at most one beat per cycle at an average no faster than its line rate.
 
-#. Eligible classes marked strict in ``CLASS_CFG`` are served first, the
-   highest class number first.
-#. The remaining eligible classes share the port by deficit weighted round
-   robin. Each class has a deficit counter. When the round reaches a class,
-   its ``QUANTUM`` is added, and it sends packets while the deficit is at least
+4.4 Cut-through
+---------------
+
+A frame from ingress port ``i`` to egress port ``p`` is cut through when bit
+``p`` of ``PORT_CT[i]`` is set and port ``i`` is not slower than port ``p``
+(``PORT_CFG`` speed code of ``i`` at most that of ``p``), both read at the
+first beat. A multicast frame is cut through only when every pair of its
+target set is, and otherwise every copy is stored and forwarded. A frame
+from a slower port to a faster one is therefore always stored and forwarded.
+
+The speed rule is applied again when the frame starts at the egress. If
+port ``i`` is then slower than port ``p``, the frame waits until all its
+cells are written. A cut-through frame is never held for a later packet of its
+ingress, whatever the number of packets the ingress sends while the frame
+waits in a paused queue.
+
+The first-beat latency of a frame is the number of cycles from the rising
+edge at which its first beat is accepted on ``s_axis`` to the rising edge at
+which its first beat is first presented on ``m_axis`` (``tvalid`` high). For a
+cut-through frame into an empty queue of an idle egress port, with
+``PORT_CT_START`` at its default of 2, it is at most 48 cycles, with a spread
+of at most 4 cycles, while every other port carries 90% load.
+
+If the egress runs out of data inside a cut-through frame because its ingress
+stalled, the frame is ended at once with one extra beat that carries
+``tlast``, the error flag and ``tkeep`` all ones, with undefined data. The
+underrun is counted in ``TX_UNDERRUN`` and ``TX_ERR`` and sets interrupt bit
+3, and the rest of the packet is read and discarded.
+
+A cut-through frame that ends errored, shorter or longer than ``len`` at its
+ingress is counted in ``RX_ERR``. At each egress port it is either sent with
+the error flag on its last beat (counted in ``TX_ERR``), when it had started,
+or discarded without a beat (counted in ``TX_DISCARD``). A frame cut short
+ends after its last written cell. The bytes of an errored frame are not
+defined.
+
+5 Scheduling, shaping and pause
+===============================
+
+5.1 Choice of a class
+---------------------
+
+Each egress port schedules its eight class queues and chooses at most one
+packet every two cycles. A class is eligible when its queue is not empty, its
+``pause_rx`` bit is clear, its maximum shaper is not negative and the port's
+maximum shaper is not negative. Among the eligible classes:
+
+#. classes below their minimum rate (Section 5.2) are served first, the
+   highest class number first;
+#. then classes marked strict in ``CLASS_CFG``, the highest class number
+   first;
+#. the remaining classes share the port by deficit weighted round robin.
+   Each class has a deficit counter. When the round reaches a class, its
+   ``QUANTUM`` is added, and it sends packets while the deficit is at least
    the head packet's length, which is then subtracted. A class whose queue
    becomes empty has its deficit cleared.
 
-Over any interval in which a set of non-strict classes is backlogged and no
-strict class is eligible, the bytes each class sends are proportional to its
-quantum within one maximum frame per round.
+Over any interval in which a set of non-strict classes is backlogged, none is
+below its minimum and no strict class is eligible, the bytes each class sends
+are proportional to its quantum within one maximum frame per round.
+
+5.2 Shapers
+-----------
+
+Every class of every port has a maximum and a minimum shaper, and every port
+has a maximum and a minimum shaper. Each is a token bucket of bytes with
+20 fraction bits. A bucket gains its rate (``*_RATE``, in units of
+2\ :sup:`-20` bytes per cycle) every cycle, up to its burst (``*_BURST``, in
+bytes). When a packet of ``len`` bytes is chosen, ``len`` is subtracted from
+the class's two buckets and the port's two buckets. A rate of 0 turns the
+shaper off. An off shaper holds its bucket at 0 and is not charged, so an off
+maximum shaper never blocks and an off minimum shaper never makes its class or
+port below minimum. After reset every bucket holds
+0. At a commit (Section 10.3) every bucket is clipped to its new burst.
+
+A class is below its minimum while its minimum shaper is on and its bucket is
+not negative. A port is below its minimum while its minimum shaper is on, its
+bucket is not negative and it has a packet in progress. The read requests of
+such a port are urgent at the bank read ports, where all ports compete
+(Debrecen-TM Architecture, Section 4.9), so it keeps its minimum rate when the
+banks are congested.
+
+The bytes a port or class sends in any interval of ``T`` cycles are at most
+``T`` times its maximum rate plus its burst plus one maximum frame. A
+backlogged class with a maximum rate below its share sends at that rate to
+within 0.1% over 100,000 cycles. Frame bytes are counted without preamble and
+gap.
+
+5.3 Pause
+---------
 
 ``pause_rx[p][c]`` is a level. While it is high, no new packet of class ``c``
 is chosen for port ``p``. The bit is sampled every cycle, with a delay of at
@@ -206,76 +295,168 @@ first beat at the 64-byte frame rate with room for read conflicts. So at most
 6 frames of class ``c`` start after the bit rises, besides the frame in
 progress.
 
-The minimum and maximum shapers of Section 13 are not built.
+6 Admission and flow control
+============================
 
-6 Admission
-===========
+6.1 Counters
+------------
 
 Admission decides every frame at its first beat, from its length ``len``, the
 number of cells it needs ``n = ceil(len/128)``, its ingress port ``i``,
-priority group ``g``, class ``c`` and target port set ``T``. A frame admitted
-reserves ``n`` cells. Cells are returned when they are freed, and a frame that
-uses fewer cells than reserved returns the rest at its last beat.
-
-The counters are listed below. Each is in cells unless stated otherwise.
+priority group ``g``, class ``c`` and target port set ``T``. A frame is
+lossless when ``CLASS_CFG[c]`` marks its class lossless. A frame admitted
+reserves ``n`` cells once, whatever the number of its copies. The counters are
+listed below. Each is in cells unless stated otherwise.
 
 ===============================  =================================================
 Counter                          Charged
 ===============================  =================================================
 ``min_used[i][g]``               Cells admitted in the group's minimum
 ``shared_used[i][g]``            Cells admitted in the shared pool
+``headroom_used[i][g]``          Cells admitted in the group's headroom
 ``shared_total``                 Sum of ``shared_used`` over all ports and groups
 ``queue_cells[q]``               Cells of packets queued in queue ``q``, charged
-                                 at admission and returned when read
-``slice_descs[s]``               Descriptors (packets) queued for the two ports of
+                                 per admitted copy and returned as each copy is
+                                 read
+``slice_descs[s]``               Descriptors (copies) queued for the two ports of
                                  slice ``s`` (ports ``2s`` and ``2s+1``)
+``port_descs[p]``                Descriptors queued for port ``p``
 ===============================  =================================================
 
-A frame is admitted by the first rule that fits, in this order:
+Cells are returned when they are freed, and a frame that uses fewer cells
+than reserved returns the rest at its last beat. Returned cells are credited
+to the group's headroom use first, then to its shared use, then to its
+minimum. A slice holds ``lanes x descs per lane`` descriptors (16,384 in the
+full build, 512 in the reduced build), and its free descriptors are that less
+``slice_descs[s]``.
 
-#. **Minimum.** ``min_used[i][g] + n <= PG_MIN[g]``.
-#. **Shared.** With ``free = SHARED_SIZE - shared_total``, the frame fits when
-   ``shared_used[i][g] + n <= free >> PG_DT[g]``. For a lossy class it must
-   also pass, for every target queue ``q = 8*p + c``, the queue threshold
-   ``queue_cells[q] + n <= free >> QUEUE_DT[c]``, and for every target slice
-   ``slice_descs[s] + 1 <= SLICE_DESC_LIMIT``.
-#. Otherwise the frame is dropped. The reason is counted against every target
-   queue.
+6.2 Rules
+---------
 
-Cells are returned first to the shared use of their group and then to its
-minimum. The counters that admission uses may lag the admissions that change
-them by up to two cycles and the returns by up to four, and decisions of
-frames whose first beats fall within two cycles of each other do not see each
-other. A frame within ``P`` maximum frames of a
-threshold may therefore be admitted or dropped. The shared pool size default
-leaves a guard of ``P`` maximum frames so that the buffer and descriptor pools
-cannot be exhausted by such a burst.
+A frame is admitted by the first rule that fits, in this order. With
+``free = SHARED_SIZE - shared_total``:
 
-Lossless headroom, XOFF and XON, WRED and ECN marking are not built (Section
-13). A lossless class is admitted by the rules above and counted in
-``RX_DROP`` when dropped.
+#. **Minimum.** ``min_used[i][g] + n <= PG_MIN[g]``. Admitted to every
+   target.
+#. **Shared.** ``shared_used[i][g] + n <= free >> PG_DT[g]``. A lossless frame
+   is admitted to every target. A lossy frame is checked per target port
+   ``p`` with ``q = 8p + c`` and ``s = p/2``, and admitted to the targets
+   that pass all of: ``queue_cells[q] + n <= free >> QUEUE_DT[c]``,
+   ``slice_descs[s] + 1 <= SLICE_DESC_LIMIT``,
+   ``port_descs[p] + 1 <= PORT_DESC_LIMIT`` and WRED (Section 6.4). If no
+   target passes, the frame is dropped.
+#. **Headroom**, lossless frames only.
+   ``headroom_used[i][g] + n <= PG_HEADROOM[g] >> k``, where ``k`` is 0, 1, 2
+   or 3 for port ``i`` at 100, 50, 25 or 10 Gb/s. Admitted to every target,
+   and the group enters XOFF in the same decision.
+#. Otherwise the frame is dropped. A lossless frame dropped here is counted in
+   ``PG_LOSSLESS_DROP[i][g]`` and sets interrupt bit 2.
+
+A refused target is counted in the ``Q_DROP_*`` counter of its queue for the
+first check it failed in the order above (``Q_DROP_SHARED`` when the frame
+failed the group's shared test, ``Q_DROP_LOSSLESS`` when the headroom was
+full). A multicast frame charges its group once, ``queue_cells`` of every
+admitted target queue, and one descriptor to each admitted target in
+``slice_descs`` and ``port_descs``. The defaults of ``SLICE_DESC_LIMIT`` and
+``DESC_RESERVE`` leave the reserve free for lossless traffic, which is not
+held to the descriptor limits.
+
+The counters that admission uses may lag the admissions that change them by
+up to two cycles and the returns by up to four, and decisions of frames whose
+first beats fall within two cycles of each other do not see each other. A
+frame within ``P`` maximum frames of a threshold may therefore be admitted or
+dropped. The shared pool size default leaves a guard of ``P`` maximum frames
+so that the buffer and descriptor pools cannot be exhausted by such a burst.
+Software that enables lossless classes must lower ``SHARED_SIZE`` by the
+headroom it expects to be used at once.
+
+6.3 XOFF and XON
+----------------
+
+Priority group ``g`` of ingress port ``i`` drives ``xoff_tx[i][g]``, and a
+group is lossless when class ``g`` is lossless in ``CLASS_CFG``. The XOFF point
+of a group is ``min(PG_XOFF[g], free >> PG_DT[g])``. ``xoff_tx[i][g]`` of a
+lossless group rises within 16 cycles of any of these:
+
+* a frame of the group is admitted into headroom;
+* ``shared_used[i][g]`` reaches the XOFF point;
+* any slice has fewer free descriptors than ``DESC_RESERVE``.
+
+It falls, by level, only when ``headroom_used[i][g]`` is 0,
+``shared_used[i][g]`` is below the XOFF point less ``XON_HYST`` (0 when that
+difference is negative) and every slice has at least ``DESC_RESERVE`` free
+descriptors. ``xoff_tx`` of a group that is not lossless is low, so XOFF
+falls within 16 cycles of a class becoming lossy.
+
+The headroom default of 420 cells covers about 1,100 cycles of 129-byte frames
+at 100 Gb/s (0.315 cells per cycle) plus one maximum frame, which is the
+XOFF delay, a MAC pause response of 1,024 cycles and the block's own latency.
+The ``DESC_RESERVE`` default of 9,824 in the full build covers 16 ports
+sending lossless 64-byte multicast to both ports of one slice for 1,100
+cycles.
+
+6.4 WRED and ECN
+----------------
+
+Every queue has an average depth ``avg[q]`` in cells with 8 fraction bits.
+A sweep visits one queue per cycle in turn and sets
+``avg[q] = avg[q] + (queue_cells[q] - avg[q]) >> WRED_WEIGHT``, so every queue
+is updated once every ``8 P`` cycles. WRED applies to lossy frames in the
+shared rule and is off for a class whose ``WRED_MAX[c]`` is 0. For a target
+queue ``q`` of class ``c``:
+
+* below ``WRED_MIN[c]`` the frame passes;
+* at ``WRED_MAX[c]`` or above it is refused;
+* between, it is refused with probability
+  ``min(65535, (avg[q] - WRED_MIN[c]) x WRED_SLOPE[c]) / 65536``, the
+  integer part of ``avg`` taken, against a 16-bit pseudo-random number drawn
+  per decision.
+
+When the class has ECN enabled in ``CLASS_CFG``, a target refused between
+the thresholds is admitted and marked instead. A frame marked at any admitted
+target carries the ECN mark on every beat of every copy, and is counted in
+``Q_ECN_MARKED`` of each admitted target queue.
 
 7 Multicast
 ===========
 
-Multicast and bitmaps with more than one target port are not built. Such frames
-are dropped at the first beat and counted in ``RX_DROP`` (Section 13).
+A frame with ``mcast`` set names a group by the index in ``dest`` bits 11:0
+(bits above the table size are ignored). Its target set is the bitmap in
+``MC_GROUP`` for that index, masked to the ``P`` ports. A frame without
+``mcast`` whose bitmap has several bits set is replicated the same way. A
+target set may include the ingress port of the frame, and a copy is then
+sent back on it. The frame is stored once, and every admitted target port
+receives one copy with the frame's bytes, in the order of Section 4.2. The
+cells are freed after the last copy has been read.
+
+A frame uses the group entry written by the last write whose response was
+given before the frame's first beat was accepted. A write answered later may
+or may not be seen by frames whose first beats were accepted within 8 cycles
+before its response. A copy paused at one port never delays the copies at
+other ports.
 
 8 Errors
 ========
 
 The table below gives the outcome of every error the block detects.
 
-=============================================  ================================================  ===================
+=============================================  ================================================  ==============================
 Error                                          Outcome                                           Counted
-=============================================  ================================================  ===================
-``err`` on the last beat                       Frame discarded                                   ``RX_ERR``
-Byte count differs from ``len``                Frame discarded                                   ``RX_ERR``
-Single-bit ECC error in a buffer word          Corrected, frame sent intact                      ``ECC_SBE_COUNT``
-Double-bit ECC error in a buffer word          Frame sent with ``tuser`` error on its last beat  ``ECC_DBE_COUNT``,
-                                                                                                 ``TX_ERR``
-Egress underrun                                Frame ended at once with the error flag           ``TX_ERR``
-=============================================  ================================================  ===================
+=============================================  ================================================  ==============================
+``err`` on the last beat                       Frame discarded, or ended with the error flag     ``RX_ERR`` (Section 4.4)
+                                               when cut through
+Byte count differs from ``len``                The same                                          ``RX_ERR``
+Single-bit ECC error in a buffer word          Corrected, frame sent intact, logged              ``ECC_SBE_COUNT``, bit 0
+Double-bit ECC error in a buffer word          Every copy that reads the cell is sent with the   ``ECC_DBE_COUNT``, bit 1,
+                                               error flag on its last beat, logged               ``TX_ERR``
+Egress underrun                                Frame ended at once with the error flag           ``TX_UNDERRUN``, ``TX_ERR``,
+                                                                                                 bit 3
+Lossless frame finds its headroom full         Dropped                                           ``PG_LOSSLESS_DROP``, bit 2
+=============================================  ================================================  ==============================
+
+An ECC error is reported once per read of a cell, for the first word of the
+cell with an error, so a cell read by several copies is counted once per
+copy. The bits named are those of ``INT_STATUS``.
 
 9 Reset
 =======
@@ -285,9 +466,10 @@ block by a two-stage synchronizer. The block is in reset while ``rst_n`` is
 low and until the second rising edge of ``clk`` at which ``rst_n`` is high.
 There is one clock domain, so this reset covers the whole block.
 
-Reset clears all packets, queues, counters and free lists, and sets every
-register to its reset value. No RAM is initialized, and no RAM word is read
-before it is written after reset.
+Reset clears all packets, queues, counters, free lists and reference counts,
+and sets every register to its reset value. No RAM is initialized, and no RAM
+word is read before it is written after reset. The multicast group table is
+a RAM and is not reset, so software writes an entry before frames use it.
 
 While in reset:
 
@@ -319,70 +501,147 @@ Access                               Response    Effect
 Read of a mapped register            OKAY        Data returned
 Write of a read-write register       OKAY        Bytes with strobe set are written
 Write of a read-only register        OKAY        Ignored
-Write of ``INT_STATUS``              OKAY        Bits written with 1 are cleared
+Write of a W1C register              OKAY        Bits written with 1 are cleared
+Write of a watermark                 OKAY        Watermark set to the present value
 Access to an unmapped address        SLVERR      Read data zero, write ignored
 Address not a multiple of 4          SLVERR      Read data zero, write ignored
 ===================================  ==========  =====================================
 
 A write and a read accepted in the same cycle are independent. A read of an
-address written in the same cycle returns the value before the write.
-Counters count every event, also events of many ports in the same cycle. A
-counter read returns the value after all events up to 4 cycles before the read
-address was accepted. A configuration write takes effect within 4 cycles of
-its response. Configuration must only be changed while the affected ports and
-classes carry no traffic, because the shadow registers of Section 13 are not
-built.
+address written in the same cycle returns the value before the write. A read
+may take up to 8 cycles to answer, and a group-table access up to 16.
 
-10.2 Register map
+10.2 Counters
+-------------
+
+Counters count every event, also events of many ports and queues in the same
+cycle, and never wrap within one second at line rate. A counter read returns
+the value after all events up to 4 cycles before the read address was
+accepted. The 64-bit counters are read as two words. A read of the low word
+captures the whole counter, and a read of the high word returns the high half
+of the last captured counter, so software reads the low word first. Counters
+reset to zero and are read-only.
+
+10.3 Shadow registers and commit
+--------------------------------
+
+The registers marked S in the map are shadowed. A write changes the shadow
+copy, a read returns the shadow copy, and the block keeps working with the
+active copy until a write of 1 to ``COMMIT`` bit 0 copies every shadow
+register into its active copy in one cycle. Each consumer applies the active
+copy at its next packet boundary: admission at its next decision, the egress
+scheduler at its next choice, the egress and the cut-through rule at the next
+frame start. No decision uses a mix of old and new values. The commit takes
+effect within 4 cycles of its write response. The other read-write registers
+take effect within 4 cycles of their write response.
+
+10.4 Register map
 -----------------
 
 The registers are listed in the table below. Addresses are byte addresses.
-``p`` is a port number, ``c`` a class and ``g`` a priority group, each from 0.
-Unused bits read as zero. All counters are 32 bits, count up from zero after
-reset, wrap, and are read-only.
+``p`` is a port number, ``c`` a class, ``g`` a priority group, ``q = 8p + c``
+a queue and ``m`` a group-table index, each from 0. Unused bits read as zero.
+Counters marked 64 occupy two words, the low word at the address given.
 
-=======================  ===================  ======  ====================================  =========================================
-Name                     Address              Access  Reset                                 Fields
-=======================  ===================  ======  ====================================  =========================================
-``ID``                   0x0000               RO      0x44544D01                            Block identifier and version
-``BUILD``                0x0004               RO      ports, banks, rows                    7:0 ports, 15:8 banks, 31:16 rows per bank
-``INT_STATUS``           0x000C               RW1C    0                                     0 ECC single-bit, 1 ECC double-bit,
-                                                                                            2 lossless drop, 3 underrun
-``INT_ENABLE``           0x0010               RW      0                                     Same bits. ``irq`` = OR of status AND enable
-``FREE_CELLS``           0x0014               RO      banks x rows                          Free buffer cells
-``ECC_SBE_COUNT``        0x0018               RO      0                                     Single-bit errors corrected
-``ECC_DBE_COUNT``        0x001C               RO      0                                     Double-bit errors detected
-``SHARED_SIZE``          0x0040               RW      see below                             16:0 shared pool size in cells
-``SLICE_DESC_LIMIT``     0x0044               RW      lanes x (descs per lane - 16)         15:0 descriptors per slice
-``XON_HYST``             0x0048               RW      32                                    15:0 cells (not built)
-``EGR_CFG``              0x004C               RW      0x23                                  3:0 ``EGR_LOW`` cells, 7:4 ``EGR_START``
-                                                                                            cells
-``CLASS_CFG[c]``         0x0100 + 0x10 c      RW      0                                     0 lossless, 1 strict, 2 ECN enable
-``QUANTUM[c]``           0x0104 + 0x10 c      RW      2048                                  15:0 DWRR quantum in bytes
-``QUEUE_DT[c]``          0x0108 + 0x10 c      RW      1                                     2:0 queue threshold shift
-``PG_MIN[g]``            0x0200 + 0x10 g      RW      16                                    15:0 minimum cells per port
-``PG_DT[g]``             0x0204 + 0x10 g      RW      1                                     2:0 shared threshold shift
-``PG_XOFF[g]``           0x0208 + 0x10 g      RW      1024                                  15:0 XOFF point in cells (not built)
-``PG_HEADROOM[g]``       0x020C + 0x10 g      RW      420                                   15:0 headroom in cells (not built)
-``PORT_CFG[p]``          0x0400 + 0x10 p      RW      0                                     1:0 speed: 0 100G, 1 50G, 2 25G, 3 10G
-``PORT_CT[p]``           0x0404 + 0x10 p      RW      0                                     P-1:0 cut-through per egress port
-                                                                                            (not built)
-``PORT_CT_START[p]``     0x0408 + 0x10 p      RW      2                                     6:0 cut-through start cells (not built)
-``RX_PKTS[p]``           0x1000 + 0x40 p      RO      0                                     Frames received
-``RX_BYTES[p]``          0x1004 + 0x40 p      RO      0                                     Bytes received
-``RX_DROP[p]``           0x1008 + 0x40 p      RO      0                                     Frames dropped at the first beat
-``RX_ERR[p]``            0x100C + 0x40 p      RO      0                                     Frames discarded at the last beat
-``TX_PKTS[p]``           0x1010 + 0x40 p      RO      0                                     Frames sent
-``TX_BYTES[p]``          0x1014 + 0x40 p      RO      0                                     Bytes sent
-``TX_ERR[p]``            0x1018 + 0x40 p      RO      0                                     Frames sent with the error flag
-``Q_DEPTH[q]``           0x2000 + 0x10 q      RO      0                                     Cells charged to queue ``q = 8p + c``
-``Q_DROP[q]``            0x2004 + 0x10 q      RO      0                                     Frames dropped with ``q`` among their targets
-=======================  ===================  ======  ====================================  =========================================
+==========================  ===================  ======  ====================================  =========================================
+Name                        Address              Access  Reset                                 Fields
+==========================  ===================  ======  ====================================  =========================================
+``ID``                      0x0000               RO      0x44544D02                            Block identifier and version
+``BUILD``                   0x0004               RO      ports, banks, rows                    7:0 ports, 15:8 banks, 31:16 rows per bank
+``COMMIT``                  0x0008               RW      0                                     0 commit, reads as 0
+``INT_STATUS``              0x000C               W1C     0                                     0 ECC single-bit, 1 ECC double-bit,
+                                                                                               2 lossless drop, 3 underrun,
+                                                                                               4 ECC log overflow
+``INT_ENABLE``              0x0010               RW      0                                     Same bits. ``irq`` = OR of status AND enable
+``FREE_CELLS``              0x0014               RO      banks x rows                          Free buffer cells
+``ECC_SBE_COUNT``           0x0018               RO      0                                     Single-bit errors corrected
+``ECC_DBE_COUNT``           0x001C               RO      0                                     Double-bit errors detected
+``ECC_LOG_STATUS``          0x0020               RO      0                                     4:0 entries held, 31:16 entries lost
+                                                                                               since the last pop of a full log
+``ECC_LOG_ENTRY``           0x0024               RO      0                                     Oldest entry: 0 double, 5:1 word,
+                                                                                               13:6 syndrome, 17:14 bank, 31:18 row
+``ECC_LOG_POP``             0x0028               WO      0                                     Any write removes the oldest entry
+``SHARED_WATERMARK``        0x0030               RO, WM  0                                     Highest ``shared_total`` since cleared
+``SHARED_SIZE``             0x0040               RW, S   see below                             16:0 shared pool size in cells
+``SLICE_DESC_LIMIT``        0x0044               RW, S   see below                             15:0 descriptors per slice, lossy
+``XON_HYST``                0x0048               RW, S   32                                    15:0 cells
+``EGR_CFG``                 0x004C               RW, S   0x23                                  3:0 ``EGR_LOW`` cells, 7:4 ``EGR_START``
+                                                                                               cells
+``WRED_WEIGHT``             0x0050               RW, S   4                                     3:0 averaging shift
+``DESC_RESERVE``            0x0054               RW, S   see below                             15:0 descriptors
+``PORT_DESC_LIMIT``         0x0058               RW, S   see below                             15:0 descriptors per port, lossy
+``CLASS_CFG[c]``            0x0100 + 0x10 c      RW, S   0                                     0 lossless, 1 strict, 2 ECN enable
+``QUANTUM[c]``              0x0104 + 0x10 c      RW, S   2048                                  15:0 DWRR quantum in bytes
+``QUEUE_DT[c]``             0x0108 + 0x10 c      RW, S   1                                     2:0 queue threshold shift
+``PG_MIN[g]``               0x0200 + 0x10 g      RW, S   16                                    15:0 minimum cells per port
+``PG_DT[g]``                0x0204 + 0x10 g      RW, S   1                                     2:0 shared threshold shift
+``PG_XOFF[g]``              0x0208 + 0x10 g      RW, S   1024                                  15:0 XOFF point in cells
+``PG_HEADROOM[g]``          0x020C + 0x10 g      RW, S   420                                   15:0 headroom in cells at 100 Gb/s
+``PORT_CFG[p]``             0x0400 + 0x10 p      RW, S   0                                     1:0 speed: 0 100G, 1 50G, 2 25G, 3 10G
+``PORT_CT[p]``              0x0404 + 0x10 p      RW, S   0                                     P-1:0 cut-through toward each egress port
+``PORT_CT_START[p]``        0x0408 + 0x10 p      RW, S   2                                     6:0 cut-through start cells
+``WRED_MIN[c]``             0x0600 + 0x10 c      RW, S   0                                     15:0 cells
+``WRED_MAX[c]``             0x0604 + 0x10 c      RW, S   0                                     15:0 cells, 0 turns WRED off
+``WRED_SLOPE[c]``           0x0608 + 0x10 c      RW, S   0                                     15:0 probability per cell, 1/65536 units
+``RX_PKTS[p]``              0x1000 + 0x40 p      RO, 64  0                                     Frames received
+``RX_BYTES[p]``             0x1008 + 0x40 p      RO, 64  0                                     Bytes received
+``RX_DROP[p]``              0x1010 + 0x40 p      RO, 64  0                                     Frames dropped at the first beat
+``RX_ERR[p]``               0x1018 + 0x40 p      RO, 64  0                                     Frames discarded or flagged at the last
+                                                                                               beat
+``TX_PKTS[p]``              0x1020 + 0x40 p      RO, 64  0                                     Frames sent, with or without error flag
+``TX_BYTES[p]``             0x1028 + 0x40 p      RO, 64  0                                     Bytes sent
+``TX_ERR[p]``               0x1030 + 0x40 p      RO      0                                     Frames sent with the error flag
+``TX_UNDERRUN[p]``          0x1034 + 0x40 p      RO      0                                     Frames ended by an underrun
+``TX_DISCARD[p]``           0x1038 + 0x40 p      RO      0                                     Cut-through copies discarded before start
+``Q_DEPTH[q]``              0x2000 + 0x40 q      RO      0                                     Cells charged to queue ``q``
+``Q_WATERMARK[q]``          0x2004 + 0x40 q      RO, WM  0                                     Highest ``Q_DEPTH`` since cleared
+``Q_ENQ_PKTS[q]``           0x2008 + 0x40 q      RO, 64  0                                     Copies enqueued
+``Q_ENQ_BYTES[q]``          0x2010 + 0x40 q      RO, 64  0                                     Their bytes
+``Q_DEQ_PKTS[q]``           0x2018 + 0x40 q      RO, 64  0                                     Copies dequeued
+``Q_DEQ_BYTES[q]``          0x2020 + 0x40 q      RO, 64  0                                     Their bytes
+``Q_DROP_SHARED[q]``        0x2028 + 0x40 q      RO      0                                     Refused by the group's shared test
+``Q_DROP_QUEUE[q]``         0x202C + 0x40 q      RO      0                                     Refused by the queue threshold
+``Q_DROP_DESC[q]``          0x2030 + 0x40 q      RO      0                                     Refused by a descriptor limit
+``Q_DROP_WRED[q]``          0x2034 + 0x40 q      RO      0                                     Refused by WRED
+``Q_DROP_LOSSLESS[q]``      0x2038 + 0x40 q      RO      0                                     Lossless, headroom full
+``Q_ECN_MARKED[q]``         0x203C + 0x40 q      RO      0                                     Admitted with the ECN mark
+``PG_WATERMARK[p][g]``      0x4000 + 0x20 p + 4g RO, WM  0                                     Highest minimum, shared and headroom use
+``PG_HR_WATERMARK[p][g]``   0x4200 + 0x20 p + 4g RO, WM  0                                     Highest headroom use
+``PG_LOSSLESS_DROP[p][g]``  0x4400 + 0x20 p + 4g RO      0                                     Lossless frames dropped
+``MC_GROUP[m]``             0x8000 + 4 m         RW      not reset                             P-1:0 target ports
+``CLASS_MAX_RATE[p][c]``    0xC000 + 0x100 p     RW, S   0                                     31:0 bytes per cycle x 2**20, 0 off
+                            + 0x10 c
+``CLASS_MAX_BURST[p][c]``   0xC004 + 0x100 p     RW, S   16384                                 15:0 bytes
+                            + 0x10 c
+``CLASS_MIN_RATE[p][c]``    0xC008 + 0x100 p     RW, S   0                                     31:0 bytes per cycle x 2**20, 0 off
+                            + 0x10 c
+``CLASS_MIN_BURST[p][c]``   0xC00C + 0x100 p     RW, S   16384                                 15:0 bytes
+                            + 0x10 c
+``PORT_MAX_RATE[p]``        0xC080 + 0x100 p     RW, S   0                                     31:0 bytes per cycle x 2**20, 0 off
+``PORT_MAX_BURST[p]``       0xC084 + 0x100 p     RW, S   16384                                 15:0 bytes
+``PORT_MIN_RATE[p]``        0xC088 + 0x100 p     RW, S   0                                     31:0 bytes per cycle x 2**20, 0 off
+``PORT_MIN_BURST[p]``       0xC08C + 0x100 p     RW, S   16384                                 15:0 bytes
+==========================  ===================  ======  ====================================  =========================================
 
-The reset value of ``SHARED_SIZE`` is the buffer size less the guard and the
-default minimums: ``banks x rows - 72 P - 8 x 16 P``, which is 29,568 cells in
-the full build. The registers at offsets 0x1000 and up exist for ports and
-queues of the build only, and the rest of that range is unmapped.
+The build-dependent reset values are given in the table below. ``L`` is the
+number of lanes (8) and ``D`` the descriptors per lane.
+
+=====================  ==========================================  ==========  =============
+Register               Reset value                                 Full build  Reduced build
+=====================  ==========================================  ==========  =============
+``SHARED_SIZE``        ``banks x rows - 72 P - 8 x 16 P``           29,568      224
+``DESC_RESERVE``       ``min(614 P, 3 L (D - 16) / 4)``            9,824       288
+``SLICE_DESC_LIMIT``   ``L (D - 16) - DESC_RESERVE``               6,432       96
+``PORT_DESC_LIMIT``    ``SLICE_DESC_LIMIT / 2``                    3,216       48
+=====================  ==========================================  ==========  =============
+
+The registers at 0x1000 and up exist for the ports, queues and group-table
+entries of the build only, and the rest of that range is unmapped. A
+watermark (WM) is set to the present value of its quantity by any write.
+``ECC_LOG_ENTRY`` reads zero while the log is empty. The log holds 16 entries,
+an error reported while it is full is lost, counted in ``ECC_LOG_STATUS`` and
+sets interrupt bit 4, and the lost count clears when an entry is popped from a
+full log.
 
 11 Invariants
 =============
@@ -391,31 +650,15 @@ The following hold in every cycle, and the testbench checks them:
 
 * the free cells plus the cells allocated to packets equal banks times rows;
 * no cell is allocated to two packets at once;
+* every multicast packet's reference count reaches zero exactly once, and its
+  cells are freed once, after its last copy has been read;
 * after all traffic has left and all frames have been counted, ``FREE_CELLS``
   equals banks times rows and every ``Q_DEPTH`` is zero.
 
 12 Latency
 ==========
 
-The block has no latency target for store-and-forward frames. A frame is
-enqueued within 8 cycles of its last beat being accepted or 5 cycles of its
-admission decision, whichever is later. The decision is taken 7 cycles after
-the first beat is accepted.
-
-13 Features not built
-=====================
-
-The features below have their ports and registers, but no function yet. Each
-output of such a feature is held at the value given.
-
-=======================================  ==============================================
-Feature                                  Behaviour now
-=======================================  ==============================================
-Cut-through                              Every frame is stored and forwarded
-Multicast, bitmaps with several targets  Dropped at the first beat
-Lossless headroom, XOFF and XON          ``xoff_tx`` held low
-WRED and ECN marking                     ``tuser`` ECN bit held low
-Minimum and maximum shapers              Not applied
-Shadow registers and commit              Writes take effect within 4 cycles
-ECC error log, watermarks                Not present
-=======================================  ==============================================
+A store-and-forward frame is enqueued within 8 cycles of its last beat being
+accepted or 5 cycles of its admission decision, whichever is later. The
+decision is taken 7 cycles after the first beat is accepted. The cut-through
+first-beat latency is given in Section 4.4.

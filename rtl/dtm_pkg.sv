@@ -23,7 +23,7 @@ package dtm_pkg;
       bank_rows: 2048,
       mc_groups: 4096,
       slice_lanes: 8,
-      lane_descs: 1024
+      lane_descs: 2048
   };
 
   localparam cfg_t REDUCED_CFG = '{
@@ -58,15 +58,19 @@ package dtm_pkg;
   localparam int unsigned CELLS_W = 7;
   localparam int unsigned DEST_W = 16;
   localparam int unsigned GROUP_IDX_W = 12;
-  localparam int unsigned SEQ_W = 48;
   localparam int unsigned SPEED_W = 2;
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned EGR_FIFO_CELLS = 8;
-  localparam int unsigned TAG_W = 3;
+  localparam int unsigned TAG_W = 5;
   localparam int unsigned RD_DATA_LAT = 4;
   localparam int unsigned PTR_RET_LAT = 2;
   localparam int unsigned ADM_LAT_MAX = 8;
-  localparam int unsigned WALK_CHAINS = 4;
+  localparam int unsigned WALK_CHAINS = 32;
+  localparam int unsigned MC_START_CELLS = 4;
+  localparam int unsigned RATE_W = 32;
+  localparam int unsigned RATE_FRAC_W = 20;
+  localparam int unsigned BURST_W = 16;
+  localparam int unsigned WRED_W = 16;
   localparam int unsigned AXIL_ADDR_W = 16;
   localparam int unsigned AXIL_DATA_W = 32;
 
@@ -79,15 +83,15 @@ package dtm_pkg;
   } speed_e;
 
   // Admission drop reasons
-  typedef enum logic [2:0] {
-    DROP_NONE     = 3'd0,
-    DROP_EMPTY    = 3'd1,
-    DROP_SHARED   = 3'd2,
-    DROP_QUEUE    = 3'd3,
-    DROP_DESC     = 3'd4,
-    DROP_LOSSLESS = 3'd5,
-    DROP_LENGTH   = 3'd6,
-    DROP_MCAST    = 3'd7
+  typedef enum logic [3:0] {
+    DROP_NONE     = 4'd0,
+    DROP_EMPTY    = 4'd1,
+    DROP_SHARED   = 4'd2,
+    DROP_QUEUE    = 4'd3,
+    DROP_DESC     = 4'd4,
+    DROP_LOSSLESS = 4'd5,
+    DROP_LENGTH   = 4'd6,
+    DROP_WRED     = 4'd7
   } drop_e;
 
   // ---------------------------------------------------------------------------

@@ -55,8 +55,6 @@ module dtm_top #(
   `include "dtm_types.svh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam int unsigned Chains = WALK_CHAINS;
-
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
@@ -74,6 +72,7 @@ module dtm_top #(
   // ---------------------------------------------------------------------------
 
   rt_cfg_t                                 cfg;
+  logic                                    cfg_commit;
 
   // Header path
   logic                                    hdr_valid     [ Ports];
@@ -116,9 +115,9 @@ module dtm_top #(
   logic                                    rd_req_valid  [ Ports] [    2];
   rd_req_t                                 rd_req        [ Ports] [    2];
   logic                                    rd_gnt        [ Ports] [    2];
-  logic                                    wk_req_valid  [Chains];
-  rd_req_t                                 wk_req        [Chains];
-  logic                                    wk_gnt        [Chains];
+  logic                                    wk_req_valid  [ Banks];
+  rd_req_t                                 wk_req        [ Banks];
+  logic                                    wk_gnt        [ Banks];
   bank_rd_t                                bank_rd       [ Banks];
   release_t                                release_cell  [ Banks];
   ptr_ret_t                                ptr_ret       [ Ports];
@@ -131,11 +130,28 @@ module dtm_top #(
   charge_ret_t                             charge_ret    [ Ports];
   logic        [CellCountW-1:0]            queue_cells   [Queues];
   logic        [       PGS-1:0]            xoff          [ Ports];
+  pg_usage_t                               pg_usage      [ Ports] [PGS];
+  logic        [CellCountW-1:0]            shared_used;
+
+  // Multicast copies and release
+  logic                                    mc_done_valid [ Ports];
+  walk_job_t                               mc_done       [ Ports];
+  logic                                    mc_done_ready [ Ports];
+  logic                                    rel_valid     [ Banks];
+  walk_job_t                               rel_job       [ Banks];
+  logic                                    rel_ready     [ Banks];
+  logic                                    gt_req_valid;
+  gt_req_t                                 gt_req;
+  logic                                    gt_rsp_valid;
+  port_mask_t                              gt_rsp;
+
+  // Shapers
+  logic                                    port_urgent   [ Ports];
 
   // Statistics
   port_event_t                             rx_event      [ Ports];
   port_event_t                             tx_event      [ Ports];
-  drop_event_t                             drop_event    [ Ports];
+  adm_event_t                              adm_event     [ Ports];
   ecc_report_t                             ecc_report    [ Banks];
 
   // ---------------------------------------------------------------------------
@@ -197,6 +213,7 @@ module dtm_top #(
       .adm_req_t  (adm_req_t),
       .enq_req_t  (enq_req_t),
       .port_mask_t(port_mask_t),
+      .gt_req_t   (gt_req_t),
       .rt_cfg_t   (rt_cfg_t)
   ) u_replicator (
       .clk          (clk),
@@ -211,7 +228,27 @@ module dtm_top #(
       .stream_valid (stream_valid),
       .stream_head  (stream_head),
       .stream_ack   (stream_ack),
+      .gt_req_valid (gt_req_valid),
+      .gt_req       (gt_req),
+      .gt_rsp_valid (gt_rsp_valid),
+      .gt_rsp       (gt_rsp),
       .cfg          (cfg)
+  );
+
+  dtm_mc_refcount #(
+      .CFG       (CFG),
+      .bank_wr_t (bank_wr_t),
+      .walk_job_t(walk_job_t)
+  ) u_mc_refcount (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .bank_wr      (bank_wr),
+      .mc_done_valid(mc_done_valid),
+      .mc_done      (mc_done),
+      .mc_done_ready(mc_done_ready),
+      .rel_valid    (rel_valid),
+      .rel_job      (rel_job),
+      .rel_ready    (rel_ready)
   );
 
   // ---------------------------------------------------------------------------
@@ -224,7 +261,8 @@ module dtm_top #(
       .adm_rsp_t   (adm_rsp_t),
       .release_t   (release_t),
       .charge_ret_t(charge_ret_t),
-      .drop_event_t(drop_event_t),
+      .adm_event_t (adm_event_t),
+      .pg_usage_t  (pg_usage_t),
       .rt_cfg_t    (rt_cfg_t)
   ) u_admission (
       .clk          (clk),
@@ -236,8 +274,10 @@ module dtm_top #(
       .release_cell (release_cell),
       .charge_ret   (charge_ret),
       .deq_valid    (deq_desc_valid),
-      .drop_event   (drop_event),
+      .adm_event    (adm_event),
       .queue_cells  (queue_cells),
+      .pg_usage     (pg_usage),
+      .shared_used_total(shared_used),
       .xoff         (xoff),
       .cfg          (cfg)
   );
@@ -291,6 +331,7 @@ module dtm_top #(
       .cell_id_t (cell_id_t),
       .link_wr_t (link_wr_t),
       .bank_rd_t (bank_rd_t),
+      .bank_wr_t (bank_wr_t),
       .ptr_ret_t (ptr_ret_t),
       .walk_job_t(walk_job_t),
       .rd_req_t  (rd_req_t)
@@ -298,11 +339,15 @@ module dtm_top #(
       .clk         (clk),
       .rst_n       (rst_sync_n),
       .link_wr     (link_wr),
+      .bank_wr     (bank_wr),
       .bank_rd     (bank_rd),
       .ptr_ret     (ptr_ret),
       .walk_valid  (walk_valid),
       .walk_job    (walk_job),
       .walk_ready  (walk_ready),
+      .rel_valid   (rel_valid),
+      .rel_job     (rel_job),
+      .rel_ready   (rel_ready),
       .wk_req_valid(wk_req_valid),
       .wk_req      (wk_req),
       .wk_gnt      (wk_gnt)
@@ -374,6 +419,8 @@ module dtm_top #(
         .egr_ready(egr_ready[port]),
         .deq_valid(deq_valid[port]),
         .deq_tc   (deq_tc[port]),
+        .port_urgent(port_urgent[port]),
+        .cfg_commit(cfg_commit),
         .cfg      (cfg)
     );
 
@@ -385,6 +432,7 @@ module dtm_top #(
         .ptr_ret_t   (ptr_ret_t),
         .rd_data_t   (rd_data_t),
         .progress_t  (progress_t),
+        .walk_job_t  (walk_job_t),
         .port_event_t(port_event_t),
         .rt_cfg_t    (rt_cfg_t)
     ) u_egress (
@@ -399,6 +447,10 @@ module dtm_top #(
         .ptr_ret       (ptr_ret[port]),
         .rd_data       (rd_data[port]),
         .progress      (progress),
+        .port_urgent   (port_urgent[port]),
+        .mc_done_valid (mc_done_valid[port]),
+        .mc_done       (mc_done[port]),
+        .mc_done_ready (mc_done_ready[port]),
         .m_axis_tvalid (m_axis_tvalid[port]),
         .m_axis_tready (m_axis_tready[port]),
         .m_axis_tdata  (m_axis_tdata[port]),
@@ -439,8 +491,13 @@ module dtm_top #(
   dtm_control #(
       .CFG         (CFG),
       .port_event_t(port_event_t),
-      .drop_event_t(drop_event_t),
+      .adm_event_t (adm_event_t),
       .ecc_report_t(ecc_report_t),
+      .pg_usage_t  (pg_usage_t),
+      .desc_t      (desc_t),
+      .enq_req_t   (enq_req_t),
+      .gt_req_t    (gt_req_t),
+      .port_mask_t (port_mask_t),
       .rt_cfg_t    (rt_cfg_t)
   ) u_control (
       .clk           (clk),
@@ -465,12 +522,24 @@ module dtm_top #(
       .s_axil_rdata  (s_axil_rdata),
       .s_axil_rresp  (s_axil_rresp),
       .cfg           (cfg),
+      .cfg_commit    (cfg_commit),
+      .gt_req_valid  (gt_req_valid),
+      .gt_req        (gt_req),
+      .gt_rsp_valid  (gt_rsp_valid),
+      .gt_rsp        (gt_rsp),
       .rx_event      (rx_event),
       .tx_event      (tx_event),
-      .drop_event    (drop_event),
+      .adm_event     (adm_event),
       .ecc_report    (ecc_report),
       .queue_cells   (queue_cells),
+      .pg_usage      (pg_usage),
+      .shared_used   (shared_used),
       .free_cells    (free_cells),
+      .stream_valid  (stream_valid),
+      .stream_head   (stream_head),
+      .stream_ack    (stream_ack),
+      .deq_desc_valid(deq_desc_valid),
+      .deq_desc      (deq_desc),
       .irq           (irq)
   );
 

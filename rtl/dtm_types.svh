@@ -50,6 +50,7 @@ typedef struct packed {
   logic [dtm_pkg::LEN_W-1:0]   len;
   logic [dtm_pkg::CELLS_W-1:0] cells;
   logic                        mcast;
+  logic                        ct;
   logic                        bad_len;
 } adm_req_t;
 
@@ -57,6 +58,7 @@ typedef struct packed {
   logic           accept;
   port_mask_t     targets;
   logic           ecn;
+  logic           ct;
   dtm_pkg::drop_e reason;
 } adm_rsp_t;
 
@@ -64,15 +66,25 @@ typedef struct packed {
 // Write path: ingress -> distributor -> buffer and link memory
 // -----------------------------------------------------------------------------
 
+// Copies is the number of admitted targets, carried on the first cell of a
+// multicast packet to set its reference count.
 typedef struct packed {
-  logic     prev_valid;
-  cell_id_t prev;
+  logic             prev_valid;
+  cell_id_t         prev;
+  logic             first;
+  logic             last;
+  logic             mcast;
+  logic [PortW:0]   copies;
 } wr_req_t;
 
 typedef struct packed {
   logic             valid;
   logic [PortW-1:0] port;
   logic [RowW-1:0]  row;
+  logic             first;
+  logic             last;
+  logic             mcast;
+  logic [PortW:0]   copies;
 } bank_wr_t;
 
 typedef struct packed {
@@ -95,7 +107,6 @@ typedef struct packed {
   logic                        mcast;
   logic                        ct;
   logic                        ecn;
-  logic [dtm_pkg::SEQ_W-1:0]   seq;
 } desc_t;
 
 typedef struct packed {
@@ -130,14 +141,17 @@ typedef struct packed {
 } bank_rd_t;
 
 typedef struct packed {
-  logic       valid;
+  logic                      valid;
   logic [dtm_pkg::TAG_W-1:0] tag;
-  cell_id_t   next;
+  cell_id_t                  next;
+  logic                      last;
 } ptr_ret_t;
 
-// Cut-through progress published by each ingress
+// Cut-through progress of the packet an ingress is writing, named by its
+// packet ID. A descriptor whose head differs describes a complete packet.
 typedef struct packed {
-  logic [dtm_pkg::SEQ_W-1:0]   seq;
+  logic                        valid;
+  cell_id_t                    head;
   logic [dtm_pkg::CELLS_W-1:0] committed;
   logic                        last_committed;
 } progress_t;
@@ -199,15 +213,35 @@ typedef struct packed {
   logic                      pkt;
   logic                      err;
   logic                      drop;
+  logic                      underrun;
   logic [dtm_pkg::LEN_W-1:0] bytes;
 } port_event_t;
 
+// One per decided frame. Refused targets share one reason, the first that
+// failed in rule order.
 typedef struct packed {
   logic                        valid;
-  logic [PortW-1:0]            dst;
+  logic                        frame_drop;
+  port_mask_t                  refused;
+  port_mask_t                  admitted;
+  logic                        ecn;
   logic [dtm_pkg::CLASS_W-1:0] tc;
+  logic [dtm_pkg::PG_W-1:0]    pg;
   dtm_pkg::drop_e              reason;
-} drop_event_t;
+} adm_event_t;
+
+// Admission usage per ingress port and group, for the watermarks
+typedef struct packed {
+  logic [CellCountW-1:0] used;
+  logic [CellCountW-1:0] headroom;
+} pg_usage_t;
+
+// Multicast group table access from the control unit
+typedef struct packed {
+  logic              write;
+  logic [GroupW-1:0] index;
+  port_mask_t        bitmap;
+} gt_req_t;
 
 // -----------------------------------------------------------------------------
 // Run-time configuration from the control unit
@@ -222,6 +256,10 @@ typedef struct packed {
   logic [dtm_pkg::CLASSES-1:0]             class_ecn;
   logic [dtm_pkg::CLASSES-1:0][15:0]       class_quantum;
   logic [dtm_pkg::CLASSES-1:0][2:0]        queue_dt_shift;
+  logic [dtm_pkg::CLASSES-1:0][dtm_pkg::WRED_W-1:0] wred_min;
+  logic [dtm_pkg::CLASSES-1:0][dtm_pkg::WRED_W-1:0] wred_max;
+  logic [dtm_pkg::CLASSES-1:0][dtm_pkg::WRED_W-1:0] wred_slope;
+  logic [3:0]                              wred_weight;
   logic [dtm_pkg::PGS-1:0][15:0]           pg_min;
   logic [dtm_pkg::PGS-1:0][2:0]            pg_dt_shift;
   logic [dtm_pkg::PGS-1:0][15:0]           pg_xoff;
@@ -229,6 +267,17 @@ typedef struct packed {
   logic [15:0]                             xon_hyst;
   logic [CellCountW-1:0]                   shared_size;
   logic [15:0]                             slice_desc_limit;
+  logic [15:0]                             port_desc_limit;
+  logic [15:0]                             desc_reserve;
   logic [3:0]                              egr_low_mark;
   logic [3:0]                              egr_start;
+  // Shapers, rates in bytes per cycle with RATE_FRAC_W fraction bits
+  logic [Ports-1:0][dtm_pkg::CLASSES-1:0][dtm_pkg::RATE_W-1:0]  class_max_rate;
+  logic [Ports-1:0][dtm_pkg::CLASSES-1:0][dtm_pkg::BURST_W-1:0] class_max_burst;
+  logic [Ports-1:0][dtm_pkg::CLASSES-1:0][dtm_pkg::RATE_W-1:0]  class_min_rate;
+  logic [Ports-1:0][dtm_pkg::CLASSES-1:0][dtm_pkg::BURST_W-1:0] class_min_burst;
+  logic [Ports-1:0][dtm_pkg::RATE_W-1:0]   port_max_rate;
+  logic [Ports-1:0][dtm_pkg::BURST_W-1:0]  port_max_burst;
+  logic [Ports-1:0][dtm_pkg::RATE_W-1:0]   port_min_rate;
+  logic [Ports-1:0][dtm_pkg::BURST_W-1:0]  port_min_burst;
 } rt_cfg_t;
