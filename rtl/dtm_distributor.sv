@@ -32,6 +32,7 @@ module dtm_distributor #(
   localparam int unsigned OccW = $clog2(Rows + 1);
   localparam int unsigned RankW = $clog2(((Ports > Banks) ? Ports : Banks) + 1);
   localparam int unsigned PrefetchDepth = 4;
+  localparam int unsigned SpreadCells = (Banks / 2 < 7) ? Banks / 2 : 7;
 
   if (Banks < Ports) begin : g_config_check
     $error("dtm_distributor needs at least as many banks as ports");
@@ -43,6 +44,7 @@ module dtm_distributor #(
 
   logic [Banks-1:0] bank_pop;
   logic [Banks-1:0] bank_avail;
+  logic [Banks-1:0] bank_avail_two;
   logic [ RowW-1:0] bank_head  [Banks];
   logic [ OccW-1:0] bank_occ   [Banks];
   logic [Banks-1:0] bank_free;
@@ -61,6 +63,7 @@ module dtm_distributor #(
         .free_valid(bank_free[bank]),
         .free_row  (bank_rd[bank].row),
         .avail     (bank_avail[bank]),
+        .avail_two (bank_avail_two[bank]),
         .head_row  (bank_head[bank]),
         .occupancy (bank_occ[bank])
     );
@@ -116,6 +119,102 @@ module dtm_distributor #(
   end
 
   // ===========================================================================
+  // Multicast spreading
+  // ===========================================================================
+  // A multicast cell after the first avoids the banks of its packet's latest
+  // SpreadCells cells and is not ranked. Each port is offered a different bank
+  // every cycle, and a waiting multicast cell reserves its offer when the bank
+  // is allowed and holds two prefetched rows. The reservation is granted the
+  // next cycle and keeps the bank out of the rank match, so no search over
+  // ports is needed.
+
+  logic [      Ports-1:0] spread_req;
+  logic [      BankW-1:0] history_bank [Ports] [SpreadCells];
+  logic [SpreadCells-1:0] history_valid[Ports];
+  logic [      Banks-1:0] spread_mask  [Ports];
+  logic [      Banks-1:0] offer_base;
+  logic [      Banks-1:0] offer        [Ports];
+  logic [      Ports-1:0] resv_take;
+  logic [      Ports-1:0] resv_valid;
+  logic [      Banks-1:0] resv_bank    [Ports];
+  logic [      Banks-1:0] claim_mask;
+  logic [      Banks-1:0] claim_next;
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      spread_req[port]  = wr_req[port].mcast && !wr_req[port].first;
+      spread_mask[port] = '0;
+      for (int age = 0; age < SpreadCells; age++) begin
+        if (history_valid[port][age]) begin
+          spread_mask[port][history_bank[port][age]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Port p is offered bank (p + t) mod Banks in cycle t
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      for (int bank = 0; bank < Banks; bank++) begin
+        offer[port][bank] = offer_base[(bank+Banks-port)%Banks];
+      end
+    end
+  end
+
+  always_comb begin
+    claim_next = '0;
+    for (int port = 0; port < Ports; port++) begin
+      resv_take[port] = wr_req_valid[port] && !wr_gnt_valid[port] && spread_req[port] &&
+                        !resv_valid[port] &&
+                        ((offer[port] & bank_avail_two & ~spread_mask[port]) != '0);
+      if (resv_take[port]) begin
+        claim_next = claim_next | offer[port];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_base <= Banks'(1);
+      claim_mask <= '0;
+      for (int port = 0; port < Ports; port++) begin
+        resv_valid[port] <= 1'b0;
+        resv_bank[port]  <= '0;
+      end
+    end else begin
+      offer_base <= {offer_base[Banks-2:0], offer_base[Banks-1]};
+      claim_mask <= claim_next;
+      for (int port = 0; port < Ports; port++) begin
+        resv_valid[port] <= resv_take[port];
+        resv_bank[port]  <= offer[port];
+      end
+    end
+  end
+
+  // Banks of the packet's latest cells, restarted by every first cell
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < Ports; port++) begin
+        history_valid[port] <= '0;
+        for (int age = 0; age < SpreadCells; age++) begin
+          history_bank[port][age] <= '0;
+        end
+      end
+    end else begin
+      for (int port = 0; port < Ports; port++) begin
+        if (wr_gnt_valid[port]) begin
+          for (int age = 1; age < SpreadCells; age++) begin
+            history_bank[port][age]  <= history_bank[port][age-1];
+            history_valid[port][age] <= history_valid[port][age-1] && !wr_req[port].first;
+          end
+          history_bank[port][0]  <= wr_gnt_cell[port].bank;
+          history_valid[port][0] <= wr_req[port].mcast;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Request side
   // ===========================================================================
 
@@ -123,13 +222,16 @@ module dtm_distributor #(
   logic [Ports-1:0] req_link;
   logic [Ports-1:0] link_lose;
   logic [Ports-1:0] req_eligible;
+  logic [Ports-1:0] req_ranked;
   logic [RankW-1:0] req_rank[Ports];
 
-  // A port granted last cycle still shows the old request, so it sits out
+  // A port granted last cycle still shows the old request, so it sits out.
+  // A spread request goes only with its reservation.
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      req_active[port] = wr_req_valid[port] && !wr_gnt_valid[port];
-      req_link[port]   = req_active[port] && wr_req[port].prev_valid;
+      req_active[port] = wr_req_valid[port] && !wr_gnt_valid[port] &&
+                         (!spread_req[port] || resv_valid[port]);
+      req_link[port] = req_active[port] && wr_req[port].prev_valid;
     end
   end
 
@@ -144,12 +246,13 @@ module dtm_distributor #(
         end
       end
       req_eligible[port] = req_active[port] && !(req_link[port] && link_lose[port]);
+      req_ranked[port]   = req_eligible[port] && !spread_req[port];
     end
   end
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      req_rank[port] = RankW'($countones(req_eligible & port_ahead[port]));
+      req_rank[port] = RankW'($countones(req_ranked & port_ahead[port]));
     end
   end
 
@@ -157,19 +260,22 @@ module dtm_distributor #(
   // Bank side
   // ===========================================================================
 
-  logic [RankW-1:0] bank_rank[Banks];
+  logic [Banks-1:0] bank_open;
+  logic [RankW-1:0] bank_rank [Banks];
+
+  assign bank_open = bank_avail & ~claim_mask;
 
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
-      bank_rank[bank] = RankW'($countones(bank_avail & bank_ahead[bank]));
+      bank_rank[bank] = RankW'($countones(bank_open & bank_ahead[bank]));
     end
   end
 
   // ===========================================================================
   // Match
   // ===========================================================================
-  // The k-th eligible port in port order takes the k-th available bank in
-  // rank order.
+  // The k-th ranked port in port order takes the k-th open bank in rank
+  // order. A spread request that won its link bank takes its reserved bank.
 
   logic     [Banks-1:0] match    [Ports];
   logic     [Ports-1:0] port_gnt;
@@ -180,8 +286,9 @@ module dtm_distributor #(
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
       for (int bank = 0; bank < Banks; bank++) begin
-        match[port][bank] = req_eligible[port] && bank_avail[bank] &&
-                            (req_rank[port] == bank_rank[bank]);
+        match[port][bank] = (req_ranked[port] && bank_open[bank] &&
+                             (req_rank[port] == bank_rank[bank])) ||
+                            (req_eligible[port] && spread_req[port] && resv_bank[port][bank]);
       end
     end
   end
@@ -197,12 +304,16 @@ module dtm_distributor #(
       port_cell[port] = '0;
       for (int bank = 0; bank < Banks; bank++) begin
         if (match[port][bank]) begin
-          port_gnt[port]        = 1'b1;
-          port_cell[port].bank  = port_cell[port].bank | BankW'(bank);
-          port_cell[port].row   = port_cell[port].row | bank_head[bank];
-          bank_pop[bank]        = 1'b1;
-          bank_wr_d[bank].valid = 1'b1;
-          bank_wr_d[bank].port  = bank_wr_d[bank].port | PortW'(port);
+          port_gnt[port]         = 1'b1;
+          port_cell[port].bank   = port_cell[port].bank | BankW'(bank);
+          port_cell[port].row    = port_cell[port].row | bank_head[bank];
+          bank_pop[bank]         = 1'b1;
+          bank_wr_d[bank].valid  = 1'b1;
+          bank_wr_d[bank].port   = bank_wr_d[bank].port | PortW'(port);
+          bank_wr_d[bank].first  = bank_wr_d[bank].first | wr_req[port].first;
+          bank_wr_d[bank].last   = bank_wr_d[bank].last | wr_req[port].last;
+          bank_wr_d[bank].mcast  = bank_wr_d[bank].mcast | wr_req[port].mcast;
+          bank_wr_d[bank].copies = bank_wr_d[bank].copies | wr_req[port].copies;
         end
       end
     end
@@ -381,29 +492,50 @@ module dtm_distributor #(
   else $error("link writes disagree with grants");
 
   // Expected grant count
-  // Every port without a previous cell and one port per link bank can go,
-  // up to the number of banks with a prefetched row.
+  // One port per requested link bank wins it. The ranked winners are granted
+  // up to the number of open banks, and every spread winner is granted.
   int unsigned expect_grants;
+  int unsigned link_banks;
+  int unsigned link_winners;
 
   always_comb begin
     automatic logic        [Banks-1:0] links_used = '0;
-    automatic int unsigned             ready_ports = 0;
+    automatic int unsigned             ranked = 0;
+    automatic int unsigned             spread = 0;
+    link_winners = 0;
     for (int port = 0; port < Ports; port++) begin
-      if (req_active[port]) begin
-        if (!wr_req[port].prev_valid) begin
-          ready_ports++;
-        end else if (!links_used[wr_req[port].prev.bank]) begin
-          links_used[wr_req[port].prev.bank] = 1'b1;
-          ready_ports++;
-        end
+      if (req_link[port]) begin
+        links_used[wr_req[port].prev.bank] = 1'b1;
+      end
+      if (req_link[port] && req_eligible[port]) begin
+        link_winners++;
+      end
+      if (req_eligible[port] && spread_req[port]) begin
+        spread++;
+      end else if (req_eligible[port]) begin
+        ranked++;
       end
     end
-    expect_grants = (ready_ports < $countones(bank_avail)) ? ready_ports : $countones(bank_avail);
+    link_banks = $countones(links_used);
+    expect_grants = spread + ((ranked < $countones(bank_open)) ? ranked : $countones(bank_open));
   end
+
+  a_link_winners :
+  assert property (@(posedge clk) disable iff (!rst_n) link_winners == link_banks)
+  else $error("%0d link banks requested, %0d winners", link_banks, link_winners);
 
   a_grant_count :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(port_gnt) == expect_grants)
   else $error("granted %0d of %0d possible", $countones(port_gnt), expect_grants);
+
+  // Spreading
+  a_claim_has_row :
+  assert property (@(posedge clk) disable iff (!rst_n) (claim_mask & ~bank_avail) == '0)
+  else $error("reserved bank without a prefetched row");
+
+  a_offer_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(offer_base))
+  else $error("bank offer rotation lost its bit");
 
   // Waiting requests of the last cycle
   // Kept in flops because the simulator stops with an internal error on
@@ -438,6 +570,14 @@ module dtm_distributor #(
     a_match_onehot :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match[port]))
     else $error("port %0d matched to two banks", port);
+    a_spread :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_gnt_valid[port] && spread_req[port] |-> !spread_mask[port][wr_gnt_cell[port].bank])
+    else $error("port %0d multicast cell granted a bank of its latest cells", port);
+    a_spread_reserved :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_gnt[port] && spread_req[port] |-> resv_valid[port])
+    else $error("port %0d multicast cell granted without a reservation", port);
   end
 `endif
 

@@ -15,6 +15,7 @@ module dtm_distributor_bank #(
     input  logic            free_valid,
     input  logic [RowW-1:0] free_row,
     output logic            avail,
+    output logic            avail_two,
     output logic [RowW-1:0] head_row,
     output logic [OccW-1:0] occupancy
 );
@@ -124,7 +125,8 @@ module dtm_distributor_bank #(
       .count    (prefetch_count)
   );
 
-  assign avail = !prefetch_empty;
+  assign avail     = !prefetch_empty;
+  assign avail_two = (prefetch_count > PrefetchCountW'(1));
 
   // ===========================================================================
   // Occupancy

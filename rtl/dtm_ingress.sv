@@ -61,7 +61,7 @@ module dtm_ingress #(
   localparam int unsigned ByteCountW = dtm_pkg::LEN_W + 2;
   localparam int unsigned BeatIndexW = $clog2(dtm_pkg::CELL_BEATS);
   localparam int unsigned CellsW = dtm_pkg::CELLS_W;
-  localparam int unsigned SeqW = dtm_pkg::SEQ_W;
+  localparam int unsigned CopiesW = PortW + 1;
 
   typedef logic [Ports-1:0] target_mask_t;
 
@@ -84,9 +84,12 @@ module dtm_ingress #(
   } frame_info_t;
 
   typedef struct packed {
-    logic         accept;
-    logic         ecn;
-    target_mask_t targets;
+    logic               accept;
+    logic               ecn;
+    logic               ct;
+    logic               mcast;
+    logic [CopiesW-1:0] copies;
+    target_mask_t       targets;
   } decision_t;
 
   typedef struct packed {
@@ -96,7 +99,9 @@ module dtm_ingress #(
     logic [dtm_pkg::CLASS_W-1:0] tc;
     logic [dtm_pkg::PG_W-1:0]    pg;
     logic                        ecn;
-    logic [SeqW-1:0]             seq;
+    logic                        ct;
+    logic                        mcast;
+    logic [CopiesW-1:0]          copies;
     target_mask_t                targets;
     logic [CellsW-1:0]           reserved;
     logic [CellsW-1:0]           cells;
@@ -188,6 +193,9 @@ module dtm_ingress #(
   always_comb begin
     decision_in.accept  = adm_rsp.accept;
     decision_in.ecn     = adm_rsp.ecn;
+    decision_in.ct      = adm_rsp.ct;
+    decision_in.copies  = CopiesW'($countones(adm_rsp.targets));
+    decision_in.mcast   = ($countones(adm_rsp.targets) > 1);
     decision_in.targets = adm_rsp.targets;
   end
 
@@ -271,12 +279,13 @@ module dtm_ingress #(
   logic         [dtm_pkg::CLASS_W-1:0] frame_tc;
   logic         [   dtm_pkg::PG_W-1:0] frame_pg;
   logic         [          CellsW-1:0] frame_reserved;
-  logic         [            SeqW-1:0] frame_seq;
+  logic                                frame_ct;
+  logic                                frame_mcast;
+  logic         [         CopiesW-1:0] frame_copies;
   logic         [      BeatIndexW-1:0] beat_index;
   logic         [          CellsW-1:0] cells_done;
   logic         [      ByteCountW-1:0] byte_count;
   logic                                cut;
-  logic         [            SeqW-1:0] seq_count;
 
   // Beats 0 to 2 of the cell being built
   logic         [ dtm_pkg::BEAT_W-1:0] assembly           [dtm_pkg::CELL_BEATS-1];
@@ -291,7 +300,9 @@ module dtm_ingress #(
   logic         [dtm_pkg::CLASS_W-1:0] context_tc;
   logic         [   dtm_pkg::PG_W-1:0] context_pg;
   logic         [          CellsW-1:0] context_reserved;
-  logic         [            SeqW-1:0] context_seq;
+  logic                                context_ct;
+  logic                                context_mcast;
+  logic         [         CopiesW-1:0] context_copies;
   logic         [      BeatIndexW-1:0] context_beat_index;
   logic         [          CellsW-1:0] context_cells_done;
   logic         [      ByteCountW-1:0] context_bytes;
@@ -329,7 +340,9 @@ module dtm_ingress #(
       context_tc         = info_head.tc;
       context_pg         = info_head.pg;
       context_reserved   = info_head.cells;
-      context_seq        = seq_count;
+      context_ct         = decision_head.ct;
+      context_mcast      = decision_head.mcast;
+      context_copies     = decision_head.copies;
       context_beat_index = '0;
       context_cells_done = '0;
       context_bytes      = '0;
@@ -342,7 +355,9 @@ module dtm_ingress #(
       context_tc         = frame_tc;
       context_pg         = frame_pg;
       context_reserved   = frame_reserved;
-      context_seq        = frame_seq;
+      context_ct         = frame_ct;
+      context_mcast      = frame_mcast;
+      context_copies     = frame_copies;
       context_beat_index = beat_index;
       context_cells_done = cells_done;
       context_bytes      = byte_count;
@@ -400,7 +415,9 @@ module dtm_ingress #(
     new_entry.meta.tc          = context_tc;
     new_entry.meta.pg          = context_pg;
     new_entry.meta.ecn         = context_ecn;
-    new_entry.meta.seq         = context_seq;
+    new_entry.meta.ct          = context_ct;
+    new_entry.meta.mcast       = context_mcast;
+    new_entry.meta.copies      = context_copies;
     new_entry.meta.targets     = context_targets;
     new_entry.meta.reserved    = context_reserved;
     new_entry.meta.cells       = context_cells_done + 1'b1;
@@ -417,12 +434,13 @@ module dtm_ingress #(
       frame_tc       <= '0;
       frame_pg       <= '0;
       frame_reserved <= '0;
-      frame_seq      <= '0;
+      frame_ct       <= 1'b0;
+      frame_mcast    <= 1'b0;
+      frame_copies   <= '0;
       beat_index     <= '0;
       cells_done     <= '0;
       byte_count     <= '0;
       cut            <= 1'b0;
-      seq_count      <= '0;
     end else if (drain) begin
       frame_open <= !tail_last;
       byte_count <= bytes_total;
@@ -441,10 +459,9 @@ module dtm_ingress #(
         frame_tc       <= info_head.tc;
         frame_pg       <= info_head.pg;
         frame_reserved <= info_head.cells;
-        frame_seq      <= seq_count;
-        if (decision_head.accept) begin
-          seq_count <= seq_count + 1'b1;
-        end
+        frame_ct       <= decision_head.ct;
+        frame_mcast    <= decision_head.mcast;
+        frame_copies   <= decision_head.copies;
       end
     end
   end
@@ -495,7 +512,7 @@ module dtm_ingress #(
   logic                                       head_from_queue;
   logic                                       head_from_drain;
 
-  // End-of-packet room
+  // Enqueue and walk room
   logic                                       enq_push;
   logic                                       enq_pop;
   logic                                       enq_empty;
@@ -509,10 +526,21 @@ module dtm_ingress #(
   logic        [     $clog2(WalkDepth+1)-1:0] walk_count;
   logic                                       walk_room;
 
-  // A last cell takes a row only when its enqueue or walk job has room, so
-  // its grant never has to wait on the downstream handshake.
-  function automatic logic eop_room(cell_entry_t entry, logic enq_ok, logic walk_ok);
-    return !entry.payload.tag.last || (entry.meta.good ? enq_ok : walk_ok);
+  // A cut-through packet is enqueued with its first cell, a stored one with
+  // its last good cell. A stored packet ending errored is discarded through
+  // the walker.
+  function automatic logic enqueues(cell_entry_t entry);
+    return entry.meta.ct ? entry.meta.first : (entry.payload.tag.last && entry.meta.good);
+  endfunction
+
+  function automatic logic discards(cell_entry_t entry);
+    return !entry.meta.ct && entry.payload.tag.last && !entry.meta.good;
+  endfunction
+
+  // A cell takes a row only when its enqueue or walk job has room, so its
+  // grant never has to wait on the downstream handshake.
+  function automatic logic push_room(cell_entry_t entry, logic enq_ok, logic walk_ok);
+    return (!enqueues(entry) || enq_ok) && (!discards(entry) || walk_ok);
   endfunction
 
   always_comb begin
@@ -522,8 +550,8 @@ module dtm_ingress #(
 
   assign cell_push = drain && cell_done;
   assign head_open = !head_valid || wr_gnt_valid;
-  assign head_from_queue = head_open && !queue_empty && eop_room(queue_head, enq_room, walk_room);
-  assign head_from_drain = head_open && queue_empty && cell_push && eop_room(
+  assign head_from_queue = head_open && !queue_empty && push_room(queue_head, enq_room, walk_room);
+  assign head_from_drain = head_open && queue_empty && cell_push && push_room(
       new_entry, enq_room, walk_room
   );
   assign cell_ready = !queue_full || head_from_queue;
@@ -556,23 +584,25 @@ module dtm_ingress #(
   end
 
   // The previous cell is the one granted now, or the last one granted
-  cell_id_t last_granted;
-  cell_id_t prev_cell;
+  cell_id_t    last_granted;
+  cell_id_t    prev_cell;
+  cell_entry_t head_next;
 
   assign prev_cell = wr_gnt_valid ? wr_gnt_cell : last_granted;
+  assign head_next = head_from_queue ? queue_head : new_entry;
 
   always_ff @(posedge clk) begin
     if (wr_gnt_valid) begin
       last_granted <= wr_gnt_cell;
     end
-    if (head_from_queue) begin
-      head_entry        <= queue_head;
-      wr_req.prev_valid <= !queue_head.meta.first;
+    if (head_from_queue || head_from_drain) begin
+      head_entry        <= head_next;
+      wr_req.prev_valid <= !head_next.meta.first;
       wr_req.prev       <= prev_cell;
-    end else if (head_from_drain) begin
-      head_entry        <= new_entry;
-      wr_req.prev_valid <= !new_entry.meta.first;
-      wr_req.prev       <= prev_cell;
+      wr_req.first      <= head_next.meta.first;
+      wr_req.last       <= head_next.payload.tag.last;
+      wr_req.mcast      <= head_next.meta.mcast;
+      wr_req.copies     <= head_next.meta.copies;
     end
   end
 
@@ -586,37 +616,40 @@ module dtm_ingress #(
   cell_id_t               packet_head;
   logic      [CellsW-1:0] committed;
   logic      [CellsW-1:0] committed_next;
-  cell_id_t               eop_head;
+  cell_id_t               grant_head;
   logic                   eop;
+  logic                   discard;
   logic      [CellsW-1:0] shortfall;
   enq_req_t               enq_in;
   walk_job_t              walk_in;
 
   always_comb begin
     committed_next = head_entry.meta.first ? CellsW'(1) : committed + 1'b1;
-    eop_head       = head_entry.meta.first ? wr_gnt_cell : packet_head;
+    grant_head     = head_entry.meta.first ? wr_gnt_cell : packet_head;
     eop            = wr_gnt_valid && head_entry.payload.tag.last;
+    discard        = discards(head_entry);
     shortfall      = head_entry.meta.reserved - committed_next;
-    enq_push       = eop && head_entry.meta.good;
-    walk_push      = eop && !head_entry.meta.good;
+    enq_push       = wr_gnt_valid && enqueues(head_entry);
+    walk_push      = wr_gnt_valid && discard;
   end
 
+  // A cut-through descriptor names the reservation and the declared length,
+  // because the packet is still being written when it is enqueued.
   always_comb begin
     enq_in            = '0;
-    enq_in.desc.head  = eop_head;
+    enq_in.desc.head  = grant_head;
     enq_in.desc.len   = head_entry.meta.len;
-    enq_in.desc.cells = committed_next;
+    enq_in.desc.cells = head_entry.meta.ct ? head_entry.meta.reserved : committed_next;
     enq_in.desc.src   = PortW'(PORT);
     enq_in.desc.pg    = head_entry.meta.pg;
     enq_in.desc.tc    = head_entry.meta.tc;
-    enq_in.desc.mcast = 1'b0;
-    enq_in.desc.ct    = 1'b0;
+    enq_in.desc.mcast = head_entry.meta.mcast;
+    enq_in.desc.ct    = head_entry.meta.ct;
     enq_in.desc.ecn   = head_entry.meta.ecn;
-    enq_in.desc.seq   = head_entry.meta.seq;
     enq_in.targets    = head_entry.meta.targets;
 
     walk_in           = '0;
-    walk_in.head      = eop_head;
+    walk_in.head      = grant_head;
     walk_in.cells     = committed_next;
     walk_in.src       = PortW'(PORT);
     walk_in.pg        = head_entry.meta.pg;
@@ -630,22 +663,25 @@ module dtm_ingress #(
     end else begin
       if (wr_gnt_valid) begin
         committed               <= committed_next;
-        progress.seq            <= head_entry.meta.seq;
+        progress.valid          <= 1'b1;
+        progress.head           <= grant_head;
         progress.committed      <= committed_next;
         progress.last_committed <= head_entry.payload.tag.last;
       end
 
-      // Unused reservation, and for a discarded frame its queue and slice charges
+      // Unused reservation, and for a discarded frame its queue and slice
+      // charges. A cut-through frame ending errored is already queued and
+      // returns only what it did not write.
       charge_ret <= '0;
-      if (eop && (!head_entry.meta.good || shortfall != '0)) begin
+      if (eop && (discard || shortfall != '0)) begin
         charge_ret.valid       <= 1'b1;
         charge_ret.src         <= PortW'(PORT);
         charge_ret.pg          <= head_entry.meta.pg;
         charge_ret.tc          <= head_entry.meta.tc;
         charge_ret.targets     <= head_entry.meta.targets;
         charge_ret.buf_cells   <= shortfall;
-        charge_ret.queue_cells <= head_entry.meta.good ? shortfall : head_entry.meta.reserved;
-        charge_ret.desc        <= !head_entry.meta.good;
+        charge_ret.queue_cells <= discard ? head_entry.meta.reserved : shortfall;
+        charge_ret.desc        <= discard;
       end
     end
   end
@@ -696,8 +732,8 @@ module dtm_ingress #(
   assign enq_valid  = !enq_empty;
   assign walk_valid = !walk_empty;
 
-  // Run-time configuration is read only by the cut-through mode, not built.
-  // The drop reason of a decision is counted by admission, not here.
+  // The cut-through choice arrives with the decision, so the run-time
+  // configuration is not read here. Drop reasons are counted by admission.
   // verilator lint_off UNUSEDSIGNAL
   rt_cfg_t        cfg_unused;
   dtm_pkg::drop_e reason_unused;
@@ -710,14 +746,25 @@ module dtm_ingress #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // Headers of the last six cycles, cleared by reset like the admission pipeline
-  logic [5:0] hdr_history;
+  // Headers still waiting for their decision, and those past the latency bound
+  localparam int unsigned AdmLatMax = dtm_pkg::ADM_LAT_MAX;
+
+  logic [AdmLatMax-1:0] hdr_history;
+  int                   hdr_pending;
+  int                   hdr_overdue;
+  int                   hdr_overdue_now;
+
+  assign hdr_overdue_now = hdr_overdue + int'(hdr_history[AdmLatMax-1]) - int'(adm_rsp_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hdr_history <= '0;
+      hdr_pending <= 0;
+      hdr_overdue <= 0;
     end else begin
-      hdr_history <= {hdr_history[4:0], hdr_valid};
+      hdr_history <= {hdr_history[AdmLatMax-2:0], hdr_valid};
+      hdr_pending <= hdr_pending + int'(hdr_valid) - int'(adm_rsp_valid);
+      hdr_overdue <= hdr_overdue_now;
     end
   end
 
@@ -725,9 +772,13 @@ module dtm_ingress #(
   assert property (@(posedge clk) !rst_n |-> !s_axis_tready)
   else $error("tready high in reset");
 
-  a_rsp_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) adm_rsp_valid == hdr_history[5])
-  else $error("admission answer not 6 cycles after the header");
+  a_rsp_has_header :
+  assert property (@(posedge clk) disable iff (!rst_n) adm_rsp_valid |-> hdr_pending > 0)
+  else $error("admission answer without a header waiting");
+
+  a_rsp_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_overdue_now <= 0)
+  else $error("admission answer later than %0d cycles after its header", AdmLatMax);
 
   a_stage_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -806,6 +857,24 @@ module dtm_ingress #(
       walk_job
   ))
   else $error("walk job dropped or changed before it was taken");
+
+  a_ct_no_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_push |-> !head_entry.meta.ct)
+  else $error("walk job for a cut-through packet");
+
+  a_ct_errored_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_req_valid && !head_entry.meta.good |->
+      head_entry.payload.tag.last && head_entry.payload.tag.err)
+  else $error("errored cell without the last and error flags");
+
+  a_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_req_valid |-> wr_req.mcast == (wr_req.copies > CopiesW'(1)) &&
+      wr_req.copies != '0 && wr_req.copies == CopiesW'($countones(
+      head_entry.meta.targets
+  )))
+  else $error("copy count disagrees with the target mask");
 
   a_charge_order :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -4,7 +4,11 @@
 
 module tb_distributor;
 
+`ifdef DTM_TB_REDUCED
+  localparam dtm_pkg::cfg_t CFG = dtm_pkg::REDUCED_CFG;
+`else
   localparam dtm_pkg::cfg_t CFG = dtm_pkg::FULL_CFG;
+`endif
   import dtm_pkg::*;
   `include "dtm_types.svh"
 
@@ -15,6 +19,10 @@ module tb_distributor;
   localparam int unsigned SettleWindow = 16;
   localparam int unsigned GrantWait = 3;
   localparam int unsigned ReadDelay = 3;
+  // Banks a multicast cell must avoid: those of its packet's previous seven
+  // cells, or of half the bank count in a build with fewer than 14 banks
+  localparam int unsigned SpreadCells = (Banks / 2 < 7) ? Banks / 2 : 7;
+  localparam int unsigned SpreadWait = 2 * Banks + 4;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and unit
@@ -128,6 +136,10 @@ module tb_distributor;
   int unsigned last_grant        [Ports];
   bit          granted_now       [Ports];
   cell_id_t    granted_cell      [Ports];
+  bit          pkt_mcast         [Ports];
+  int unsigned pkt_copies        [Ports];
+  int unsigned pkt_cells         [Ports];
+  int unsigned pkt_banks         [Ports] [$];
 
   // Traffic policy
   int unsigned load_pct;
@@ -141,6 +153,7 @@ module tb_distributor;
   bit          auto_reads;
   bit          port_enable       [Ports];
   int unsigned alloc_limit;
+  int unsigned mcast_pct;
 
   // Reads driven toward the unit
   bank_rd_t    rd_drive          [Banks];
@@ -152,10 +165,16 @@ module tb_distributor;
   int unsigned last_row_hits;
   int unsigned conflict_cycle;
   int unsigned max_wait_seen;
+  int unsigned spread_grants;
+  int unsigned max_spread_wait;
 
   localparam int unsigned PrevNone = 0;
   localparam int unsigned PrevChain = 1;
   localparam int unsigned PrevFixed = 2;
+
+  function automatic bit spread_request(input int p);
+    return req[p].mcast && !req[p].first;
+  endfunction
 
   function automatic string cell_text(input cell_id_t id);
     return $sformatf("%0d/%0d", id.bank, id.row);
@@ -220,6 +239,21 @@ module tb_distributor;
         r = int'(wr_gnt_cell[p].row);
         if (row_used[b][r]) fail($sformatf("bank %0d row %0d granted while allocated", b, r));
         if (bank_port[b] != -1) fail($sformatf("bank %0d granted to two ports", b));
+        if (req[p].mcast && !req[p].first) begin
+          int unsigned newest;
+          newest = pkt_banks[p].size();
+          for (int unsigned k = 1; k <= SpreadCells && k <= newest; k++) begin
+            if (pkt_banks[p][newest-k] == b) begin
+              fail($sformatf(
+                   "port %0d multicast cell %0d in bank %0d, which holds its cell %0d",
+                   p,
+                   pkt_cells[p],
+                   b,
+                   pkt_cells[p] - k
+                   ));
+            end
+          end
+        end
         if (fresh_order[b] && r != int'(fresh_next[b])) begin
           fail($sformatf("bank %0d handed out row %0d, fresh counter at %0d", b, r, fresh_next[b]));
         end
@@ -256,6 +290,22 @@ module tb_distributor;
       if (bank_port[b] != -1) begin
         int p;
         p = bank_port[b];
+        if (bank_wr[b].first !== req[p].first || bank_wr[b].last !== req[p].last ||
+            bank_wr[b].mcast !== req[p].mcast || bank_wr[b].copies !== req[p].copies) begin
+          fail($sformatf(
+               "bank_wr[%0d] first %0b last %0b mcast %0b copies %0d, port %0d asked %0b %0b %0b %0d",
+               b,
+               bank_wr[b].first,
+               bank_wr[b].last,
+               bank_wr[b].mcast,
+               bank_wr[b].copies,
+               p,
+               req[p].first,
+               req[p].last,
+               req[p].mcast,
+               req[p].copies
+               ));
+        end
         if (bank_wr[b].port !== PortW'(p) || bank_wr[b].row !== wr_gnt_cell[p].row) begin
           fail($sformatf(
                "bank_wr[%0d] port %0d row %0d, grant port %0d row %0d",
@@ -297,21 +347,23 @@ module tb_distributor;
     end
 
     // Bank ranking: no chosen bank may be beaten by an unchosen, settled bank
-    // over the whole window of counts the unit may have ranked with. A request
-    // that lost link arbitration may have held a rank, so after a conflict one
-    // such skip is allowed per request left waiting.
+    // over the whole window of counts the unit may have ranked with. Grants of
+    // multicast cells after the first are not ranked. A request that lost link
+    // arbitration may have held a bank, by its rank or by a multicast
+    // reservation, so after a conflict each request left waiting may leave one
+    // better bank unused.
     for (int b = 0; b < Banks; b++) settled[b] = bank_settled(b);
     if (grant_count > 0 && cycle >= reset_cycle + SettleWindow + 2) begin
-      int skips;
+      bit beater  [Banks];
+      int beaters;
       int waiting;
-      skips   = 0;
+      beaters = 0;
       waiting = 0;
+      for (int b = 0; b < Banks; b++) beater[b] = 1'b0;
       for (int p = 0; p < Ports; p++) waiting += int'(req_on[p] && !granted_now[p]);
       rank_checks++;
       for (int b = 0; b < Banks; b++) begin
-        bit beaten_once;
-        if (bank_port[b] == -1) continue;
-        beaten_once = 1'b0;
+        if (bank_port[b] == -1 || spread_request(bank_port[b])) continue;
         for (int other = 0; other < Banks; other++) begin
           bit beaten;
           if (bank_port[other] != -1 || !settled[other]) continue;
@@ -321,18 +373,18 @@ module tb_distributor;
               beaten = 1'b0;
             end
           end
-          if (beaten && !beaten_once) begin
-            beaten_once = 1'b1;
-            skips++;
-            if (cycle >= conflict_cycle + RankLag + 2 || skips > waiting) begin
-              fail($sformatf(
-                   "bank %0d chosen (%0d used) over bank %0d (%0d used)",
-                   b,
-                   used_hist[(cycle-1)%History][b],
-                   other,
-                   used_hist[(cycle-1)%History][other]
-                   ));
-            end
+          if (beaten && !beater[other]) begin
+            beater[other] = 1'b1;
+            beaters++;
+          end
+          if (beaten && (cycle >= conflict_cycle + RankLag + 2 || beaters > waiting)) begin
+            fail($sformatf(
+                 "bank %0d chosen (%0d used) over bank %0d (%0d used)",
+                 b,
+                 used_hist[(cycle-1)%History][b],
+                 other,
+                 used_hist[(cycle-1)%History][other]
+                 ));
           end
         end
       end
@@ -369,7 +421,12 @@ module tb_distributor;
       if (fresh_order[granted_cell[p].bank]) fresh_next[granted_cell[p].bank]++;
       last_grant[p] = cycle;
       grants_total++;
-      if (cycle - req_since[p] > max_wait_seen) max_wait_seen = cycle - req_since[p];
+      if (spread_request(p)) begin
+        spread_grants++;
+        if (cycle - req_since[p] > max_spread_wait) max_spread_wait = cycle - req_since[p];
+      end else if (cycle - req_since[p] > max_wait_seen) begin
+        max_wait_seen = cycle - req_since[p];
+      end
     end
     if (grant_count == Ports) full_grant_cycles++;
     for (int b = 0; b < Banks; b++) begin
@@ -400,8 +457,16 @@ module tb_distributor;
     for (int b = 0; b < Banks; b++) count += int'(settled[b]);
     if (check_wait && cycle >= conflict_cycle + RankLag + 2 && count == Banks) begin
       for (int p = 0; p < Ports; p++) begin
-        if (req_on[p] && !granted_now[p] && cycle - req_since[p] >= GrantWait &&
-            cycle >= reset_cycle + SettleWindow + 2) begin
+        if (req_on[p] && !granted_now[p] && spread_request(
+                p
+            ) && cycle - req_since[p] >= SpreadWait &&
+                cycle >= reset_cycle + SettleWindow + 2) begin
+          fail($sformatf(
+               "multicast port %0d waited %0d cycles with rows free", p, cycle - req_since[p]));
+        end
+        if (req_on[p] && !granted_now[p] && !spread_request(
+                p
+            ) && cycle - req_since[p] >= GrantWait && cycle >= reset_cycle + SettleWindow + 2) begin
           fail($sformatf(
                "port %0d waited %0d cycles with rows free and no conflict", p, cycle - req_since[p]
                ));
@@ -419,9 +484,19 @@ module tb_distributor;
       cells_left[p] = $urandom_range(1, max_cells);
       chain_on[p]   = 1'b0;
     end
-    req_on[p]    = 1'b1;
-    req_since[p] = cycle;
-    req[p]       = '0;
+    if (!chain_on[p]) begin
+      pkt_mcast[p]  = ($urandom_range(99) < mcast_pct);
+      pkt_copies[p] = pkt_mcast[p] ? $urandom_range(2, Ports) : 1;
+      pkt_cells[p]  = 0;
+      pkt_banks[p].delete();
+    end
+    req_on[p]     = 1'b1;
+    req_since[p]  = cycle;
+    req[p]        = '0;
+    req[p].first  = (pkt_cells[p] == 0);
+    req[p].last   = (cells_left[p] == 1);
+    req[p].mcast  = pkt_mcast[p];
+    req[p].copies = (PortW + 1)'(pkt_copies[p]);
     case (prev_mode)
       PrevChain: begin
         req[p].prev_valid = chain_on[p];
@@ -450,7 +525,10 @@ module tb_distributor;
         req_on[p]     = 1'b0;
         chain_on[p]   = 1'b1;
         chain_last[p] = granted_cell[p];
+        pkt_banks[p].push_back(int'(granted_cell[p].bank));
+        pkt_cells[p]++;
         if (cells_left[p] > 0) cells_left[p]--;
+        if (cells_left[p] == 0) chain_on[p] = 1'b0;
       end
     end
     for (int p = 0; p < Ports; p++) begin
@@ -499,11 +577,15 @@ module tb_distributor;
 
   task automatic clear_ports();
     for (int p = 0; p < Ports; p++) begin
-      req_on[p]      = 1'b0;
-      req[p]         = '0;
-      cells_left[p]  = 0;
-      chain_on[p]    = 1'b0;
-      chain_last[p]  = '0;
+      req_on[p]     = 1'b0;
+      req[p]        = '0;
+      cells_left[p] = 0;
+      chain_on[p]   = 1'b0;
+      chain_last[p] = '0;
+      pkt_mcast[p]  = 1'b0;
+      pkt_copies[p] = 1;
+      pkt_cells[p]  = 0;
+      pkt_banks[p].delete();
       granted_now[p] = 1'b0;
       last_grant[p]  = 0;
       port_enable[p] = 1'b1;
@@ -574,6 +656,7 @@ module tb_distributor;
     read_pct    = reads;
     target_used = target;
     alloc_limit = TotalCells;
+    mcast_pct   = 0;
   endtask
 
   task automatic wait_no_requests(input int unsigned limit, input string what);
@@ -845,11 +928,43 @@ module tb_distributor;
         set_policy($urandom_range(10, 100), (c % 6000 == 0) ? PrevChain : PrevNone, $urandom_range(
                    1, 72), $urandom_range(0, 40), $urandom_range(0, 30), $urandom_range(
                    100, TotalCells - 100));
+        mcast_pct = $urandom_range(0, 60);
       end
       step();
     end
     quiesce();
     expect_free_count();
+    free_everything();
+  endtask
+
+  // Multicast packets alone, then mixed with unicast, with and without
+  // previous cells. Every cell after a packet's first must avoid the banks of
+  // its previous cells, and a waiting multicast cell must still be granted.
+  task automatic test_mcast_spread();
+    set_policy(100, PrevNone, 72, 20, 10, TotalCells / 2);
+    mcast_pct  = 100;
+    auto_reads = 1'b1;
+    check_wait = 1'b1;
+    repeat (8000) step();
+    if (spread_grants < Ports * 1000) begin
+      fail($sformatf("%0d multicast cells after the first in 8,000 cycles", spread_grants));
+    end
+
+    set_policy(90, PrevChain, 72, 20, 10, TotalCells / 2);
+    mcast_pct  = 50;
+    auto_reads = 1'b1;
+    repeat (8000) step();
+
+    // Short multicast packets against a nearly full buffer
+    set_policy(100, PrevNone, 4, 5, 0, TotalCells - 200);
+    mcast_pct  = 100;
+    auto_reads = 1'b1;
+    repeat (8000) step();
+    check_wait = 1'b0;
+    quiesce();
+    expect_free_count();
+    $display("mcast_spread: %0d multicast cells after the first, longest wait %0d cycles",
+             spread_grants, max_spread_wait);
     free_everything();
   endtask
 
@@ -882,6 +997,8 @@ module tb_distributor;
     last_row_hits     = 0;
     conflict_cycle    = 0;
     max_wait_seen     = 0;
+    spread_grants     = 0;
+    max_spread_wait   = 0;
     check_wait        = 1'b0;
     set_policy(0, PrevNone, 1, 0, 0, TotalCells);
     apply_reset(4);
@@ -892,6 +1009,7 @@ module tb_distributor;
       "exhaust":        test_exhaust();
       "last_row":       test_last_row();
       "random":         test_random();
+      "mcast_spread":   test_mcast_spread();
       "reset":          test_reset();
       default:          fail("unknown test");
     endcase
@@ -911,6 +1029,7 @@ module tb_distributor;
         "exhaust",
         "last_row",
         "random",
+        "mcast_spread",
         "reset"
     };
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
