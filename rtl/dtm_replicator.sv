@@ -8,6 +8,7 @@ module dtm_replicator #(
     parameter  type           adm_req_t   = logic,
     parameter  type           enq_req_t   = logic,
     parameter  type           port_mask_t = logic,
+    parameter  type           gt_req_t    = logic,
     parameter  type           rt_cfg_t    = logic,
     localparam int unsigned   Ports       = CFG.ports
 ) (
@@ -23,65 +24,136 @@ module dtm_replicator #(
     output logic       stream_valid [Ports],
     output enq_req_t   stream_head  [Ports],
     input  port_mask_t stream_ack   [Ports],
+    input  logic       gt_req_valid,
+    input  gt_req_t    gt_req,
+    output logic       gt_rsp_valid,
+    output port_mask_t gt_rsp,
     input  rt_cfg_t    cfg
 );
 
-  localparam int unsigned PortW = dtm_pkg::port_w(CFG);
-  localparam int unsigned StreamDepth = 4;
+  localparam int unsigned GroupW       = dtm_pkg::group_w(CFG);
+  localparam int unsigned Pairs        = Ports / 2;
+  localparam int unsigned StreamDepth  = 4;
   localparam int unsigned StreamCountW = $clog2(StreamDepth + 1);
 
-  for (genvar p = 0; p < Ports; p++) begin : g_port
+  // ===========================================================================
+  // Cut-through pairs
+  // ===========================================================================
+  // Registered from cfg, so a header sees the setting of its first-beat cycle.
 
-    // =========================================================================
-    // Admission request
-    // =========================================================================
+  port_mask_t ct_allow[Ports];
 
-    logic       hdr_stage_valid;
-    hdr_req_t   hdr_stage;
-    port_mask_t dest_mask;
-    logic       several;
-    adm_req_t   req_next;
-    logic       req_valid;
-    adm_req_t   req;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        hdr_stage_valid <= 1'b0;
-        req_valid       <= 1'b0;
-      end else begin
-        hdr_stage_valid <= hdr_valid[p];
-        req_valid       <= hdr_stage_valid;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < Ports; i++) begin
+        ct_allow[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < Ports; i++) begin
+        for (int p = 0; p < Ports; p++) begin
+          ct_allow[i][p] <= cfg.pair_ct[i][p] && (cfg.port_speed[i] <= cfg.port_speed[p]);
+        end
       end
     end
+  end
 
-    always_ff @(posedge clk) begin
-      if (hdr_valid[p]) begin
-        hdr_stage <= hdr[p];
-      end
-      if (hdr_stage_valid) begin
-        req <= req_next;
-      end
+  // ===========================================================================
+  // Group table access from control
+  // ===========================================================================
+  // A write goes to every replica. Reads from control use a replica of their
+  // own, because the header reads can fill every cycle of the pair replicas.
+
+  logic              table_wr_en;
+  logic [GroupW-1:0] table_index;
+  port_mask_t        table_bitmap;
+  logic              table_rd_en;
+  logic              table_rd_done;
+  port_mask_t        table_rd_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_wr_en   <= 1'b0;
+      table_rd_en   <= 1'b0;
+      table_rd_done <= 1'b0;
+      gt_rsp_valid  <= 1'b0;
+    end else begin
+      table_wr_en   <= gt_req_valid && gt_req.write;
+      table_rd_en   <= gt_req_valid && !gt_req.write;
+      table_rd_done <= table_rd_en;
+      gt_rsp_valid  <= table_rd_done;
     end
+  end
 
-    // Multicast groups and bitmaps with several ports are not built. They go
-    // to admission with no targets and mcast set, so they are dropped.
+  always_ff @(posedge clk) begin
+    if (gt_req_valid) begin
+      table_index  <= gt_req.index;
+      table_bitmap <= gt_req.bitmap;
+    end
+    if (table_rd_done) begin
+      gt_rsp <= table_rd_data;
+    end
+  end
+
+  dtm_ram_1r1w #(
+      .DEPTH(CFG.mc_groups),
+      .WIDTH(Ports)
+  ) u_control_table (
+      .clk    (clk),
+      .wr_en  (table_wr_en),
+      .wr_addr(table_index),
+      .wr_data(table_bitmap),
+      .rd_en  (table_rd_en),
+      .rd_addr(table_index),
+      .rd_data(table_rd_data)
+  );
+
+  // ===========================================================================
+  // Admission requests, one replica per port pair
+  // ===========================================================================
+
+  for (genvar k = 0; k < Pairs; k++) begin : g_pair
+
+    logic       pair_hdr_valid[2];
+    hdr_req_t   pair_hdr      [2];
+    port_mask_t pair_ct_allow [2];
+    logic       pair_req_valid[2];
+    adm_req_t   pair_req      [2];
+
     always_comb begin
-      dest_mask = hdr_stage.sb.dest[Ports-1:0];
-      several = (dest_mask & (dest_mask - 1'b1)) != '0;
-      req_next = '0;
-      req_next.src = PortW'(p);
-      req_next.tc = hdr_stage.sb.tc;
-      req_next.pg = hdr_stage.sb.pg;
-      req_next.len = hdr_stage.sb.len;
-      req_next.cells = dtm_pkg::len_to_cells(hdr_stage.sb.len);
-      req_next.mcast = hdr_stage.sb.mcast || several;
-      req_next.targets = req_next.mcast ? '0 : dest_mask;
-      req_next.bad_len = (hdr_stage.sb.len == '0) ||
-          (hdr_stage.sb.len > dtm_pkg::LEN_W'(dtm_pkg::MAX_FRAME));
+      for (int j = 0; j < 2; j++) begin
+        pair_hdr_valid[j] = hdr_valid[2*k+j];
+        pair_hdr[j]       = hdr[2*k+j];
+        pair_ct_allow[j]  = ct_allow[2*k+j];
+      end
     end
 
-    assign adm_req_valid[p] = req_valid;
-    assign adm_req[p]       = req;
+    dtm_replicator_pair #(
+        .CFG        (CFG),
+        .hdr_req_t  (hdr_req_t),
+        .adm_req_t  (adm_req_t),
+        .port_mask_t(port_mask_t),
+        .PAIR       (k)
+    ) u_pair (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .hdr_valid      (pair_hdr_valid),
+        .hdr            (pair_hdr),
+        .ct_allow       (pair_ct_allow),
+        .table_wr_en    (table_wr_en),
+        .table_wr_index (table_index),
+        .table_wr_bitmap(table_bitmap),
+        .adm_req_valid  (pair_req_valid),
+        .adm_req        (pair_req)
+    );
+
+    for (genvar j = 0; j < 2; j++) begin : g_out
+      assign adm_req_valid[2*k+j] = pair_req_valid[j];
+      assign adm_req[2*k+j]       = pair_req[j];
+    end
+
+  end : g_pair
+
+  for (genvar p = 0; p < Ports; p++) begin : g_port
 
     // =========================================================================
     // Enqueue stream
@@ -150,23 +222,34 @@ module dtm_replicator #(
 
 `ifndef SYNTHESIS
     // History flops stand in for $past, which Verilator evaluates wrongly
-    // inside generate loops.
+    // inside generate loops. A header is open from hdr_valid until its
+    // request, which must come 2 or 3 cycles later and in order.
     logic             hdr_in_valid;
-    logic       [1:0] hdr_history;
+    logic             req_out_valid;
+    port_mask_t       req_out_targets;
+    logic             req_out_ct;
+    logic             req_out_mcast;
+    logic       [2:0] hdr_open;
+    logic             close_early;
     logic             hold_past;
     enq_req_t         head_expected;
     port_mask_t       ack;
 
-    assign hdr_in_valid = hdr_valid[p];
-    assign ack          = stream_ack[p];
+    assign hdr_in_valid  = hdr_valid[p];
+    assign req_out_valid = adm_req_valid[p];
+    assign req_out_targets = adm_req[p].targets;
+    assign req_out_ct      = adm_req[p].ct;
+    assign req_out_mcast   = adm_req[p].mcast;
+    assign ack           = stream_ack[p];
+    assign close_early   = req_out_valid && !hdr_open[2] && hdr_open[1];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        hdr_history <= '0;
-        hold_past   <= 1'b0;
+        hdr_open  <= '0;
+        hold_past <= 1'b0;
       end else begin
-        hdr_history <= {hdr_history[0], hdr_in_valid};
-        hold_past   <= head_valid && (remaining != '0);
+        hdr_open  <= {hdr_open[1] && !close_early, hdr_open[0], hdr_in_valid};
+        hold_past <= head_valid && (remaining != '0);
       end
     end
 
@@ -175,15 +258,24 @@ module dtm_replicator #(
       head_expected.targets <= remaining;
     end
 
-    a_req_timing :
-    assert property (@(posedge clk) disable iff (!rst_n) req_valid == hdr_history[1])
-    else $error("admission request not 2 cycles after the header");
+    a_req_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_out_valid |-> hdr_open[2] || hdr_open[1])
+    else $error("admission request less than 2 cycles after its header");
 
-    a_req_targets :
-    assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> $onehot0(
-        req.targets
-    ) && (!req.mcast || req.targets == '0))
-    else $error("admission request with several targets");
+    a_req_deadline :
+    assert property (@(posedge clk) disable iff (!rst_n) hdr_open[2] |-> req_out_valid)
+    else $error("admission request more than 3 cycles after its header");
+
+    a_req_ct :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_out_valid && req_out_ct |-> req_out_targets != '0)
+    else $error("cut-through request with no targets");
+
+    a_req_mcast :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_out_valid && req_out_mcast |-> !$onehot0(req_out_targets))
+    else $error("multicast request with fewer than two targets");
 
     a_ack_in_mask :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -206,10 +298,34 @@ module dtm_replicator #(
 
   end : g_port
 
-  // Run-time configuration is read only by the multicast group table, not built
+  // ===========================================================================
+  // Table access assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic [2:0] read_history;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_history <= '0;
+    end else begin
+      read_history <= {read_history[1:0], gt_req_valid && !gt_req.write};
+    end
+  end
+
+  a_gt_rsp_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) gt_rsp_valid == read_history[2])
+  else $error("group table answer not 3 cycles after its read");
+`endif
+
+  // Only the cut-through fields of cfg are read here
   // verilator lint_off UNUSEDSIGNAL
   rt_cfg_t cfg_unused;
   assign cfg_unused = cfg;
   // verilator lint_on UNUSEDSIGNAL
+
+  if (GroupW > dtm_pkg::GROUP_IDX_W || CFG.mc_groups != (1 << GroupW)) begin : g_bad_groups
+    $error("mc_groups must be a power of two of at most 4,096 entries");
+  end
 
 endmodule
