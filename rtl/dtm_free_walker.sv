@@ -1,5 +1,5 @@
 // =============================================================================
-// dtm_free_walker.sv : frees the cell chains of discarded packets
+// dtm_free_walker.sv : frees the cell chains of discarded and released packets
 // =============================================================================
 
 module dtm_free_walker #(
@@ -8,6 +8,7 @@ module dtm_free_walker #(
     parameter  type           walk_job_t = logic,
     parameter  type           rd_req_t   = logic,
     localparam int unsigned   Ports      = CFG.ports,
+    localparam int unsigned   Banks      = CFG.banks,
     localparam int unsigned   Chains     = dtm_pkg::WALK_CHAINS
 ) (
     input  logic      clk,
@@ -15,137 +16,223 @@ module dtm_free_walker #(
     input  logic      walk_valid  [ Ports],
     input  walk_job_t walk_job    [ Ports],
     output logic      walk_ready  [ Ports],
-    output logic      wk_req_valid[Chains],
-    output rd_req_t   wk_req      [Chains],
-    input  logic      wk_gnt      [Chains],
+    input  logic      rel_valid   [ Banks],
+    input  walk_job_t rel_job     [ Banks],
+    output logic      rel_ready   [ Banks],
+    output logic      wk_req_valid[ Banks],
+    output rd_req_t   wk_req      [ Banks],
+    input  logic      wk_gnt      [ Banks],
     input  logic      ptr_valid   [Chains],
-    input  cell_id_t  ptr_next    [Chains]
+    input  cell_id_t  ptr_next    [Chains],
+    input  logic      ptr_last    [Chains]
 );
 
-  localparam int unsigned PortW = dtm_pkg::port_w(CFG);
-  localparam int unsigned CellsW = dtm_pkg::CELLS_W;
-  localparam int unsigned JobDepth = 4;
+  localparam int unsigned Lanes = 4;
+  localparam int unsigned LaneChains = Chains / Lanes;
+  localparam int unsigned LanePorts = Ports / Lanes;
+  localparam int unsigned LaneBanks = Banks / Lanes;
+  localparam int unsigned LaneSources = LanePorts + LaneBanks;
+  localparam int unsigned JobDepth = 8;
   localparam int unsigned JobCountW = $clog2(JobDepth + 1);
+  localparam int unsigned BankW = dtm_pkg::bank_w(CFG);
+  localparam int unsigned ChainW = dtm_pkg::clog2_min1(Chains);
+  localparam int unsigned CellsW = dtm_pkg::CELLS_W;
+  localparam int unsigned PortW = dtm_pkg::port_w(CFG);
+  localparam int unsigned PgW = dtm_pkg::PG_W;
+
+  typedef enum logic [1:0] {
+    CHAIN_IDLE,
+    CHAIN_READY,
+    CHAIN_OFFERED,
+    CHAIN_WAIT
+  } chain_state_e;
 
   // ---------------------------------------------------------------------------
-  // Job intake
+  // Job lanes
   // ---------------------------------------------------------------------------
+  // Lane k takes the jobs of ports and banks k, k + Lanes, ... and starts them
+  // on its own group of chains, so up to Lanes jobs enter and start per cycle.
 
-  logic      [    Ports-1:0] intake_req;
-  logic      [    Ports-1:0] intake_grant;
-  logic      [    PortW-1:0] intake_idx;
-  logic                      intake_any;
-  logic                      job_push;
-  logic                      job_pop;
-  logic                      job_empty;
-  logic                      job_full;
-  // The count is read only by the assertions
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      [JobCountW-1:0] job_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  walk_job_t                 job_head;
+  chain_state_e                 chain_state[Chains];
+  logic         [   Chains-1:0] chain_idle;
+  logic         [   Chains-1:0] start;
+  walk_job_t                    lane_job   [ Lanes];
+  logic                         lane_drop  [ Lanes];
+  logic         [JobCountW-1:0] lane_queued[ Lanes];
 
   always_comb begin
-    for (int p = 0; p < Ports; p++) begin
-      intake_req[p] = walk_valid[p];
-      walk_ready[p] = intake_grant[p] && !job_full;
+    for (int i = 0; i < Chains; i++) begin
+      chain_idle[i] = (chain_state[i] == CHAIN_IDLE);
     end
   end
 
-  assign job_push = intake_any && !job_full;
+  for (genvar k = 0; k < Lanes; k++) begin : g_lane
+    logic      src_valid[LaneSources];
+    walk_job_t src_job  [LaneSources];
+    logic      src_ready[LaneSources];
 
-  dtm_rr_arb #(
-      .N(Ports)
-  ) u_intake_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (intake_req),
-      .advance    (job_push),
-      .grant      (intake_grant),
-      .grant_idx  (intake_idx),
-      .grant_valid(intake_any)
-  );
+    for (genvar s = 0; s < LanePorts; s++) begin : g_port_source
+      assign src_valid[s] = walk_valid[k+s*Lanes];
+      assign src_job[s] = walk_job[k+s*Lanes];
+      assign walk_ready[k+s*Lanes] = src_ready[s];
+    end
 
-  dtm_fifo #(
-      .T    (walk_job_t),
-      .DEPTH(JobDepth)
-  ) u_job_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (job_push),
-      .push_data(walk_job[intake_idx]),
-      .pop      (job_pop),
-      .head     (job_head),
-      .empty    (job_empty),
-      .full     (job_full),
-      .count    (job_count)
-  );
+    for (genvar s = 0; s < LaneBanks; s++) begin : g_bank_source
+      assign src_valid[LanePorts+s] = rel_valid[k+s*Lanes];
+      assign src_job[LanePorts+s]   = rel_job[k+s*Lanes];
+      assign rel_ready[k+s*Lanes]   = src_ready[LanePorts+s];
+    end
+
+    dtm_free_walker_lane #(
+        .walk_job_t(walk_job_t),
+        .SOURCES   (LaneSources),
+        .CHAINS    (LaneChains),
+        .JOB_DEPTH (JobDepth)
+    ) u_lane (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .src_valid (src_valid),
+        .src_job   (src_job),
+        .src_ready (src_ready),
+        .chain_idle(chain_idle[k*LaneChains+:LaneChains]),
+        .start     (start[k*LaneChains+:LaneChains]),
+        .start_job (lane_job[k]),
+        .drop_empty(lane_drop[k]),
+        .queued    (lane_queued[k])
+    );
+  end
 
   // ---------------------------------------------------------------------------
-  // Chain start
+  // Chain requests
   // ---------------------------------------------------------------------------
+  // A chain whose pointer returns this cycle offers the returned cell at once,
+  // which keeps the loop from grant to grant at 4 cycles. A return to a chain
+  // that is not waiting belongs to the last cell of its previous job.
 
-  logic [Chains-1:0] chain_busy;
-  logic [Chains-1:0] chain_req;
-  logic [Chains-1:0] chain_drain;
-  logic [Chains-1:0] start_sel;
-  logic              start_any;
+  cell_id_t              chain_addr[Chains];
+  logic     [CellsW-1:0] chain_left[Chains];
+  logic     [ PortW-1:0] chain_src [Chains];
+  logic     [   PgW-1:0] chain_pg  [Chains];
+  logic     [Chains-1:0] ret_taken;
+  logic     [Chains-1:0] ret_stale;
+  logic     [Chains-1:0] want;
+  cell_id_t              want_addr [Chains];
 
   always_comb begin
-    start_sel = '0;
-    start_any = 1'b0;
     for (int i = 0; i < Chains; i++) begin
-      if (!chain_busy[i] && !chain_drain[i] && !start_any) begin
-        start_sel[i] = 1'b1;
-        start_any    = 1'b1;
+      ret_taken[i] = ptr_valid[i] && (chain_state[i] == CHAIN_WAIT);
+      ret_stale[i] = ptr_valid[i] && (chain_state[i] != CHAIN_WAIT);
+      want[i]      = (chain_state[i] == CHAIN_READY) || (ret_taken[i] && !ptr_last[i]);
+      want_addr[i] = (chain_state[i] == CHAIN_READY) ? chain_addr[i] : ptr_next[i];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bank slots
+  // ---------------------------------------------------------------------------
+  // Each bank holds one offered request until the read scheduler grants it,
+  // and refills in the cycle of the grant.
+
+  logic                 slot_valid[Banks];
+  logic    [Chains-1:0] slot_chain[Banks];
+  rd_req_t              slot_req  [Banks];
+  logic    [Chains-1:0] bank_pick [Banks];
+  logic    [ChainW-1:0] pick_idx  [Banks];
+  logic                 pick_any  [Banks];
+  logic                 slot_load [Banks];
+  logic    [Chains-1:0] picked;
+  logic    [Chains-1:0] granted;
+
+  for (genvar b = 0; b < Banks; b++) begin : g_slot
+    logic [Chains-1:0] bank_want;
+
+    always_comb begin
+      for (int i = 0; i < Chains; i++) begin
+        bank_want[i] = want[i] && (want_addr[i].bank == BankW'(b));
       end
     end
+
+    assign slot_load[b] = pick_any[b] && (!slot_valid[b] || wk_gnt[b]);
+
+    dtm_rr_arb #(
+        .N(Chains)
+    ) u_pick_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (bank_want),
+        .advance    (slot_load[b]),
+        .grant      (bank_pick[b]),
+        .grant_idx  (pick_idx[b]),
+        .grant_valid(pick_any[b])
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_valid[b] <= 1'b0;
+        slot_chain[b] <= '0;
+      end else if (slot_load[b]) begin
+        slot_valid[b] <= 1'b1;
+        slot_chain[b] <= bank_pick[b];
+      end else if (wk_gnt[b]) begin
+        slot_valid[b] <= 1'b0;
+        slot_chain[b] <= '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (slot_load[b]) begin
+        slot_req[b]      <= '0;
+        slot_req[b].addr <= want_addr[pick_idx[b]];
+        slot_req[b].tag  <= dtm_pkg::TAG_W'(pick_idx[b]);
+        slot_req[b].free <= 1'b1;
+        slot_req[b].src  <= chain_src[pick_idx[b]];
+        slot_req[b].pg   <= chain_pg[pick_idx[b]];
+      end
+    end
+
+    assign wk_req_valid[b] = slot_valid[b];
+    assign wk_req[b]       = slot_req[b];
   end
 
-  assign job_pop = start_any && !job_empty;
+  always_comb begin
+    picked  = '0;
+    granted = '0;
+    for (int b = 0; b < Banks; b++) begin
+      picked |= slot_load[b] ? bank_pick[b] : '0;
+      granted |= wk_gnt[b] ? slot_chain[b] : '0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Chain state
   // ---------------------------------------------------------------------------
 
-  cell_id_t                     chain_addr [Chains];
-  logic     [       CellsW-1:0] chain_left [Chains];
-  logic     [        PortW-1:0] chain_src  [Chains];
-  logic     [dtm_pkg::PG_W-1:0] chain_pg   [Chains];
-  logic     [       Chains-1:0] chain_done;
+  walk_job_t chain_job[Chains];
 
   always_comb begin
     for (int i = 0; i < Chains; i++) begin
-      chain_done[i] = wk_gnt[i] && chain_left[i] == CellsW'(1);
+      chain_job[i] = lane_job[i/LaneChains];
     end
   end
 
-  // A job without cells is popped and dropped. The read of a chain's last
-  // cell still returns a pointer, and the chain drains until that pointer has
-  // passed to keep it off the next job.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chain_busy  <= '0;
-      chain_req   <= '0;
-      chain_drain <= '0;
       for (int i = 0; i < Chains; i++) begin
-        chain_left[i] <= '0;
+        chain_state[i] <= CHAIN_IDLE;
+        chain_left[i]  <= '0;
       end
     end else begin
       for (int i = 0; i < Chains; i++) begin
-        if (job_pop && start_sel[i]) begin
-          chain_busy[i] <= job_head.cells != '0;
-          chain_req[i]  <= job_head.cells != '0;
-          chain_left[i] <= job_head.cells;
-        end else if (wk_gnt[i]) begin
+        if (start[i]) begin
+          chain_state[i] <= CHAIN_READY;
+          chain_left[i]  <= chain_job[i].cells;
+        end else if (picked[i]) begin
+          chain_state[i] <= CHAIN_OFFERED;
+        end else if (granted[i]) begin
+          chain_state[i] <= (chain_left[i] == CellsW'(1)) ? CHAIN_IDLE : CHAIN_WAIT;
           chain_left[i]  <= chain_left[i] - 1'b1;
-          chain_req[i]   <= 1'b0;
-          chain_busy[i]  <= !chain_done[i];
-          chain_drain[i] <= chain_done[i];
-        end else if (ptr_valid[i] && chain_drain[i]) begin
-          chain_drain[i] <= 1'b0;
-        end else if (ptr_valid[i]) begin
-          chain_req[i] <= 1'b1;
+        end else if (ret_taken[i]) begin
+          chain_state[i] <= ptr_last[i] ? CHAIN_IDLE : CHAIN_READY;
         end
       end
     end
@@ -153,29 +240,13 @@ module dtm_free_walker #(
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < Chains; i++) begin
-      if (job_pop && start_sel[i]) begin
-        chain_addr[i] <= job_head.head;
-        chain_src[i]  <= job_head.src;
-        chain_pg[i]   <= job_head.pg;
-      end else if (ptr_valid[i] && !chain_drain[i]) begin
+      if (start[i]) begin
+        chain_addr[i] <= chain_job[i].head;
+        chain_src[i]  <= chain_job[i].src;
+        chain_pg[i]   <= chain_job[i].pg;
+      end else if (ret_taken[i]) begin
         chain_addr[i] <= ptr_next[i];
       end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Requests to the read scheduler
-  // ---------------------------------------------------------------------------
-
-  always_comb begin
-    for (int i = 0; i < Chains; i++) begin
-      wk_req_valid[i] = chain_req[i];
-      wk_req[i]       = '0;
-      wk_req[i].addr  = chain_addr[i];
-      wk_req[i].tag   = dtm_pkg::TAG_W'(i);
-      wk_req[i].free  = 1'b1;
-      wk_req[i].src   = chain_src[i];
-      wk_req[i].pg    = chain_pg[i];
     end
   end
 
@@ -184,20 +255,39 @@ module dtm_free_walker #(
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // Job and cell bookkeeping
+  // Job bookkeeping
   int unsigned              jobs_taken;
   int unsigned              jobs_done;
-  logic        [CellsW-1:0] job_cells      [Chains];
-  logic        [CellsW-1:0] job_freed      [Chains];
+  int unsigned              jobs_entering;
+  int unsigned              jobs_ending;
+  int unsigned              jobs_queued;
   int unsigned              jobs_running;
-  int unsigned              jobs_finishing;
+  int unsigned              bank_grants;
+  logic        [CellsW-1:0] job_cells     [Chains];
+  logic        [CellsW-1:0] job_freed     [Chains];
+  logic        [Chains-1:0] grant_hist    [     3];
 
   always_comb begin
-    jobs_running   = 0;
-    jobs_finishing = 0;
+    jobs_entering = 0;
+    jobs_ending   = 0;
+    jobs_queued   = 0;
+    jobs_running  = 0;
+    for (int p = 0; p < Ports; p++) begin
+      jobs_entering += int'(walk_valid[p] && walk_ready[p]);
+    end
+    bank_grants = 0;
+    for (int b = 0; b < Banks; b++) begin
+      jobs_entering += int'(rel_valid[b] && rel_ready[b]);
+      bank_grants += int'(wk_gnt[b]);
+    end
+    for (int k = 0; k < Lanes; k++) begin
+      jobs_ending += int'(lane_drop[k]);
+      jobs_queued += int'(lane_queued[k]);
+    end
     for (int i = 0; i < Chains; i++) begin
-      jobs_running += int'(chain_busy[i]);
-      jobs_finishing += int'(chain_done[i] && chain_busy[i]);
+      jobs_running += int'(chain_state[i] != CHAIN_IDLE);
+      jobs_ending += int'(granted[i] && chain_left[i] == CellsW'(1));
+      jobs_ending += int'(ret_taken[i] && ptr_last[i]);
     end
   end
 
@@ -205,18 +295,24 @@ module dtm_free_walker #(
     if (!rst_n) begin
       jobs_taken <= 0;
       jobs_done  <= 0;
+      for (int h = 0; h < 3; h++) begin
+        grant_hist[h] <= '0;
+      end
       for (int i = 0; i < Chains; i++) begin
         job_cells[i] <= '0;
         job_freed[i] <= '0;
       end
     end else begin
-      jobs_taken <= jobs_taken + int'(job_push);
-      jobs_done  <= jobs_done + jobs_finishing + int'(job_pop && job_head.cells == '0);
+      jobs_taken    <= jobs_taken + jobs_entering;
+      jobs_done     <= jobs_done + jobs_ending;
+      grant_hist[0] <= granted;
+      grant_hist[1] <= grant_hist[0];
+      grant_hist[2] <= grant_hist[1];
       for (int i = 0; i < Chains; i++) begin
-        if (job_pop && start_sel[i]) begin
-          job_cells[i] <= job_head.cells;
+        if (start[i]) begin
+          job_cells[i] <= chain_job[i].cells;
           job_freed[i] <= '0;
-        end else if (wk_gnt[i]) begin
+        end else if (granted[i]) begin
           job_freed[i] <= job_freed[i] + 1'b1;
         end
       end
@@ -225,25 +321,32 @@ module dtm_free_walker #(
 
   a_jobs_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      jobs_taken == jobs_done + int'(job_count) + jobs_running)
+      jobs_taken == jobs_done + jobs_queued + jobs_running)
   else $error("walker lost or duplicated a job");
 
-  a_walk_handshake :
-  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> walk_valid[intake_idx])
-  else $error("job taken without walk_valid");
+  a_slot_chains_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(granted) == bank_grants)
+  else $error("walker grants on two banks went to one chain");
 
-  for (genvar i = 0; i < Chains; i++) begin : g_chain_checks
+  for (genvar b = 0; b < Banks; b++) begin : g_bank_checks
     logic [$bits(rd_req_t)-1:0] req_bits;
     logic [$bits(rd_req_t)-1:0] req_last;
     logic                       req_waiting;
+    logic                       slot_holds_chain;
+    logic                       slot_one;
+    logic [         ChainW-1:0] slot_tag;
 
-    assign req_bits = wk_req[i];
+    assign req_bits = wk_req[b];
+    assign slot_tag = wk_req[b].tag[ChainW-1:0];
+    assign slot_one = $onehot(slot_chain[b]);
+    assign slot_holds_chain = slot_one && slot_chain[b][slot_tag]
+        && chain_state[slot_tag] == CHAIN_OFFERED;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         req_waiting <= 1'b0;
       end else begin
-        req_waiting <= wk_req_valid[i] && !wk_gnt[i];
+        req_waiting <= wk_req_valid[b] && !wk_gnt[b];
       end
     end
 
@@ -252,28 +355,63 @@ module dtm_free_walker #(
     end
 
     a_gnt_has_req :
-    assert property (@(posedge clk) disable iff (!rst_n) wk_gnt[i] |-> wk_req_valid[i])
-    else $error("chain %0d granted without a request", i);
+    assert property (@(posedge clk) disable iff (!rst_n) wk_gnt[b] |-> wk_req_valid[b])
+    else $error("walker granted on bank %0d without a request", b);
 
-    a_ptr_expected :
+    a_req_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ptr_valid[i] |-> (chain_busy[i] && !chain_req[i]) || chain_drain[i])
-    else $error("chain %0d got a pointer it was not waiting for", i);
+        wk_req_valid[b] |-> wk_req[b].addr.bank == BankW'(b))
+    else $error("walker request on bank %0d names bank %0d", b, wk_req[b].addr.bank);
 
     a_req_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_waiting |-> wk_req_valid[i] && req_bits == req_last)
-    else $error("chain %0d request changed before its grant", i);
+        req_waiting |-> wk_req_valid[b] && req_bits == req_last)
+    else $error("walker request on bank %0d changed before its grant", b);
+
+    a_slot_tag :
+    assert property (@(posedge clk) disable iff (!rst_n) wk_req_valid[b] |-> slot_holds_chain)
+    else $error("walker slot of bank %0d does not hold its chain", b);
+  end
+
+  for (genvar i = 0; i < Chains; i++) begin : g_chain_checks
+    logic [Banks-1:0] offered_on;
+    logic             offered_one;
+
+    always_comb begin
+      for (int b = 0; b < Banks; b++) begin
+        offered_on[b] = slot_valid[b] && slot_chain[b][i];
+      end
+    end
+
+    assign offered_one = $onehot0(offered_on);
+
+    a_offered_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (chain_state[i] == CHAIN_OFFERED) == (offered_on != '0) && offered_one)
+    else $error("chain %0d offered on %0d banks", i, $countones(offered_on));
+
+    a_return_follows_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) ptr_valid[i] == grant_hist[2][i])
+    else $error("chain %0d pointer return does not follow its grant", i);
+
+    a_count_ends_at_flag :
+    assert property (@(posedge clk) disable iff (!rst_n) ret_stale[i] |-> ptr_last[i])
+    else $error("chain %0d reached its cell count on a cell without the last flag", i);
 
     a_cells_per_job :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        chain_done[i] |-> job_freed[i] + 1'b1 == job_cells[i])
-    else $error("chain %0d freed a different cell count than its job", i);
+    assert property (@(posedge clk) disable iff (!rst_n) granted[i] |-> job_freed[i] < job_cells[i])
+    else $error("chain %0d freed more cells than its job holds", i);
 
-    a_req_busy :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        chain_req[i] |-> chain_busy[i] && !chain_drain[i])
-    else $error("chain %0d requests while idle", i);
+    a_start_has_cells :
+    assert property (@(posedge clk) disable iff (!rst_n) start[i] |-> chain_job[i].cells != '0)
+    else $error("chain %0d started on a job without cells", i);
+  end
+
+  initial begin
+    assert (Chains % Lanes == 0 && Ports % Lanes == 0 && Banks % Lanes == 0)
+    else $fatal(1, "walker lanes must divide chains, ports and banks");
+    assert (Chains <= (1 << dtm_pkg::TAG_W))
+    else $fatal(1, "walker chain index does not fit the read tag");
   end
 `endif
 

@@ -8,24 +8,22 @@ module dtm_read_sched #(
     parameter  type           bank_rd_t = logic,
     parameter  type           release_t = logic,
     localparam int unsigned   Ports     = CFG.ports,
-    localparam int unsigned   Banks     = CFG.banks,
-    localparam int unsigned   Chains    = dtm_pkg::WALK_CHAINS
+    localparam int unsigned   Banks     = CFG.banks
 ) (
     input  logic     clk,
     input  logic     rst_n,
-    input  logic     rd_req_valid[ Ports][2],
-    input  rd_req_t  rd_req      [ Ports][2],
-    output logic     rd_gnt      [ Ports][2],
-    input  logic     wk_req_valid[Chains],
-    input  rd_req_t  wk_req      [Chains],
-    output logic     wk_gnt      [Chains],
-    output bank_rd_t bank_rd     [ Banks],
-    output release_t release_cell[ Banks]
+    input  logic     rd_req_valid[Ports][2],
+    input  rd_req_t  rd_req      [Ports][2],
+    output logic     rd_gnt      [Ports][2],
+    input  logic     wk_req_valid[Banks],
+    input  rd_req_t  wk_req      [Banks],
+    output logic     wk_gnt      [Banks],
+    output bank_rd_t bank_rd     [Banks],
+    output release_t release_cell[Banks]
 );
 
   localparam int unsigned PortW = dtm_pkg::port_w(CFG);
   localparam int unsigned BankW = dtm_pkg::bank_w(CFG);
-  localparam int unsigned ChainW = (Chains <= 2) ? 1 : $clog2(Chains);
   localparam int unsigned WalkerPatience = 16;
   localparam int unsigned AgeW = $clog2(WalkerPatience + 1);
 
@@ -33,28 +31,28 @@ module dtm_read_sched #(
   // Walker ageing
   // ---------------------------------------------------------------------------
 
-  logic [  AgeW-1:0] walk_age [Chains];
-  logic [Chains-1:0] walk_old;
+  logic [AgeW-1:0] walk_age[Banks];
+  logic            walk_old[Banks];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < Chains; i++) begin
-        walk_age[i] <= '0;
+      for (int b = 0; b < Banks; b++) begin
+        walk_age[b] <= '0;
       end
     end else begin
-      for (int i = 0; i < Chains; i++) begin
-        if (!wk_req_valid[i] || wk_gnt[i]) begin
-          walk_age[i] <= '0;
-        end else if (!walk_old[i]) begin
-          walk_age[i] <= walk_age[i] + 1'b1;
+      for (int b = 0; b < Banks; b++) begin
+        if (!wk_req_valid[b] || wk_gnt[b]) begin
+          walk_age[b] <= '0;
+        end else if (!walk_old[b]) begin
+          walk_age[b] <= walk_age[b] + 1'b1;
         end
       end
     end
   end
 
   always_comb begin
-    for (int i = 0; i < Chains; i++) begin
-      walk_old[i] = (walk_age[i] == AgeW'(WalkerPatience));
+    for (int b = 0; b < Banks; b++) begin
+      walk_old[b] = (walk_age[b] == AgeW'(WalkerPatience));
     end
   end
 
@@ -62,31 +60,28 @@ module dtm_read_sched #(
   // Bank pickers
   // ---------------------------------------------------------------------------
   // Port requests come in two levels, urgent and plain. An aged walker request
-  // sits between them, and a fresh one below both.
+  // sits between them, and a fresh one below both. The walker offers at most
+  // one request per bank.
 
-  logic [ Ports-1:0] port_onehot[Banks];
-  logic [ PortW-1:0] port_idx   [Banks];
-  logic              port_valid [Banks];
-  logic              port_second[Banks];
-  logic [Chains-1:0] walk_onehot[Banks];
-  logic [ChainW-1:0] walk_idx   [Banks];
-  logic              walk_valid [Banks];
+  logic [Ports-1:0] port_onehot[Banks];
+  logic [PortW-1:0] port_idx   [Banks];
+  logic             port_valid [Banks];
+  logic             port_second[Banks];
+  logic             walk_valid [Banks];
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
-    logic [ Ports-1:0] first_req;
-    logic [ Ports-1:0] first_urgent;
-    logic [ Ports-1:0] second_req;
-    logic [ Ports-1:0] second_urgent;
-    logic [ Ports-1:0] level_first;
-    logic [ Ports-1:0] level_ports;
-    logic [ Ports-1:0] upper_ports;
-    logic [ Ports-1:0] rr_onehot;
-    logic [ PortW-1:0] next_port;
-    logic [Chains-1:0] walk_req;
-    logic [Chains-1:0] walk_level;
-    logic              any_urgent;
-    logic              any_port;
-    logic              walk_first;
+    logic [Ports-1:0] first_req;
+    logic [Ports-1:0] first_urgent;
+    logic [Ports-1:0] second_req;
+    logic [Ports-1:0] second_urgent;
+    logic [Ports-1:0] level_first;
+    logic [Ports-1:0] level_ports;
+    logic [Ports-1:0] upper_ports;
+    logic [Ports-1:0] rr_onehot;
+    logic [PortW-1:0] next_port;
+    logic             any_urgent;
+    logic             any_port;
+    logic             walk_first;
 
     // Requests for this bank
     always_comb begin
@@ -96,15 +91,12 @@ module dtm_read_sched #(
         first_urgent[p]  = first_req[p] && rd_req[p][0].urgent;
         second_urgent[p] = second_req[p] && rd_req[p][1].urgent;
       end
-      for (int i = 0; i < Chains; i++) begin
-        walk_req[i] = wk_req_valid[i] && (wk_req[i].addr.bank == BankW'(b));
-      end
     end
 
     // Priority level
     assign any_urgent  = |{first_urgent, second_urgent};
     assign any_port    = |{first_req, second_req};
-    assign walk_first  = !any_urgent && ((walk_req & walk_old) != '0);
+    assign walk_first  = !any_urgent && wk_req_valid[b] && walk_old[b];
     assign level_first = any_urgent ? first_urgent : first_req;
     assign level_ports = any_urgent ? (first_urgent | second_urgent) : (first_req | second_req);
 
@@ -141,19 +133,8 @@ module dtm_read_sched #(
       end
     end
 
-    // Walker pick, aged chains first, then lowest index
-    assign walk_level     = walk_first ? (walk_req & walk_old) : walk_req;
-    assign walk_valid[b]  = walk_first || (!any_port && (walk_req != '0));
-    assign walk_onehot[b] = walk_valid[b] ? (walk_level & ~(walk_level - 1'b1)) : '0;
-
-    always_comb begin
-      walk_idx[b] = '0;
-      for (int i = 0; i < Chains; i++) begin
-        if (walk_onehot[b][i]) begin
-          walk_idx[b] = ChainW'(i);
-        end
-      end
-    end
+    // Walker on an idle bank, or aged
+    assign walk_valid[b] = walk_first || (!any_port && wk_req_valid[b]);
 
 `ifndef SYNTHESIS
     a_port_onehot :
@@ -166,7 +147,7 @@ module dtm_read_sched #(
     else $error("plain request picked over an urgent one");
     a_walk_yields :
     assert property (@(posedge clk) disable iff (!rst_n)
-        walk_valid[b] && any_port |-> !any_urgent && (walk_onehot[b] & walk_old) != '0)
+        walk_valid[b] && any_port |-> !any_urgent && walk_old[b])
     else $error("walker took a port bank without ageing");
 `endif
   end
@@ -177,22 +158,19 @@ module dtm_read_sched #(
   // A port picked by two banks keeps its request 0. The bank that picked its
   // request 1 stays idle for the cycle.
 
-  logic [ Ports-1:0] picked_first;
-  logic [ Ports-1:0] picked_second;
-  logic [Chains-1:0] walk_granted;
-  logic              bank_port_win [Banks];
+  logic [Ports-1:0] picked_first;
+  logic [Ports-1:0] picked_second;
+  logic             bank_port_win [Banks];
 
   always_comb begin
     picked_first  = '0;
     picked_second = '0;
-    walk_granted  = '0;
     for (int b = 0; b < Banks; b++) begin
       if (port_second[b]) begin
         picked_second |= port_onehot[b];
       end else begin
         picked_first |= port_onehot[b];
       end
-      walk_granted |= walk_onehot[b];
     end
   end
 
@@ -201,10 +179,8 @@ module dtm_read_sched #(
       rd_gnt[p][0] = picked_first[p];
       rd_gnt[p][1] = picked_second[p] && !picked_first[p];
     end
-    for (int i = 0; i < Chains; i++) begin
-      wk_gnt[i] = walk_granted[i];
-    end
     for (int b = 0; b < Banks; b++) begin
+      wk_gnt[b]        = walk_valid[b];
       bank_port_win[b] = port_valid[b] && (!port_second[b] || !picked_first[port_idx[b]]);
     end
   end
@@ -213,10 +189,10 @@ module dtm_read_sched #(
   // Bank read and release registers
   // ---------------------------------------------------------------------------
 
-  logic    bank_valid_q [Banks];
-  logic    bank_walker_q[Banks];
-  logic    [PortW-1:0] bank_port_q[Banks];
-  rd_req_t bank_req_q   [Banks];
+  logic                bank_valid_q [Banks];
+  logic                bank_walker_q[Banks];
+  logic    [PortW-1:0] bank_port_q  [Banks];
+  rd_req_t             bank_req_q   [Banks];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -230,7 +206,7 @@ module dtm_read_sched #(
     end
   end
 
-  // A walker read carries its chain index in the port field.
+  // A walker read carries its chain index in the tag and port 0.
   always_ff @(posedge clk) begin
     for (int b = 0; b < Banks; b++) begin
       bank_walker_q[b] <= !bank_port_win[b];
@@ -238,8 +214,8 @@ module dtm_read_sched #(
         bank_port_q[b] <= port_idx[b];
         bank_req_q[b]  <= rd_req[port_idx[b]][port_second[b]];
       end else begin
-        bank_port_q[b] <= PortW'(walk_idx[b]);
-        bank_req_q[b]  <= wk_req[walk_idx[b]];
+        bank_port_q[b] <= '0;
+        bank_req_q[b]  <= wk_req[b];
       end
     end
   end
@@ -273,9 +249,9 @@ module dtm_read_sched #(
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic [Ports+Chains-1:0] grant_bank_hits[Banks];
-  logic [       Banks-1:0] bank_granted;
-  logic                    checks_armed;
+  logic [Ports+Banks-1:0] grant_bank_hits[Banks];
+  logic [      Banks-1:0] bank_granted;
+  logic                   checks_armed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -296,9 +272,9 @@ module dtm_read_sched #(
         end
       end
     end
-    for (int i = 0; i < Chains; i++) begin
-      if (wk_gnt[i]) begin
-        grant_bank_hits[wk_req[i].addr.bank][Ports+i] = 1'b1;
+    for (int w = 0; w < Banks; w++) begin
+      if (wk_gnt[w]) begin
+        grant_bank_hits[wk_req[w].addr.bank][Ports+w] = 1'b1;
       end
     end
     for (int b = 0; b < Banks; b++) begin
@@ -317,10 +293,14 @@ module dtm_read_sched #(
     end
   end
 
-  for (genvar i = 0; i < Chains; i++) begin : g_walk_checks
+  for (genvar b = 0; b < Banks; b++) begin : g_walk_checks
     a_walk_grant_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) wk_gnt[i] |-> wk_req_valid[i])
+    assert property (@(posedge clk) disable iff (!rst_n) wk_gnt[b] |-> wk_req_valid[b])
     else $error("walker grant without request");
+    a_walk_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wk_req_valid[b] |-> wk_req[b].addr.bank == BankW'(b))
+    else $error("walker request on bank %0d names another bank", b);
   end
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank_checks

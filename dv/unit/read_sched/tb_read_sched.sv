@@ -8,7 +8,6 @@ module tb_read_sched;
   import dtm_pkg::*;
   `include "dtm_types.svh"
 
-  localparam int unsigned Chains = WALK_CHAINS;
   localparam int unsigned WalkerAge = 16;
   localparam int unsigned PortWaitLimit = 4 * Ports;
 
@@ -18,14 +17,14 @@ module tb_read_sched;
 
   logic     clk;
   logic     rst_n;
-  logic     rd_req_valid[ Ports] [2];
-  rd_req_t  rd_req      [ Ports] [2];
-  logic     rd_gnt      [ Ports] [2];
-  logic     wk_req_valid[Chains];
-  rd_req_t  wk_req      [Chains];
-  logic     wk_gnt      [Chains];
-  bank_rd_t bank_rd     [ Banks];
-  release_t release_cell[ Banks];
+  logic     rd_req_valid[Ports] [2];
+  rd_req_t  rd_req      [Ports] [2];
+  logic     rd_gnt      [Ports] [2];
+  logic     wk_req_valid[Banks];
+  rd_req_t  wk_req      [Banks];
+  logic     wk_gnt      [Banks];
+  bank_rd_t bank_rd     [Banks];
+  release_t release_cell[Banks];
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -59,22 +58,22 @@ module tb_read_sched;
   bit          in_reset;
   bit          trace;
 
-  // Requests held by the port and walker models
-  bit          port_valid       [ Ports] [2];
-  rd_req_t     port_req         [ Ports] [2];
-  bit          chain_valid      [Chains];
-  rd_req_t     chain_req        [Chains];
-  int unsigned chain_age        [Chains];
-  int unsigned port_wait        [ Ports];
+  // Requests held by the port and walker models, one walker request per bank
+  bit          port_valid       [Ports] [2];
+  rd_req_t     port_req         [Ports] [2];
+  bit          walker_valid     [Banks];
+  rd_req_t     walker_req       [Banks];
+  int unsigned walker_age       [Banks];
+  int unsigned port_wait        [Ports];
   bit          check_port_wait;
 
   // Grants seen in the current cycle
-  bit          granted_port     [ Ports] [2];
-  bit          granted_chain    [Chains];
+  bit          granted_port     [Ports] [2];
+  bit          granted_walker   [Banks];
 
   // Expected bank reads one cycle after the grant
-  bit          expect_valid     [ Banks];
-  bank_rd_t    expect_rd        [ Banks];
+  bit          expect_valid     [Banks];
+  bank_rd_t    expect_rd        [Banks];
 
   // Statistics for coverage checks
   int unsigned total_grants;
@@ -104,6 +103,17 @@ module tb_read_sched;
     return request;
   endfunction
 
+  // The walker frees every cell it reads and names its chain in the tag
+  function automatic rd_req_t walker_request(input int bank);
+    rd_req_t request;
+    request        = random_req(1'b0, bank);
+    request.tag    = TAG_W'($urandom_range(WALK_CHAINS - 1));
+    request.free   = 1'b1;
+    request.urgent = 1'b0;
+    request.tc     = '0;
+    return request;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Drive, sample and check one cycle
   // ---------------------------------------------------------------------------
@@ -115,9 +125,9 @@ module tb_read_sched;
         rd_req[p][r]       = port_req[p][r];
       end
     end
-    for (int c = 0; c < Chains; c++) begin
-      wk_req_valid[c] = chain_valid[c];
-      wk_req[c]       = chain_req[c];
+    for (int b = 0; b < Banks; b++) begin
+      wk_req_valid[b] = walker_valid[b];
+      wk_req[b]       = walker_req[b];
     end
   endtask
 
@@ -232,33 +242,15 @@ module tb_read_sched;
     end
 
     // Walker grants
-    for (int c = 0; c < Chains; c++) begin
-      granted_chain[c] = 1'b0;
-      if (wk_gnt[c] === 1'bx || wk_gnt[c] === 1'bz) fail($sformatf("wk_gnt[%0d] unknown", c));
-      if (wk_gnt[c]) begin
-        int b;
-        if (!chain_valid[c]) fail($sformatf("wk_gnt[%0d] without a request", c));
-        b = int'(chain_req[c].addr.bank);
-        if (bank_owner[b] != -1) fail($sformatf("bank %0d granted twice (walker %0d)", b, c));
-        bank_owner[b]    = Ports + c;
-        bank_walker[b]   = 1'b1;
-        granted_chain[c] = 1'b1;
-      end
-    end
-
-    // Among chains on one bank, aged chains first, then the lowest index
-    for (int c = 0; c < Chains; c++) begin
-      if (!granted_chain[c]) continue;
-      for (int other = 0; other < Chains; other++) begin
-        bit other_aged;
-        bit this_aged;
-        if (other == c || !chain_valid[other]) continue;
-        if (chain_req[other].addr.bank != chain_req[c].addr.bank) continue;
-        other_aged = (chain_age[other] >= WalkerAge);
-        this_aged  = (chain_age[c] >= WalkerAge);
-        if ((other_aged && !this_aged) || (other_aged == this_aged && other < c)) begin
-          fail($sformatf("walker chain %0d granted ahead of chain %0d on one bank", c, other));
-        end
+    for (int b = 0; b < Banks; b++) begin
+      granted_walker[b] = 1'b0;
+      if (wk_gnt[b] === 1'bx || wk_gnt[b] === 1'bz) fail($sformatf("wk_gnt[%0d] unknown", b));
+      if (wk_gnt[b]) begin
+        if (!walker_valid[b]) fail($sformatf("wk_gnt[%0d] without a request", b));
+        if (bank_owner[b] != -1) fail($sformatf("bank %0d granted to a port and the walker", b));
+        bank_owner[b]     = Ports + b;
+        bank_walker[b]    = 1'b1;
+        granted_walker[b] = 1'b1;
       end
     end
 
@@ -277,32 +269,29 @@ module tb_read_sched;
     end
 
     // Walker rules
-    for (int c = 0; c < Chains; c++) begin
-      int b;
-      if (!chain_valid[c]) continue;
-      b = int'(chain_req[c].addr.bank);
+    for (int b = 0; b < Banks; b++) begin
+      if (!walker_valid[b]) continue;
       if (trace) begin
-        $display("cycle %0d walker %0d bank %0d age %0d owner %0d urgent %0b wanted %0b %0b", cycle,
-                 c, b, chain_age[c], bank_owner[b], bank_urgent[b], port_wants[b], urgent_wants[b]);
+        $display("cycle %0d walker bank %0d age %0d owner %0d urgent %0b wanted %0b %0b", cycle, b,
+                 walker_age[b], bank_owner[b], bank_urgent[b], port_wants[b], urgent_wants[b]);
       end
       if (!port_wants[b] && !bank_walker[b]) begin
-        fail($sformatf("walker chain %0d not granted bank %0d that no port wants", c, b));
+        fail($sformatf("walker not granted bank %0d that no port wants", b));
       end
-      if (chain_age[c] >= WalkerAge) begin
+      if (walker_age[b] >= WalkerAge) begin
         // An urgent request served on its other bank may leave this one idle
         if ((bank_owner[b] == -1 && !urgent_wants[b]) ||
             (bank_owner[b] != -1 && !bank_walker[b] && !bank_urgent[b])) begin
           fail($sformatf(
-               "walker chain %0d waited %0d cycles and lost bank %0d to %s",
-               c,
-               chain_age[c],
+               "walker waited %0d cycles and lost bank %0d to %s",
+               walker_age[b],
                b,
                (bank_owner[b] == -1) ? "no one" : $sformatf(
                    "port %0d", bank_owner[b]
                )
                ));
         end
-        if (granted_chain[c] && port_wants[b]) aged_walker_wins++;
+        if (granted_walker[b] && port_wants[b]) aged_walker_wins++;
       end
     end
 
@@ -314,10 +303,10 @@ module tb_read_sched;
       total_grants++;
       if (bank_owner[b] >= Ports) begin
         rd_req_t request;
-        request = chain_req[bank_owner[b]-Ports];
+        request = walker_req[b];
         walker_grants++;
         expect_rd[b].walker = 1'b1;
-        expect_rd[b].port   = PortW'(bank_owner[b] - Ports);
+        expect_rd[b].port   = '0;
         expect_rd[b].tag    = request.tag;
         expect_rd[b].row    = request.addr.row;
         expect_rd[b].free   = request.free;
@@ -373,7 +362,7 @@ module tb_read_sched;
         for (int r = 0; r < 2; r++) granted_port[p][r] = 1'b0;
         port_wait[p] = 0;
       end
-      for (int c = 0; c < Chains; c++) granted_chain[c] = 1'b0;
+      for (int b = 0; b < Banks; b++) granted_walker[b] = 1'b0;
     end else begin
       check_bank_reads();
       check_grants();
@@ -387,12 +376,12 @@ module tb_read_sched;
         if (granted_port[p][r]) port_valid[p][r] = 1'b0;
       end
     end
-    for (int c = 0; c < Chains; c++) begin
-      if (granted_chain[c]) begin
-        chain_valid[c] = 1'b0;
-        chain_age[c]   = 0;
-      end else if (chain_valid[c]) begin
-        chain_age[c]++;
+    for (int b = 0; b < Banks; b++) begin
+      if (granted_walker[b]) begin
+        walker_valid[b] = 1'b0;
+        walker_age[b]   = 0;
+      end else if (walker_valid[b]) begin
+        walker_age[b]++;
       end
     end
   end
@@ -409,10 +398,10 @@ module tb_read_sched;
       end
       port_wait[p] = 0;
     end
-    for (int c = 0; c < Chains; c++) begin
-      chain_valid[c] = 1'b0;
-      chain_req[c]   = '0;
-      chain_age[c]   = 0;
+    for (int b = 0; b < Banks; b++) begin
+      walker_valid[b] = 1'b0;
+      walker_req[b]   = '0;
+      walker_age[b]   = 0;
     end
   endtask
 
@@ -452,12 +441,11 @@ module tb_read_sched;
         end
       end
     end
-    for (int c = 0; c < Chains; c++) begin
-      if (!chain_valid[c] && $urandom_range(99) < walker_pct) begin
-        chain_valid[c]    = 1'b1;
-        chain_req[c]      = random_req(1'b0, $urandom_range(Banks - 1));
-        chain_req[c].free = 1'b1;
-        chain_age[c]      = 0;
+    for (int b = 0; b < Banks; b++) begin
+      if (!walker_valid[b] && $urandom_range(99) < walker_pct) begin
+        walker_valid[b] = 1'b1;
+        walker_req[b]   = walker_request(b);
+        walker_age[b]   = 0;
       end
     end
   endtask
@@ -568,11 +556,10 @@ module tb_read_sched;
           port_req[p][0]   = random_req(1'($urandom), $urandom_range(Banks / 2 - 1));
         end
       end
-      for (int w = 0; w < Chains; w++) begin
-        if (!chain_valid[w] && $urandom_range(99) < 70) begin
-          chain_valid[w]    = 1'b1;
-          chain_req[w]      = random_req(1'b0, Banks / 2 + $urandom_range(Banks / 2 - 1));
-          chain_req[w].free = 1'b1;
+      for (int b = Banks / 2; b < Banks; b++) begin
+        if (!walker_valid[b] && $urandom_range(99) < 70) begin
+          walker_valid[b] = 1'b1;
+          walker_req[b]   = walker_request(b);
         end
       end
       step();
@@ -585,13 +572,12 @@ module tb_read_sched;
     for (int round = 0; round < 10; round++) begin
       int bank;
       int waited;
-      bank              = $urandom_range(Banks - 1);
-      chain_valid[0]    = 1'b1;
-      chain_req[0]      = random_req(1'b0, bank);
-      chain_req[0].free = 1'b1;
-      chain_age[0]      = 0;
-      waited            = 0;
-      while (chain_valid[0]) begin
+      bank               = $urandom_range(Banks - 1);
+      walker_valid[bank] = 1'b1;
+      walker_req[bank]   = walker_request(bank);
+      walker_age[bank]   = 0;
+      waited             = 0;
+      while (walker_valid[bank]) begin
         for (int p = 0; p < Ports; p++) begin
           if (!port_valid[p][0]) begin
             port_valid[p][0] = 1'b1;
@@ -599,7 +585,7 @@ module tb_read_sched;
           end
         end
         step();
-        if (chain_valid[0]) waited++;
+        if (walker_valid[bank]) waited++;
         if (waited > WalkerAge)
           fail($sformatf("walker waited %0d cycles on bank %0d", waited, bank));
       end
@@ -611,11 +597,10 @@ module tb_read_sched;
     // Urgent ports keep the bank from an aged walker
     begin
       int bank;
-      bank              = $urandom_range(Banks - 1);
-      chain_valid[0]    = 1'b1;
-      chain_req[0]      = random_req(1'b0, bank);
-      chain_req[0].free = 1'b1;
-      chain_age[0]      = 0;
+      bank               = $urandom_range(Banks - 1);
+      walker_valid[bank] = 1'b1;
+      walker_req[bank]   = walker_request(bank);
+      walker_age[bank]   = 0;
       for (int c = 0; c < 3 * WalkerAge; c++) begin
         for (int p = 0; p < Ports; p++) begin
           if (!port_valid[p][0]) begin
@@ -624,7 +609,7 @@ module tb_read_sched;
           end
         end
         step();
-        if (granted_chain[0]) fail("aged walker won over urgent ports");
+        if (granted_walker[bank]) fail("aged walker won over urgent ports");
       end
       clear_requests();
       idle(2);

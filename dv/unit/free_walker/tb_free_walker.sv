@@ -1,0 +1,821 @@
+// =============================================================================
+// tb_free_walker.sv : link memory and free walker unit testbench
+// =============================================================================
+
+module tb_free_walker;
+
+  localparam dtm_pkg::cfg_t CFG = dtm_pkg::FULL_CFG;
+  import dtm_pkg::*;
+  `include "dtm_types.svh"
+
+  localparam int unsigned Chains = WALK_CHAINS;
+  localparam int unsigned WalkerAge = 16;
+  localparam int unsigned ReuseGap = 4;
+  localparam int unsigned PortLoadPct = 31;
+  localparam int unsigned MaxSourceWait = 24;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and unit
+  // ---------------------------------------------------------------------------
+
+  logic      clk;
+  logic      rst_n;
+  link_wr_t  link_wr     [Banks];
+  bank_wr_t  bank_wr     [Banks];
+  bank_rd_t  bank_rd     [Banks];
+  ptr_ret_t  ptr_ret     [Ports];
+  logic      walk_valid  [Ports];
+  walk_job_t walk_job    [Ports];
+  logic      walk_ready  [Ports];
+  logic      rel_valid   [Banks];
+  walk_job_t rel_job     [Banks];
+  logic      rel_ready   [Banks];
+  logic      wk_req_valid[Banks];
+  rd_req_t   wk_req      [Banks];
+  logic      wk_gnt      [Banks];
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  dtm_link_memory #(
+      .CFG       (CFG),
+      .cell_id_t (cell_id_t),
+      .link_wr_t (link_wr_t),
+      .bank_rd_t (bank_rd_t),
+      .bank_wr_t (bank_wr_t),
+      .ptr_ret_t (ptr_ret_t),
+      .walk_job_t(walk_job_t),
+      .rd_req_t  (rd_req_t)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .link_wr     (link_wr),
+      .bank_wr     (bank_wr),
+      .bank_rd     (bank_rd),
+      .ptr_ret     (ptr_ret),
+      .walk_valid  (walk_valid),
+      .walk_job    (walk_job),
+      .walk_ready  (walk_ready),
+      .rel_valid   (rel_valid),
+      .rel_job     (rel_job),
+      .rel_ready   (rel_ready),
+      .wk_req_valid(wk_req_valid),
+      .wk_req      (wk_req),
+      .wk_gnt      (wk_gnt)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Test state
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    ROW_FREE,
+    ROW_HELD,
+    ROW_QUEUED
+  } row_state_e;
+
+  typedef struct {
+    int unsigned row;
+    bit          last;
+  } flag_write_t;
+
+  typedef struct {
+    int unsigned row;
+    cell_id_t    next;
+  } link_write_t;
+
+  typedef struct {
+    int unsigned due;
+    int unsigned tag;
+    cell_id_t    next;
+    bit          last;
+  } port_return_t;
+
+  string        test_name;
+  int unsigned  seed;
+  int unsigned  cycle;
+  int unsigned  cycle_limit;
+  bit           in_reset;
+  bit           trace;
+
+  // Rows and their chains
+  row_state_e   row_state      [      Banks] [Rows];
+  int           row_job        [      Banks] [Rows];
+  cell_id_t     row_next       [      Banks] [Rows];
+  bit           row_last       [      Banks] [Rows];
+  int unsigned  row_freed      [      Banks] [Rows];
+  int unsigned  free_rows      [      Banks] [   $];
+  flag_write_t  flag_queue     [      Banks] [   $];
+  link_write_t  link_queue     [      Banks] [   $];
+
+  // Jobs
+  walk_job_t    job_desc       [int];
+  int unsigned  job_length     [int];
+  int unsigned  job_freed      [int];
+  cell_id_t     job_next       [int];
+  int unsigned  job_writes     [int];
+  int unsigned  job_due        [int];
+  bit           job_rel        [int];
+  int unsigned  job_source     [int];
+  int           held_jobs      [          $];
+  int           port_jobs      [      Ports] [   $];
+  int           bank_jobs      [      Banks] [   $];
+  int           next_job;
+  int unsigned  jobs_open;
+
+  // Read scheduler and egress models
+  bit           port_busy      [      Banks];
+  int unsigned  walker_wait    [      Banks];
+  bank_rd_t     next_rd        [      Banks];
+  port_return_t port_expect    [      Ports] [   $];
+
+  // Measurements
+  int unsigned  cells_freed;
+  int unsigned  cells_queued;
+  int unsigned  jobs_submitted;
+  int unsigned  port_reads;
+  int unsigned  source_wait    [Ports+Banks];
+  int unsigned  max_wait;
+  int unsigned  max_backlog;
+
+  // Traffic settings of the running test
+  int unsigned  port_load_pct;
+  int unsigned  rel_pct;
+  int unsigned  port_read_pct;
+
+  // ---------------------------------------------------------------------------
+  // Pass and fail
+  // ---------------------------------------------------------------------------
+
+  task automatic fail(input string reason);
+    $display("TEST %s FAIL: %s (cycle %0d)", test_name, reason, cycle);
+    $fatal(1, "test failed");
+  endtask
+
+  function automatic cell_id_t make_cell(input int unsigned bank, input int unsigned row);
+    cell_id_t made;
+    made.bank = BankW'(bank);
+    made.row  = RowW'(row);
+    return made;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model reset
+  // ---------------------------------------------------------------------------
+
+  task automatic model_reset();
+    for (int b = 0; b < Banks; b++) begin
+      free_rows[b].delete();
+      flag_queue[b].delete();
+      link_queue[b].delete();
+      bank_jobs[b].delete();
+      for (int r = 0; r < Rows; r++) begin
+        row_state[b][r] = ROW_FREE;
+        row_job[b][r]   = -1;
+        row_freed[b][r] = 0;
+        free_rows[b].push_back(r);
+      end
+      walker_wait[b] = 0;
+      next_rd[b]     = '0;
+      port_busy[b]   = 1'b0;
+    end
+    for (int p = 0; p < Ports; p++) begin
+      port_jobs[p].delete();
+      port_expect[p].delete();
+    end
+    foreach (source_wait[s]) source_wait[s] = 0;
+    job_desc.delete();
+    job_length.delete();
+    job_freed.delete();
+    job_next.delete();
+    job_writes.delete();
+    job_due.delete();
+    job_rel.delete();
+    job_source.delete();
+    held_jobs.delete();
+    jobs_open    = 0;
+    cells_queued = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Job creation
+  // ---------------------------------------------------------------------------
+  // A job's cells are spread over random banks. The flag and pointer writes
+  // go out one per bank and cycle, as from the distributor, and the job is
+  // handed to its source a few cycles after its last write.
+
+  function automatic int pick_bank();
+    int start;
+    start = $urandom_range(Banks - 1);
+    for (int k = 0; k < Banks; k++) begin
+      int b;
+      b = (start + k) % Banks;
+      if (free_rows[b].size() != 0 && cycle >= row_freed[b][free_rows[b][0]] + ReuseGap) begin
+        return b;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Length is the chain written, cells the count carried by the job
+  function automatic bit create_job(input int unsigned length, input int unsigned cells,
+                                    input int kind, input int unsigned hold);
+    cell_id_t chain[$];
+    int       id;
+    for (int k = 0; k < int'(length); k++) begin
+      int b;
+      b = pick_bank();
+      if (b < 0) begin
+        foreach (chain[j]) begin
+          row_state[chain[j].bank][chain[j].row] = ROW_FREE;
+          free_rows[chain[j].bank].push_front(int'(chain[j].row));
+        end
+        return 1'b0;
+      end
+      chain.push_back(make_cell(b, free_rows[b].pop_front()));
+      row_state[b][chain[k].row] = ROW_HELD;
+    end
+
+    id                 = next_job++;
+    job_desc[id]       = '0;
+    job_desc[id].head  = chain[0];
+    job_desc[id].cells = CELLS_W'(cells);
+    job_desc[id].src   = PortW'($urandom_range(Ports - 1));
+    job_desc[id].pg    = PG_W'($urandom);
+    job_length[id]     = length;
+    job_freed[id]      = 0;
+    job_next[id]       = chain[0];
+    job_writes[id]     = 2 * length - 1;
+    job_due[id]        = 0;
+    job_rel[id]        = (kind < 0) ? ($urandom_range(99) < rel_pct) : (kind == 1);
+    job_source[id]     = job_rel[id] ? int'(chain[0].bank) : $urandom_range(Ports - 1);
+    for (int k = 0; k < int'(length); k++) begin
+      flag_write_t flag;
+      int unsigned b;
+      int unsigned r;
+      b              = chain[k].bank;
+      r              = chain[k].row;
+      row_job[b][r]  = id;
+      row_last[b][r] = (k == int'(length) - 1);
+      row_next[b][r] = (k + 1 < int'(length)) ? chain[k+1] : '0;
+      flag.row       = r;
+      flag.last      = row_last[b][r];
+      flag_queue[b].push_back(flag);
+      if (k + 1 < int'(length)) begin
+        link_write_t link;
+        link.row  = r;
+        link.next = chain[k+1];
+        link_queue[b].push_back(link);
+      end
+    end
+    job_due[id] = hold;
+    held_jobs.push_back(id);
+    jobs_open++;
+    return 1'b1;
+  endfunction
+
+  function automatic int unsigned source_depth(input int id);
+    return job_rel[id] ? bank_jobs[job_source[id]].size() : port_jobs[job_source[id]].size();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Drive, sample and check one cycle
+  // ---------------------------------------------------------------------------
+
+  task automatic drive_inputs();
+    for (int b = 0; b < Banks; b++) begin
+      bank_wr[b] = '0;
+      link_wr[b] = '0;
+      if (flag_queue[b].size() != 0) begin
+        flag_write_t flag;
+        flag             = flag_queue[b].pop_front();
+        bank_wr[b].valid = 1'b1;
+        bank_wr[b].row   = RowW'(flag.row);
+        bank_wr[b].last  = flag.last;
+        bank_wr[b].port  = PortW'($urandom);
+        bank_wr[b].first = 1'($urandom);
+        bank_wr[b].mcast = 1'($urandom);
+        job_writes[row_job[b][flag.row]]--;
+      end
+      if (link_queue[b].size() != 0) begin
+        link_write_t link;
+        link             = link_queue[b].pop_front();
+        link_wr[b].valid = 1'b1;
+        link_wr[b].row   = RowW'(link.row);
+        link_wr[b].next  = link.next;
+        job_writes[row_job[b][link.row]]--;
+      end
+      bank_rd[b] = next_rd[b];
+      next_rd[b] = '0;
+    end
+    for (int p = 0; p < Ports; p++) begin
+      walk_valid[p] = (port_jobs[p].size() != 0);
+      walk_job[p]   = walk_valid[p] ? job_desc[port_jobs[p][0]] : walk_job_t'($urandom);
+    end
+    for (int b = 0; b < Banks; b++) begin
+      rel_valid[b] = (bank_jobs[b].size() != 0);
+      rel_job[b]   = rel_valid[b] ? job_desc[bank_jobs[b][0]] : walk_job_t'($urandom);
+    end
+
+    // Read scheduler: a bank goes to the walker when no port wants it, or
+    // when the walker request has waited long enough
+    for (int b = 0; b < Banks; b++) begin
+      port_busy[b] = ($urandom_range(99) < port_load_pct);
+      wk_gnt[b]    = wk_req_valid[b] && (!port_busy[b] || walker_wait[b] >= WalkerAge);
+    end
+  endtask
+
+  task automatic check_free(input int unsigned b);
+    rd_req_t     request;
+    int unsigned r;
+    int          id;
+    request = wk_req[b];
+    r       = request.addr.row;
+    if (request.addr.bank != BankW'(b))
+      fail($sformatf("walker request on bank %0d names bank %0d", b, request.addr.bank));
+    if (!request.free) fail($sformatf("walker request on bank %0d does not free", b));
+    if (request.urgent) fail($sformatf("walker request on bank %0d is urgent", b));
+    if (row_state[b][r] != ROW_QUEUED) begin
+      fail($sformatf(
+           "walker frees cell %0d/%0d which is %s",
+           b,
+           r,
+           row_state[b][r] == ROW_FREE ? "free" : "not in a job"
+           ));
+    end
+    id = row_job[b][r];
+    if (make_cell(b, r) != job_next[id]) begin
+      fail($sformatf("cell %0d/%0d of job %0d freed out of chain order, expected %0d/%0d", b, r, id,
+                     job_next[id].bank, job_next[id].row));
+    end
+    job_next[id] = row_next[b][r];
+    if (request.src != job_desc[id].src || request.pg != job_desc[id].pg) begin
+      fail($sformatf(
+           "cell %0d/%0d freed for group %0d/%0d, job %0d has %0d/%0d",
+           b,
+           r,
+           request.src,
+           request.pg,
+           id,
+           job_desc[id].src,
+           job_desc[id].pg
+           ));
+    end
+    if (32'(request.tag) >= Chains) fail($sformatf("walker tag %0d out of range", request.tag));
+    if (trace) $display("cycle %0d free %0d/%0d job %0d chain %0d", cycle, b, r, id, request.tag);
+    row_state[b][r] = ROW_FREE;
+    row_freed[b][r] = cycle;
+    free_rows[b].push_back(r);
+    job_freed[id]++;
+    cells_freed++;
+    cells_queued--;
+    if (job_freed[id] == job_length[id]) jobs_open--;
+
+    next_rd[b]        = '0;
+    next_rd[b].valid  = 1'b1;
+    next_rd[b].walker = 1'b1;
+    next_rd[b].tag    = request.tag;
+    next_rd[b].row    = request.addr.row;
+    next_rd[b].free   = 1'b1;
+    next_rd[b].src    = request.src;
+    next_rd[b].pg     = request.pg;
+  endtask
+
+  // Egress reads of held chains check the pointer and flag return
+  task automatic issue_port_reads();
+    bit port_used[Ports];
+    foreach (port_used[p]) port_used[p] = 1'b0;
+    if (held_jobs.size() == 0) return;
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      int           id;
+      int           p;
+      int unsigned  b;
+      int unsigned  r;
+      int unsigned  steps;
+      port_return_t expect_ret;
+      id = held_jobs[$urandom_range(held_jobs.size()-1)];
+      if (job_writes[id] != 0 || job_length[id] == 0) continue;
+      b     = job_desc[id].head.bank;
+      r     = job_desc[id].head.row;
+      steps = $urandom_range(job_length[id] - 1);
+      for (int unsigned k = 0; k < steps; k++) begin
+        cell_id_t next;
+        next = row_next[b][r];
+        b    = next.bank;
+        r    = next.row;
+      end
+      if (!port_busy[b] || wk_gnt[b] || next_rd[b].valid) continue;
+      if ($urandom_range(99) >= port_read_pct) continue;
+      p = $urandom_range(Ports - 1);
+      if (port_used[p]) continue;
+      port_used[p]     = 1'b1;
+      next_rd[b]       = '0;
+      next_rd[b].valid = 1'b1;
+      next_rd[b].port  = PortW'(p);
+      next_rd[b].tag   = TAG_W'($urandom);
+      next_rd[b].row   = RowW'(r);
+      expect_ret.due   = cycle + 3;
+      expect_ret.tag   = next_rd[b].tag;
+      expect_ret.next  = row_next[b][r];
+      expect_ret.last  = row_last[b][r];
+      port_expect[p].push_back(expect_ret);
+      port_reads++;
+    end
+  endtask
+
+  task automatic check_port_returns();
+    for (int p = 0; p < Ports; p++) begin
+      bit due;
+      due = (port_expect[p].size() != 0) && (port_expect[p][0].due == cycle);
+      if (ptr_ret[p].valid !== due) begin
+        fail($sformatf("ptr_ret[%0d].valid %0b, expected %0b", p, ptr_ret[p].valid, due));
+      end
+      if (due) begin
+        port_return_t want;
+        want = port_expect[p].pop_front();
+        if (ptr_ret[p].tag !== TAG_W'(want.tag) || ptr_ret[p].last !== want.last ||
+            (!want.last && ptr_ret[p].next !== want.next)) begin
+          fail($sformatf(
+               "ptr_ret[%0d] tag %0d next %0d/%0d last %0b, expected %0d %0d/%0d %0b",
+               p,
+               ptr_ret[p].tag,
+               ptr_ret[p].next.bank,
+               ptr_ret[p].next.row,
+               ptr_ret[p].last,
+               want.tag,
+               want.next.bank,
+               want.next.row,
+               want.last
+               ));
+        end
+      end
+    end
+  endtask
+
+  task automatic sample_cycle();
+    int unsigned backlog;
+
+    // Job handshakes
+    for (int p = 0; p < Ports; p++) begin
+      if (walk_ready[p] === 1'bx) fail($sformatf("walk_ready[%0d] unknown", p));
+      if (walk_ready[p] && !walk_valid[p]) fail($sformatf("walk_ready[%0d] without a job", p));
+      if (walk_valid[p] && walk_ready[p]) begin
+        void'(port_jobs[p].pop_front());
+        source_wait[p] = 0;
+      end else if (walk_valid[p]) begin
+        source_wait[p]++;
+      end
+    end
+    for (int b = 0; b < Banks; b++) begin
+      if (rel_ready[b] === 1'bx) fail($sformatf("rel_ready[%0d] unknown", b));
+      if (rel_ready[b] && !rel_valid[b]) fail($sformatf("rel_ready[%0d] without a job", b));
+      if (rel_valid[b] && rel_ready[b]) begin
+        void'(bank_jobs[b].pop_front());
+        source_wait[Ports+b] = 0;
+      end else if (rel_valid[b]) begin
+        source_wait[Ports+b]++;
+      end
+    end
+    foreach (source_wait[s]) begin
+      if (source_wait[s] > max_wait) max_wait = source_wait[s];
+    end
+
+    // Walker requests and grants
+    for (int b = 0; b < Banks; b++) begin
+      if (trace && wk_req_valid[b]) begin
+        $display("cycle %0d bank %0d request row %0d chain %0d grant %0b bits %h", cycle, b,
+                 wk_req[b].addr.row, wk_req[b].tag, wk_gnt[b], wk_req[b]);
+      end
+      if (wk_req_valid[b] === 1'bx) fail($sformatf("wk_req_valid[%0d] unknown", b));
+      if (wk_gnt[b]) begin
+        check_free(b);
+        walker_wait[b] = 0;
+      end else if (wk_req_valid[b]) begin
+        walker_wait[b]++;
+      end else begin
+        walker_wait[b] = 0;
+      end
+    end
+    issue_port_reads();
+    check_port_returns();
+
+    // Held jobs whose writes are done go to their source after the hold
+    for (int k = 0; k < held_jobs.size(); k++) begin
+      int id;
+      id = held_jobs[k];
+      if (job_writes[id] != 0) continue;
+      if (job_due[id] != 0) begin
+        job_due[id]--;
+        continue;
+      end
+      begin
+        int unsigned b;
+        int unsigned r;
+        b = job_desc[id].head.bank;
+        r = job_desc[id].head.row;
+        for (int unsigned c = 0; c < job_length[id]; c++) begin
+          cell_id_t next;
+          row_state[b][r] = ROW_QUEUED;
+          next            = row_next[b][r];
+          b               = next.bank;
+          r               = next.row;
+        end
+      end
+      if (job_rel[id]) bank_jobs[job_source[id]].push_back(id);
+      else port_jobs[job_source[id]].push_back(id);
+      cells_queued += job_length[id];
+      jobs_submitted++;
+      held_jobs.delete(k);
+      k--;
+    end
+    backlog = cells_queued;
+    if (backlog > max_backlog) max_backlog = backlog;
+  endtask
+
+  always begin
+    @(negedge clk);
+    #1;
+    if (!in_reset) drive_inputs();
+    #3;
+    if (in_reset) begin
+      for (int b = 0; b < Banks; b++) begin
+        if (wk_req_valid[b] !== 1'b0) fail($sformatf("walker request on bank %0d in reset", b));
+      end
+      for (int p = 0; p < Ports; p++) begin
+        if (ptr_ret[p].valid !== 1'b0) fail($sformatf("pointer return to port %0d in reset", p));
+      end
+    end else begin
+      sample_cycle();
+    end
+    cycle++;
+    if (cycle > cycle_limit) fail("watchdog expired");
+  end
+
+  task automatic step();
+    @(negedge clk);
+  endtask
+
+  task automatic quiet_inputs();
+    for (int b = 0; b < Banks; b++) begin
+      bank_wr[b]   = '0;
+      link_wr[b]   = '0;
+      bank_rd[b]   = '0;
+      rel_valid[b] = 1'b0;
+      rel_job[b]   = '0;
+      wk_gnt[b]    = 1'b0;
+    end
+    for (int p = 0; p < Ports; p++) begin
+      walk_valid[p] = 1'b0;
+      walk_job[p]   = '0;
+    end
+  endtask
+
+  task automatic apply_reset(input int unsigned cycles);
+    in_reset = 1'b1;
+    rst_n    = 1'b0;
+    #1;
+    quiet_inputs();
+    model_reset();
+    repeat (cycles) step();
+    rst_n = 1'b1;
+    step();
+    in_reset = 1'b0;
+  endtask
+
+  // Runs until every job is freed and the walker has gone quiet
+  task automatic drain(input int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (jobs_open != 0) begin
+      step();
+      waited++;
+      if (waited > limit) begin
+        fail($sformatf(
+             "%0d jobs not freed after %0d cycles, %0d cells queued", jobs_open, limit, cells_queued
+             ));
+      end
+    end
+    repeat (20) begin
+      step();
+      for (int b = 0; b < Banks; b++) begin
+        if (wk_req_valid[b]) fail($sformatf("walker still requests bank %0d when done", b));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  // One job at a time from every source, of lengths 1, 2, 3 and 72
+  task automatic test_directed();
+    int unsigned lengths[4] = '{1, 2, 3, MAX_CELLS};
+    port_load_pct = 0;
+    port_read_pct = 0;
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int s = 0; s < 8; s++) begin
+        foreach (lengths[k]) begin
+          int unsigned freed_before;
+          freed_before = cells_freed;
+          if (!create_job(lengths[k], lengths[k], kind, 0)) fail("no rows for a directed job");
+          drain(8 * lengths[k] + 40);
+          if (cells_freed - freed_before != lengths[k]) begin
+            fail($sformatf("job of %0d cells freed %0d", lengths[k], cells_freed - freed_before));
+          end
+        end
+      end
+    end
+  endtask
+
+  // Jobs whose count runs past the last-cell flag stop at the flag, and jobs
+  // without cells free nothing
+  task automatic test_short_count();
+    port_load_pct = 20;
+    port_read_pct = 50;
+    rel_pct       = 50;
+    for (int c = 0; c < 3000; c++) begin
+      if ($urandom_range(99) < 30) begin
+        int unsigned length;
+        int unsigned extra;
+        length = $urandom_range(1, 12);
+        extra  = ($urandom_range(99) < 50) ? $urandom_range(1, MAX_CELLS - length) : 0;
+        void'(create_job(length, length + extra, -1, $urandom_range(8)));
+      end
+      if ($urandom_range(99) < 3) begin
+        int id;
+        id                = next_job++;
+        job_desc[id]      = '0;
+        job_desc[id].head = make_cell($urandom_range(Banks - 1), $urandom_range(Rows - 1));
+        job_length[id]    = 0;
+        job_freed[id]     = 0;
+        job_writes[id]    = 0;
+        job_rel[id]       = 1'($urandom);
+        job_source[id]    = job_rel[id] ? $urandom_range(Banks - 1) : $urandom_range(Ports - 1);
+        job_due[id]       = 0;
+        held_jobs.push_back(id);
+      end
+      step();
+    end
+    drain(4000);
+  endtask
+
+  // Random lengths, sources, port load and egress reads
+  task automatic test_random();
+    rel_pct = 70;
+    for (int c = 0; c < 30000; c++) begin
+      if (c % 1000 == 0) begin
+        port_load_pct = $urandom_range(0, 90);
+        port_read_pct = $urandom_range(0, 100);
+      end
+      if ($urandom_range(99) < 40) begin
+        int unsigned length;
+        length = ($urandom_range(99) < 80) ? $urandom_range(1, 4) : $urandom_range(1, MAX_CELLS);
+        void'(create_job(length, length, -1, $urandom_range(20)));
+      end
+      step();
+    end
+    drain(20000);
+    if (port_reads == 0) fail("no egress read was checked");
+  endtask
+
+  // Offered 2-cell jobs at an average rate with bursts, against ports that
+  // keep each bank busy PortLoadPct of the cycles
+  task automatic run_rate(input int unsigned burst_rate_x10, input int unsigned calm_rate_x10,
+                          input int unsigned phase, input int unsigned cycles,
+                          input int unsigned backlog_limit);
+    int unsigned credit;
+    int unsigned offered;
+    int unsigned freed_start;
+    int unsigned start;
+    port_load_pct = PortLoadPct;
+    port_read_pct = 0;
+    rel_pct       = 95;
+    credit        = 0;
+    offered       = 0;
+    freed_start   = cells_freed;
+    start         = cycle;
+    for (int c = 0; c < int'(cycles); c++) begin
+      credit += ((c / phase) % 2 == 0) ? burst_rate_x10 : calm_rate_x10;
+      while (credit >= 20) begin
+        if (!create_job(2, 2, -1, 0)) fail("rows ran out, the walker falls behind");
+        credit -= 20;
+        offered += 2;
+      end
+      step();
+    end
+    $display(
+        "offered %0d.%02d cells per cycle, freed %0d.%02d, largest backlog %0d cells, longest source wait %0d cycles",
+        offered / cycles, (100 * offered / cycles) % 100,
+        (cells_freed - freed_start) / (cycle - start),
+        (100 * (cells_freed - freed_start) / (cycle - start)) % 100, max_backlog, max_wait);
+    if (max_backlog > backlog_limit) begin
+      fail($sformatf("backlog of %0d cells exceeds %0d", max_backlog, backlog_limit));
+    end
+    if (max_wait > MaxSourceWait) begin
+      fail($sformatf("a job source waited %0d cycles", max_wait));
+    end
+    drain(4000);
+  endtask
+
+  // Every source always has a job: the sustained freeing rate
+  task automatic test_peak();
+    int unsigned freed_start;
+    int unsigned start;
+    int unsigned rate_x100;
+    port_load_pct = PortLoadPct;
+    port_read_pct = 0;
+    rel_pct       = 80;
+    for (int c = 0; c < 6000; c++) begin
+      if (c == 1000) begin
+        freed_start = cells_freed;
+        start       = cycle;
+      end
+      while (held_jobs.size() < 8) begin
+        if (!create_job(2, 2, -1, 0)) break;
+      end
+      step();
+    end
+    rate_x100 = 100 * (cells_freed - freed_start) / (cycle - start);
+    $display("sustained freeing rate %0d.%02d cells per cycle", rate_x100 / 100, rate_x100 % 100);
+    if (rate_x100 < 500) fail("walker frees fewer than 5 cells per cycle");
+    drain(4000);
+  endtask
+
+  task automatic test_reset();
+    rel_pct = 60;
+    for (int round = 0; round < 4; round++) begin
+      port_load_pct = $urandom_range(10, 60);
+      port_read_pct = 50;
+      for (int c = 0; c < 800 + $urandom_range(400); c++) begin
+        if ($urandom_range(99) < 50) begin
+          int unsigned length;
+          length = $urandom_range(1, 6);
+          void'(create_job(length, length, -1, $urandom_range(4)));
+        end
+        step();
+      end
+      apply_reset(1 + $urandom_range(4));
+    end
+    for (int c = 0; c < 2000; c++) begin
+      if ($urandom_range(99) < 50) begin
+        int unsigned length;
+        length = $urandom_range(1, 6);
+        void'(create_job(length, length, -1, 0));
+      end
+      step();
+    end
+    drain(4000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  task automatic run_one(input string name);
+    test_name      = name;
+    cycle          = 0;
+    cycle_limit    = 200000;
+    cells_freed    = 0;
+    jobs_submitted = 0;
+    port_reads     = 0;
+    max_wait       = 0;
+    max_backlog    = 0;
+    next_job       = 0;
+    port_load_pct  = 30;
+    port_read_pct  = 30;
+    rel_pct        = 50;
+    apply_reset(4);
+    case (name)
+      "directed":    test_directed();
+      "short_count": test_short_count();
+      "random":      test_random();
+      "rate":        run_rate(50, 6, 400, 20000, 256);
+      "peak":        test_peak();
+      "reset":       test_reset();
+      default:       fail("unknown test");
+    endcase
+    if (jobs_submitted == 0) fail("no job was submitted");
+    $display("TEST %s PASS", name);
+  endtask
+
+  initial begin
+    string names[$];
+    string name;
+    names = '{"directed", "short_count", "random", "rate", "peak", "reset"};
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("test=%s", name)) name = "all";
+    trace    = $test$plusargs("trace");
+    in_reset = 1'b1;
+    rst_n    = 1'b0;
+    quiet_inputs();
+    @(negedge clk);
+    if (name == "all") begin
+      foreach (names[i]) run_one(names[i]);
+    end else begin
+      run_one(name);
+    end
+    $finish;
+  end
+
+endmodule
