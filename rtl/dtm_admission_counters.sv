@@ -1,5 +1,5 @@
 // =============================================================================
-// dtm_admission_counters.sv : group, queue and slice usage counters
+// dtm_admission_counters.sv : group, queue and descriptor usage counters
 // =============================================================================
 
 module dtm_admission_counters #(
@@ -11,7 +11,7 @@ module dtm_admission_counters #(
     localparam int unsigned   Banks        = CFG.banks,
     localparam int unsigned   Slices       = dtm_pkg::slices(CFG),
     localparam int unsigned   Queues       = dtm_pkg::queues(CFG),
-    localparam int unsigned   Groups       = CFG.ports * dtm_pkg::PGS,
+    localparam int unsigned   PGS          = dtm_pkg::PGS,
     localparam int unsigned   CellCountW   = dtm_pkg::cell_count_w(CFG)
 ) (
     input  logic                                    clk,
@@ -21,79 +21,83 @@ module dtm_admission_counters #(
     input  charge_ret_t                             charge_ret      [           Ports],
     input  logic                                    deq_valid       [           Ports],
     input  logic        [      CellCountW-1:0]      shared_size,
-    input  logic        [    dtm_pkg::PGS-1:0][2:0] pg_dt_shift,
+    input  logic        [             PGS-1:0][2:0] pg_dt_shift,
     input  logic        [dtm_pkg::CLASSES-1:0][2:0] queue_dt_shift,
     input  logic        [                15:0]      slice_desc_limit,
-    output logic        [      CellCountW-1:0]      min_used        [          Groups],
-    output logic        [      CellCountW-1:0]      shared_used     [          Groups],
+    input  logic        [                15:0]      port_desc_limit,
+    input  logic        [                15:0]      desc_reserve,
+    output logic        [      CellCountW-1:0]      min_used        [           Ports] [PGS],
+    output logic        [      CellCountW-1:0]      shared_used     [           Ports] [PGS],
+    output logic        [      CellCountW-1:0]      headroom_used   [           Ports] [PGS],
     output logic        [      CellCountW-1:0]      queue_cells     [          Queues],
     output logic        [      CellCountW-1:0]      slice_descs     [          Slices],
+    output logic        [      CellCountW-1:0]      port_descs      [           Ports],
     output logic                                    slice_open      [          Slices],
-    output logic        [      CellCountW-1:0]      pg_limit        [    dtm_pkg::PGS],
+    output logic                                    port_open       [           Ports],
+    output logic                                    desc_low,
+    output logic        [      CellCountW-1:0]      shared_total,
+    output logic        [      CellCountW-1:0]      pg_limit        [             PGS],
     output logic        [      CellCountW-1:0]      class_limit     [dtm_pkg::CLASSES]
 );
 
   localparam int unsigned PortW = dtm_pkg::port_w(CFG);
-  localparam int unsigned PGS = dtm_pkg::PGS;
-  localparam int unsigned GroupW = PortW + dtm_pkg::PG_W;
   localparam int unsigned SumW = dtm_pkg::CELLS_W + $clog2(2 * Ports + Banks) + 1;
   localparam int unsigned DeltaW = SumW + 1;
-  localparam int unsigned WideW = ((CellCountW > SumW) ? CellCountW : SumW) + 2;
+  localparam int unsigned WideW = ((CellCountW > SumW) ? CellCountW : SumW) + 3;
   localparam int unsigned DescSumW = $clog2(4 * Ports + 3) + 1;
   localparam int unsigned DescDeltaW = DescSumW + 1;
   localparam int unsigned DescWideW = CellCountW + 2;
   localparam int unsigned PortSumW = CellCountW + dtm_pkg::PG_W;
   localparam int unsigned TotalW = PortSumW + PortW;
-  localparam int unsigned LimitW = (CellCountW > 16) ? CellCountW : 16;
+  localparam int unsigned LimitW = ((CellCountW > 16) ? CellCountW : 16) + 2;
+  localparam int unsigned SliceCapacity = dtm_pkg::slice_descs(CFG);
 
   typedef logic [CellCountW-1:0] count_t;
 
   // ===========================================================================
   // Stage A: per-counter event sums
   // ===========================================================================
-  // Every source is gathered into each counter as a masked term of one sum, so
-  // each sum maps to a carry-save tree and a single carry chain.
+  // Admits and end-of-packet returns of a group come from its own ingress port
+  // only, so a group sums one port's terms and the bank releases.
 
-  logic        [      SumW-1:0] min_add       [Groups];
-  logic signed [    DeltaW-1:0] shared_delta  [Groups];
-  logic signed [    DeltaW-1:0] queue_delta   [Queues];
-  logic signed [DescDeltaW-1:0] slice_delta   [Slices];
+  logic        [      SumW-1:0] min_add          [Ports][PGS];
+  logic        [      SumW-1:0] shared_add       [Ports][PGS];
+  logic        [      SumW-1:0] headroom_add     [Ports][PGS];
+  logic        [      SumW-1:0] group_ret        [Ports][PGS];
+  logic signed [    DeltaW-1:0] queue_delta      [Queues];
+  logic signed [DescDeltaW-1:0] port_delta       [Ports];
+  logic signed [DescDeltaW-1:0] slice_delta      [Slices];
 
-  logic        [      SumW-1:0] min_add_d     [Groups];
-  logic signed [    DeltaW-1:0] shared_delta_d[Groups];
-  logic signed [    DeltaW-1:0] queue_delta_d [Queues];
-  logic signed [DescDeltaW-1:0] slice_delta_d [Slices];
+  logic        [      SumW-1:0] min_add_d        [Ports][PGS];
+  logic        [      SumW-1:0] shared_add_d     [Ports][PGS];
+  logic        [      SumW-1:0] headroom_add_d   [Ports][PGS];
+  logic        [      SumW-1:0] group_ret_d      [Ports][PGS];
+  logic signed [    DeltaW-1:0] queue_delta_d    [Queues];
+  logic signed [DescDeltaW-1:0] port_delta_d     [Ports];
+  logic signed [DescDeltaW-1:0] slice_delta_d    [Slices];
 
   // Group sums
   always_comb begin
-    logic [SumW-1:0] min_sum;
-    logic [SumW-1:0] shared_sum;
-    logic [SumW-1:0] return_sum;
+    logic [SumW-1:0] cells;
+    logic [SumW-1:0] released;
 
-    for (int group = 0; group < Groups; group++) begin
-      min_sum    = '0;
-      shared_sum = '0;
-      return_sum = '0;
+    for (int port = 0; port < Ports; port++) begin
+      for (int pg = 0; pg < PGS; pg++) begin
+        cells = (admit[port].valid && admit[port].pg == dtm_pkg::PG_W'(pg)) ?
+            SumW'(admit[port].cells) : '0;
+        min_add_d[port][pg]      = admit[port].to_min ? cells : '0;
+        headroom_add_d[port][pg] = admit[port].to_headroom ? cells : '0;
+        shared_add_d[port][pg]   = (admit[port].to_min || admit[port].to_headroom) ? '0 : cells;
 
-      for (int port = 0; port < Ports; port++) begin
-        min_sum = min_sum + ((admit[port].valid && admit[port].to_min &&
-            {admit[port].src, admit[port].pg} == GroupW'(group)) ?
-            SumW'(admit[port].cells) : '0);
-        shared_sum = shared_sum + ((admit[port].valid && !admit[port].to_min &&
-            {admit[port].src, admit[port].pg} == GroupW'(group)) ?
-            SumW'(admit[port].cells) : '0);
-        return_sum = return_sum + ((charge_ret[port].valid &&
-            {charge_ret[port].src, charge_ret[port].pg} == GroupW'(group)) ?
-            SumW'(charge_ret[port].buf_cells) : '0);
+        released = (charge_ret[port].valid && charge_ret[port].pg == dtm_pkg::PG_W'(pg)) ?
+            SumW'(charge_ret[port].buf_cells) : '0;
+        for (int bank = 0; bank < Banks; bank++) begin
+          released = released + SumW'(release_cell[bank].valid && release_cell[bank].buf_cell &&
+              release_cell[bank].src == PortW'(port) &&
+              release_cell[bank].pg == dtm_pkg::PG_W'(pg));
+        end
+        group_ret_d[port][pg] = released;
       end
-
-      for (int bank = 0; bank < Banks; bank++) begin
-        return_sum = return_sum + SumW'(release_cell[bank].valid && release_cell[bank].buf_cell &&
-            {release_cell[bank].src, release_cell[bank].pg} == GroupW'(group));
-      end
-
-      min_add_d[group]      = min_sum;
-      shared_delta_d[group] = $signed({1'b0, shared_sum}) - $signed({1'b0, return_sum});
     end
   end
 
@@ -125,35 +129,37 @@ module dtm_admission_counters #(
     end
   end
 
-  // Slice sums
+  // Descriptor sums, one descriptor per admitted target
   always_comb begin
     logic [DescSumW-1:0] admit_sum;
     logic [DescSumW-1:0] return_sum;
 
-    for (int slice = 0; slice < Slices; slice++) begin
+    for (int target = 0; target < Ports; target++) begin
       admit_sum  = '0;
-      return_sum = DescSumW'(deq_valid[2*slice]) + DescSumW'(deq_valid[2*slice+1]);
-
+      return_sum = DescSumW'(deq_valid[target]);
       for (int port = 0; port < Ports; port++) begin
-        admit_sum = admit_sum +
-            DescSumW'(admit[port].valid && admit[port].targets[2*slice]) +
-            DescSumW'(admit[port].valid && admit[port].targets[2*slice+1]);
-        return_sum = return_sum +
-            DescSumW'(charge_ret[port].valid && charge_ret[port].desc &&
-                      charge_ret[port].targets[2*slice]) +
-            DescSumW'(charge_ret[port].valid && charge_ret[port].desc &&
-                      charge_ret[port].targets[2*slice+1]);
+        admit_sum = admit_sum + DescSumW'(admit[port].valid && admit[port].targets[target]);
+        return_sum = return_sum + DescSumW'(charge_ret[port].valid && charge_ret[port].desc &&
+                                            charge_ret[port].targets[target]);
       end
+      port_delta_d[target] = $signed({1'b0, admit_sum}) - $signed({1'b0, return_sum});
+    end
 
-      slice_delta_d[slice] = $signed({1'b0, admit_sum}) - $signed({1'b0, return_sum});
+    for (int slice = 0; slice < Slices; slice++) begin
+      slice_delta_d[slice] = port_delta_d[2*slice] + port_delta_d[2*slice+1];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int group = 0; group < Groups; group++) begin
-        min_add[group]      <= '0;
-        shared_delta[group] <= '0;
+      for (int port = 0; port < Ports; port++) begin
+        for (int pg = 0; pg < PGS; pg++) begin
+          min_add[port][pg]      <= '0;
+          shared_add[port][pg]   <= '0;
+          headroom_add[port][pg] <= '0;
+          group_ret[port][pg]    <= '0;
+        end
+        port_delta[port] <= '0;
       end
       for (int index = 0; index < Queues; index++) begin
         queue_delta[index] <= '0;
@@ -163,8 +169,11 @@ module dtm_admission_counters #(
       end
     end else begin
       min_add      <= min_add_d;
-      shared_delta <= shared_delta_d;
+      shared_add   <= shared_add_d;
+      headroom_add <= headroom_add_d;
+      group_ret    <= group_ret_d;
       queue_delta  <= queue_delta_d;
+      port_delta   <= port_delta_d;
       slice_delta  <= slice_delta_d;
     end
   end
@@ -173,45 +182,56 @@ module dtm_admission_counters #(
   // Stage B: counter update
   // ===========================================================================
 
-  logic signed [    WideW-1:0] min_next   [Groups];
-  logic signed [    WideW-1:0] shared_next[Groups];
-  logic signed [    WideW-1:0] queue_next [Queues];
-  logic signed [DescWideW-1:0] slice_next [Slices];
+  logic signed [    WideW-1:0] min_next     [ Ports][PGS];
+  logic signed [    WideW-1:0] shared_next  [ Ports][PGS];
+  logic signed [    WideW-1:0] headroom_next[ Ports][PGS];
+  logic signed [    WideW-1:0] queue_next   [Queues];
+  logic signed [DescWideW-1:0] port_next    [ Ports];
+  logic signed [DescWideW-1:0] slice_next   [Slices];
 
-  // Returns are taken from shared use first and the rest from the minimum,
-  // after the admits of the same cycle are added.
-  // The three candidate sums are formed in parallel and one is picked by the
-  // sign of the shared result, to keep a single carry chain in the stage.
+  // Returns are taken from headroom first, then shared use, then the minimum,
+  // after the admits of the same cycle. The three candidates are summed in
+  // parallel and picked by the signs of the first two, so the stage holds one
+  // carry chain.
   always_comb begin
-    logic signed [WideW-1:0] used_min;
-    logic signed [WideW-1:0] used_shared;
-    logic signed [WideW-1:0] added_min;
-    logic signed [WideW-1:0] delta;
+    logic signed [WideW-1:0] headroom_left;
     logic signed [WideW-1:0] shared_left;
+    logic signed [WideW-1:0] min_left;
+    logic signed [WideW-1:0] shared_kept;
     logic signed [WideW-1:0] min_kept;
-    logic signed [WideW-1:0] min_borrowed;
 
-    for (int group = 0; group < Groups; group++) begin
-      used_min     = $signed(WideW'(min_used[group]));
-      used_shared  = $signed(WideW'(shared_used[group]));
-      added_min    = $signed(WideW'(min_add[group]));
-      delta        = WideW'(shared_delta[group]);
+    for (int port = 0; port < Ports; port++) begin
+      for (int pg = 0; pg < PGS; pg++) begin
+        headroom_left = $signed(WideW'(headroom_used[port][pg])) +
+            $signed(WideW'(headroom_add[port][pg])) - $signed(WideW'(group_ret[port][pg]));
+        shared_kept = $signed(WideW'(shared_used[port][pg])) +
+            $signed(WideW'(shared_add[port][pg]));
+        min_kept = $signed(WideW'(min_used[port][pg])) + $signed(WideW'(min_add[port][pg]));
+        shared_left = shared_kept + headroom_left;
+        min_left = min_kept + shared_kept + headroom_left;
 
-      shared_left  = used_shared + delta;
-      min_kept     = used_min + added_min;
-      min_borrowed = used_min + added_min + used_shared + delta;
-
-      if (shared_left[WideW-1]) begin
-        shared_next[group] = '0;
-        min_next[group]    = min_borrowed;
-      end else begin
-        shared_next[group] = shared_left;
-        min_next[group]    = min_kept;
+        if (!headroom_left[WideW-1]) begin
+          headroom_next[port][pg] = headroom_left;
+          shared_next[port][pg]   = shared_kept;
+          min_next[port][pg]      = min_kept;
+        end else if (!shared_left[WideW-1]) begin
+          headroom_next[port][pg] = '0;
+          shared_next[port][pg]   = shared_left;
+          min_next[port][pg]      = min_kept;
+        end else begin
+          headroom_next[port][pg] = '0;
+          shared_next[port][pg]   = '0;
+          min_next[port][pg]      = min_left;
+        end
       end
     end
 
     for (int index = 0; index < Queues; index++) begin
       queue_next[index] = $signed(WideW'(queue_cells[index])) + WideW'(queue_delta[index]);
+    end
+
+    for (int port = 0; port < Ports; port++) begin
+      port_next[port] = $signed(DescWideW'(port_descs[port])) + DescWideW'(port_delta[port]);
     end
 
     for (int slice = 0; slice < Slices; slice++) begin
@@ -221,9 +241,13 @@ module dtm_admission_counters #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int group = 0; group < Groups; group++) begin
-        min_used[group]    <= '0;
-        shared_used[group] <= '0;
+      for (int port = 0; port < Ports; port++) begin
+        for (int pg = 0; pg < PGS; pg++) begin
+          min_used[port][pg]      <= '0;
+          shared_used[port][pg]   <= '0;
+          headroom_used[port][pg] <= '0;
+        end
+        port_descs[port] <= '0;
       end
       for (int index = 0; index < Queues; index++) begin
         queue_cells[index] <= '0;
@@ -232,9 +256,13 @@ module dtm_admission_counters #(
         slice_descs[slice] <= '0;
       end
     end else begin
-      for (int group = 0; group < Groups; group++) begin
-        min_used[group]    <= count_t'(min_next[group]);
-        shared_used[group] <= count_t'(shared_next[group]);
+      for (int port = 0; port < Ports; port++) begin
+        for (int pg = 0; pg < PGS; pg++) begin
+          min_used[port][pg]      <= count_t'(min_next[port][pg]);
+          shared_used[port][pg]   <= count_t'(shared_next[port][pg]);
+          headroom_used[port][pg] <= count_t'(headroom_next[port][pg]);
+        end
+        port_descs[port] <= count_t'(port_next[port]);
       end
       for (int index = 0; index < Queues; index++) begin
         queue_cells[index] <= count_t'(queue_next[index]);
@@ -245,54 +273,85 @@ module dtm_admission_counters #(
     end
   end
 
-  // Slice limit
+  // ===========================================================================
+  // Descriptor limits and reserve
+  // ===========================================================================
+
+  logic desc_low_d;
+
   always_comb begin
     for (int slice = 0; slice < Slices; slice++) begin
       slice_open[slice] = LimitW'(slice_descs[slice]) < LimitW'(slice_desc_limit);
+    end
+    for (int port = 0; port < Ports; port++) begin
+      port_open[port] = LimitW'(port_descs[port]) < LimitW'(port_desc_limit);
+    end
+
+    desc_low_d = 1'b0;
+    for (int slice = 0; slice < Slices; slice++) begin
+      if (LimitW'(slice_descs[slice]) + LimitW'(desc_reserve) > LimitW'(SliceCapacity)) begin
+        desc_low_d = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_low <= 1'b0;
+    end else begin
+      desc_low <= desc_low_d;
     end
   end
 
   // ===========================================================================
   // Stages C and D: shared pool and dynamic thresholds
   // ===========================================================================
-  // shared_total is summed from the group counters over two stages, because
-  // the split of returns between shared and minimum is only known in stage B.
-  // Shared admits of the last two cycles are added from the admit events so
-  // that they reach the thresholds as early as the other counters. Returns
-  // reach them two cycles later, which only makes the pool look fuller.
+  // The pool total is summed from the group counters over two stages. Shared
+  // admits of the last two cycles are added from the admit events so that
+  // they reach the thresholds as early as the other counters. Returns reach
+  // them two cycles later, which only makes the pool look fuller.
 
   logic   [PortSumW-1:0] port_shared    [Ports];
   logic   [PortSumW-1:0] port_shared_d  [Ports];
   logic   [    SumW-1:0] admit_recent;
   logic   [    SumW-1:0] admit_recent_d;
   logic   [    SumW-1:0] admit_older;
-  logic   [  TotalW-1:0] shared_total;
+  logic   [  TotalW-1:0] total_d;
   count_t                free_cells_d;
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
       port_shared_d[port] = '0;
       for (int pg = 0; pg < PGS; pg++) begin
-        port_shared_d[port] = port_shared_d[port] + PortSumW'(shared_used[port*PGS+pg]);
+        port_shared_d[port] = port_shared_d[port] + PortSumW'(shared_used[port][pg]);
       end
     end
 
     admit_recent_d = '0;
     for (int port = 0; port < Ports; port++) begin
       admit_recent_d = admit_recent_d +
-          ((admit[port].valid && !admit[port].to_min) ? SumW'(admit[port].cells) : '0);
+          ((admit[port].valid && !admit[port].to_min && !admit[port].to_headroom) ?
+          SumW'(admit[port].cells) : '0);
     end
   end
+
+  // The reported total is the sum of the group counters alone, so admits and
+  // returns reach it with the same lag.
+  logic [TotalW-1:0] settled_d;
 
   always_comb begin
     logic [TotalW:0] free_wide;
 
-    shared_total = TotalW'(admit_recent) + TotalW'(admit_older);
+    settled_d = '0;
     for (int port = 0; port < Ports; port++) begin
-      shared_total = shared_total + TotalW'(port_shared[port]);
+      settled_d = settled_d + TotalW'(port_shared[port]);
+    end
+    total_d = TotalW'(admit_recent) + TotalW'(admit_older);
+    for (int port = 0; port < Ports; port++) begin
+      total_d = total_d + TotalW'(port_shared[port]);
     end
 
-    free_wide    = (TotalW + 1)'(shared_size) - (TotalW + 1)'(shared_total);
+    free_wide    = (TotalW + 1)'(shared_size) - (TotalW + 1)'(total_d);
     free_cells_d = free_wide[TotalW] ? '0 : count_t'(free_wide);
   end
 
@@ -303,6 +362,7 @@ module dtm_admission_counters #(
       end
       admit_recent <= '0;
       admit_older  <= '0;
+      shared_total <= '0;
       for (int pg = 0; pg < PGS; pg++) begin
         pg_limit[pg] <= '0;
       end
@@ -313,6 +373,7 @@ module dtm_admission_counters #(
       port_shared  <= port_shared_d;
       admit_recent <= admit_recent_d;
       admit_older  <= admit_recent;
+      shared_total <= count_t'(settled_d);
       for (int pg = 0; pg < PGS; pg++) begin
         pg_limit[pg] <= free_cells_d >> pg_dt_shift[pg];
       end
@@ -333,8 +394,9 @@ module dtm_admission_counters #(
   logic   group_overflow;
   logic   queue_underflow;
   logic   queue_overflow;
-  logic   slice_underflow;
-  logic   slice_overflow;
+  logic   desc_underflow;
+  logic   desc_overflow;
+  logic   foreign_return;
   longint shared_sum;
   longint shared_admits;
 
@@ -343,25 +405,36 @@ module dtm_admission_counters #(
     group_overflow  = 1'b0;
     queue_underflow = 1'b0;
     queue_overflow  = 1'b0;
-    slice_underflow = 1'b0;
-    slice_overflow  = 1'b0;
+    desc_underflow  = 1'b0;
+    desc_overflow   = 1'b0;
+    foreign_return  = 1'b0;
     shared_sum      = 0;
     shared_admits   = 0;
 
     for (int port = 0; port < Ports; port++) begin
-      if (admit[port].valid && !admit[port].to_min) begin
+      if (admit[port].valid && !admit[port].to_min && !admit[port].to_headroom) begin
         shared_admits = shared_admits + longint'(admit[port].cells);
       end
-    end
-
-    for (int group = 0; group < Groups; group++) begin
-      if (min_next[group] < 0 || shared_next[group] < 0) begin
-        group_underflow = 1'b1;
+      if (charge_ret[port].valid && charge_ret[port].src != PortW'(port)) begin
+        foreign_return = 1'b1;
       end
-      if (longint'(min_next[group]) > CountMax || longint'(shared_next[group]) > CountMax) begin
-        group_overflow = 1'b1;
+      for (int pg = 0; pg < PGS; pg++) begin
+        if (min_next[port][pg] < 0 || shared_next[port][pg] < 0 || headroom_next[port][pg] < 0) begin
+          group_underflow = 1'b1;
+        end
+        if (longint'(min_next[port][pg]) > CountMax ||
+            longint'(shared_next[port][pg]) > CountMax ||
+            longint'(headroom_next[port][pg]) > CountMax) begin
+          group_overflow = 1'b1;
+        end
+        shared_sum = shared_sum + longint'(shared_used[port][pg]);
       end
-      shared_sum = shared_sum + longint'(shared_used[group]);
+      if (port_next[port] < 0) begin
+        desc_underflow = 1'b1;
+      end
+      if (longint'(port_next[port]) > CountMax) begin
+        desc_overflow = 1'b1;
+      end
     end
 
     for (int index = 0; index < Queues; index++) begin
@@ -375,10 +448,10 @@ module dtm_admission_counters #(
 
     for (int slice = 0; slice < Slices; slice++) begin
       if (slice_next[slice] < 0) begin
-        slice_underflow = 1'b1;
+        desc_underflow = 1'b1;
       end
       if (longint'(slice_next[slice]) > CountMax) begin
-        slice_overflow = 1'b1;
+        desc_overflow = 1'b1;
       end
     end
   end
@@ -395,14 +468,17 @@ module dtm_admission_counters #(
   a_queue_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow)
   else $error("queue counter overflow");
-  a_slice_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !slice_underflow)
-  else $error("slice counter underflow");
-  a_slice_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !slice_overflow)
-  else $error("slice counter overflow");
+  a_desc_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !desc_underflow)
+  else $error("descriptor counter underflow");
+  a_desc_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !desc_overflow)
+  else $error("descriptor counter overflow");
+  a_own_return :
+  assert property (@(posedge clk) disable iff (!rst_n) !foreign_return)
+  else $error("charge return names another ingress port");
 
-  // Model of shared_total from the group counters and the admit events
+  // Model of the pool total from the group counters and the admit events
   longint shared_admits_last;
   longint shared_expected;
 
@@ -417,8 +493,13 @@ module dtm_admission_counters #(
   end
 
   a_shared_total :
-  assert property (@(posedge clk) disable iff (!rst_n) longint'(shared_total) == shared_expected)
-  else $error("shared_total differs from shared use plus recent shared admits");
+  assert property (@(posedge clk) disable iff (!rst_n) longint'(total_d) == shared_expected)
+  else $error("pool total differs from shared use plus recent shared admits");
+
+  a_slice_is_two_ports :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slice_descs[0] == port_descs[0] + port_descs[1])
+  else $error("slice descriptors differ from its two ports");
 `endif
 
 endmodule

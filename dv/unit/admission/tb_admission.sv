@@ -9,14 +9,21 @@ module tb_admission;
   `include "dtm_types.svh"
 
   localparam int unsigned RspLatency = 4;
-  localparam int unsigned DropWindow = 8;
   localparam int unsigned CountAhead = 5;
   localparam int unsigned CountBehind = 6;
   localparam int unsigned History = 16;
   localparam int unsigned Period = 8;
   localparam int unsigned SlackCells = Ports * MAX_CELLS;
-  localparam int unsigned SlackDescs = Ports;
+  localparam int unsigned SlackDescs = 2 * Ports;
   localparam int unsigned TotalCells = Banks * Rows;
+  localparam int unsigned XoffLimit = 16;
+  localparam int unsigned XoffLag = 4;
+  localparam int unsigned CalmWindow = 8;
+  localparam int unsigned CfgSettle = 6;
+  localparam int unsigned UsageBase = Queues;
+  localparam int unsigned HeadroomBase = Queues + Ports * PGS;
+  localparam int unsigned TotalIndex = Queues + 2 * Ports * PGS;
+  localparam int unsigned Tracked = TotalIndex + 1;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and unit
@@ -24,16 +31,18 @@ module tb_admission;
 
   logic                         clk;
   logic                         rst_n;
-  logic                         adm_req_valid[ Ports];
-  adm_req_t                     adm_req      [ Ports];
-  logic                         adm_rsp_valid[ Ports];
-  adm_rsp_t                     adm_rsp      [ Ports];
-  release_t                     release_cell [ Banks];
-  charge_ret_t                  charge_ret   [ Ports];
-  logic                         deq_valid    [ Ports];
-  drop_event_t                  drop_event   [ Ports];
-  logic        [CellCountW-1:0] queue_cells  [Queues];
-  logic        [       PGS-1:0] xoff         [ Ports];
+  logic                         adm_req_valid    [ Ports];
+  adm_req_t                     adm_req          [ Ports];
+  logic                         adm_rsp_valid    [ Ports];
+  adm_rsp_t                     adm_rsp          [ Ports];
+  release_t                     release_cell     [ Banks];
+  charge_ret_t                  charge_ret       [ Ports];
+  logic                         deq_valid        [ Ports];
+  adm_event_t                   adm_event        [ Ports];
+  logic        [CellCountW-1:0] queue_cells      [Queues];
+  pg_usage_t                    pg_usage         [ Ports] [PGS];
+  logic        [CellCountW-1:0] shared_used_total;
+  logic        [       PGS-1:0] xoff             [ Ports];
   rt_cfg_t                      cfg;
 
   initial clk = 1'b0;
@@ -45,49 +54,47 @@ module tb_admission;
       .adm_rsp_t   (adm_rsp_t),
       .release_t   (release_t),
       .charge_ret_t(charge_ret_t),
-      .drop_event_t(drop_event_t),
+      .adm_event_t (adm_event_t),
+      .pg_usage_t  (pg_usage_t),
       .rt_cfg_t    (rt_cfg_t)
   ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .adm_req_valid(adm_req_valid),
-      .adm_req      (adm_req),
-      .adm_rsp_valid(adm_rsp_valid),
-      .adm_rsp      (adm_rsp),
-      .release_cell (release_cell),
-      .charge_ret   (charge_ret),
-      .deq_valid    (deq_valid),
-      .drop_event   (drop_event),
-      .queue_cells  (queue_cells),
-      .xoff         (xoff),
-      .cfg          (cfg)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .adm_req_valid    (adm_req_valid),
+      .adm_req          (adm_req),
+      .adm_rsp_valid    (adm_rsp_valid),
+      .adm_rsp          (adm_rsp),
+      .release_cell     (release_cell),
+      .charge_ret       (charge_ret),
+      .deq_valid        (deq_valid),
+      .adm_event        (adm_event),
+      .queue_cells      (queue_cells),
+      .pg_usage         (pg_usage),
+      .shared_used_total(shared_used_total),
+      .xoff             (xoff),
+      .cfg              (cfg)
   );
 
   // ---------------------------------------------------------------------------
   // Test state
   // ---------------------------------------------------------------------------
 
-  typedef struct {
-    int unsigned earliest;
-    int unsigned latest;
-    drop_e       reason;
-    bit          has_target;
-    int unsigned dst;
-    int unsigned tc;
-  } pending_drop_t;
-
-  // Admitted packet still holding charges
+  // Admitted packet still holding charges. Reads go target by target: the
+  // lowest target in read_mask has reads_left cells to read.
   typedef struct {
     int unsigned src;
     int unsigned pg;
     int unsigned tc;
-    int unsigned dst;
+    port_mask_t  targets;
     int unsigned reserved;
     int unsigned written;
     bit          errored;
     bit          ret_due;
-    bit          deq_due;
-    int unsigned frees_left;
+    bit          hold;
+    port_mask_t  deq_left;
+    port_mask_t  read_mask;
+    int unsigned reads_left;
+    int unsigned buf_owed;
     int unsigned ready_at;
   } packet_t;
 
@@ -97,8 +104,10 @@ module tb_admission;
   int unsigned   cycle_limit;
   bit            in_reset;
   bit            loose_mode;
+  bit            split_exact;
+  bit            hold_new;
+  bit            quick_return;
 
-  pending_drop_t drop_queue      [  Ports] [     $];
   packet_t       packets         [      $];
 
   // Stimulus for the current cycle
@@ -108,18 +117,42 @@ module tb_admission;
   charge_ret_t   ret_drive       [  Ports];
   bit            deq_drive       [  Ports];
 
-  // Queue counter history for the lagged comparison
-  int unsigned   queue_hist      [History] [Queues];
-  int unsigned   seen_hist       [History] [Queues];
+  // Counter history for the lagged comparison
+  int unsigned   model_hist      [History] [Tracked];
+  int unsigned   seen_hist       [History] [Tracked];
   int unsigned   hist_valid_from;
+
+  // XOFF reference state
+  rt_cfg_t       cfg_last;
+  int unsigned   cfg_changed_at;
+  int unsigned   trig_since      [  Ports] [    PGS];
+  bit            xoff_last       [  Ports] [    PGS];
+  logic [CalmWindow-1:0] calm_hist [Ports] [PGS];
 
   // Statistics
   int unsigned   decisions;
   int unsigned   admits;
   int unsigned   admits_min;
+  int unsigned   admits_headroom;
+  int unsigned   partial_admits;
+  int unsigned   mcast_admits;
+  int unsigned   marks;
   int unsigned   exact_edges;
   int unsigned   loose_flips;
+  int unsigned   xoff_rises;
+  int unsigned   xoff_falls;
   int unsigned   reason_seen     [      8];
+  int unsigned   last_rsp_cycle  [  Ports];
+  port_mask_t    last_admitted   [  Ports];
+  drop_e         last_reason     [  Ports];
+  port_mask_t    last_refused    [  Ports];
+
+  // WRED statistics over the watched queue
+  int            watch_queue;
+  int unsigned   wred_trials;
+  real           wred_expected;
+  real           wred_variance;
+  int unsigned   wred_hits;
 
   task automatic fail(input string reason);
     $display("TEST %s FAIL: %s (cycle %0d)", test_name, reason, cycle);
@@ -133,6 +166,8 @@ module tb_admission;
     adm_req_t    request;
     decision_t   exact;
     bit          loose;
+    bit          watched;
+    real         probability;
   } pending_rsp_t;
 
   pending_rsp_t rsp_queue[Ports][$];
@@ -154,8 +189,11 @@ module tb_admission;
       cfg.pg_headroom[g] = 16'd420;
     end
     cfg.xon_hyst         = 16'd32;
+    cfg.wred_weight      = 4'd4;
     cfg.shared_size      = CellCountW'(TotalCells - guard_cells(CFG) - 8 * 16 * Ports);
-    cfg.slice_desc_limit = 16'(Lanes * (CFG.lane_descs - 16));
+    cfg.desc_reserve     = 16'(614 * Ports);
+    cfg.slice_desc_limit = 16'(Lanes * (CFG.lane_descs - 16) - 614 * Ports);
+    cfg.port_desc_limit  = cfg.slice_desc_limit / 2;
     cfg.egr_low_mark     = 4'd3;
     cfg.egr_start        = 4'd2;
   endtask
@@ -167,17 +205,34 @@ module tb_admission;
       cfg.queue_dt_shift[c] = 3'($urandom_range(0, 3));
     end
     cfg.class_lossless = CLASSES'($urandom & $urandom);
+    cfg.class_ecn      = CLASSES'($urandom);
     for (int g = 0; g < PGS; g++) begin
       cfg.pg_min[g]      = 16'($urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 100));
       cfg.pg_dt_shift[g] = 3'($urandom_range(0, 4));
+      cfg.pg_xoff[g]     = 16'($urandom_range(20, 1024));
+      cfg.pg_headroom[g] = 16'($urandom_range(0, 420));
     end
+    for (int p = 0; p < Ports; p++) cfg.port_speed[p] = SPEED_W'($urandom);
+    cfg.xon_hyst         = 16'($urandom_range(0, 64));
     cfg.shared_size      = CellCountW'($urandom_range(200, 3000));
     cfg.slice_desc_limit = 16'($urandom_range(2, 40));
+    cfg.port_desc_limit  = 16'($urandom_range(1, 30));
+    if ($urandom_range(3) == 0) cfg.desc_reserve = 16'(SliceCapacity - $urandom_range(10, 60));
   endtask
 
   // ---------------------------------------------------------------------------
   // Request construction
   // ---------------------------------------------------------------------------
+
+  function automatic port_mask_t random_targets(input bit mcast);
+    port_mask_t mask;
+    if (!mcast) return port_mask_t'(1) << $urandom_range(Ports - 1);
+    do begin
+      mask = port_mask_t'($urandom);
+      if ($urandom_range(1) == 0) mask &= port_mask_t'($urandom);
+    end while ($countones(mask) < 2);
+    return mask;
+  endfunction
 
   function automatic adm_req_t make_request(input int p, input int kind, input int unsigned len);
     adm_req_t request;
@@ -187,11 +242,12 @@ module tb_admission;
     request.pg      = PG_W'($urandom);
     request.len     = LEN_W'(len);
     request.cells   = len_to_cells(LEN_W'(len));
-    request.targets = port_mask_t'(1) << $urandom_range(Ports - 1);
+    request.ct      = 1'($urandom);
+    request.targets = random_targets(1'b0);
     case (kind)
       1:       request.targets = '0;
       2: begin
-        request.targets = '0;
+        request.targets = random_targets(1'b1);
         request.mcast   = 1'b1;
       end
       3: begin
@@ -202,6 +258,20 @@ module tb_admission;
       end
       default: ;
     endcase
+    return request;
+  endfunction
+
+  function automatic adm_req_t directed_request(input int p, input int pg, input int tc,
+                                                input port_mask_t targets, input int cells);
+    adm_req_t request;
+    request         = '0;
+    request.src     = PortW'(p);
+    request.pg      = PG_W'(pg);
+    request.tc      = CLASS_W'(tc);
+    request.len     = LEN_W'(cells * CELL_BYTES);
+    request.cells   = CELLS_W'(cells);
+    request.targets = targets;
+    request.mcast   = $countones(targets) > 1;
     return request;
   endfunction
 
@@ -220,8 +290,8 @@ module tb_admission;
     int unsigned roll;
     roll = $urandom_range(99);
     if (roll < 3) return 1;
-    if (roll < 6) return 2;
-    if (roll < 9) return 3;
+    if (roll < 6) return 3;
+    if (roll < 18) return 2;
     return 0;
   endfunction
 
@@ -234,33 +304,40 @@ module tb_admission;
   // Returns
   // ---------------------------------------------------------------------------
 
-  // Adds an admitted packet with a random fate: good and read, short, or errored
-  task automatic add_packet(input adm_req_t request);
+  function automatic int lowest(input port_mask_t mask);
+    for (int p = 0; p < Ports; p++) if (mask[p]) return p;
+    return -1;
+  endfunction
+
+  // Adds an admitted packet with a random fate: good and read, short, or
+  // errored. Unicast reads free their cells, multicast cells are freed after
+  // the last copy is read.
+  task automatic add_packet(input adm_req_t request, input port_mask_t admitted);
     packet_t packet;
     int unsigned fate;
-    packet.src      = request.src;
-    packet.pg       = request.pg;
-    packet.tc       = request.tc;
-    packet.dst      = $clog2(request.targets);
-    packet.reserved = request.cells;
-    packet.written  = request.cells;
-    packet.errored  = 1'b0;
-    packet.ret_due  = 1'b0;
-    packet.deq_due  = 1'b1;
-    packet.ready_at = cycle + $urandom_range(2, 40);
-    fate            = $urandom_range(9);
+    packet.src        = request.src;
+    packet.pg         = request.pg;
+    packet.tc         = request.tc;
+    packet.targets    = admitted;
+    packet.reserved   = request.cells;
+    packet.written    = request.cells;
+    packet.errored    = 1'b0;
+    packet.ret_due    = 1'b0;
+    packet.hold       = hold_new;
+    packet.ready_at   = cycle + (quick_return ? 2 : $urandom_range(2, 40));
+    fate              = quick_return ? 1 : $urandom_range(9);
     if (fate == 0) begin
-      packet.written = $urandom_range(0, request.cells - 1);
-      packet.ret_due = 1'b1;
-      if (packet.written == 0) packet.written = 1;
-      if (packet.written >= packet.reserved) packet.ret_due = 1'b0;
+      packet.written = $urandom_range(1, request.cells);
+      packet.ret_due = packet.written < packet.reserved;
     end else if (fate == 1) begin
-      packet.written = $urandom_range(0, request.cells);
+      packet.written = quick_return ? 0 : $urandom_range(0, request.cells);
       packet.errored = 1'b1;
       packet.ret_due = 1'b1;
-      packet.deq_due = 1'b0;
     end
-    packet.frees_left = packet.written;
+    packet.deq_left   = packet.errored ? '0 : admitted;
+    packet.read_mask  = packet.errored ? '0 : admitted;
+    packet.reads_left = packet.written;
+    packet.buf_owed   = packet.written;
     packets.push_back(packet);
   endtask
 
@@ -271,52 +348,77 @@ module tb_admission;
     for (int b = 0; b < Banks; b++) bank_busy[b] = 1'b0;
     for (int p = 0; p < Ports; p++) port_ret_busy[p] = 1'b0;
     for (int k = packets.size() - 1; k >= 0; k--) begin
-      if (packets[k].ready_at > cycle || $urandom_range(99) >= intensity) continue;
+      int src;
+      if (packets[k].hold || packets[k].ready_at > cycle || $urandom_range(99) >= intensity)
+        continue;
+      src = packets[k].src;
 
       // End-of-packet return comes first
       if (packets[k].ret_due) begin
-        if (port_ret_busy[packets[k].src]) continue;
-        port_ret_busy[packets[k].src] = 1'b1;
-        ret_drive[packets[k].src].valid = 1'b1;
-        ret_drive[packets[k].src].src = PortW'(packets[k].src);
-        ret_drive[packets[k].src].pg = PG_W'(packets[k].pg);
-        ret_drive[packets[k].src].tc = CLASS_W'(packets[k].tc);
-        ret_drive[packets[k].src].targets = port_mask_t'(1) << packets[k].dst;
-        ret_drive[packets[k].src].buf_cells = CELLS_W'(packets[k].reserved - packets[k].written);
-        ret_drive[packets[k].src].queue_cells = packets[k].errored ?
+        if (port_ret_busy[src]) continue;
+        port_ret_busy[src]             = 1'b1;
+        ret_drive[src].valid           = 1'b1;
+        ret_drive[src].src             = PortW'(src);
+        ret_drive[src].pg              = PG_W'(packets[k].pg);
+        ret_drive[src].tc              = CLASS_W'(packets[k].tc);
+        ret_drive[src].targets         = packets[k].targets;
+        ret_drive[src].buf_cells       = CELLS_W'(packets[k].reserved - packets[k].written);
+        ret_drive[src].queue_cells     = packets[k].errored ?
             CELLS_W'(packets[k].reserved) : CELLS_W'(packets[k].reserved - packets[k].written);
-        ret_drive[packets[k].src].desc = packets[k].errored;
-        packets[k].ret_due = 1'b0;
+        ret_drive[src].desc            = packets[k].errored;
+        packets[k].ret_due             = 1'b0;
         continue;
       end
 
-      // Dequeue of a good packet, then reads of its cells
-      if (packets[k].deq_due) begin
-        if (deq_drive[packets[k].dst]) continue;
-        deq_drive[packets[k].dst] = 1'b1;
-        packets[k].deq_due = 1'b0;
+      // Dequeues, then reads of every copy, then frees of multicast cells
+      if (packets[k].deq_left != '0) begin
+        int t;
+        t = lowest(packets[k].deq_left);
+        if (deq_drive[t]) continue;
+        deq_drive[t] = 1'b1;
+        packets[k].deq_left[t] = 1'b0;
         continue;
       end
-      if (packets[k].frees_left > 0) begin
+      if (packets[k].read_mask != '0 || packets[k].buf_owed > 0) begin
         int b;
+        int t;
+        bit unicast;
         b = $urandom_range(Banks - 1);
         if (bank_busy[b]) continue;
-        bank_busy[b]            = 1'b1;
-        rel_drive[b].valid      = 1'b1;
-        rel_drive[b].buf_cell   = 1'b1;
-        rel_drive[b].queue_cell = !packets[k].errored;
-        rel_drive[b].src        = PortW'(packets[k].src);
-        rel_drive[b].pg         = PG_W'(packets[k].pg);
-        rel_drive[b].dst        = PortW'(packets[k].dst);
-        rel_drive[b].tc         = CLASS_W'(packets[k].tc);
-        packets[k].frees_left--;
+        bank_busy[b] = 1'b1;
+        unicast = $countones(packets[k].targets) == 1 && !packets[k].errored;
+        rel_drive[b].valid = 1'b1;
+        rel_drive[b].src   = PortW'(src);
+        rel_drive[b].pg    = PG_W'(packets[k].pg);
+        rel_drive[b].tc    = CLASS_W'(packets[k].tc);
+        if (packets[k].read_mask != '0 && packets[k].reads_left == 0) begin
+          packets[k].read_mask[lowest(packets[k].read_mask)] = 1'b0;
+          packets[k].reads_left = packets[k].written;
+        end
+        if (packets[k].read_mask != '0) begin
+          t = lowest(packets[k].read_mask);
+          rel_drive[b].queue_cell = 1'b1;
+          rel_drive[b].dst        = PortW'(t);
+          rel_drive[b].buf_cell   = unicast && packets[k].buf_owed > 0;
+          if (rel_drive[b].buf_cell) packets[k].buf_owed--;
+          packets[k].reads_left--;
+          if (packets[k].reads_left == 0) begin
+            packets[k].read_mask[t] = 1'b0;
+            packets[k].reads_left   = packets[k].written;
+          end
+        end else begin
+          rel_drive[b].buf_cell = 1'b1;
+          rel_drive[b].dst      = PortW'($urandom);
+          packets[k].buf_owed--;
+        end
       end
-      if (packets[k].frees_left == 0 && !packets[k].ret_due && !packets[k].deq_due) begin
+      if (packets[k].buf_owed == 0 && packets[k].read_mask == '0 && !packets[k].ret_due &&
+          packets[k].deq_left == '0) begin
         packets.delete(k);
       end
     end
 
-    // Multicast-style reads that free no cell and return nothing
+    // Reads by the walker or by copies that neither free nor return
     for (int b = 0; b < Banks; b++) begin
       if (!bank_busy[b] && $urandom_range(99) < 3) begin
         rel_drive[b].valid = 1'b1;
@@ -326,156 +428,299 @@ module tb_admission;
     end
   endtask
 
+  // Frees count buffer cells of a group ahead of its packets' reads, at most
+  // one per bank and cycle
+  task automatic free_cells(input int src, input int pg, input int count);
+    while (count > 0) begin
+      int sent;
+      sent = 0;
+      foreach (packets[k]) begin
+        if (packets[k].src != src || packets[k].pg != pg) continue;
+        while (packets[k].buf_owed > 0 && count > 0 && sent < Banks) begin
+          rel_drive[sent].valid    = 1'b1;
+          rel_drive[sent].buf_cell = 1'b1;
+          rel_drive[sent].src      = PortW'(src);
+          rel_drive[sent].pg       = PG_W'(pg);
+          packets[k].buf_owed--;
+          count--;
+          sent++;
+        end
+      end
+      if (sent == 0) fail("no cells left to free in the group");
+      step();
+    end
+  endtask
+
+  task automatic release_holds();
+    foreach (packets[k]) packets[k].hold = 1'b0;
+    hold_new = 1'b0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Per-cycle checks
   // ---------------------------------------------------------------------------
 
   task automatic check_outputs();
     for (int p = 0; p < Ports; p++) begin
-      if (xoff[p] !== '0)
-        fail($sformatf("xoff[%0d] = %b, not built and must stay low", p, xoff[p]));
+      if ($isunknown(adm_rsp_valid[p])) fail($sformatf("adm_rsp_valid[%0d] unknown", p));
+      if ($isunknown(adm_event[p].valid)) fail($sformatf("adm_event[%0d] unknown", p));
+      if (adm_event[p].valid !== adm_rsp_valid[p]) begin
+        fail($sformatf("port %0d admission event and response out of step", p));
+      end
 
       // Responses, exactly RspLatency cycles after the request
-      if ($isunknown(adm_rsp_valid[p])) fail($sformatf("adm_rsp_valid[%0d] unknown", p));
       if (rsp_queue[p].size() > 0 && rsp_queue[p][0].due < cycle) begin
         fail($sformatf("port %0d response missing %0d cycles after request", p, RspLatency));
       end
       if (adm_rsp_valid[p]) begin
         pending_rsp_t expected;
-        adm_rsp_t     seen;
         if (rsp_queue[p].size() == 0 || rsp_queue[p][0].due != cycle) begin
           fail($sformatf("port %0d response without a request %0d cycles earlier", p, RspLatency));
         end
         expected = rsp_queue[p].pop_front();
-        seen     = adm_rsp[p];
-        judge_response(p, expected, seen);
-      end
-
-      // Drop events
-      if ($isunknown(drop_event[p].valid)) fail($sformatf("drop_event[%0d] unknown", p));
-      if (drop_queue[p].size() > 0 && drop_queue[p][0].latest < cycle) begin
-        fail($sformatf("drop_event of port %0d missing", p));
-      end
-      if (drop_event[p].valid) begin
-        pending_drop_t expected;
-        if (drop_queue[p].size() == 0 || drop_queue[p][0].earliest > cycle) begin
-          fail($sformatf("drop_event on port %0d without a drop", p));
-        end
-        expected = drop_queue[p].pop_front();
-        if (drop_event[p].reason !== expected.reason) begin
-          fail($sformatf(
-               "drop_event[%0d] reason %s, response said %s",
-               p,
-               drop_event[p].reason.name(),
-               expected.reason.name()
-               ));
-        end
-        if (expected.has_target && (drop_event[p].dst !== PortW'(expected.dst) ||
-                                    drop_event[p].tc !== CLASS_W'(expected.tc))) begin
-          fail($sformatf(
-               "drop_event[%0d] queue %0d/%0d, expected %0d/%0d",
-               p,
-               drop_event[p].dst,
-               drop_event[p].tc,
-               expected.dst,
-               expected.tc
-               ));
-        end
+        judge_response(p, expected, adm_rsp[p], adm_event[p]);
       end
     end
+    check_xoff();
   endtask
 
-  task automatic judge_response(input int p, input pending_rsp_t expected, input adm_rsp_t seen);
-    decision_t exact;
-    exact = expected.exact;
-    if ($isunknown(seen)) fail($sformatf("port %0d response has unknown bits", p));
-    if (seen.ecn !== 1'b0) fail($sformatf("port %0d response marked ECN, not built", p));
+  function automatic string mask_text(input port_mask_t mask);
+    return $sformatf("%h", mask);
+  endfunction
 
-    if (seen.accept !== exact.accept) begin
-      if (!expected.loose || !exact.near_edge) begin
+  task automatic judge_response(input int p, input pending_rsp_t expected, input adm_rsp_t seen,
+                                input adm_event_t event_seen);
+    decision_t  d;
+    adm_req_t   request;
+    port_mask_t refused;
+    drop_e      reason;
+    rule_e      rule;
+    d       = expected.exact;
+    request = expected.request;
+    if ($isunknown(seen) || $isunknown(event_seen)) begin
+      fail($sformatf("port %0d response or event has unknown bits", p));
+    end
+
+    // Response against event and request
+    if (seen.ct !== request.ct) fail($sformatf("port %0d cut-through flag not copied", p));
+    if (seen.accept !== (seen.targets != '0)) begin
+      fail($sformatf("port %0d accept %0b with targets %h", p, seen.accept, seen.targets));
+    end
+    if ((seen.targets & ~request.targets) != '0) begin
+      fail($sformatf("port %0d admitted %h, not requested (%h)", p, seen.targets, request.targets));
+    end
+    if (seen.ecn && !seen.accept) fail($sformatf("port %0d marked a dropped frame", p));
+    refused = (d.rule == RULE_EARLY) ? '0 : request.targets & ~seen.targets;
+    if (event_seen.frame_drop !== !seen.accept || event_seen.admitted !== seen.targets ||
+        event_seen.refused !== refused || event_seen.ecn !== seen.ecn ||
+        event_seen.tc !== request.tc || event_seen.pg !== request.pg) begin
+      fail($sformatf(
+           "port %0d event drop %0b admitted %h refused %h ecn %0b tc %0d pg %0d, response %h/%0b",
+           p,
+           event_seen.frame_drop,
+           event_seen.admitted,
+           event_seen.refused,
+           event_seen.ecn,
+           event_seen.tc,
+           event_seen.pg,
+           seen.targets,
+           seen.ecn
+           ));
+    end
+    if (seen.reason !== (seen.accept ? DROP_NONE : event_seen.reason)) begin
+      fail($sformatf("port %0d response reason %s, event %s", p, seen.reason.name(),
+                     event_seen.reason.name()));
+    end
+    if (seen.accept && refused == '0 && event_seen.reason !== DROP_NONE) begin
+      fail($sformatf("port %0d fully admitted with reason %s", p, event_seen.reason.name()));
+    end
+
+    rule = d.rule;
+    if (d.rule == RULE_EARLY) begin
+      if (seen.accept || event_seen.reason !== d.early) begin
+        fail($sformatf("port %0d request-alone drop: accept %0b reason %s, expected %s", p,
+                       seen.accept, event_seen.reason.name(), d.early.name()));
+      end
+    end else if (!expected.loose || !d.near_edge) begin
+      // Exact: every sure target admitted, nothing beyond the WRED draws
+      if ((d.sure & ~seen.targets) != '0 || (seen.targets & ~(d.sure | d.maybe)) != '0) begin
         fail($sformatf(
-             "port %0d %s, model %s (len %0d cells %0d pg %0d tc %0d targets %h)",
+             "port %0d admitted %h, model %s admits %h maybe %h (cells %0d pg %0d tc %0d targets %h)",
              p,
-             seen.accept ? "admitted" : "dropped",
-             exact.accept ? "admits" : {"drops (", reason_text(
-                 exact.reasons
-             ), ")"},
-             expected.request.len,
-             expected.request.cells,
-             expected.request.pg,
-             expected.request.tc,
-             expected.request.targets
+             seen.targets,
+             rule_text(d.rule),
+             d.sure,
+             d.maybe,
+             request.cells,
+             request.pg,
+             request.tc,
+             request.targets
              ));
       end
-      loose_flips++;
+      if (seen.ecn && (seen.targets & d.mark) == '0) begin
+        fail($sformatf("port %0d marked with no target between the WRED thresholds", p));
+      end
+      reason = expected_reason(d, request, refused);
+      if (event_seen.reason !== reason) begin
+        fail($sformatf("port %0d reason %s, model %s (refused %h)", p, event_seen.reason.name(),
+                       reason.name(), refused));
+      end
+    end else begin
+      // Within the slack any outcome may come, with a rule's reason
+      decision_t now;
+      logic [7:0] allowed;
+      allowed = loose_reasons();
+      if (!allowed[event_seen.reason]) begin
+        fail($sformatf("port %0d reason %s in a loose decision", p, event_seen.reason.name()));
+      end
+      if ((seen.targets != '0) != (d.sure != '0)) loose_flips++;
+      now = model_eval(request, 0, 0);
+      rule = now.rule;
+      if (rule == RULE_DROP) begin
+        rule = cfg.class_lossless[request.tc] ? RULE_HEADROOM : RULE_SHARED_LOSSY;
+      end
+      split_exact = 1'b0;
     end
 
     if (seen.accept) begin
-      if (seen.targets !== expected.request.targets) begin
-        fail($sformatf(
-             "port %0d admitted targets %h, requested %h", p, seen.targets, expected.request.targets
-             ));
-      end
-      if (seen.reason !== DROP_NONE)
-        fail($sformatf("port %0d admitted with reason %s", p, seen.reason.name()));
-      model_charge(expected.request);
-      add_packet(expected.request);
+      model_charge(request, rule, seen.targets);
+      add_packet(request, seen.targets);
       admits++;
-    end else begin
-      byte unsigned allowed;
-      allowed = (seen.accept === exact.accept) ? exact.reasons : loose_reasons();
-      if (expected.loose && !exact.request_only) allowed = loose_reasons();
-      if (seen.targets !== '0) fail($sformatf("port %0d dropped with targets %h", p, seen.targets));
-      if (!allowed[seen.reason]) begin
-        fail($sformatf(
-             "port %0d drop reason %s, model allows %s", p, seen.reason.name(), reason_text(allowed)
-             ));
-      end
-      reason_seen[seen.reason]++;
-      begin
-        pending_drop_t drop;
-        drop.earliest   = cycle - RspLatency + 1;
-        drop.latest     = cycle - RspLatency + DropWindow;
-        drop.reason     = seen.reason;
-        drop.has_target = (expected.request.targets != '0);
-        drop.dst        = $clog2(expected.request.targets);
-        drop.tc         = expected.request.tc;
-        drop_queue[p].push_back(drop);
-      end
+      if ($countones(seen.targets) > 1) mcast_admits++;
+      if (refused != '0) partial_admits++;
+      if (seen.ecn) marks++;
     end
+    if (refused != '0 || !seen.accept) reason_seen[event_seen.reason]++;
+
+    if (expected.watched) begin
+      wred_trials++;
+      wred_expected += expected.probability;
+      wred_variance += expected.probability * (1.0 - expected.probability);
+      if (cfg.class_ecn[request.tc] ? seen.ecn : !seen.accept) wred_hits++;
+    end
+
+    last_rsp_cycle[p] = cycle;
+    last_admitted[p]  = seen.targets;
+    last_reason[p]    = event_seen.reason;
+    last_refused[p]   = refused;
     decisions++;
   endtask
 
-  // The unit's counters may run ahead of the model, which charges at the
-  // response, or lag it, so each sample is judged a few cycles later against
-  // the model values around it.
-  task automatic check_queue_counts();
+  // XOFF rises within 16 cycles of a trigger that stays, falls only after the
+  // model was calm in the recent cycles, and is low for lossy groups.
+  task automatic check_xoff();
+    bit settled;
+    if (cfg !== cfg_last) cfg_changed_at = cycle;
+    cfg_last = cfg;
+    settled  = cycle - cfg_changed_at > CfgSettle;
+    for (int i = 0; i < Ports; i++) begin
+      for (int g = 0; g < PGS; g++) begin
+        bit now;
+        now = xoff[i][g];
+        if ($isunknown(xoff[i][g])) fail($sformatf("xoff[%0d][%0d] unknown", i, g));
+        calm_hist[i][g] = {calm_hist[i][g][CalmWindow-2:0], xoff_calm(i, g)};
+        if (settled && !cfg.class_lossless[g] && now) begin
+          fail($sformatf("xoff[%0d][%0d] high for a lossy group", i, g));
+        end
+        if (settled && split_exact && cfg.class_lossless[g]) begin
+          if (now) begin
+            trig_since[i][g] = 0;
+          end else if (xoff_trigger(i, g)) begin
+            if (trig_since[i][g] == 0) trig_since[i][g] = cycle;
+            else if (cycle - trig_since[i][g] > XoffLimit + XoffLag) begin
+              fail($sformatf(
+                   "xoff[%0d][%0d] low %0d cycles after its trigger (headroom %0d shared %0d point %0d)",
+                   i,
+                   g,
+                   cycle - trig_since[i][g],
+                   model_headroom_used[i][g],
+                   model_shared_used[i][g],
+                   xoff_point(g)
+                   ));
+            end
+          end else begin
+            trig_since[i][g] = 0;
+          end
+          if (xoff_last[i][g] && !now && calm_hist[i][g] == '0) begin
+            fail($sformatf(
+                 "xoff[%0d][%0d] fell with headroom %0d shared %0d clear level %0d",
+                 i,
+                 g,
+                 model_headroom_used[i][g],
+                 model_shared_used[i][g],
+                 clamp0(xoff_point(g) - int'(cfg.xon_hyst))
+                 ));
+          end
+        end else begin
+          trig_since[i][g] = 0;
+        end
+        if (!xoff_last[i][g] && now) xoff_rises++;
+        if (xoff_last[i][g] && !now) xoff_falls++;
+        xoff_last[i][g] = now;
+      end
+    end
+  endtask
+
+  // The unit's counters lag the model, which charges at the response, so each
+  // sample is judged a few cycles later against the model values around it.
+  // Headroom use and the pool total depend on the split of a frame between
+  // pools, which the model only knows while every decision was exact.
+  task automatic check_counts();
     for (int q = 0; q < Queues; q++) begin
       if ($isunknown(queue_cells[q])) fail($sformatf("queue_cells[%0d] unknown", q));
-      if (int'(queue_cells[q]) > int'(TotalCells)) begin
-        fail($sformatf("queue_cells[%0d] = %0d, counter went negative", q, queue_cells[q]));
-      end
       seen_hist[cycle%History][q] = queue_cells[q];
     end
+    for (int i = 0; i < Ports; i++) begin
+      for (int g = 0; g < PGS; g++) begin
+        if ($isunknown(pg_usage[i][g])) fail($sformatf("pg_usage[%0d][%0d] unknown", i, g));
+        seen_hist[cycle%History][UsageBase+i*PGS+g]    = pg_usage[i][g].used;
+        seen_hist[cycle%History][HeadroomBase+i*PGS+g] = pg_usage[i][g].headroom;
+      end
+    end
+    seen_hist[cycle%History][TotalIndex] = shared_used_total;
     if (cycle < hist_valid_from + CountAhead + CountBehind) return;
-    for (int q = 0; q < Queues; q++) begin
+    for (int k = 0; k < Tracked; k++) begin
       int unsigned sample;
       bit          match;
-      sample = seen_hist[(cycle-CountAhead)%History][q];
+      if (k >= HeadroomBase && !split_exact) continue;
+      sample = seen_hist[(cycle-CountAhead)%History][k];
       match  = 1'b0;
-      for (int unsigned k = 0; k <= CountAhead + CountBehind; k++) begin
-        if (queue_hist[(cycle-k)%History][q] == sample) match = 1'b1;
+      for (int unsigned j = 0; j <= CountAhead + CountBehind; j++) begin
+        if (model_hist[(cycle-j)%History][k] == sample) match = 1'b1;
       end
       if (!match) begin
         fail($sformatf(
-             "queue_cells[%0d] = %0d at cycle %0d, model %0d",
-             q,
+             "%s = %0d at cycle %0d, model %0d",
+             counter_name(k),
              sample,
              cycle - CountAhead,
-             queue_hist[(cycle-CountAhead)%History][q]
+             model_hist[(cycle-CountAhead)%History][k]
              ));
       end
     end
+  endtask
+
+  function automatic string counter_name(input int k);
+    if (k < UsageBase) return $sformatf("queue_cells[%0d]", k);
+    if (k < HeadroomBase)
+      return $sformatf("pg_usage[%0d][%0d].used", (k - UsageBase) / PGS, (k - UsageBase) % PGS);
+    if (k < TotalIndex)
+      return $sformatf(
+          "pg_usage[%0d][%0d].headroom", (k - HeadroomBase) / PGS, (k - HeadroomBase) % PGS
+      );
+    return "shared_used_total";
+  endfunction
+
+  task automatic record_model();
+    for (int q = 0; q < Queues; q++) model_hist[cycle%History][q] = model_queue[q];
+    for (int i = 0; i < Ports; i++) begin
+      for (int g = 0; g < PGS; g++) begin
+        model_hist[cycle%History][UsageBase+i*PGS+g] = model_min_used[i][g] +
+            model_shared_used[i][g] + model_headroom_used[i][g];
+        model_hist[cycle%History][HeadroomBase+i*PGS+g] = model_headroom_used[i][g];
+      end
+    end
+    model_hist[cycle%History][TotalIndex] = model_shared_total;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -510,17 +755,31 @@ module tb_admission;
     if (in_reset) begin
       for (int p = 0; p < Ports; p++) begin
         if (adm_rsp_valid[p] !== 1'b0) fail($sformatf("response on port %0d in reset", p));
-        if (drop_event[p].valid !== 1'b0) fail($sformatf("drop_event on port %0d in reset", p));
+        if (adm_event[p].valid !== 1'b0) fail($sformatf("adm_event on port %0d in reset", p));
+        if (xoff[p] !== '0) fail($sformatf("xoff[%0d] high in reset", p));
       end
     end else begin
       check_outputs();
       for (int p = 0; p < Ports; p++) begin
         if (req_drive[p]) begin
           pending_rsp_t entry;
-          entry.due     = cycle + RspLatency;
-          entry.request = req_data[p];
-          entry.exact   = model_decide(req_data[p]);
-          entry.loose   = loose_mode;
+          int t;
+          entry.due         = cycle + RspLatency;
+          entry.request     = req_data[p];
+          entry.exact       = model_decide(req_data[p]);
+          entry.loose       = loose_mode;
+          entry.watched     = 1'b0;
+          entry.probability = 0.0;
+          t = lowest(req_data[p].targets);
+          if (watch_queue >= 0 && entry.exact.rule == RULE_SHARED_LOSSY &&
+              req_data[p].targets == (port_mask_t'(1) << (watch_queue / CLASSES)) &&
+              int'(req_data[p].tc) == watch_queue % CLASSES && entry.exact.queue_fail == '0 &&
+              entry.exact.desc_fail == '0 &&
+              model_avg_cells(watch_queue) >= int'(cfg.wred_min[watch_queue%CLASSES] + WredTol) &&
+              model_avg_cells(watch_queue) + int'(WredTol) < int'(cfg.wred_max[watch_queue%CLASSES])) begin
+            entry.watched     = 1'b1;
+            entry.probability = wred_probability(watch_queue);
+          end
           if (entry.exact.on_edge) exact_edges++;
           rsp_queue[p].push_back(entry);
         end
@@ -530,8 +789,9 @@ module tb_admission;
         model_return(ret_drive[p]);
         if (deq_drive[p]) model_dequeue(p);
       end
-      for (int q = 0; q < Queues; q++) queue_hist[cycle%History][q] = model_queue_cells(q);
-      check_queue_counts();
+      model_sweep_step();
+      record_model();
+      check_counts();
     end
     cycle++;
     if (cycle > cycle_limit) fail("watchdog expired");
@@ -550,15 +810,21 @@ module tb_admission;
     rst_n = 1'b1;
     step();
     in_reset = 1'b0;
-    for (int p = 0; p < Ports; p++) begin
-      rsp_queue[p].delete();
-      drop_queue[p].delete();
-    end
+    for (int p = 0; p < Ports; p++) rsp_queue[p].delete();
     packets.delete();
     model_reset();
+    split_exact     = 1'b1;
+    hold_new        = 1'b0;
     hist_valid_from = cycle;
     for (int h = 0; h < History; h++) begin
-      for (int q = 0; q < Queues; q++) queue_hist[h][q] = 0;
+      for (int k = 0; k < Tracked; k++) model_hist[h][k] = 0;
+    end
+    for (int i = 0; i < Ports; i++) begin
+      for (int g = 0; g < PGS; g++) begin
+        trig_since[i][g] = 0;
+        xoff_last[i][g]  = 1'b0;
+        calm_hist[i][g]  = '1;
+      end
     end
   endtask
 
@@ -566,11 +832,13 @@ module tb_admission;
   task automatic drain();
     int unsigned guard;
     guard = 0;
+    release_holds();
+    quick_return = 1'b0;
     while (packets.size() > 0 || outstanding() > 0) begin
       schedule_returns(loose_mode ? 60 : ((cycle % Period == Period / 2) ? 80 : 0));
       step();
       guard++;
-      if (guard > 20000) fail("returns never drained");
+      if (guard > 40000) fail("returns never drained");
     end
     repeat (CountAhead + CountBehind + 2) step();
     for (int q = 0; q < Queues; q++) begin
@@ -578,12 +846,13 @@ module tb_admission;
         fail($sformatf("queue_cells[%0d] = %0d after all returns", q, queue_cells[q]));
     end
     if (!model_empty()) fail("testbench model not empty after all returns");
+    split_exact = 1'b1;
   endtask
 
   function automatic int unsigned outstanding();
     int unsigned count;
     count = 0;
-    for (int p = 0; p < Ports; p++) count += rsp_queue[p].size() + drop_queue[p].size();
+    for (int p = 0; p < Ports; p++) count += rsp_queue[p].size();
     return count;
   endfunction
 
@@ -607,6 +876,26 @@ module tb_admission;
     end
   endtask
 
+  // One directed request, then the rest of a period
+  task automatic send_spaced(input adm_req_t request);
+    send_request(int'(request.src), request);
+    repeat (Period) step();
+  endtask
+
+  task automatic expect_xoff(input int i, input int g, input bit level, input string what);
+    if (xoff[i][g] !== level) begin
+      fail($sformatf("%s: xoff[%0d][%0d] = %0b, expected %0b", what, i, g, xoff[i][g], level));
+    end
+  endtask
+
+  task automatic expect_last(input int p, input port_mask_t admitted, input drop_e reason,
+                             input string what);
+    if (last_admitted[p] !== admitted || last_reason[p] !== reason) begin
+      fail($sformatf("%s: admitted %h reason %s, expected %h %s", what, last_admitted[p],
+                     last_reason[p].name(), admitted, reason.name()));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
@@ -618,6 +907,7 @@ module tb_admission;
     for (int g = 0; g < PGS; g++) cfg.pg_min[g] = 16'd20;
     cfg.shared_size      = CellCountW'(400);
     cfg.slice_desc_limit = 16'd6;
+    cfg.port_desc_limit  = 16'd4;
     cfg.class_lossless   = 8'h80;
     for (int c = 0; c < CLASSES; c++) cfg.queue_dt_shift[c] = 3'd2;
     repeat (4) step();
@@ -637,7 +927,7 @@ module tb_admission;
     end
     if (admits_min == 0 || exact_edges == 0) fail("minimum or threshold edge never reached");
     for (int r = int'(DROP_SHARED); r <= int'(DROP_DESC); r++) begin
-      if (reason_seen[r] == 0 && !(r == int'(DROP_SHARED) && reason_seen[DROP_LOSSLESS] > 0)) begin
+      if (reason_seen[r] == 0) begin
         drop_e reason;
         reason = drop_e'(r);
         fail($sformatf("drop reason %s never produced", reason.name()));
@@ -646,19 +936,18 @@ module tb_admission;
     drain();
   endtask
 
-  // Request-alone drops: length, empty target set, multicast
+  // Request-alone drops: length and empty target set
   task automatic test_reasons();
     config_default();
     repeat (4) step();
     for (int round = 0; round < 200; round++) begin
       int p;
       p = $urandom_range(Ports - 1);
-      send_request(p, make_request(p, 1 + round % 3, random_len()));
+      send_request(p, make_request(p, (round % 2 == 0) ? 1 : 3, random_len()));
       repeat (1 + $urandom_range(2)) step();
     end
     drain();
-    if (reason_seen[DROP_LENGTH] == 0 || reason_seen[DROP_EMPTY] == 0 ||
-        reason_seen[DROP_MCAST] == 0) begin
+    if (reason_seen[DROP_LENGTH] == 0 || reason_seen[DROP_EMPTY] == 0) begin
       fail("a request-alone drop reason was never produced");
     end
   endtask
@@ -671,6 +960,7 @@ module tb_admission;
       drain();
     end
     if (exact_edges == 0) fail("no decision fell on a threshold edge");
+    if (mcast_admits == 0 || partial_admits == 0) fail("no multicast frame pruned");
   endtask
 
   // Sixteen requests in one cycle decide against the same counters
@@ -735,7 +1025,7 @@ module tb_admission;
       for (int p = 0; p < 4; p++) begin
         int port;
         port = $urandom_range(Ports - 1);
-        send_request(port, make_request(port, 0, random_len()));
+        send_request(port, make_request(port, (k % 4 == 0) ? 2 : 0, random_len()));
       end
       repeat (Period) step();
     end
@@ -768,6 +1058,379 @@ module tb_admission;
     end
   endtask
 
+  // A lossless frame that fits neither minimum nor shared space goes to
+  // headroom and raises XOFF at once, with the dynamic threshold below the
+  // XOFF point. Headroom is scaled by the speed of the ingress port.
+  task automatic test_headroom_xoff();
+    int unsigned rise_at;
+    config_default();
+    cfg.class_lossless = 8'h08;
+    for (int g = 0; g < PGS; g++) begin
+      cfg.pg_min[g]      = 16'd0;
+      cfg.pg_dt_shift[g] = 3'd3;
+    end
+    cfg.shared_size   = CellCountW'(560);
+    cfg.port_speed[2] = SPEED_W'(SPEED_25G);
+    hold_new          = 1'b1;
+    repeat (CfgSettle + 2) step();
+
+    // 72 cells against a threshold of 70: headroom, XOFF within 16 cycles
+    send_request(1, directed_request(1, 3, 3, port_mask_t'(1) << 5, 72));
+    repeat (RspLatency + 1) step();
+    expect_last(1, port_mask_t'(1) << 5, DROP_NONE, "first frame into headroom");
+    if (admits_headroom != 1) fail("first frame not charged to headroom");
+    rise_at = 0;
+    for (int c = 0; c < int'(XoffLimit); c++) begin
+      if (xoff[1][3] === 1'b1) begin
+        rise_at = c + 1;
+        break;
+      end
+      step();
+    end
+    if (rise_at == 0) fail("XOFF not raised within 16 cycles of a headroom admission");
+    $display("headroom_xoff: XOFF %0d cycles after the decision", rise_at + 1);
+    for (int g = 0; g < PGS; g++) if (g != 3) expect_xoff(1, g, 1'b0, "other groups");
+
+    // Fill the headroom of 420 cells, then drop as lossless
+    for (int k = 0; k < 6; k++) send_spaced(directed_request(1, 3, 3, port_mask_t'(1) << 5, 72));
+    if (admits_headroom != 5) fail($sformatf("%0d headroom admits, expected 5", admits_headroom));
+    if (reason_seen[DROP_LOSSLESS] != 2) fail("full headroom did not drop lossless frames");
+
+    // 25G port: 105 cells of headroom
+    send_spaced(directed_request(2, 3, 3, port_mask_t'(1) << 6, 72));
+    send_spaced(directed_request(2, 3, 3, port_mask_t'(1) << 6, 72));
+    expect_last(2, '0, DROP_LOSSLESS, "second frame beyond the 25G headroom");
+    send_spaced(directed_request(2, 3, 3, port_mask_t'(1) << 6, 33));
+    expect_last(2, port_mask_t'(1) << 6, DROP_NONE, "frame filling the 25G headroom exactly");
+    expect_xoff(2, 3, 1'b1, "25G port in headroom");
+
+    // A lossy class of the same group takes no headroom
+    send_spaced(directed_request(3, 3, 1, port_mask_t'(1) << 7, 72));
+    expect_last(3, '0, DROP_SHARED, "lossy frame beyond the shared threshold");
+    expect_xoff(3, 3, 1'b0, "lossy frame in a lossless group");
+
+    // Incast of lossless frames from 15 ports into one port
+    for (int k = 0; k < 40; k++) begin
+      for (int p = 1; p < Ports; p++) begin
+        if (p != 1 && p != 2) send_request(p, directed_request(p, 3, 3, port_mask_t'(1), 10));
+      end
+      repeat (Period) step();
+    end
+    for (int p = 4; p < Ports; p++) expect_xoff(p, 3, 1'b1, "incast sender");
+    drain();
+    repeat (XoffLimit) step();
+    for (int p = 0; p < Ports; p++) expect_xoff(p, 3, 1'b0, "all cells returned");
+    if (xoff_rises < 14 || xoff_falls < 14) fail("XOFF rose or fell too rarely");
+  endtask
+
+  // DR-14: shared use 100, XOFF point 150, hysteresis 20, a 72-cell frame
+  // into headroom. XOFF stays until the headroom is empty and shared use is
+  // below the clear level, and returns are credited to headroom first.
+  task automatic test_xon_hysteresis();
+    config_default();
+    cfg.class_lossless = 8'h01;
+    cfg.pg_min[0]      = 16'd0;
+    cfg.pg_dt_shift[0] = 3'd0;
+    cfg.pg_xoff[0]     = 16'd150;
+    cfg.xon_hyst       = 16'd20;
+    cfg.shared_size    = CellCountW'(250);
+    hold_new           = 1'b1;
+    repeat (CfgSettle + 2) step();
+
+    for (int k = 0; k < 10; k++) send_spaced(directed_request(0, 0, 0, port_mask_t'(1) << 4, 10));
+    repeat (XoffLimit) step();
+    expect_xoff(0, 0, 1'b0, "shared use 100 below the XOFF point 150");
+
+    send_spaced(directed_request(0, 0, 0, port_mask_t'(1) << 4, 72));
+    if (admits_headroom != 1) fail("72-cell frame not charged to headroom");
+    repeat (XoffLimit) step();
+    expect_xoff(0, 0, 1'b1, "frame in headroom");
+
+    // 71 of its cells back: one cell of headroom left, XOFF holds
+    free_cells(0, 0, 71);
+    repeat (3 * XoffLimit) step();
+    expect_xoff(0, 0, 1'b1, "one cell still in headroom");
+    if (pg_usage[0][0].headroom !== CellCountW'(1)) fail("returns not credited to headroom first");
+
+    free_cells(0, 0, 1);
+    repeat (XoffLimit) step();
+    expect_xoff(0, 0, 1'b0, "headroom empty, shared use 100 below the clear level 130");
+
+    // Shared use alone reaches the XOFF point: 5-cell frames up to 125,
+    // where the point is min(150, 250 - 125)
+    for (int k = 0; k < 5; k++) send_spaced(directed_request(0, 0, 0, port_mask_t'(1) << 4, 5));
+    repeat (XoffLimit) step();
+    expect_xoff(0, 0, 1'b1, "shared use at the XOFF point");
+    if (admits_headroom != 1) fail("frames below the point went to headroom");
+
+    // Back to 115: point 135, clear level 115
+    free_cells(0, 0, 10);
+    repeat (3 * XoffLimit) step();
+    expect_xoff(0, 0, 1'b1, "shared use 115 at the clear level of 115");
+    free_cells(0, 0, 5);
+    repeat (XoffLimit) step();
+    expect_xoff(0, 0, 1'b0, "shared use 110 below the clear level 120");
+
+    // A class turned lossy drops its XOFF
+    send_spaced(directed_request(0, 0, 0, port_mask_t'(1) << 4, 30));
+    repeat (XoffLimit) step();
+    expect_xoff(0, 0, 1'b1, "back above the point");
+    cfg.class_lossless = 8'h00;
+    repeat (XoffLimit) step();
+    expect_xoff(0, 0, 1'b0, "class turned lossy");
+    cfg.class_lossless = 8'h01;
+    repeat (XoffLimit) step();
+    expect_xoff(0, 0, 1'b1, "class lossless again");
+    drain();
+  endtask
+
+  // DR-5 and DR-17: every lossless group of every port enters XOFF while any
+  // slice has fewer free descriptors than the reserve. Lossless frames are
+  // not held to the descriptor limits.
+  task automatic test_desc_reserve();
+    config_default();
+    cfg.class_lossless   = 8'h24;
+    for (int g = 0; g < PGS; g++) cfg.pg_min[g] = 16'd0;
+    cfg.desc_reserve     = 16'(SliceCapacity - 30);
+    cfg.slice_desc_limit = 16'd20;
+    cfg.port_desc_limit  = 16'd20;
+    hold_new             = 1'b1;
+    repeat (CfgSettle + 2) step();
+
+    // Lossy frames up to the slice limit of 20: slice 3 has 20 in use
+    for (int k = 0; k < 22; k++) begin
+      send_spaced(directed_request(k % Ports, 1, 1, port_mask_t'(1) << (6 + k % 2), 1));
+    end
+    if (reason_seen[DROP_DESC] != 2) fail("slice limit did not refuse lossy frames");
+    for (int p = 0; p < Ports; p++) expect_xoff(p, 2, 1'b0, "reserve still free");
+
+    // Lossless multicast to both ports of slice 3, past the lossy limit
+    for (int k = 0; k < 6; k++) begin
+      send_spaced(directed_request(k, 5, 5, port_mask_t'(3) << 6, 1));
+      expect_last(k, port_mask_t'(3) << 6, DROP_NONE, "lossless multicast past the limit");
+    end
+    repeat (XoffLimit) step();
+    for (int p = 0; p < Ports; p++) begin
+      expect_xoff(p, 2, 1'b1, "slice short of its reserve");
+      expect_xoff(p, 5, 1'b1, "slice short of its reserve");
+      expect_xoff(p, 1, 1'b0, "lossy group");
+    end
+
+    // Three dequeues from port 7 bring the slice back to 29 in use
+    for (int k = 0; k < 3; k++) begin
+      deq_drive[7] = 1'b1;
+      foreach (packets[j]) begin
+        if (packets[j].deq_left[7]) begin
+          packets[j].deq_left[7] = 1'b0;
+          break;
+        end
+      end
+      step();
+    end
+    repeat (2 * XoffLimit) step();
+    for (int p = 0; p < Ports; p++) expect_xoff(p, 2, 1'b0, "reserve recovered");
+    drain();
+    if (xoff_rises < 2 * Ports) fail("not every lossless group entered XOFF");
+  endtask
+
+  // Lossy frames are held to the per-port limit, and a multicast copy refused
+  // at one port does not drop the others
+  task automatic test_port_limit();
+    config_default();
+    cfg.class_lossless   = 8'h80;
+    for (int g = 0; g < PGS; g++) cfg.pg_min[g] = 16'd0;
+    cfg.port_desc_limit  = 16'd4;
+    cfg.slice_desc_limit = 16'd100;
+    hold_new             = 1'b1;
+    repeat (CfgSettle + 2) step();
+
+    for (int k = 0; k < 6; k++) begin
+      send_spaced(directed_request(k, 1, 1, port_mask_t'(1) << 4, 2));
+    end
+    expect_last(5, '0, DROP_DESC, "fifth frame to a port at its limit");
+    send_spaced(directed_request(0, 1, 1, port_mask_t'(1) << 5, 2));
+    expect_last(0, port_mask_t'(1) << 5, DROP_NONE, "other port of the slice");
+    send_spaced(directed_request(1, 1, 1, port_mask_t'(1) << 4 | port_mask_t'(1) << 9, 2));
+    expect_last(1, port_mask_t'(1) << 9, DROP_DESC, "multicast pruned at the full port");
+    if (last_refused[1] !== port_mask_t'(1) << 4) fail("refused target not reported");
+    send_spaced(directed_request(2, 7, 7, port_mask_t'(1) << 4, 2));
+    expect_last(2, port_mask_t'(1) << 4, DROP_NONE, "lossless frame past the port limit");
+
+    // A dequeue from port 4 opens it again, with the lossless frame counted
+    release_holds();
+    for (int k = 0; k < 2; k++) begin
+      deq_drive[4] = 1'b1;
+      foreach (packets[j]) begin
+        if (packets[j].deq_left[4]) begin
+          packets[j].deq_left[4] = 1'b0;
+          break;
+        end
+      end
+      step();
+    end
+    hold_new = 1'b1;
+    repeat (Period) step();
+    send_spaced(directed_request(3, 1, 1, port_mask_t'(1) << 4, 2));
+    expect_last(3, port_mask_t'(1) << 4, DROP_NONE, "port below its limit again");
+    drain();
+  endtask
+
+  // Multicast charges the group once and each admitted queue, prunes per
+  // target, and is dropped when no target is left
+  task automatic test_mcast_prune();
+    int unsigned used_before;
+    config_default();
+    for (int g = 0; g < PGS; g++) cfg.pg_min[g] = 16'd0;
+    for (int c = 0; c < CLASSES; c++) cfg.queue_dt_shift[c] = 3'd3;
+    cfg.shared_size = CellCountW'(1000);
+    hold_new        = 1'b1;
+    repeat (CfgSettle + 2) step();
+
+    // Queues (3, 1) and (7, 1) up to their threshold of about 115 cells
+    for (int k = 0; k < 12; k++) begin
+      send_spaced(directed_request(0, 0, 1, port_mask_t'(1) << 3, 20));
+      send_spaced(directed_request(0, 0, 1, port_mask_t'(1) << 7, 20));
+    end
+    if (reason_seen[DROP_QUEUE] == 0) fail("queue threshold never reached");
+
+    repeat (CountAhead + CountBehind) step();
+    used_before = pg_usage[2][1].used;
+    send_spaced(directed_request(2, 1, 1, port_mask_t'('h2a), 4));
+    expect_last(2, port_mask_t'('h22), DROP_QUEUE, "multicast pruned at the full queue");
+    repeat (CountAhead + CountBehind) step();
+    if (pg_usage[2][1].used !== used_before + 4) fail("multicast group charge not taken once");
+
+    send_spaced(directed_request(2, 1, 1, port_mask_t'('h88), 4));
+    expect_last(2, '0, DROP_QUEUE, "multicast with every target refused");
+    if (partial_admits == 0 || mcast_admits == 0) fail("no pruned multicast admission");
+
+    // Errored multicast returns queue cells and descriptors of every target
+    quick_return = 1'b1;
+    hold_new     = 1'b0;
+    for (int k = 0; k < 20; k++) begin
+      send_spaced(directed_request(k % Ports, 2, 2, port_mask_t'($urandom) | 1'b1, 3));
+      schedule_returns(100);
+    end
+    drain();
+  endtask
+
+  // Fills the watched queue to a depth with WRED off, then lets the average
+  // settle with WRED on
+  task automatic wred_depth(input int q, input int depth);
+    int cells;
+    cfg.wred_max[q%CLASSES] = '0;
+    hold_new = 1'b1;
+    quick_return = 1'b0;
+    repeat (CfgSettle) step();
+    cells = depth;
+    while (cells > 0) begin
+      int n;
+      n = (cells > int'(MAX_CELLS)) ? int'(MAX_CELLS) : cells;
+      send_spaced(directed_request($urandom_range(Ports - 1), 0, q % CLASSES,
+                                   port_mask_t'(1) << (q / CLASSES), n));
+      cells -= n;
+    end
+    hold_new = 1'b0;
+  endtask
+
+  // 1-cell frames into the watched queue, each returned at once. Returns
+  // the refusals (or marks) against the fraction the model expects.
+  task automatic wred_trials_run(input int q, input int unsigned count, input bit in_band,
+                                 input string what);
+    real sigma;
+    real diff;
+    wred_trials   = 0;
+    wred_expected = 0.0;
+    wred_variance = 0.0;
+    wred_hits     = 0;
+    quick_return  = 1'b1;
+    for (int unsigned k = 0; k < count; k++) begin
+      int p;
+      p = $urandom_range(Ports - 1);
+      send_request(p, directed_request(p, $urandom_range(PGS - 1), q % CLASSES,
+                                       port_mask_t'(1) << (q / CLASSES), 1));
+      for (int c = 0; c < Period; c++) begin
+        if (c == 2) schedule_returns(100);
+        step();
+      end
+    end
+    repeat (RspLatency + 2) step();
+    quick_return = 1'b0;
+    sigma = $sqrt(wred_variance);
+    diff  = real'(wred_hits) - wred_expected;
+    if (!in_band) return;
+    $display("%s: %0d of %0d trials, %.1f expected (sigma %.1f)", what, wred_hits, wred_trials,
+             wred_expected, sigma);
+    if (wred_trials < count / 2) fail($sformatf("%s: too few trials in the WRED band", what));
+    if (diff > 4.0 * sigma + 0.01 * real'(wred_trials) + 3.0 ||
+        -diff > 4.0 * sigma + 0.01 * real'(wred_trials) + 3.0) begin
+      fail($sformatf("%s: %0d hits, expected %.1f", what, wred_hits, wred_expected));
+    end
+  endtask
+
+  // Every trial frame must have the given outcome
+  task automatic wred_all(input int q, input int unsigned count, input bit admitted,
+                          input bit marked, input string what);
+    int unsigned admits_before;
+    int unsigned marks_before;
+    admits_before = admits;
+    marks_before  = marks;
+    wred_trials_run(q, count, 1'b0, what);
+    if ((admits - admits_before) != (admitted ? count : 0)) begin
+      fail($sformatf("%s: %0d of %0d admitted", what, admits - admits_before, count));
+    end
+    if ((marks - marks_before) != (marked ? count : 0)) begin
+      fail($sformatf("%s: %0d of %0d marked", what, marks - marks_before, count));
+    end
+  endtask
+
+  task automatic wred_run(input bit ecn);
+    int q;
+    config_default();
+    for (int g = 0; g < PGS; g++) cfg.pg_min[g] = 16'd0;
+    for (int c = 0; c < CLASSES; c++) cfg.queue_dt_shift[c] = 3'd0;
+    cfg.wred_weight = 4'd1;
+    cfg.class_ecn   = ecn ? 8'h02 : 8'h00;
+    q               = 2 * CLASSES + 1;
+    watch_queue     = q;
+    repeat (CfgSettle) step();
+
+    wred_depth(q, 50);
+    cfg.wred_min[1]   = 16'd100;
+    cfg.wred_max[1]   = 16'd400;
+    cfg.wred_slope[1] = 16'd218;
+    repeat (40 * Queues) step();
+    wred_all(q, 200, 1'b1, 1'b0, "below WRED_MIN");
+
+    wred_depth(q, 125);
+    cfg.wred_max[1] = 16'd400;
+    repeat (40 * Queues) step();
+    wred_trials_run(q, 1200, 1'b1, "average 175, about 25%");
+
+    wred_depth(q, 150);
+    cfg.wred_max[1] = 16'd400;
+    repeat (40 * Queues) step();
+    wred_trials_run(q, 1200, 1'b1, "average 325, about 75%");
+
+    wred_depth(q, 150);
+    cfg.wred_max[1] = 16'd400;
+    repeat (40 * Queues) step();
+    wred_all(q, 200, 1'b0, 1'b0, "above WRED_MAX");
+    if (reason_seen[DROP_WRED] == 0) fail("no WRED refusal reported");
+
+    watch_queue = -1;
+    drain();
+  endtask
+
+  task automatic test_wred();
+    wred_run(1'b0);
+  endtask
+
+  task automatic test_ecn();
+    wred_run(1'b1);
+    if (marks == 0) fail("no frame marked");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -779,6 +1442,17 @@ module tb_admission;
     decisions   = 0;
     admits      = 0;
     admits_min  = 0;
+    admits_headroom = 0;
+    partial_admits  = 0;
+    mcast_admits    = 0;
+    marks           = 0;
+    xoff_rises      = 0;
+    xoff_falls      = 0;
+    watch_queue     = -1;
+    quick_return    = 1'b0;
+    hold_new        = 1'b0;
+    split_exact     = 1'b1;
+    cfg_changed_at  = 0;
     exact_edges = 0;
     loose_flips = 0;
     loose_mode  = 1'b0;
@@ -793,18 +1467,41 @@ module tb_admission;
       "dense_random":  test_dense_random();
       "returns":       test_returns();
       "reset":         test_reset();
+      "headroom_xoff": test_headroom_xoff();
+      "xon_hysteresis": test_xon_hysteresis();
+      "desc_reserve":  test_desc_reserve();
+      "port_limit":    test_port_limit();
+      "mcast_prune":   test_mcast_prune();
+      "wred":          test_wred();
+      "ecn":           test_ecn();
       default:         fail("unknown test");
     endcase
     if (decisions == 0 || (name != "reasons" && admits == 0)) fail("no decisions checked");
-    $display("%s: %0d decisions, %0d admitted, %0d on an edge, %0d within slack", name, decisions,
-             admits, exact_edges, loose_flips);
+    $display("%s: %0d decisions, %0d admitted (%0d multicast, %0d pruned, %0d marked), %0d on an edge, %0d within slack, XOFF %0d rises",
+             name, decisions, admits, mcast_admits, partial_admits, marks, exact_edges, loose_flips,
+             xoff_rises);
     $display("TEST %s PASS", name);
   endtask
 
   initial begin
     string names[$];
     string name;
-    names = '{"rules", "reasons", "spaced_random", "burst", "dense_random", "returns", "reset"};
+    names = '{
+        "rules",
+        "reasons",
+        "spaced_random",
+        "burst",
+        "dense_random",
+        "returns",
+        "reset",
+        "headroom_xoff",
+        "xon_hysteresis",
+        "desc_reserve",
+        "port_limit",
+        "mcast_prune",
+        "wred",
+        "ecn"
+    };
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("test=%s", name)) name = "all";
