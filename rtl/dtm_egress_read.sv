@@ -1,0 +1,528 @@
+// =============================================================================
+// dtm_egress_read.sv : egress descriptor queue and cell chain reads
+// =============================================================================
+
+module dtm_egress_read #(
+    parameter  dtm_pkg::cfg_t CFG         = dtm_pkg::FULL_CFG,
+    parameter  int unsigned   PORT        = 0,
+    parameter  type           desc_t      = logic,
+    parameter  type           rd_req_t    = logic,
+    parameter  type           ptr_ret_t   = logic,
+    parameter  type           progress_t  = logic,
+    parameter  type           walk_job_t  = logic,
+    parameter  type           rt_cfg_t    = logic,
+    parameter  type           slot_meta_t = logic,
+    localparam int unsigned   Ports       = CFG.ports,
+    localparam int unsigned   SlotW       = $clog2(dtm_pkg::EGR_FIFO_CELLS),
+    localparam int unsigned   CountW      = SlotW + 1,
+    localparam int unsigned   DescDepth   = 4,
+    localparam int unsigned   DescCountW  = $clog2(DescDepth + 1)
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        deq_desc_valid,
+    input  desc_t                       deq_desc,
+    output logic       [DescCountW-1:0] desc_count_next,
+    input  logic                        slot_free,
+    input  logic       [     SlotW-1:0] alloc_slot,
+    input  logic       [    CountW-1:0] filled_count,
+    output logic                        create,
+    output slot_meta_t                  create_meta,
+    output logic                        rd_req_valid   [    2],
+    output rd_req_t                     rd_req         [    2],
+    input  logic                        rd_gnt         [    2],
+    input  ptr_ret_t                    ptr_ret,
+    input  progress_t                   progress       [Ports],
+    input  logic                        port_urgent,
+    output logic                        mc_done_valid,
+    output walk_job_t                   mc_done,
+    input  logic                        mc_done_ready,
+    output logic                        hold_valid     [    2],
+    output logic       [     SlotW-1:0] hold_slot      [    2],
+    output logic                        read_idle,
+    input  rt_cfg_t                     cfg
+);
+
+  import dtm_pkg::*;
+
+  localparam int unsigned BeatIdxW = $clog2(CELL_BEATS);
+  localparam int unsigned ByteIdxW = $clog2(BEAT_BYTES);
+  localparam int unsigned TailW = BeatIdxW + ByteIdxW;
+  localparam int unsigned NeedW = SlotW + 1;
+  localparam int unsigned PortW = dtm_pkg::port_w(CFG);
+  localparam int unsigned AddrW = dtm_pkg::bank_w(CFG) + dtm_pkg::row_w(CFG);
+  localparam int unsigned Slots = EGR_FIFO_CELLS;
+
+  typedef logic [AddrW-1:0] addr_t;
+
+  // Packet fields kept by a read engine
+  typedef struct packed {
+    addr_t              head;
+    logic [LEN_W-1:0]   len;
+    logic [TailW-1:0]   tail;
+    logic [NeedW-1:0]   need;
+    logic               ecn;
+    logic               ct;
+    logic               mcast;
+    logic [PortW-1:0]   src;
+    logic [PG_W-1:0]    pg;
+    logic [CLASS_W-1:0] tc;
+  } packet_t;
+
+  typedef enum logic [1:0] {
+    ENGINE_IDLE,
+    ENGINE_SLOT,
+    ENGINE_REQ,
+    ENGINE_PTR
+  } engine_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Descriptor queue
+  // ---------------------------------------------------------------------------
+
+  desc_t                  desc_head;
+  logic                   desc_empty;
+  logic                   desc_full;
+  logic  [DescCountW-1:0] desc_count;
+  logic                   desc_pop;
+
+  dtm_fifo #(
+      .T    (desc_t),
+      .DEPTH(DescDepth)
+  ) u_desc_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (deq_desc_valid),
+      .push_data(deq_desc),
+      .pop      (desc_pop),
+      .head     (desc_head),
+      .empty    (desc_empty),
+      .full     (desc_full),
+      .count    (desc_count)
+  );
+
+  assign desc_count_next = desc_count + DescCountW'(deq_desc_valid) - DescCountW'(desc_pop);
+
+  // ---------------------------------------------------------------------------
+  // Start thresholds of the queue head
+  // ---------------------------------------------------------------------------
+  // Thresholds of 0 count as 1 and values above the FIFO size as the FIFO
+  // size. A multicast copy starts with at least MC_START_CELLS cells.
+
+  logic    [NeedW-1:0] sf_start;
+  logic    [NeedW-1:0] ct_start;
+  logic    [NeedW-1:0] mode_start;
+  logic    [NeedW-1:0] start_cells;
+  packet_t             desc_packet;
+
+  always_comb begin
+    if (cfg.egr_start == '0) begin
+      sf_start = NeedW'(1);
+    end else if (cfg.egr_start > 4'(Slots)) begin
+      sf_start = NeedW'(Slots);
+    end else begin
+      sf_start = NeedW'(cfg.egr_start);
+    end
+
+    if (cfg.ct_start[PORT] == '0) begin
+      ct_start = NeedW'(1);
+    end else if (cfg.ct_start[PORT] > CELLS_W'(Slots)) begin
+      ct_start = NeedW'(Slots);
+    end else begin
+      ct_start = NeedW'(cfg.ct_start[PORT]);
+    end
+
+    mode_start = desc_head.ct ? ct_start : sf_start;
+    if (desc_head.mcast && mode_start < NeedW'(MC_START_CELLS)) begin
+      start_cells = NeedW'(MC_START_CELLS);
+    end else begin
+      start_cells = mode_start;
+    end
+  end
+
+  always_comb begin
+    desc_packet.head = addr_t'(desc_head.head);
+    desc_packet.len = desc_head.len;
+    desc_packet.tail = TailW'(desc_head.len) - 1'b1;
+    desc_packet.need  = (desc_head.cells < CELLS_W'(start_cells)) ? NeedW'(desc_head.cells)
+                                                                  : start_cells;
+    desc_packet.ecn = desc_head.ecn;
+    desc_packet.ct = desc_head.ct;
+    desc_packet.mcast = desc_head.mcast;
+    desc_packet.src = desc_head.src;
+    desc_packet.pg = desc_head.pg;
+    desc_packet.tc = desc_head.tc;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read engines
+  // ---------------------------------------------------------------------------
+  // Each engine follows one packet chain and owns request slot rd_req[e]. Only
+  // the older packet reserves slots while it has cells left to request, so the
+  // younger one starts once the older one has asked for its last cell.
+
+  engine_state_e               engine_state   [2];
+  logic          [CELLS_W-1:0] engine_left    [2];
+  logic          [CELLS_W-1:0] engine_count   [2];
+  logic          [CELLS_W-1:0] engine_commit  [2];
+  logic                        engine_first   [2];
+  addr_t                       engine_addr    [2];
+  logic          [  SlotW-1:0] engine_wait_tag[2];
+  logic          [  SlotW-1:0] engine_sop_slot[2];
+  packet_t                     engine_packet  [2];
+  logic                        older;
+  logic                        engine_active  [2];
+  logic                        engine_more    [2];
+  logic                        engine_can_load[2];
+  logic                        engine_load    [2];
+  logic                        engine_ptr_hit [2];
+  logic                        engine_ptr_next[2];
+  logic                        engine_ptr_end [2];
+  logic                        engine_granted [2];
+  logic                        engine_finish  [2];
+  logic                        engine_allowed [2];
+  logic                        engine_open    [2];
+  logic                        engine_want    [2];
+  logic                        engine_create  [2];
+  addr_t                       create_addr    [2];
+  packet_t                     create_packet  [2];
+  logic                        create_first   [2];
+  logic          [CELLS_W-1:0] create_left    [2];
+  logic          [CELLS_W-1:0] create_count   [2];
+  logic          [CELLS_W-1:0] create_commit  [2];
+  rd_req_t                     request_q      [2];
+  logic                        request_valid_q[2];
+
+  // Cut-through progress seen by each engine, one cycle old
+  progress_t                   watch_next     [2];
+  progress_t                   watch_q        [2];
+  logic                        watch_valid    [2];
+  logic                        watch_complete [2];
+  logic                        complete_q     [2];
+
+  // Multicast copies waiting to report completion
+  logic                        done_pending   [2];
+  walk_job_t                   done_job       [2];
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      engine_active[e] = (engine_state[e] != ENGINE_IDLE);
+      engine_more[e] = (engine_left[e] != '0);
+      engine_can_load[e] = !engine_active[e] && !done_pending[e];
+      engine_ptr_hit[e]  = (engine_state[e] == ENGINE_PTR) && ptr_ret.valid &&
+                           (SlotW'(ptr_ret.tag) == engine_wait_tag[e]);
+      engine_ptr_next[e] = engine_ptr_hit[e] && !ptr_ret.last;
+      engine_ptr_end[e] = engine_ptr_hit[e] && ptr_ret.last;
+      engine_granted[e] = (engine_state[e] == ENGINE_REQ) && rd_gnt[e];
+      engine_finish[e] = (engine_granted[e] && !engine_more[e]) || engine_ptr_end[e];
+    end
+
+    engine_load[0] = !desc_empty && engine_can_load[0];
+    engine_load[1] = !desc_empty && engine_can_load[1] && !engine_can_load[0];
+    desc_pop       = engine_load[0] || engine_load[1];
+
+    // A cut-through packet still being written gives cell k only once cell
+    // k+1 is committed, because cell k's next pointer is written with it, or
+    // once the packet is complete.
+    for (int e = 0; e < 2; e++) begin
+      watch_complete[e] = !watch_q[e].valid || (addr_t'(watch_q[e].head) != engine_packet[e].head) ||
+                          watch_q[e].last_committed;
+      if (!engine_active[e]) begin
+        engine_open[e] = !desc_head.ct;
+      end else begin
+        engine_open[e] = complete_q[e] || (watch_valid[e] &&
+                         (watch_complete[e] || (watch_q[e].committed >= engine_commit[e])));
+      end
+    end
+
+    for (int e = 0; e < 2; e++) begin
+      engine_allowed[e] = !(engine_active[1-e] && engine_more[1-e] &&
+                            (!engine_active[e] || older == 1'(1 - e)));
+      engine_want[e] = engine_allowed[e] && engine_open[e] && (engine_load[e] ||
+                       (engine_state[e] == ENGINE_SLOT) || engine_ptr_next[e]);
+      engine_create[e] = engine_want[e] && slot_free;
+
+      // Source of the next request
+      if (!engine_active[e]) begin
+        create_addr[e]   = addr_t'(desc_head.head);
+        create_packet[e] = desc_packet;
+        create_first[e]  = 1'b1;
+        create_left[e]   = desc_head.cells;
+        create_count[e]  = '0;
+        create_commit[e] = CELLS_W'(2);
+      end else begin
+        create_addr[e]   = (engine_state[e] == ENGINE_PTR) ? addr_t'(ptr_ret.next) : engine_addr[e];
+        create_packet[e] = engine_packet[e];
+        create_first[e]  = engine_first[e];
+        create_left[e]   = engine_left[e];
+        create_count[e]  = engine_count[e];
+        create_commit[e] = engine_commit[e];
+      end
+
+      watch_next[e] = progress[engine_active[e]?engine_packet[e].src : desc_head.src];
+    end
+  end
+
+  assign create = engine_create[0] || engine_create[1];
+
+  logic create_engine;
+
+  assign create_engine = engine_create[1];
+
+  always_comb begin
+    create_meta      = '0;
+    create_meta.sop  = create_first[create_engine];
+    create_meta.eop  = (create_left[create_engine] == CELLS_W'(1));
+    create_meta.tail = create_meta.eop ? create_packet[create_engine].tail : '1;
+    create_meta.need = create_packet[create_engine].need;
+    create_meta.ecn  = create_packet[create_engine].ecn;
+    create_meta.len  = create_packet[create_engine].len;
+    create_meta.ct   = create_packet[create_engine].ct;
+    create_meta.src  = create_packet[create_engine].src;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older <= 1'b0;
+      for (int e = 0; e < 2; e++) begin
+        engine_state[e]    <= ENGINE_IDLE;
+        engine_left[e]     <= '0;
+        engine_count[e]    <= '0;
+        engine_commit[e]   <= '0;
+        request_valid_q[e] <= 1'b0;
+        watch_valid[e]     <= 1'b0;
+        complete_q[e]      <= 1'b0;
+      end
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        if (engine_load[e]) begin
+          older <= engine_active[1-e] ? 1'(1 - e) : 1'(e);
+        end
+
+        if (engine_create[e]) begin
+          engine_state[e]    <= ENGINE_REQ;
+          engine_left[e]     <= create_left[e] - 1'b1;
+          engine_count[e]    <= create_count[e] + 1'b1;
+          engine_commit[e]   <= create_commit[e] + 1'b1;
+          request_valid_q[e] <= 1'b1;
+        end else if (engine_load[e] || engine_ptr_next[e]) begin
+          engine_state[e]  <= ENGINE_SLOT;
+          engine_left[e]   <= create_left[e];
+          engine_count[e]  <= create_count[e];
+          engine_commit[e] <= create_commit[e];
+        end else if (engine_ptr_end[e]) begin
+          engine_state[e] <= ENGINE_IDLE;
+        end else if (engine_granted[e]) begin
+          engine_state[e]    <= engine_more[e] ? ENGINE_PTR : ENGINE_IDLE;
+          request_valid_q[e] <= 1'b0;
+        end
+
+        // Completion is latched, because a unicast head freed by this read
+        // can return as the head of a later packet of the same ingress.
+        watch_valid[e] <= engine_load[e] || (watch_valid[e] && engine_active[e]);
+        if (engine_load[e]) begin
+          complete_q[e] <= !desc_head.ct;
+        end else if (engine_active[e] && watch_valid[e] && watch_complete[e]) begin
+          complete_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < 2; e++) begin
+      watch_q[e] <= watch_next[e];
+      if (engine_load[e]) begin
+        engine_packet[e] <= desc_packet;
+      end
+      if (engine_load[e] || engine_ptr_next[e]) begin
+        engine_addr[e]  <= create_addr[e];
+        engine_first[e] <= create_first[e];
+      end
+      if (engine_create[e]) begin
+        engine_first[e]     <= 1'b0;
+        request_q[e]        <= '0;
+        request_q[e].addr   <= create_addr[e];
+        request_q[e].tag    <= TAG_W'(alloc_slot);
+        request_q[e].free   <= !create_packet[e].mcast;
+        request_q[e].urgent <= (filled_count < CountW'(cfg.egr_low_mark)) || port_urgent;
+        request_q[e].src    <= create_packet[e].src;
+        request_q[e].pg     <= create_packet[e].pg;
+        request_q[e].tc     <= create_packet[e].tc;
+      end else if (port_urgent) begin
+        request_q[e].urgent <= 1'b1;
+      end
+      if (engine_create[e] && create_first[e]) begin
+        engine_sop_slot[e] <= alloc_slot;
+      end
+      if (engine_granted[e]) begin
+        engine_wait_tag[e] <= SlotW'(request_q[e].tag);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      rd_req_valid[e] = request_valid_q[e];
+      rd_req[e]       = request_q[e];
+      hold_valid[e]   = engine_active[e] && !engine_first[e] && !complete_q[e];
+      hold_slot[e]    = engine_sop_slot[e];
+    end
+  end
+
+  assign read_idle = desc_empty && !engine_active[0] && !engine_active[1];
+
+  // Only the start thresholds and the low mark of the configuration are read
+  logic unused_cfg;
+
+  assign unused_cfg = ^cfg;
+
+  // ---------------------------------------------------------------------------
+  // Multicast completion
+  // ---------------------------------------------------------------------------
+  // A copy reports after its last read is granted, and its engine takes no new
+  // packet until the report has moved to the output register.
+
+  logic done_turn;
+  logic done_take;
+  logic done_engine;
+
+  always_comb begin
+    done_take = (!mc_done_valid || mc_done_ready) && (done_pending[0] || done_pending[1]);
+    if (done_pending[0] && done_pending[1]) begin
+      done_engine = done_turn;
+    end else begin
+      done_engine = done_pending[1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_pending[0] <= 1'b0;
+      done_pending[1] <= 1'b0;
+      done_turn       <= 1'b0;
+      mc_done_valid   <= 1'b0;
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        if (engine_finish[e] && engine_packet[e].mcast) begin
+          done_pending[e] <= 1'b1;
+        end else if (done_take && done_engine == 1'(e)) begin
+          done_pending[e] <= 1'b0;
+        end
+      end
+      if (done_take) begin
+        done_turn     <= !done_engine;
+        mc_done_valid <= 1'b1;
+      end else if (mc_done_ready) begin
+        mc_done_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < 2; e++) begin
+      if (engine_finish[e]) begin
+        done_job[e]       <= '0;
+        done_job[e].head  <= engine_packet[e].head;
+        done_job[e].cells <= engine_count[e];
+        done_job[e].src   <= engine_packet[e].src;
+        done_job[e].pg    <= engine_packet[e].pg;
+      end
+    end
+    if (done_take) begin
+      mc_done <= done_job[done_engine];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  rd_req_t request_last [2];
+  rd_req_t request_fixed[2];
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      request_fixed[e]        = request_q[e];
+      request_fixed[e].urgent = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    request_last[0] <= request_fixed[0];
+    request_last[1] <= request_fixed[1];
+  end
+
+  a_desc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_desc_valid |-> !desc_full)
+  else $error("port %0d: descriptor queue overflow", PORT);
+  a_desc_cells :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_desc_valid |-> deq_desc.cells != '0)
+  else $error("port %0d: descriptor with no cells", PORT);
+  a_one_create :
+  assert property (@(posedge clk) disable iff (!rst_n) !(engine_want[0] && engine_want[1]))
+  else $error("port %0d: both engines reserve a slot", PORT);
+  a_grant_valid_0 :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_gnt[0] |-> rd_req_valid[0])
+  else $error("port %0d: grant without request", PORT);
+  a_grant_valid_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_gnt[1] |-> rd_req_valid[1])
+  else $error("port %0d: grant without request", PORT);
+  a_request_held_0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid[0] && !rd_gnt[0] |=> rd_req_valid[0] && request_fixed[0] == request_last[0])
+  else $error("port %0d: request withdrawn or changed before its grant", PORT);
+  a_request_held_1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid[1] && !rd_gnt[1] |=> rd_req_valid[1] && request_fixed[1] == request_last[1])
+  else $error("port %0d: request withdrawn or changed before its grant", PORT);
+  a_urgent_kept_0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid[0] && !rd_gnt[0] && rd_req[0].urgent |=> rd_req[0].urgent)
+  else $error("port %0d: urgent request lost its urgency", PORT);
+  a_urgent_kept_1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid[1] && !rd_gnt[1] && rd_req[1].urgent |=> rd_req[1].urgent)
+  else $error("port %0d: urgent request lost its urgency", PORT);
+  a_mcast_kept_0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid[0] |-> rd_req[0].free == !engine_packet[0].mcast)
+  else $error("port %0d: multicast cell freed by a read", PORT);
+  a_mcast_kept_1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid[1] |-> rd_req[1].free == !engine_packet[1].mcast)
+  else $error("port %0d: multicast cell freed by a read", PORT);
+  a_mc_done_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mc_done_valid && !mc_done_ready |=> mc_done_valid && $stable(
+      mc_done
+  ))
+  else $error("port %0d: multicast completion withdrawn before it was taken", PORT);
+  a_ptr_tag_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ptr_ret.valid |-> ptr_ret.tag < TAG_W'(Slots))
+  else $error("port %0d: pointer return for a tag outside the slots", PORT);
+  a_chain_in_count_0 :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_ptr_hit[0] |-> engine_more[0])
+  else $error("port %0d: pointer awaited past the cell count", PORT);
+  a_chain_in_count_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_ptr_hit[1] |-> engine_more[1])
+  else $error("port %0d: pointer awaited past the cell count", PORT);
+  a_ct_gate_0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_create[0] && engine_active[0] && !complete_q[0] && !watch_complete[0]
+      |-> watch_q[0].committed >= create_count[0] + CELLS_W'(2))
+  else $error("port %0d: cut-through cell read before its successor was committed", PORT);
+  a_ct_gate_1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_create[1] && engine_active[1] && !complete_q[1] && !watch_complete[1]
+      |-> watch_q[1].committed >= create_count[1] + CELLS_W'(2))
+  else $error("port %0d: cut-through cell read before its successor was committed", PORT);
+  a_ct_first_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_load[0] && desc_head.ct |-> !engine_create[0])
+  else $error("port %0d: cut-through packet read before its progress was seen", PORT);
+`endif
+
+endmodule
