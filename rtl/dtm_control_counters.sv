@@ -1,91 +1,103 @@
 // =============================================================================
-// dtm_control_counters.sv : statistics counter bank for the control unit
+// dtm_control_counters.sv : port, group and ECC counters
 // =============================================================================
 
 module dtm_control_counters #(
     parameter  dtm_pkg::cfg_t CFG          = dtm_pkg::FULL_CFG,
     parameter  type           port_event_t = logic,
-    parameter  type           drop_event_t = logic,
+    parameter  type           adm_event_t  = logic,
     parameter  type           ecc_report_t = logic,
     localparam int unsigned   Ports        = CFG.ports,
     localparam int unsigned   Banks        = CFG.banks,
-    localparam int unsigned   Queues       = dtm_pkg::queues(CFG),
-    localparam int unsigned   PortCounters = 7,
-    localparam int unsigned   CountW       = 32
+    localparam int unsigned   PortW        = dtm_pkg::port_w(CFG)
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  port_event_t              rx_event     [ Ports],
-    input  port_event_t              tx_event     [ Ports],
-    input  drop_event_t              drop_event   [ Ports],
-    input  ecc_report_t              ecc_report   [ Banks],
-    output logic        [CountW-1:0] port_count   [ Ports][PortCounters],
-    output logic        [CountW-1:0] queue_drop   [Queues],
-    output logic        [CountW-1:0] ecc_sbe_count,
-    output logic        [CountW-1:0] ecc_dbe_count,
-    output logic                     sbe_seen,
-    output logic                     dbe_seen,
-    output logic                     tx_err_seen
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  port_event_t                   rx_event     [Ports],
+    input  port_event_t                   tx_event     [Ports],
+    input  adm_event_t                    adm_event    [Ports],
+    input  ecc_report_t                   ecc_report   [Banks],
+    input  logic        [      PortW-1:0] rd_port,
+    input  logic        [dtm_pkg::PG_W-1:0] rd_pg,
+    input  logic        [            3:0] rd_counter,
+    output logic        [           63:0] rd_value,
+    output logic        [           31:0] ecc_sbe_count,
+    output logic        [           31:0] ecc_dbe_count,
+    output logic                          sbe_seen,
+    output logic                          dbe_seen,
+    output logic                          lossless_seen,
+    output logic                          underrun_seen
 );
 
-  localparam int unsigned QueueW = dtm_pkg::queue_w(CFG);
-  localparam int unsigned PortHitW = $clog2(Ports + 1);
-  localparam int unsigned BankHitW = $clog2(Banks + 1);
+  localparam int unsigned Pgs = dtm_pkg::PGS;
   localparam int unsigned LenW = dtm_pkg::LEN_W;
+  localparam int unsigned BankHitW = $clog2(Banks + 1);
 
-  // Counter order inside a port, equal to the register word offset
+  // Counter numbers, in register order
   localparam int unsigned RxPkts = 0;
   localparam int unsigned RxBytes = 1;
   localparam int unsigned RxDrop = 2;
   localparam int unsigned RxErr = 3;
   localparam int unsigned TxPkts = 4;
   localparam int unsigned TxBytes = 5;
+  localparam int unsigned WideCounters = 6;
   localparam int unsigned TxErr = 6;
+  localparam int unsigned TxUnderrun = 7;
+  localparam int unsigned TxDiscard = 8;
+  localparam int unsigned LosslessDrop = 9;
+  localparam int unsigned NarrowCounters = 3;
 
   typedef struct packed {
-    logic            pkt;
-    logic            err;
-    logic            drop;
-    logic [LenW-1:0] bytes;
-  } event_t;
+    logic            rx_pkt;
+    logic            rx_err;
+    logic [LenW-1:0] rx_bytes;
+    logic            rx_drop;
+    logic            tx_pkt;
+    logic            tx_err;
+    logic            tx_underrun;
+    logic            tx_discard;
+    logic [LenW-1:0] tx_bytes;
+    logic            lossless;
+    logic [dtm_pkg::PG_W-1:0] pg;
+  } port_hit_t;
 
-  event_t                rx_stage  [ Ports];
-  event_t                tx_stage  [ Ports];
-  logic   [   Ports-1:0] drop_hit;
-  logic   [  QueueW-1:0] drop_queue[ Ports];
-  logic   [PortHitW-1:0] drop_sum  [Queues];
-  logic   [PortHitW-1:0] drop_count[Queues];
-  logic   [   Banks-1:0] sbe_hit;
-  logic   [   Banks-1:0] dbe_hit;
-  logic   [BankHitW-1:0] sbe_count;
-  logic   [BankHitW-1:0] dbe_count;
+  port_hit_t              hit        [Ports];
+  logic      [LenW-1:0]   wide_inc   [Ports] [WideCounters];
+  logic      [    31:0]   wide_low   [Ports] [WideCounters];
+  logic      [    31:0]   wide_high  [Ports] [WideCounters];
+  logic                   wide_carry [Ports] [WideCounters];
+  logic      [    31:0]   narrow     [Ports] [NarrowCounters];
+  logic      [    31:0]   pg_drop    [Ports] [Pgs];
+  logic      [ Banks-1:0] sbe_hit;
+  logic      [ Banks-1:0] dbe_hit;
+  logic      [BankHitW-1:0] sbe_sum;
+  logic      [BankHitW-1:0] dbe_sum;
 
   // ---------------------------------------------------------------------------
   // Input registers
   // ---------------------------------------------------------------------------
 
-  // Only drops decided by the thresholds name a real target queue
-  function automatic logic queue_drop_reason(dtm_pkg::drop_e reason);
-    return reason inside {dtm_pkg::DROP_SHARED, dtm_pkg::DROP_QUEUE, dtm_pkg::DROP_DESC,
-                          dtm_pkg::DROP_LOSSLESS};
-  endfunction
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < Ports; p++) begin
-        rx_stage[p]   <= '0;
-        tx_stage[p]   <= '0;
-        drop_queue[p] <= '0;
+        hit[p] <= '0;
       end
-      drop_hit <= '0;
-      sbe_hit  <= '0;
-      dbe_hit  <= '0;
+      sbe_hit <= '0;
+      dbe_hit <= '0;
     end else begin
       for (int p = 0; p < Ports; p++) begin
-        rx_stage[p]   <= '{rx_event[p].pkt, rx_event[p].err, rx_event[p].drop, rx_event[p].bytes};
-        tx_stage[p]   <= '{tx_event[p].pkt, tx_event[p].err, tx_event[p].drop, tx_event[p].bytes};
-        drop_hit[p]   <= drop_event[p].valid && queue_drop_reason(drop_event[p].reason);
-        drop_queue[p] <= {drop_event[p].dst, drop_event[p].tc};
+        hit[p].rx_pkt      <= rx_event[p].pkt;
+        hit[p].rx_err      <= rx_event[p].pkt && rx_event[p].err;
+        hit[p].rx_bytes    <= rx_event[p].pkt ? rx_event[p].bytes : '0;
+        hit[p].rx_drop     <= adm_event[p].valid && adm_event[p].frame_drop;
+        hit[p].tx_pkt      <= tx_event[p].pkt;
+        hit[p].tx_err      <= tx_event[p].pkt && tx_event[p].err;
+        hit[p].tx_underrun <= tx_event[p].underrun;
+        hit[p].tx_discard  <= tx_event[p].drop;
+        hit[p].tx_bytes    <= tx_event[p].pkt ? tx_event[p].bytes : '0;
+        hit[p].lossless    <= adm_event[p].valid && adm_event[p].refused != '0
+                           && adm_event[p].reason == dtm_pkg::DROP_LOSSLESS;
+        hit[p].pg          <= adm_event[p].pg;
       end
       for (int b = 0; b < Banks; b++) begin
         sbe_hit[b] <= ecc_report[b].valid && !ecc_report[b].dbe;
@@ -98,72 +110,77 @@ module dtm_control_counters #(
   // Port counters
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int p = 0; p < Ports; p++) begin
-        for (int k = 0; k < PortCounters; k++) begin
-          port_count[p][k] <= '0;
+  for (genvar p = 0; p < Ports; p++) begin : g_port
+    assign wide_inc[p][RxPkts]  = LenW'(hit[p].rx_pkt);
+    assign wide_inc[p][RxBytes] = hit[p].rx_bytes;
+    assign wide_inc[p][RxDrop]  = LenW'(hit[p].rx_drop);
+    assign wide_inc[p][RxErr]   = LenW'(hit[p].rx_err);
+    assign wide_inc[p][TxPkts]  = LenW'(hit[p].tx_pkt);
+    assign wide_inc[p][TxBytes] = hit[p].tx_bytes;
+
+    for (genvar k = 0; k < WideCounters; k++) begin : g_wide
+      dtm_control_wide_counter #(
+          .IncW(LenW)
+      ) u_count (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .inc  (wide_inc[p][k]),
+          .low  (wide_low[p][k]),
+          .high (wide_high[p][k]),
+          .carry(wide_carry[p][k])
+      );
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int k = 0; k < NarrowCounters; k++) begin
+          narrow[p][k] <= '0;
         end
-      end
-    end else begin
-      for (int p = 0; p < Ports; p++) begin
-        if (rx_stage[p].pkt) begin
-          port_count[p][RxPkts]  <= port_count[p][RxPkts] + 1'b1;
-          port_count[p][RxBytes] <= port_count[p][RxBytes] + CountW'(rx_stage[p].bytes);
-          if (rx_stage[p].drop) begin
-            port_count[p][RxDrop] <= port_count[p][RxDrop] + 1'b1;
-          end
-          if (rx_stage[p].err) begin
-            port_count[p][RxErr] <= port_count[p][RxErr] + 1'b1;
-          end
+        for (int g = 0; g < Pgs; g++) begin
+          pg_drop[p][g] <= '0;
         end
-        if (tx_stage[p].pkt) begin
-          port_count[p][TxPkts]  <= port_count[p][TxPkts] + 1'b1;
-          port_count[p][TxBytes] <= port_count[p][TxBytes] + CountW'(tx_stage[p].bytes);
-          if (tx_stage[p].err) begin
-            port_count[p][TxErr] <= port_count[p][TxErr] + 1'b1;
-          end
+      end else begin
+        narrow[p][TxErr-WideCounters]      <= narrow[p][TxErr-WideCounters] + 32'(hit[p].tx_err);
+        narrow[p][TxUnderrun-WideCounters] <= narrow[p][TxUnderrun-WideCounters]
+                                            + 32'(hit[p].tx_underrun);
+        narrow[p][TxDiscard-WideCounters]  <= narrow[p][TxDiscard-WideCounters]
+                                            + 32'(hit[p].tx_discard);
+        if (hit[p].lossless) begin
+          pg_drop[p][hit[p].pg] <= pg_drop[p][hit[p].pg] + 1'b1;
         end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Queue drop counters
+  // Read port
   // ---------------------------------------------------------------------------
 
-  // Every port can drop into the same queue in one cycle, so the hits are
-  // summed per queue in one stage and added to the counter in the next.
-  always_comb begin
-    for (int q = 0; q < Queues; q++) begin
-      drop_sum[q] = '0;
-      for (int p = 0; p < Ports; p++) begin
-        drop_sum[q] = drop_sum[q] + PortHitW'(drop_hit[p] && drop_queue[p] == QueueW'(q));
-      end
-    end
-  end
+  logic [31:0] read_low;
+  logic [31:0] read_high;
+  logic        read_carry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int q = 0; q < Queues; q++) begin
-        drop_count[q] <= '0;
-      end
+      read_low   <= '0;
+      read_high  <= '0;
+      read_carry <= 1'b0;
+      rd_value   <= '0;
     end else begin
-      for (int q = 0; q < Queues; q++) begin
-        drop_count[q] <= drop_sum[q];
+      read_high  <= '0;
+      read_carry <= 1'b0;
+      if (32'(rd_counter) < WideCounters) begin
+        read_low   <= wide_low[rd_port][rd_counter[2:0]];
+        read_high  <= wide_high[rd_port][rd_counter[2:0]];
+        read_carry <= wide_carry[rd_port][rd_counter[2:0]];
+      end else if (32'(rd_counter) == LosslessDrop) begin
+        read_low <= pg_drop[rd_port][rd_pg];
+      end else if (32'(rd_counter) < LosslessDrop) begin
+        read_low <= narrow[rd_port][32'(rd_counter)-WideCounters];
+      end else begin
+        read_low <= '0;
       end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int q = 0; q < Queues; q++) begin
-        queue_drop[q] <= '0;
-      end
-    end else begin
-      for (int q = 0; q < Queues; q++) begin
-        queue_drop[q] <= queue_drop[q] + CountW'(drop_count[q]);
-      end
+      rd_value <= {read_high + 32'(read_carry), read_low};
     end
   end
 
@@ -173,24 +190,29 @@ module dtm_control_counters #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sbe_count     <= '0;
-      dbe_count     <= '0;
+      sbe_sum       <= '0;
+      dbe_sum       <= '0;
       ecc_sbe_count <= '0;
       ecc_dbe_count <= '0;
       sbe_seen      <= 1'b0;
       dbe_seen      <= 1'b0;
-      tx_err_seen   <= 1'b0;
+      lossless_seen <= 1'b0;
+      underrun_seen <= 1'b0;
     end else begin
-      sbe_count     <= BankHitW'($countones(sbe_hit));
-      dbe_count     <= BankHitW'($countones(dbe_hit));
-      ecc_sbe_count <= ecc_sbe_count + CountW'(sbe_count);
-      ecc_dbe_count <= ecc_dbe_count + CountW'(dbe_count);
+      sbe_sum       <= BankHitW'($countones(sbe_hit));
+      dbe_sum       <= BankHitW'($countones(dbe_hit));
+      ecc_sbe_count <= ecc_sbe_count + 32'(sbe_sum);
+      ecc_dbe_count <= ecc_dbe_count + 32'(dbe_sum);
       sbe_seen      <= |sbe_hit;
       dbe_seen      <= |dbe_hit;
-      tx_err_seen   <= 1'b0;
+      lossless_seen <= 1'b0;
+      underrun_seen <= 1'b0;
       for (int p = 0; p < Ports; p++) begin
-        if (tx_stage[p].pkt && tx_stage[p].err) begin
-          tx_err_seen <= 1'b1;
+        if (hit[p].lossless) begin
+          lossless_seen <= 1'b1;
+        end
+        if (hit[p].tx_underrun) begin
+          underrun_seen <= 1'b1;
         end
       end
     end
@@ -201,30 +223,25 @@ module dtm_control_counters #(
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic [31:0] drop_hit_total;
-  logic [31:0] drop_count_total;
-
-  always_comb begin
-    drop_hit_total   = 32'($countones(drop_hit));
-    drop_count_total = '0;
-    for (int q = 0; q < Queues; q++) begin
-      drop_count_total = drop_count_total + 32'(drop_count[q]);
-    end
-  end
-
-  a_drops_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n) drop_count_total == $past(drop_hit_total))
-  else $error("queue drop hits lost between stages");
-
   a_ecc_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) (sbe_hit & dbe_hit) == '0)
   else $error("ECC report counted as both single and double");
 
   a_ecc_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(sbe_count) + 32'(dbe_count) == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(sbe_sum) + 32'(dbe_sum) == $past(
       32'($countones(sbe_hit | dbe_hit))
   ))
   else $error("ECC reports lost between stages");
+
+  for (genvar p = 0; p < Ports; p++) begin : g_check
+    a_discard_not_sent :
+    assert property (@(posedge clk) disable iff (!rst_n) !(hit[p].tx_discard && hit[p].tx_pkt))
+    else $error("port %0d: frame both sent and discarded", p);
+
+    a_underrun_flagged :
+    assert property (@(posedge clk) disable iff (!rst_n) hit[p].tx_underrun |-> hit[p].tx_err)
+    else $error("port %0d: underrun without the error flag", p);
+  end
 `endif
 
 endmodule

@@ -1,5 +1,5 @@
 // =============================================================================
-// dtm_egress_sched.sv : per-port strict priority and DWRR scheduler
+// dtm_egress_sched.sv : per-port shaped, strict and DWRR scheduler
 // =============================================================================
 
 module dtm_egress_sched #(
@@ -15,22 +15,37 @@ module dtm_egress_sched #(
     input  logic                                               egr_ready,
     output logic                                               deq_valid,
     output logic    [dtm_pkg::CLASS_W-1:0]                     deq_tc,
+    output logic                                               port_urgent,
+    input  logic                                               cfg_commit,
     input  rt_cfg_t                                            cfg
 );
 
   localparam int unsigned Classes = dtm_pkg::CLASSES;
   localparam int unsigned ClassW = dtm_pkg::CLASS_W;
   localparam int unsigned DeficitW = 18;
+  localparam int unsigned LenW = dtm_pkg::LEN_W;
 
   typedef logic [ClassW-1:0] class_t;
   typedef logic [DeficitW-1:0] deficit_t;
 
   logic     [Classes-1:0] pause_q;
+  logic     [Classes-1:0] class_max_active;
+  logic     [Classes-1:0] class_max_ready;
+  logic     [Classes-1:0] class_min_active;
+  logic     [Classes-1:0] class_min_ready;
+  logic                   port_max_active;
+  logic                   port_max_ready;
+  logic                   port_min_active;
+  logic                   port_min_ready;
+  logic     [Classes-1:0] shaped;
   logic     [Classes-1:0] eligible;
+  logic     [Classes-1:0] min_eligible;
   logic     [Classes-1:0] strict_eligible;
   logic     [Classes-1:0] round_eligible;
   logic                   decide;
 
+  logic                   min_found;
+  class_t                 min_class;
   logic                   strict_found;
   class_t                 strict_class;
 
@@ -43,17 +58,84 @@ module dtm_egress_sched #(
   logic                   next_found;
   class_t                 next_class;
 
+  logic                   send_min;
   logic                   send_strict;
   logic                   send_round;
   logic                   advance;
+  logic     [   LenW-1:0] deq_len;
 
   if (PORT >= CFG.ports) begin : g_port_check
     $error("PORT %0d is outside the build", PORT);
   end
 
-  // Only the strict mask and the quanta are used here
+  // Only this port's shapers, the strict mask and the quanta are used here
   logic unused_cfg;
   assign unused_cfg = ^cfg;
+
+  // ---------------------------------------------------------------------------
+  // Shapers
+  // ---------------------------------------------------------------------------
+
+  // A choice at t is charged in t+1 with deq_valid, so the next choice at t+2
+  // already sees the charged buckets.
+  for (genvar c = 0; c < Classes; c++) begin : g_class
+    dtm_egress_shaper u_max (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .rate      (cfg.class_max_rate[PORT][c]),
+        .burst     (cfg.class_max_burst[PORT][c]),
+        .charge    (deq_valid && deq_tc == class_t'(c)),
+        .charge_len(deq_len),
+        .active    (class_max_active[c]),
+        .ready     (class_max_ready[c])
+    );
+
+    dtm_egress_shaper u_min (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .rate      (cfg.class_min_rate[PORT][c]),
+        .burst     (cfg.class_min_burst[PORT][c]),
+        .charge    (deq_valid && deq_tc == class_t'(c)),
+        .charge_len(deq_len),
+        .active    (class_min_active[c]),
+        .ready     (class_min_ready[c])
+    );
+  end
+
+  dtm_egress_shaper u_port_max (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rate      (cfg.port_max_rate[PORT]),
+      .burst     (cfg.port_max_burst[PORT]),
+      .charge    (deq_valid),
+      .charge_len(deq_len),
+      .active    (port_max_active),
+      .ready     (port_max_ready)
+  );
+
+  dtm_egress_shaper u_port_min (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rate      (cfg.port_min_rate[PORT]),
+      .burst     (cfg.port_min_burst[PORT]),
+      .charge    (deq_valid),
+      .charge_len(deq_len),
+      .active    (port_min_active),
+      .ready     (port_min_ready)
+  );
+
+  // Buckets follow the burst every cycle, so a commit needs no action of its
+  // own. It is kept for the clip check below.
+  logic unused_commit;
+  assign unused_commit = cfg_commit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_urgent <= 1'b0;
+    end else begin
+      port_urgent <= port_min_active && port_min_ready && q_ready != '0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Eligibility
@@ -67,7 +149,10 @@ module dtm_egress_sched #(
     end
   end
 
-  assign eligible        = q_ready & ~pause_q;
+  assign shaped          = (~class_max_active | class_max_ready)
+                         & {Classes{!port_max_active || port_max_ready}};
+  assign eligible        = q_ready & ~pause_q & shaped;
+  assign min_eligible    = eligible & class_min_active & class_min_ready;
   assign strict_eligible = eligible & cfg.class_strict;
   assign round_eligible  = eligible & ~cfg.class_strict;
 
@@ -76,8 +161,19 @@ module dtm_egress_sched #(
   assign decide          = egr_ready && !deq_valid;
 
   // ---------------------------------------------------------------------------
-  // Strict classes, highest first
+  // Classes below their minimum, then strict classes, highest first
   // ---------------------------------------------------------------------------
+
+  always_comb begin
+    min_found = 1'b0;
+    min_class = '0;
+    for (int c = 0; c < Classes; c++) begin
+      if (min_eligible[c]) begin
+        min_found = 1'b1;
+        min_class = class_t'(c);
+      end
+    end
+  end
 
   always_comb begin
     strict_found = 1'b0;
@@ -126,20 +222,28 @@ module dtm_egress_sched #(
   // Decision
   // ---------------------------------------------------------------------------
 
-  assign send_strict = decide && strict_found;
-  assign send_round  = decide && !strict_found && round_eligible[round_class] && round_covered;
-  assign advance     = decide && !strict_found && !send_round && next_found;
+  assign send_min    = decide && min_found;
+  assign send_strict = decide && !min_found && strict_found;
+  assign send_round  = decide && !min_found && !strict_found && round_eligible[round_class]
+                     && round_covered;
+  assign advance     = decide && !min_found && !strict_found && !send_round && next_found;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       deq_valid <= 1'b0;
       deq_tc    <= '0;
+      deq_len   <= '0;
     end else begin
-      deq_valid <= send_strict || send_round;
-      if (send_strict) begin
-        deq_tc <= strict_class;
+      deq_valid <= send_min || send_strict || send_round;
+      if (send_min) begin
+        deq_tc  <= min_class;
+        deq_len <= q_len[min_class];
+      end else if (send_strict) begin
+        deq_tc  <= strict_class;
+        deq_len <= q_len[strict_class];
       end else if (send_round) begin
-        deq_tc <= round_class;
+        deq_tc  <= round_class;
+        deq_len <= q_len[round_class];
       end
     end
   end
@@ -179,11 +283,15 @@ module dtm_egress_sched #(
 `ifndef SYNTHESIS
   logic [Classes-1:0] eligible_past;
   logic [Classes-1:0] strict_past;
+  logic [Classes-1:0] min_past;
+  logic [Classes-1:0] shaped_past;
   logic               egr_ready_past;
 
   always_ff @(posedge clk) begin
     eligible_past  <= eligible;
     strict_past    <= strict_eligible;
+    min_past       <= min_eligible;
+    shaped_past    <= shaped;
     egr_ready_past <= egr_ready;
   end
 
@@ -196,14 +304,29 @@ module dtm_egress_sched #(
       deq_valid |-> egr_ready_past && eligible_past[deq_tc])
   else $error("port %0d: dequeue of class %0d without a ready head", PORT, deq_tc);
 
+  a_min_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deq_valid && min_past != '0 |-> min_past[deq_tc] && (min_past >> deq_tc) == 1)
+  else $error("port %0d: class %0d below its minimum passed over", PORT, deq_tc);
+
   a_strict_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      deq_valid && strict_past != '0 |-> strict_past[deq_tc] && (strict_past >> deq_tc) == 1)
+      deq_valid && min_past == '0 && strict_past != '0
+      |-> strict_past[deq_tc] && (strict_past >> deq_tc) == 1)
   else $error("port %0d: strict class %0d passed over", PORT, deq_tc);
 
+  a_shaped :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> shaped_past[deq_tc])
+  else $error("port %0d: class %0d chosen with a negative maximum bucket", PORT, deq_tc);
+
   a_one_action :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({send_strict, send_round, advance}))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({send_min, send_strict, send_round, advance}))
   else $error("port %0d: more than one scheduler action", PORT);
+
+  a_urgent_backlog :
+  assert property (@(posedge clk) disable iff (!rst_n) port_urgent |-> $past(q_ready != '0))
+  else $error("port %0d: urgent without backlog", PORT);
 
 `endif
 
