@@ -126,7 +126,7 @@ module tb_qm_slice;
 
   function automatic desc_t random_desc(input int p, input int tc);
     desc_t desc;
-    desc.head  = cell_id_t'($urandom);
+    desc.head  = cell_id_t'(stream_seq[p] * Ports + p);
     desc.len   = LEN_W'($urandom_range(1, MAX_FRAME));
     desc.cells = len_to_cells(desc.len);
     desc.src   = PortW'(p);
@@ -135,7 +135,6 @@ module tb_qm_slice;
     desc.mcast = 1'($urandom);
     desc.ct    = 1'($urandom);
     desc.ecn   = 1'($urandom);
-    desc.seq   = SEQ_W'(stream_seq[p]);
     stream_seq[p]++;
     return desc;
   endfunction
@@ -246,10 +245,10 @@ module tb_qm_slice;
         if (found < 0) begin
           int unsigned seen_seq;
           int unsigned head_seq;
-          seen_seq = deq_desc[k].seq;
-          head_seq = queue_list[q][0].desc.seq;
+          seen_seq = int'(deq_desc[k].head);
+          head_seq = int'(queue_list[q][0].desc.head);
           fail($sformatf(
-               "port %0d class %0d delivered seq %0d, queue head seq %0d",
+               "port %0d class %0d delivered packet %0d, queue head packet %0d",
                k,
                deq_prev_tc[k],
                seen_seq,
