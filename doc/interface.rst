@@ -636,7 +636,10 @@ Register               Reset value                                 Full build  R
 =====================  ==========================================  ==========  =============
 
 The registers at 0x1000 and up exist for the ports, queues and group-table
-entries of the build only, and the rest of that range is unmapped. A
+entries of the build only, and the rest of that range is unmapped.
+``TX_BYTES`` counts the set ``tkeep`` bits of the beats transferred on
+``m_axis``, so a frame sent with the error flag adds the bytes it was sent
+with, the 32 bytes of an underrun's extra beat included. A
 watermark (WM) is set to the present value of its quantity by any write.
 ``ECC_LOG_ENTRY`` reads zero while the log is empty. The log holds 16 entries,
 an error reported while it is full is lost, counted in ``ECC_LOG_STATUS`` and

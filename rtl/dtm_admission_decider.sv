@@ -196,6 +196,8 @@ module dtm_admission_decider #(
 
   logic [Ports-1:0] admitted;
   logic [Ports-1:0] refused;
+  logic [Ports-1:0] refused_desc;
+  logic [Ports-1:0] refused_wred;
   logic             to_min;
   logic             to_headroom;
   logic             marked;
@@ -203,13 +205,15 @@ module dtm_admission_decider #(
 
   always_comb begin
     logic [Ports-1:0] pruned;
-    admitted    = '0;
-    refused     = '0;
-    to_min      = 1'b0;
-    to_headroom = 1'b0;
-    marked      = 1'b0;
-    reason      = dtm_pkg::DROP_NONE;
-    pruned      = head.targets & ~target_pass;
+    admitted     = '0;
+    refused      = '0;
+    refused_desc = '0;
+    refused_wred = '0;
+    to_min       = 1'b0;
+    to_headroom  = 1'b0;
+    marked       = 1'b0;
+    reason       = dtm_pkg::DROP_NONE;
+    pruned       = head.targets & ~target_pass;
 
     if (head.early != dtm_pkg::DROP_NONE) begin
       reason = head.early;
@@ -219,9 +223,11 @@ module dtm_admission_decider #(
     end else if (shared_fit && lossless) begin
       admitted = head.targets;
     end else if (shared_fit) begin
-      admitted = target_pass;
-      refused  = pruned;
-      marked   = (target_pass & wred_mark) != '0;
+      admitted     = target_pass;
+      refused      = pruned;
+      refused_desc = pruned & ~queue_fail & desc_fail;
+      refused_wred = pruned & ~queue_fail & ~desc_fail;
+      marked       = (target_pass & wred_mark) != '0;
       if ((pruned & queue_fail) != '0) begin
         reason = dtm_pkg::DROP_QUEUE;
       end else if ((pruned & desc_fail) != '0) begin
@@ -260,14 +266,16 @@ module dtm_admission_decider #(
       rsp.ct               <= head.ct;
       rsp.reason           <= accept ? dtm_pkg::DROP_NONE : reason;
 
-      event_out.valid      <= stage_valid[Stages-1];
-      event_out.frame_drop <= !accept;
-      event_out.refused    <= refused;
-      event_out.admitted   <= admitted;
-      event_out.ecn        <= marked;
-      event_out.tc         <= head.tc;
-      event_out.pg         <= head.pg;
-      event_out.reason     <= reason;
+      event_out.valid        <= stage_valid[Stages-1];
+      event_out.frame_drop   <= !accept;
+      event_out.refused      <= refused;
+      event_out.refused_desc <= refused_desc;
+      event_out.refused_wred <= refused_wred;
+      event_out.admitted     <= admitted;
+      event_out.ecn          <= marked;
+      event_out.tc           <= head.tc;
+      event_out.pg           <= head.pg;
+      event_out.reason       <= reason;
 
       admit.valid          <= stage_valid[Stages-1] && accept;
       admit.to_min         <= to_min;
@@ -317,6 +325,12 @@ module dtm_admission_decider #(
   assert property (@(posedge clk) disable iff (!rst_n)
       event_out.valid |-> (event_out.refused & event_out.admitted) == '0)
   else $error("target both admitted and refused");
+
+  a_late_reasons :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (event_out.refused_desc & event_out.refused_wred) == '0 &&
+      ((event_out.refused_desc | event_out.refused_wred) & ~event_out.refused) == '0)
+  else $error("target with two reasons, or a reason without a refusal");
 
   a_mark_admitted :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid && rsp.ecn |-> rsp.accept)

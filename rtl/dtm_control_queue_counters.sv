@@ -58,10 +58,9 @@ module dtm_control_queue_counters #(
   } deq_hit_t;
 
   typedef struct packed {
-    port_mask_t                      refused;
+    port_mask_t [NarrowCounters-2:0] refused;
     port_mask_t                      marked;
     logic [ClassW-1:0]               tc;
-    logic [NarrowCounters-2:0]       reason;
   } drop_hit_t;
 
   enq_hit_t              enq_hit   [ Ports];
@@ -82,6 +81,8 @@ module dtm_control_queue_counters #(
 
   // Refusals are counted by their reason. Frames dropped from the request
   // alone carry no refused target, so they never reach a queue counter.
+  // Targets marked for a descriptor limit or WRED take that reason, and the
+  // rest the reason of the frame.
   function automatic logic [NarrowCounters-2:0] reason_hot(dtm_pkg::drop_e reason);
     logic [NarrowCounters-2:0] hot;
     hot = '0;
@@ -95,6 +96,24 @@ module dtm_control_queue_counters #(
     endcase
     return hot;
   endfunction
+
+  port_mask_t [NarrowCounters-2:0] refused_by[Ports];
+
+  always_comb begin
+    for (int s = 0; s < Ports; s++) begin
+      logic [NarrowCounters-2:0] hot;
+      port_mask_t                rest;
+      hot  = adm_event[s].valid ? reason_hot(adm_event[s].reason) : '0;
+      rest = adm_event[s].refused & ~adm_event[s].refused_desc & ~adm_event[s].refused_wred;
+      for (int k = 0; k < NarrowCounters - 1; k++) begin
+        refused_by[s][k] = hot[k] ? rest : '0;
+      end
+      if (adm_event[s].valid) begin
+        refused_by[s][DropDesc] = refused_by[s][DropDesc] | adm_event[s].refused_desc;
+        refused_by[s][DropWred] = refused_by[s][DropWred] | adm_event[s].refused_wred;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,11 +130,10 @@ module dtm_control_queue_counters #(
         deq_hit[s].valid    <= deq_desc_valid[s];
         deq_hit[s].tc       <= deq_desc[s].tc;
         deq_hit[s].len      <= deq_desc[s].len;
-        drop_hit[s].refused <= adm_event[s].valid ? adm_event[s].refused : '0;
+        drop_hit[s].refused <= refused_by[s];
         drop_hit[s].marked  <= adm_event[s].valid && adm_event[s].ecn ? adm_event[s].admitted
                                                                        : '0;
         drop_hit[s].tc      <= adm_event[s].tc;
-        drop_hit[s].reason  <= reason_hot(adm_event[s].reason);
       end
     end
   end
@@ -155,8 +173,7 @@ module dtm_control_queue_counters #(
           end
           if (drop_hit[s].tc == tc) begin
             for (int k = 0; k < NarrowCounters - 1; k++) begin
-              counts[k] = counts[k]
-                        + HitW'(drop_hit[s].refused[q/Classes] && drop_hit[s].reason[k]);
+              counts[k] = counts[k] + HitW'(drop_hit[s].refused[k][q/Classes]);
             end
             counts[EcnMarked] = counts[EcnMarked] + HitW'(drop_hit[s].marked[q/Classes]);
           end
@@ -265,13 +282,25 @@ module dtm_control_queue_counters #(
   else $error("enqueue events lost between stages");
 
   for (genvar s = 0; s < Ports; s++) begin : g_check
+    logic [Ports-1:0] refused_any;
+    logic [Ports-1:0] refused_twice;
+
+    always_comb begin
+      refused_any   = '0;
+      refused_twice = '0;
+      for (int k = 0; k < NarrowCounters - 1; k++) begin
+        refused_twice = refused_twice | (refused_any & drop_hit[s].refused[k]);
+        refused_any   = refused_any | drop_hit[s].refused[k];
+      end
+    end
+
     a_one_reason :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(drop_hit[s].reason))
+    assert property (@(posedge clk) disable iff (!rst_n) refused_twice == '0)
     else $error("stream %0d: refusal with more than one reason", s);
 
     a_refused_admitted :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (drop_hit[s].refused & drop_hit[s].marked) == '0)
+        (refused_any & drop_hit[s].marked) == '0)
     else $error("ingress %0d: target both refused and admitted", s);
   end
 `endif

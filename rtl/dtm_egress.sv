@@ -59,7 +59,6 @@ module dtm_egress #(
     logic [TailW-1:0] tail;
     logic [NeedW-1:0] need;
     logic             ecn;
-    logic [LEN_W-1:0] len;
     logic             ct;
     logic [PortW-1:0] src;
   } slot_meta_t;

@@ -206,7 +206,6 @@ module dtm_egress_output #(
   logic [BeatIdxW-1:0] beat_idx;
   logic                frame_err;
   logic                frame_ecn;
-  logic [   LEN_W-1:0] frame_len;
   logic [BeatIdxW-1:0] cell_last_beat;
   logic                beat_is_last;
   logic                cell_bad;
@@ -225,7 +224,7 @@ module dtm_egress_output #(
   logic [  KEEP_W-1:0] stage_keep;
   logic                stage_err;
   logic                stage_ecn;
-  logic [   LEN_W-1:0] stage_len;
+  logic [  ByteIdxW:0] stage_bytes;
   logic                stage_free;
 
   assign cell_last_beat = head_eop ? head_meta.tail[TailW-1:ByteIdxW] : BeatIdxW'(CELL_BEATS - 1);
@@ -292,7 +291,6 @@ module dtm_egress_output #(
   always_ff @(posedge clk) begin
     if (issue_beat && !in_frame) begin
       frame_ecn <= head_meta.ecn;
-      frame_len <= head_meta.len;
     end
     if (issue_beat) begin
       if (cell_done) begin
@@ -307,7 +305,11 @@ module dtm_egress_output #(
       stage_last  <= issue_abort || beat_is_last;
       stage_err   <= issue_abort || (beat_is_last && ((in_frame && frame_err) || cell_bad));
       stage_ecn   <= in_frame ? frame_ecn : head_meta.ecn;
-      stage_len   <= in_frame ? frame_len : head_meta.len;
+      if (issue_abort || !beat_is_last) begin
+        stage_bytes <= (ByteIdxW + 1)'(BEAT_BYTES);
+      end else begin
+        stage_bytes <= (ByteIdxW + 1)'(head_meta.tail[ByteIdxW-1:0]) + 1'b1;
+      end
       for (int k = 0; k < KEEP_W; k++) begin
         stage_keep[k] <= issue_abort || !beat_is_last ||
                          (ByteIdxW'(k) <= head_meta.tail[ByteIdxW-1:0]);
@@ -318,12 +320,15 @@ module dtm_egress_output #(
   // ---------------------------------------------------------------------------
   // Output register and frame event
   // ---------------------------------------------------------------------------
+  // The byte count of a frame is that of its transferred beats, so a frame
+  // cut short or ended by an underrun counts what the MAC received.
 
-  logic             frame_sent;
-  logic             frame_started;
-  logic             output_in_frame;
-  logic [LEN_W-1:0] frame_bytes;
-  logic             out_abort;
+  logic                frame_sent;
+  logic                frame_started;
+  logic                output_in_frame;
+  logic [  ByteIdxW:0] out_bytes;
+  logic [   LEN_W-1:0] sent_bytes;
+  logic                out_abort;
 
   assign frame_sent    = m_axis_tvalid && m_axis_tready && m_axis_tlast;
   assign frame_started = m_axis_tvalid && m_axis_tready && !output_in_frame;
@@ -333,6 +338,7 @@ module dtm_egress_output #(
     if (!rst_n) begin
       m_axis_tvalid   <= 1'b0;
       output_in_frame <= 1'b0;
+      sent_bytes      <= '0;
       tx_event        <= '0;
     end else begin
       if (out_free) begin
@@ -340,13 +346,14 @@ module dtm_egress_output #(
       end
       if (m_axis_tvalid && m_axis_tready) begin
         output_in_frame <= !m_axis_tlast;
+        sent_bytes      <= m_axis_tlast ? '0 : sent_bytes + LEN_W'(out_bytes);
       end
       tx_event          <= '0;
       tx_event.pkt      <= frame_sent;
       tx_event.err      <= frame_sent && m_axis_tuser.err;
       tx_event.underrun <= frame_sent && out_abort;
       tx_event.drop     <= issue_drop;
-      tx_event.bytes    <= frame_sent ? frame_bytes : '0;
+      tx_event.bytes    <= frame_sent ? sent_bytes + LEN_W'(out_bytes) : '0;
     end
   end
 
@@ -357,7 +364,7 @@ module dtm_egress_output #(
       m_axis_tlast     <= stage_last;
       m_axis_tuser.err <= stage_err;
       m_axis_tuser.ecn <= stage_ecn;
-      frame_bytes      <= stage_len;
+      out_bytes        <= stage_bytes;
       out_abort        <= stage_abort;
     end
   end

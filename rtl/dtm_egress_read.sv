@@ -58,7 +58,6 @@ module dtm_egress_read #(
   // Packet fields kept by a read engine
   typedef struct packed {
     addr_t              head;
-    logic [LEN_W-1:0]   len;
     logic [TailW-1:0]   tail;
     logic [NeedW-1:0]   need;
     logic               ecn;
@@ -142,7 +141,6 @@ module dtm_egress_read #(
 
   always_comb begin
     desc_packet.head = addr_t'(desc_head.head);
-    desc_packet.len = desc_head.len;
     desc_packet.tail = TailW'(desc_head.len) - 1'b1;
     desc_packet.need  = (desc_head.cells < CELLS_W'(start_cells)) ? NeedW'(desc_head.cells)
                                                                   : start_cells;
@@ -276,7 +274,6 @@ module dtm_egress_read #(
     create_meta.tail = create_meta.eop ? create_packet[create_engine].tail : '1;
     create_meta.need = create_packet[create_engine].need;
     create_meta.ecn  = create_packet[create_engine].ecn;
-    create_meta.len  = create_packet[create_engine].len;
     create_meta.ct   = create_packet[create_engine].ct;
     create_meta.src  = create_packet[create_engine].src;
   end

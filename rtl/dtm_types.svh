@@ -217,12 +217,15 @@ typedef struct packed {
   logic [dtm_pkg::LEN_W-1:0] bytes;
 } port_event_t;
 
-// One per decided frame. Refused targets share one reason, the first that
-// failed in rule order.
+// One per decided frame. The reason is the first that failed in rule order
+// over all refused targets, and the two masks mark the targets refused by a
+// descriptor limit or by WRED after passing their queue threshold.
 typedef struct packed {
   logic                        valid;
   logic                        frame_drop;
   port_mask_t                  refused;
+  port_mask_t                  refused_desc;
+  port_mask_t                  refused_wred;
   port_mask_t                  admitted;
   logic                        ecn;
   logic [dtm_pkg::CLASS_W-1:0] tc;
