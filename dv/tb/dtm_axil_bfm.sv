@@ -56,8 +56,9 @@ module dtm_axil_bfm
   // Write
   // ---------------------------------------------------------------------------
 
-  task automatic write(input logic [AXIL_ADDR_W-1:0] addr, input logic [AXIL_DATA_W-1:0] data,
-                       input logic [3:0] strb, output logic [1:0] resp);
+  task automatic write_channel(input logic [AXIL_ADDR_W-1:0] addr,
+                               input logic [AXIL_DATA_W-1:0] data, input logic [3:0] strb,
+                               output logic [1:0] resp);
     bit          aw_done;
     bit          w_done;
     int unsigned order;
@@ -97,8 +98,8 @@ module dtm_axil_bfm
   // Read
   // ---------------------------------------------------------------------------
 
-  task automatic read(input logic [AXIL_ADDR_W-1:0] addr, output logic [AXIL_DATA_W-1:0] data,
-                      output logic [1:0] resp);
+  task automatic read_channel(input logic [AXIL_ADDR_W-1:0] addr,
+                              output logic [AXIL_DATA_W-1:0] data, output logic [1:0] resp);
     int unsigned waited;
     araddr  <= addr;
     arvalid <= 1'b1;
@@ -120,6 +121,70 @@ module dtm_axil_bfm
     data = rdata;
     resp = rresp;
     rready <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Request servers
+  // ---------------------------------------------------------------------------
+  // Each channel is driven by one process, and read and write only hand their
+  // request over. Tests call them from hundreds of places, and the simulator
+  // would otherwise copy the whole handshake into every caller.
+
+  bit                   write_busy;
+  bit                   write_go;
+  logic [AXIL_ADDR_W-1:0] write_addr_q;
+  logic [AXIL_DATA_W-1:0] write_data_q;
+  logic [            3:0] write_strb_q;
+  logic [            1:0] write_resp_q;
+  bit                   read_busy;
+  bit                   read_go;
+  logic [AXIL_ADDR_W-1:0] read_addr_q;
+  logic [AXIL_DATA_W-1:0] read_data_q;
+  logic [            1:0] read_resp_q;
+
+  initial begin
+    write_busy = 1'b0;
+    write_go   = 1'b0;
+    forever begin
+      wait (write_go);
+      write_channel(write_addr_q, write_data_q, write_strb_q, write_resp_q);
+      write_go = 1'b0;
+    end
+  end
+
+  initial begin
+    read_busy = 1'b0;
+    read_go   = 1'b0;
+    forever begin
+      wait (read_go);
+      read_channel(read_addr_q, read_data_q, read_resp_q);
+      read_go = 1'b0;
+    end
+  end
+
+  task automatic write(input logic [AXIL_ADDR_W-1:0] addr, input logic [AXIL_DATA_W-1:0] data,
+                       input logic [3:0] strb, output logic [1:0] resp);
+    wait (!write_busy);
+    write_busy   = 1'b1;
+    write_addr_q = addr;
+    write_data_q = data;
+    write_strb_q = strb;
+    write_go     = 1'b1;
+    wait (!write_go);
+    resp       = write_resp_q;
+    write_busy = 1'b0;
+  endtask
+
+  task automatic read(input logic [AXIL_ADDR_W-1:0] addr, output logic [AXIL_DATA_W-1:0] data,
+                      output logic [1:0] resp);
+    wait (!read_busy);
+    read_busy   = 1'b1;
+    read_addr_q = addr;
+    read_go     = 1'b1;
+    wait (!read_go);
+    data      = read_data_q;
+    resp      = read_resp_q;
+    read_busy = 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------

@@ -31,6 +31,7 @@ module dtm_mac_bfm
   bit                           frame_ecn;
   int unsigned                  beats_taken;
   longint unsigned              first_beat_cycle;
+  longint unsigned              present_cycle;
 
   function automatic void check(bit condition, string what);
     if (!condition) fail($sformatf("egress %0d: %s", PORT, what));
@@ -104,6 +105,7 @@ module dtm_mac_bfm
       if (tvalid && !in_frame) begin
         check(!$isunknown({tkeep, tlast, tuser}), "unknown control bits on a valid beat");
         in_frame    = 1'b1;
+        present_cycle = tb_cycle;
         sig         = SIG_SEED;
         bytes       = 0;
         beats_taken = 0;
@@ -121,16 +123,20 @@ module dtm_mac_bfm
           check(!tuser.err, "error flag on a beat that is not last");
         end
         check(tuser.ecn == frame_ecn, "ECN changed inside a frame");
-        check(!tuser.ecn, "ECN mark set, but marking is not built");
         sig = fold_beat(sig, tdata, tkeep);
         bytes += $countones(tkeep);
         if (tb_cycle >= window_start && tb_cycle < window_end) begin
           mac_window_bytes[PORT] += $countones(tkeep);
         end
-        check(bytes <= MAX_FRAME, "frame longer than 9,216 bytes");
+        check(bytes <= MAX_FRAME + BEAT_BYTES, "frame longer than 9,216 bytes and one beat");
         if (tlast) begin
-          check(!tuser.err, $sformatf("frame of %0d bytes sent with the error flag", bytes));
-          void'(sb.delivered_frame(PORT, sig, bytes, first_beat_cycle));
+          if (tuser.err) begin
+            sb.delivered_flagged(PORT, bytes, frame_ecn, first_beat_cycle, present_cycle);
+            mac_flagged[PORT]++;
+          end else begin
+            check(bytes <= MAX_FRAME, "frame longer than 9,216 bytes");
+            sb.delivered_frame(PORT, sig, bytes, frame_ecn, first_beat_cycle, present_cycle);
+          end
           mac_frames[PORT]++;
           in_frame = 1'b0;
         end

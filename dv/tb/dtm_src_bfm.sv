@@ -23,6 +23,7 @@ module dtm_src_bfm
   int unsigned        beat;
   int unsigned        beats;
   int unsigned        wait_cycles;
+  int unsigned        stall_left;
   logic        [63:0] sig;
   longint             credit;
 
@@ -58,6 +59,7 @@ module dtm_src_bfm
     for (int b = 0; b < KEEP_W; b++) begin
       if (!keep[b]) data[8*b+:8] = 8'($urandom);
     end
+    credit -= 1000 * longint'($countones(keep)) + ((beat == 0) ? 1000 * WIRE_OVERHEAD : 0);
     tvalid <= 1'b1;
     tdata  <= data;
     tkeep  <= keep;
@@ -78,9 +80,13 @@ module dtm_src_bfm
       active      = 1'b0;
       credit      = 0;
       wait_cycles = 0;
+      stall_left  = 0;
     end else begin
       if (credit < longint'(BEAT_MILLI)) credit += src_rate_milli[PORT];
-      if (tvalid && !tready) src_stall_cycles[PORT]++;
+      if (tvalid && !tready) begin
+        src_stall_cycles[PORT]++;
+        if (beat != 0) sb.note_gap(current.id);
+      end
 
       // Accepted beat
       if (tvalid && tready) begin
@@ -109,15 +115,25 @@ module dtm_src_bfm
           beats       = (current.bytes + BEAT_BYTES - 1) / BEAT_BYTES;
           sig         = SIG_SEED;
           wait_cycles = 0;
-          credit -= longint'(wire_milli(current.bytes));
+          stall_left  = current.stall_cycles;
         end
       end
 
-      // Next beat, with optional idle cycles inside the frame
+      // Next beat, with optional idle cycles and one long stall inside the frame
       if (active && (!tvalid || tready)) begin
-        if (beat == 0 || src_inner_idle_pct[PORT] == 0 ||
-            ($urandom % 100) >= src_inner_idle_pct[PORT]) begin
+        if (beat != 0 && beat == current.stall_beat && stall_left != 0) begin
+          stall_left--;
+          sb.note_gap(current.id);
+        end else if (credit < 0) begin
+          // Pacing below the line rate of the port leaves idle cycles in the frame
+          if (beat != 0 && src_rate_milli[PORT] < SPEED_MILLI[sb.act.speed[PORT]]) begin
+            sb.note_gap(current.id);
+          end
+        end else if (beat == 0 || src_inner_idle_pct[PORT] == 0 ||
+                     ($urandom % 100) >= src_inner_idle_pct[PORT]) begin
           drive_beat();
+        end else begin
+          sb.note_gap(current.id);
         end
       end
       src_active[PORT] = active;

@@ -222,13 +222,20 @@ module dtm_tb
           )) begin
         fail("unknown value on a control output after reset");
       end
-      if (xoff_tx !== '0) fail("xoff_tx raised, but lossless XOFF is not built");
+      for (int g = 0; g < CLASSES; g++) begin
+        if (!sb.act.lossless[g] && tb_cycle > sb.lossy_since[g] + XOFF_FALL_CYCLES) begin
+          for (int p = 0; p < P; p++) begin
+            if (xoff_tx[p][g]) fail($sformatf("xoff_tx[%0d][%0d] high for a lossy group", p, g));
+          end
+        end
+      end
       if (irq !== 1'b0 && !irq_allowed) fail("irq raised with no interrupt enabled");
     end
   end
 
   bit          irq_allowed = 1'b0;
   int unsigned first_cycle_beats;
+  int unsigned src_load_pct[MAX_PORTS];
 
   // ---------------------------------------------------------------------------
   // Register map
@@ -236,6 +243,7 @@ module dtm_tb
 
   localparam logic [15:0] REG_ID = 16'h0000;
   localparam logic [15:0] REG_BUILD = 16'h0004;
+  localparam logic [15:0] REG_COMMIT = 16'h0008;
   localparam logic [15:0] REG_INT_STATUS = 16'h000C;
   localparam logic [15:0] REG_INT_ENABLE = 16'h0010;
   localparam logic [15:0] REG_FREE_CELLS = 16'h0014;
@@ -245,6 +253,10 @@ module dtm_tb
   localparam logic [15:0] REG_SLICE_DESC_LIMIT = 16'h0044;
   localparam logic [15:0] REG_XON_HYST = 16'h0048;
   localparam logic [15:0] REG_EGR_CFG = 16'h004C;
+  localparam logic [15:0] REG_WRED_WEIGHT = 16'h0050;
+  localparam logic [15:0] REG_DESC_RESERVE = 16'h0054;
+  localparam logic [15:0] REG_PORT_DESC_LIMIT = 16'h0058;
+  localparam logic [31:0] BLOCK_ID = 32'h44544D02;
 
   function automatic logic [15:0] reg_class(int unsigned c, int unsigned offset);
     return 16'(16'h0100 + 16'h10 * c + offset);
@@ -258,21 +270,50 @@ module dtm_tb
     return 16'(16'h0400 + 16'h10 * p + offset);
   endfunction
 
+  function automatic logic [15:0] reg_wred(int unsigned c, int unsigned offset);
+    return 16'(16'h0600 + 16'h10 * c + offset);
+  endfunction
+
   function automatic logic [15:0] reg_stat(int unsigned p, int unsigned offset);
     return 16'(16'h1000 + 16'h40 * p + offset);
   endfunction
 
   function automatic logic [15:0] reg_queue(int unsigned q, int unsigned offset);
-    return 16'(16'h2000 + 16'h10 * q + offset);
+    return 16'(16'h2000 + 16'h40 * q + offset);
   endfunction
 
+  function automatic logic [15:0] reg_pg_port(int unsigned base, int unsigned p, int unsigned g);
+    return 16'(base + 16'h20 * p + 4 * g);
+  endfunction
+
+  function automatic logic [15:0] reg_group(int unsigned m);
+    return 16'(16'h8000 + 4 * m);
+  endfunction
+
+  // Port counters, the first six 64 bits wide
   localparam int unsigned OFS_RX_PKTS = 'h00;
-  localparam int unsigned OFS_RX_BYTES = 'h04;
-  localparam int unsigned OFS_RX_DROP = 'h08;
-  localparam int unsigned OFS_RX_ERR = 'h0C;
-  localparam int unsigned OFS_TX_PKTS = 'h10;
-  localparam int unsigned OFS_TX_BYTES = 'h14;
-  localparam int unsigned OFS_TX_ERR = 'h18;
+  localparam int unsigned OFS_RX_BYTES = 'h08;
+  localparam int unsigned OFS_RX_DROP = 'h10;
+  localparam int unsigned OFS_RX_ERR = 'h18;
+  localparam int unsigned OFS_TX_PKTS = 'h20;
+  localparam int unsigned OFS_TX_BYTES = 'h28;
+  localparam int unsigned OFS_TX_ERR = 'h30;
+  localparam int unsigned OFS_TX_UNDERRUN = 'h34;
+  localparam int unsigned OFS_TX_DISCARD = 'h38;
+
+  // Queue registers
+  localparam int unsigned OFS_Q_DEPTH = 'h00;
+  localparam int unsigned OFS_Q_WATERMARK = 'h04;
+  localparam int unsigned OFS_Q_ENQ_PKTS = 'h08;
+  localparam int unsigned OFS_Q_ENQ_BYTES = 'h10;
+  localparam int unsigned OFS_Q_DEQ_PKTS = 'h18;
+  localparam int unsigned OFS_Q_DEQ_BYTES = 'h20;
+  localparam int unsigned OFS_Q_DROP_SHARED = 'h28;
+  localparam int unsigned OFS_Q_ECN_MARKED = 'h3C;
+
+  localparam int unsigned REG_PG_WATERMARK = 'h4000;
+  localparam int unsigned REG_PG_HR_WATERMARK = 'h4200;
+  localparam int unsigned REG_PG_LOSSLESS_DROP = 'h4400;
 
   // ===========================================================================
   // Common tasks
@@ -287,6 +328,10 @@ module dtm_tb
     #(1 + $urandom % (2 * HALF_PERIOD - 2));
     rst_n = 1'b0;
     sb.reset_state();
+    for (int p = 0; p < P; p++) begin
+      src_rate_milli[p] = SPEED_MILLI[0] * src_load_pct[p] / 100;
+      mac_rate_milli[p] = SPEED_MILLI[0];
+    end
     cycles(length);
     rst_n <= 1'b1;
   endtask
@@ -308,6 +353,8 @@ module dtm_tb
     frame.mcast = 1'b0;
     frame.err   = 1'b0;
     frame.gap   = 0;
+    frame.stall_beat   = 0;
+    frame.stall_cycles = 0;
     return frame;
   endfunction
 
@@ -324,7 +371,9 @@ module dtm_tb
     PROFILE_SMALL,
     PROFILE_MIXED,
     PROFILE_ANY,
-    PROFILE_JUMBO
+    PROFILE_JUMBO,
+    PROFILE_129,
+    PROFILE_STANDARD
   } profile_e;
 
   function automatic int unsigned pick_len(profile_e profile);
@@ -333,6 +382,8 @@ module dtm_tb
     case (profile)
       PROFILE_64:    return 64;
       PROFILE_JUMBO: return MAX_FRAME;
+      PROFILE_129:   return 129;
+      PROFILE_STANDARD: return 64 + $urandom % 1455;
       PROFILE_SMALL: return 64 + $urandom % 193;
       PROFILE_MIXED: begin
         if (roll < 50) return 64;
@@ -353,28 +404,109 @@ module dtm_tb
   // Configuration writes, mirrored in the model
   // ---------------------------------------------------------------------------
 
+  // Shadowed registers reach the block and the model only at commit()
+  task automatic commit();
+    u_axil.write_ok(REG_COMMIT, 32'h1);
+    sb.commit();
+    for (int p = 0; p < P; p++) begin
+      src_rate_milli[p] = SPEED_MILLI[sb.act.speed[p]] * src_load_pct[p] / 100;
+      mac_rate_milli[p] = SPEED_MILLI[sb.act.speed[p]];
+    end
+    cycles(6);
+  endtask
+
   task automatic set_shared_size(int unsigned value);
     u_axil.write_ok(REG_SHARED_SIZE, value);
-    sb.shared_size = value;
+    sb.shadow.shared_size = value;
   endtask
 
   task automatic set_slice_desc_limit(int unsigned value);
     u_axil.write_ok(REG_SLICE_DESC_LIMIT, value);
-    sb.slice_desc_limit = value;
+    sb.shadow.slice_desc_limit = value;
+  endtask
+
+  task automatic set_port_desc_limit(int unsigned value);
+    u_axil.write_ok(REG_PORT_DESC_LIMIT, value);
+    sb.shadow.port_desc_limit = value;
+  endtask
+
+  task automatic set_desc_reserve(int unsigned value);
+    u_axil.write_ok(REG_DESC_RESERVE, value);
+    sb.shadow.desc_reserve = value;
   endtask
 
   task automatic set_pg(int unsigned g, int unsigned min_cells, int unsigned shift);
     u_axil.write_ok(reg_pg(g, 'h0), min_cells);
     u_axil.write_ok(reg_pg(g, 'h4), shift);
-    sb.pg_min[g] = min_cells;
-    sb.pg_dt[g]  = shift;
+    sb.shadow.pg_min[g] = min_cells;
+    sb.shadow.pg_dt[g]  = shift;
   endtask
 
-  task automatic set_class(int unsigned c, bit lossless, bit strict, int unsigned queue_shift);
-    u_axil.write_ok(reg_class(c, 'h0), {strict, lossless});
+  task automatic set_pg_headroom(int unsigned g, int unsigned cells);
+    u_axil.write_ok(reg_pg(g, 'hC), cells);
+    sb.shadow.pg_headroom[g] = cells;
+  endtask
+
+  task automatic set_class(int unsigned c, bit lossless, bit strict, int unsigned queue_shift,
+                           bit ecn = 1'b0);
+    u_axil.write_ok(reg_class(c, 'h0), {ecn, strict, lossless});
     u_axil.write_ok(reg_class(c, 'h8), queue_shift);
-    sb.lossless[c] = lossless;
-    sb.queue_dt[c] = queue_shift;
+    sb.shadow.lossless[c] = lossless;
+    sb.shadow.ecn[c]      = ecn;
+    sb.shadow.queue_dt[c] = queue_shift;
+  endtask
+
+  task automatic set_wred(int unsigned c, int unsigned min_cells, int unsigned max_cells,
+                          int unsigned slope);
+    u_axil.write_ok(reg_wred(c, 'h0), min_cells);
+    u_axil.write_ok(reg_wred(c, 'h4), max_cells);
+    u_axil.write_ok(reg_wred(c, 'h8), slope);
+    sb.shadow.wred_min[c] = min_cells;
+    sb.shadow.wred_max[c] = max_cells;
+  endtask
+
+  // Speed code 0 to 3 for 100, 50, 25 and 10 Gb/s
+  task automatic set_speed(int unsigned p, int unsigned code);
+    u_axil.write_ok(reg_port(p, 'h0), code);
+    sb.shadow.speed[p] = code;
+  endtask
+
+  task automatic set_cut_through(int unsigned p, logic [15:0] egress_ports);
+    u_axil.write_ok(reg_port(p, 'h4), 32'(egress_ports & sb.port_mask()));
+    sb.shadow.port_ct[p] = egress_ports & sb.port_mask();
+  endtask
+
+  task automatic set_ct_start(int unsigned p, int unsigned cells);
+    u_axil.write_ok(reg_port(p, 'h8), cells);
+    sb.shadow.port_ct_start[p] = cells;
+  endtask
+
+  // Group-table entries are not shadowed and are seen from the write response
+  task automatic set_group(int unsigned m, logic [15:0] bitmap);
+    u_axil.write_ok(reg_group(m), 32'(bitmap));
+    sb.group_write(m, bitmap);
+  endtask
+
+  // Admission and port registers back to their reset values, committed
+  task automatic restore_defaults();
+    set_shared_size(TOTAL_CELLS - P * MAX_CELLS - PGS * 16 * P);
+    set_desc_reserve(sb.default_desc_reserve());
+    set_slice_desc_limit(sb.default_slice_desc_limit());
+    set_port_desc_limit(sb.default_slice_desc_limit() / 2);
+    for (int c = 0; c < CLASSES; c++) begin
+      set_class(c, 1'b0, 1'b0, 1);
+      if (sb.shadow.wred_max[c] != 0) set_wred(c, 0, 0, 0);
+    end
+    for (int g = 0; g < PGS; g++) begin
+      set_pg(g, 16, 1);
+      set_pg_headroom(g, 420);
+    end
+    for (int p = 0; p < P; p++) begin
+      set_speed(p, 0);
+      set_cut_through(p, '0);
+      set_ct_start(p, 2);
+    end
+    commit();
   endtask
 
   task automatic set_pause_all(logic [CLASSES-1:0] value);
@@ -401,7 +533,7 @@ module dtm_tb
   endfunction
 
   // Frames that may have been dropped are given a quiet period to appear
-  task automatic drain(int unsigned limit = 60000, int unsigned quiet = 1500);
+  task automatic drain_body(int unsigned limit, int unsigned quiet);
     longint unsigned deadline;
     int unsigned     still;
     deadline = tb_cycle + limit;
@@ -437,57 +569,112 @@ module dtm_tb
     u_axil.read_ok(addr, value);
   endtask
 
-  // Counters of Section 10.2 against the model, then the Section 11 invariants
-  task automatic check_counters();
-    logic [31:0] drop_value;
-    logic [31:0] err_value;
-    for (int p = 0; p < P; p++) begin
-      expect_reg(reg_stat(p, OFS_RX_PKTS), sb.rx_pkts[p], sb.rx_pkts[p], $sformatf("RX_PKTS[%0d]", p
-                 ));
-      expect_reg(reg_stat(p, OFS_RX_BYTES), 32'(sb.rx_bytes[p]), 32'(sb.rx_bytes[p]), $sformatf(
-                 "RX_BYTES[%0d]", p));
-      expect_reg(reg_stat(p, OFS_RX_DROP), sb.rx_drop[p].lo, sb.rx_drop[p].hi, $sformatf(
-                 "RX_DROP[%0d]", p));
-      expect_reg(reg_stat(p, OFS_RX_ERR), sb.rx_err[p].lo, sb.rx_err[p].hi, $sformatf(
-                 "RX_ERR[%0d]", p));
-      read_reg(reg_stat(p, OFS_RX_DROP), drop_value);
-      read_reg(reg_stat(p, OFS_RX_ERR), err_value);
-      if (drop_value + err_value != sb.drop_or_err[p]) begin
-        fail($sformatf(
-             "RX_DROP[%0d] + RX_ERR[%0d] is %0d, expected %0d",
-             p,
-             p,
-             drop_value + err_value,
-             sb.drop_or_err[p]
-             ));
+  // Section 10.2: the low word captures the counter, so it is read first
+  task automatic read_counter64(logic [15:0] addr, output longint unsigned value);
+    logic [31:0] low;
+    logic [31:0] high;
+    u_axil.read_ok(addr, low);
+    u_axil.read_ok(16'(addr + 4), high);
+    value = {high, low};
+  endtask
+
+  task automatic expect_counter64(logic [15:0] addr, range_t expected, string what,
+                                  output longint unsigned value);
+    read_counter64(addr, value);
+    if (value < expected.lo || value > expected.hi) begin
+      if (expected.lo == expected.hi) begin
+        fail($sformatf("%s read %0d, expected %0d", what, value, expected.lo));
       end
-      expect_reg(reg_stat(p, OFS_TX_PKTS), sb.tx_pkts[p], sb.tx_pkts[p], $sformatf("TX_PKTS[%0d]", p
-                 ));
-      expect_reg(reg_stat(p, OFS_TX_BYTES), 32'(sb.tx_bytes[p]), 32'(sb.tx_bytes[p]), $sformatf(
-                 "TX_BYTES[%0d]", p));
-      expect_reg(reg_stat(p, OFS_TX_ERR), 0, 0, $sformatf("TX_ERR[%0d]", p));
+      fail($sformatf("%s read %0d, expected %0d to %0d", what, value, expected.lo, expected.hi));
+    end
+  endtask
+
+  function automatic range_t exact(longint unsigned value);
+    return '{value, value};
+  endfunction
+
+  // Counters of Section 10.4 against the model, then the Section 11 invariants
+  task automatic check_counters_body();
+    longint unsigned drop_value;
+    longint unsigned err_value;
+    longint unsigned value;
+    logic     [31:0] word;
+    for (int p = 0; p < P; p++) begin
+      expect_counter64(reg_stat(p, OFS_RX_PKTS), exact(sb.rx_pkts[p]), $sformatf("RX_PKTS[%0d]", p),
+                       value);
+      expect_counter64(reg_stat(p, OFS_RX_BYTES), exact(sb.rx_bytes[p]),
+                       $sformatf("RX_BYTES[%0d]", p), value);
+      expect_counter64(reg_stat(p, OFS_RX_DROP), sb.rx_drop[p], $sformatf("RX_DROP[%0d]", p),
+                       drop_value);
+      expect_counter64(reg_stat(p, OFS_RX_ERR), sb.rx_err[p], $sformatf("RX_ERR[%0d]", p),
+                       err_value);
+      if (drop_value + err_value != sb.drop_or_err[p]) begin
+        fail($sformatf("RX_DROP[%0d] + RX_ERR[%0d] is %0d, expected %0d", p, p,
+                       drop_value + err_value, sb.drop_or_err[p]));
+      end
+      expect_counter64(reg_stat(p, OFS_TX_PKTS), exact(sb.tx_pkts[p]), $sformatf("TX_PKTS[%0d]", p),
+                       value);
+      expect_counter64(reg_stat(p, OFS_TX_BYTES), sb.tx_bytes[p], $sformatf("TX_BYTES[%0d]", p),
+                       value);
+      expect_reg(reg_stat(p, OFS_TX_ERR), sb.tx_err[p], sb.tx_err[p], $sformatf("TX_ERR[%0d]", p));
+      expect_reg(reg_stat(p, OFS_TX_UNDERRUN), sb.tx_underrun[p].lo, sb.tx_underrun[p].hi,
+                 $sformatf("TX_UNDERRUN[%0d]", p));
+      expect_reg(reg_stat(p, OFS_TX_DISCARD), sb.tx_discard[p].lo, sb.tx_discard[p].hi,
+                 $sformatf("TX_DISCARD[%0d]", p));
+      for (int g = 0; g < PGS; g++) begin
+        expect_reg(reg_pg_port(REG_PG_LOSSLESS_DROP, p, g), sb.pg_lossless_drop[p][g].lo,
+                   sb.pg_lossless_drop[p][g].hi, $sformatf("PG_LOSSLESS_DROP[%0d][%0d]", p, g));
+      end
     end
     for (int q = 0; q < Q; q++) begin
-      expect_reg(reg_queue(q, 'h0), 0, 0, $sformatf("Q_DEPTH[%0d]", q));
-      expect_reg(reg_queue(q, 'h4), sb.q_drop[q].lo, sb.q_drop[q].hi, $sformatf("Q_DROP[%0d]", q));
+      longint unsigned drops;
+      expect_reg(reg_queue(q, OFS_Q_DEPTH), 0, 0, $sformatf("Q_DEPTH[%0d]", q));
+      expect_counter64(reg_queue(q, OFS_Q_ENQ_PKTS), sb.q_enq_pkts[q],
+                       $sformatf("Q_ENQ_PKTS[%0d]", q), value);
+      expect_counter64(reg_queue(q, OFS_Q_ENQ_BYTES), sb.q_enq_bytes[q],
+                       $sformatf("Q_ENQ_BYTES[%0d]", q), value);
+      expect_counter64(reg_queue(q, OFS_Q_DEQ_PKTS), sb.q_deq_pkts[q],
+                       $sformatf("Q_DEQ_PKTS[%0d]", q), value);
+      expect_counter64(reg_queue(q, OFS_Q_DEQ_BYTES), sb.q_deq_bytes[q],
+                       $sformatf("Q_DEQ_BYTES[%0d]", q), value);
+      drops = 0;
+      for (int r = 0; r < REASONS; r++) begin
+        string names[REASONS] = '{"SHARED", "QUEUE", "DESC", "WRED", "LOSSLESS"};
+        read_reg(reg_queue(q, OFS_Q_DROP_SHARED + 4 * r), word);
+        if (word < sb.q_drop[q][r].lo || word > sb.q_drop[q][r].hi) begin
+          fail($sformatf("Q_DROP_%s[%0d] read %0d, expected %0d to %0d", names[r], q, word,
+                         sb.q_drop[q][r].lo, sb.q_drop[q][r].hi));
+        end
+        drops += word;
+      end
+      if (drops < sb.q_drop_total[q].lo || drops > sb.q_drop_total[q].hi) begin
+        fail($sformatf("Q_DROP_* of queue %0d add up to %0d, expected %0d to %0d", q, drops,
+                       sb.q_drop_total[q].lo, sb.q_drop_total[q].hi));
+      end
+      expect_reg(reg_queue(q, OFS_Q_ECN_MARKED), sb.q_ecn[q].lo, sb.q_ecn[q].hi,
+                 $sformatf("Q_ECN_MARKED[%0d]", q));
     end
     expect_reg(REG_FREE_CELLS, TOTAL_CELLS, TOTAL_CELLS, "FREE_CELLS");
-    expect_reg(REG_ECC_SBE_COUNT, 0, 0, "ECC_SBE_COUNT");
-    expect_reg(REG_ECC_DBE_COUNT, 0, 0, "ECC_DBE_COUNT");
+    if (!sb.ecc_flags_allowed) begin
+      expect_reg(REG_ECC_SBE_COUNT, 0, 0, "ECC_SBE_COUNT");
+      expect_reg(REG_ECC_DBE_COUNT, 0, 0, "ECC_DBE_COUNT");
+    end
   endtask
 
   // Queue depths and free cells while the model knows them exactly
   task automatic check_occupancy();
     for (int q = 0; q < Q; q++) begin
-      expect_reg(reg_queue(q, 'h0), sb.queue_cells[q], sb.queue_cells[q], $sformatf(
+      expect_reg(reg_queue(q, OFS_Q_DEPTH), sb.queue_cells[q], sb.queue_cells[q], $sformatf(
                  "Q_DEPTH[%0d]", q));
     end
     expect_reg(REG_FREE_CELLS, sb.free_cells_expected(), sb.free_cells_expected(), "FREE_CELLS");
   endtask
 
-  task automatic finish_pass(string note = "");
-    drain();
-    check_counters();
+  int unsigned drain_limit = 60000;
+
+  task automatic finish_pass_body(string note);
+    drain_body(drain_limit, 1500);
+    check_counters_body();
     if (note != "") $display("INFO %s", note);
     $display(
         "INFO %s: %0d frames delivered, %0d either-way frames admitted, %0d dropped, %0d cycles",
@@ -497,6 +684,61 @@ module dtm_tb
     $finish;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Check servers
+  // ---------------------------------------------------------------------------
+  // The long end-of-test checks run in processes of their own, and the tasks
+  // below only hand the request over. Tests call them from many places, and
+  // the simulator would otherwise copy every check into every caller.
+
+  bit          drain_go = 1'b0;
+  int unsigned drain_limit_q;
+  int unsigned drain_quiet_q;
+  bit          check_go = 1'b0;
+  bit          finish_go = 1'b0;
+  string       finish_note_q;
+
+  initial begin
+    forever begin
+      wait (drain_go);
+      drain_body(drain_limit_q, drain_quiet_q);
+      drain_go = 1'b0;
+    end
+  end
+
+  initial begin
+    forever begin
+      wait (check_go);
+      check_counters_body();
+      check_go = 1'b0;
+    end
+  end
+
+  initial begin
+    wait (finish_go);
+    finish_pass_body(finish_note_q);
+  end
+
+  task automatic drain(int unsigned limit = 60000, int unsigned quiet = 1500);
+    drain_limit_q = limit;
+    drain_quiet_q = quiet;
+    drain_go      = 1'b1;
+    wait (!drain_go);
+  endtask
+
+  task automatic check_counters();
+    check_go = 1'b1;
+    wait (!check_go);
+  endtask
+
+  // The finishing process ends the simulation, so the caller never resumes
+  task automatic finish_pass(string note = "");
+    finish_note_q = note;
+    finish_go     = 1'b1;
+    forever @(posedge clk);
+  endtask
+
+  `include "dtm_tb_tests_qos.svh"
   `include "dtm_tb_tests.svh"
 
   // ===========================================================================
@@ -508,7 +750,8 @@ module dtm_tb
     if (!$value$plusargs("test=%s", test_name)) test_name = "sf_directed";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    sb = new(P, CFG.banks, CFG.bank_rows, CFG.slice_lanes, CFG.lane_descs);
+    sb = new(P, CFG.banks, CFG.bank_rows, CFG.slice_lanes, CFG.lane_descs, CFG.mc_groups);
+    for (int p = 0; p < MAX_PORTS; p++) src_load_pct[p] = 100;
     default_knobs();
     clear_stats();
     window_start = 0;

@@ -34,6 +34,23 @@ package dtm_tb_pkg;
   // already in progress at the rise is not counted.
   localparam int unsigned PAUSE_LATE_STARTS = 6;
 
+  // Group-table writes answered this soon after a first beat may be seen
+  localparam int unsigned GROUP_WINDOW = 8;
+
+  // XOFF of a group may stay high this long after its class turns lossy
+  localparam int unsigned XOFF_FALL_CYCLES = 20;
+
+  // Speed codes of PORT_CFG in bytes per 1,000 cycles
+  localparam int unsigned SPEED_MILLI[4] = '{23452, 11726, 5863, 2345};
+
+  // Drop reasons of the Q_DROP_* counters, in register order
+  localparam int unsigned REASON_SHARED = 0;
+  localparam int unsigned REASON_QUEUE = 1;
+  localparam int unsigned REASON_DESC = 2;
+  localparam int unsigned REASON_WRED = 3;
+  localparam int unsigned REASON_LOSSLESS = 4;
+  localparam int unsigned REASONS = 5;
+
   // ---------------------------------------------------------------------------
   // Shared state
   // ---------------------------------------------------------------------------
@@ -56,6 +73,7 @@ package dtm_tb_pkg;
   bit mac_hold[MAX_PORTS];
   bit mac_busy[MAX_PORTS];
   longint unsigned mac_frames[MAX_PORTS];
+  longint unsigned mac_flagged[MAX_PORTS];
   longint unsigned mac_window_bytes[MAX_PORTS];
   longint unsigned window_start;
   longint unsigned window_end;
@@ -72,6 +90,7 @@ package dtm_tb_pkg;
   // Frames
   // ---------------------------------------------------------------------------
 
+  // stall_cycles idle cycles are inserted before beat stall_beat
   typedef struct {
     int unsigned       id;
     int unsigned       src;
@@ -83,6 +102,8 @@ package dtm_tb_pkg;
     bit                mcast;
     bit                err;
     int unsigned       gap;
+    int unsigned       stall_beat;
+    int unsigned       stall_cycles;
   } frame_t;
 
   typedef enum {
@@ -135,6 +156,7 @@ package dtm_tb_pkg;
       src_frames_sent[p]  = 0;
       src_window_milli[p] = 0;
       mac_frames[p]       = 0;
+      mac_flagged[p]      = 0;
       mac_window_bytes[p] = 0;
     end
   endfunction
@@ -202,24 +224,91 @@ package dtm_tb_pkg;
   // Scoreboard and reference model
   // ===========================================================================
 
+  // Configuration of the model, one shadow and one active copy
+  typedef struct {
+    int unsigned shared_size;
+    int unsigned slice_desc_limit;
+    int unsigned port_desc_limit;
+    int unsigned desc_reserve;
+    int unsigned egr_start;
+    int unsigned pg_min        [PGS];
+    int unsigned pg_dt         [PGS];
+    int unsigned pg_headroom   [PGS];
+    int unsigned queue_dt      [CLASSES];
+    bit          lossless      [CLASSES];
+    bit          ecn           [CLASSES];
+    int unsigned wred_min      [CLASSES];
+    int unsigned wred_max      [CLASSES];
+    int unsigned speed         [MAX_PORTS];
+    logic [15:0] port_ct       [MAX_PORTS];
+    int unsigned port_ct_start [MAX_PORTS];
+  } model_cfg_t;
+
+  // One copy of a frame toward one egress port
   typedef struct {
     frame_t          frame;
+    int unsigned     port;
     logic [63:0]     sig;
     verdict_e        verdict;
     bit              charged;
+    bit              ct;
+    bit              bad;
+    bit              optional;
+    bit              ecn_possible;
+    int unsigned     reasons;
     longint unsigned first_cycle;
     longint unsigned last_cycle;
   } expect_t;
 
+  // Per-frame record, alive until its last copy is resolved
+  typedef struct {
+    frame_t          frame;
+    int unsigned     cells;
+    int unsigned     rule;
+    bit              fixed_drop;
+    bit              group_charged;
+    bit              any_admit;
+    bit              gappy;
+    int unsigned     open_copies;
+    int unsigned     delivered;
+    int              ecn_seen;
+    logic [15:0]     targets;
+    logic [15:0]     optional;
+    longint unsigned first_cycle;
+    expect_t         copies[$];
+  } frame_rec_t;
+
+  localparam int unsigned RULE_NONE = 0;
+  localparam int unsigned RULE_MIN = 1;
+  localparam int unsigned RULE_SHARED = 2;
+  localparam int unsigned RULE_HEADROOM = 3;
+
   typedef struct {
     longint unsigned cycle;
     int unsigned     cells;
+    int unsigned     descs;
   } recent_t;
 
   typedef struct {
     longint unsigned lo;
     longint unsigned hi;
   } range_t;
+
+  typedef struct {
+    longint unsigned first_cycle;
+    longint unsigned present_cycle;
+    int unsigned     port;
+    int unsigned     src;
+    int unsigned     id;
+    bit              ct;
+  } latency_t;
+
+  // Decision of one view of the admission rules
+  typedef struct {
+    int unsigned rule;
+    logic [15:0] admitted;
+    int unsigned reason [MAX_PORTS];
+  } decision_t;
 
   class dtm_scoreboard;
 
@@ -228,28 +317,37 @@ package dtm_tb_pkg;
     int unsigned            rows;
     int unsigned            lanes;
     int unsigned            lane_descs;
+    int unsigned            groups;
 
     // Configuration mirror
-    int unsigned            shared_size;
-    int unsigned            slice_desc_limit;
-    int unsigned            pg_min              [        PGS];
-    int unsigned            pg_dt               [        PGS];
-    int unsigned            queue_dt            [    CLASSES];
-    bit                     lossless            [    CLASSES];
+    model_cfg_t             shadow;
+    model_cfg_t             act;
+    longint unsigned        lossy_since         [    CLASSES];
+
+    // Multicast group table, written by the tests, kept through resets
+    logic            [15:0] group_entry         [int unsigned];
+    longint unsigned        group_written       [int unsigned];
+    longint unsigned        group_used          [int unsigned];
 
     // Nominal admission counters
     int                     min_used            [  MAX_PORTS]          [      PGS];
     int                     shared_used         [  MAX_PORTS]          [      PGS];
+    int                     headroom_used       [  MAX_PORTS]          [      PGS];
     int                     shared_total;
     int                     queue_cells         [ MAX_QUEUES];
+    int                     queue_peak          [ MAX_QUEUES];
     int                     slice_descs         [MAX_PORTS/2];
+    int                     port_descs          [  MAX_PORTS];
     int                     held_cells;
+    int                     limbo_cells;
+    int                     limbo_descs;
 
     recent_t                recent              [          $];
     recent_t                walker              [          $];
 
     // Expected deliveries per ingress, egress and class
     expect_t                expected            [  MAX_PORTS]          [MAX_PORTS] [CLASSES] [$];
+    frame_rec_t             frames              [int unsigned];
     int unsigned            pending             [  MAX_PORTS]          [  CLASSES];
     int unsigned            must_pending;
     int unsigned            either_pending;
@@ -261,8 +359,19 @@ package dtm_tb_pkg;
     range_t                 rx_err              [  MAX_PORTS];
     longint unsigned        drop_or_err         [  MAX_PORTS];
     longint unsigned        tx_pkts             [  MAX_PORTS];
-    longint unsigned        tx_bytes            [  MAX_PORTS];
-    range_t                 q_drop              [ MAX_QUEUES];
+    range_t                 tx_bytes            [  MAX_PORTS];
+    longint unsigned        tx_err              [  MAX_PORTS];
+    range_t                 tx_underrun         [  MAX_PORTS];
+    range_t                 tx_discard          [  MAX_PORTS];
+    longint unsigned        bad_ct_copies       [  MAX_PORTS];
+    range_t                 q_drop              [ MAX_QUEUES]          [  REASONS];
+    range_t                 q_drop_total        [ MAX_QUEUES];
+    range_t                 q_enq_pkts          [ MAX_QUEUES];
+    range_t                 q_enq_bytes         [ MAX_QUEUES];
+    range_t                 q_deq_pkts          [ MAX_QUEUES];
+    range_t                 q_deq_bytes         [ MAX_QUEUES];
+    range_t                 q_ecn               [ MAX_QUEUES];
+    range_t                 pg_lossless_drop    [  MAX_PORTS]          [      PGS];
 
     // Pause state seen at pause_rx, kept through block resets
     bit                     paused              [  MAX_PORTS]          [  CLASSES];
@@ -270,12 +379,19 @@ package dtm_tb_pkg;
 
     // Statistics
     int unsigned            delivered;
+    int unsigned            flagged;
     int unsigned            either_admitted;
     int unsigned            either_dropped;
     int unsigned            verdicts            [  verdict_e];
+    int unsigned            copies_made;
+    int unsigned            ct_copies;
     logic            [63:0] seen_sigs[logic                    [63:0]];
-    expect_t                stash[int unsigned];
     int unsigned            sig_where[logic                    [63:0]] [        $];
+
+    // Knobs set by tests
+    bit                     record_latency;
+    latency_t               latencies           [          $];
+    bit                     ecc_flags_allowed;
 
     // Ideal output-queued switch and measurement window
     real                    ideal_free_at       [  MAX_PORTS];
@@ -283,69 +399,134 @@ package dtm_tb_pkg;
     real                    rate_milli;
 
     function new(int unsigned ports, int unsigned banks, int unsigned rows, int unsigned lanes,
-                 int unsigned lane_descs);
+                 int unsigned lane_descs, int unsigned groups);
       this.ports      = ports;
       this.banks      = banks;
       this.rows       = rows;
       this.lanes      = lanes;
       this.lane_descs = lane_descs;
+      this.groups     = groups;
       rate_milli      = real'(RATE_100G_MILLI);
       reset_config();
       reset_state();
     endfunction
 
     // -------------------------------------------------------------------------
-    // Reset
+    // Reset and configuration
     // -------------------------------------------------------------------------
 
+    function int unsigned default_desc_reserve();
+      int unsigned by_ports;
+      int unsigned by_pool;
+      by_ports = 614 * ports;
+      by_pool  = 3 * lanes * (lane_descs - 16) / 4;
+      return (by_ports < by_pool) ? by_ports : by_pool;
+    endfunction
+
+    function int unsigned default_slice_desc_limit();
+      return lanes * (lane_descs - 16) - default_desc_reserve();
+    endfunction
+
     function void reset_config();
-      shared_size      = banks * rows - ports * MAX_CELLS - PGS * 16 * ports;
-      slice_desc_limit = lanes * (lane_descs - 16);
+      shadow.shared_size      = banks * rows - ports * MAX_CELLS - PGS * 16 * ports;
+      shadow.desc_reserve     = default_desc_reserve();
+      shadow.slice_desc_limit = lanes * (lane_descs - 16) - shadow.desc_reserve;
+      shadow.port_desc_limit  = shadow.slice_desc_limit / 2;
+      shadow.egr_start        = 2;
       for (int g = 0; g < PGS; g++) begin
-        pg_min[g] = 16;
-        pg_dt[g]  = 1;
+        shadow.pg_min[g]      = 16;
+        shadow.pg_dt[g]       = 1;
+        shadow.pg_headroom[g] = 420;
       end
       for (int c = 0; c < CLASSES; c++) begin
-        queue_dt[c] = 1;
-        lossless[c] = 1'b0;
+        shadow.queue_dt[c] = 1;
+        shadow.lossless[c] = 1'b0;
+        shadow.ecn[c]      = 1'b0;
+        shadow.wred_min[c] = 0;
+        shadow.wred_max[c] = 0;
+        lossy_since[c]     = 0;
       end
+      for (int p = 0; p < MAX_PORTS; p++) begin
+        shadow.speed[p]         = 0;
+        shadow.port_ct[p]       = '0;
+        shadow.port_ct_start[p] = 2;
+      end
+      act = shadow;
+    endfunction
+
+    // COMMIT copies every shadow register into its active copy
+    function void commit();
+      for (int c = 0; c < CLASSES; c++) begin
+        if (act.lossless[c] && !shadow.lossless[c]) lossy_since[c] = tb_cycle;
+      end
+      act = shadow;
+    endfunction
+
+    // Section 7: a frame uses the entry of the last write answered before its
+    // first beat, so a write answered within the window is a stimulus hazard.
+    function void group_write(int unsigned index, logic [15:0] bitmap);
+      if (group_used.exists(index) && group_used[index] + GROUP_WINDOW >= tb_cycle) begin
+        fail($sformatf("group %0d rewritten %0d cycles after a frame used it", index,
+                       tb_cycle - group_used[index]));
+      end
+      group_entry[index]   = bitmap;
+      group_written[index] = tb_cycle;
     endfunction
 
     function void reset_state();
       for (int i = 0; i < MAX_PORTS; i++) begin
         for (int g = 0; g < PGS; g++) begin
-          min_used[i][g]    = 0;
-          shared_used[i][g] = 0;
+          min_used[i][g]         = 0;
+          shared_used[i][g]      = 0;
+          headroom_used[i][g]    = 0;
+          pg_lossless_drop[i][g] = '{0, 0};
         end
         for (int e = 0; e < MAX_PORTS; e++) begin
           for (int c = 0; c < CLASSES; c++) expected[i][e][c].delete();
         end
         for (int c = 0; c < CLASSES; c++) pending[i][c] = 0;
-        rx_pkts[i]     = 0;
-        rx_bytes[i]    = 0;
-        rx_drop[i]     = '{0, 0};
-        rx_err[i]      = '{0, 0};
-        drop_or_err[i] = 0;
-        tx_pkts[i]     = 0;
-        tx_bytes[i]    = 0;
+        rx_pkts[i]       = 0;
+        rx_bytes[i]      = 0;
+        rx_drop[i]       = '{0, 0};
+        rx_err[i]        = '{0, 0};
+        drop_or_err[i]   = 0;
+        tx_pkts[i]       = 0;
+        tx_bytes[i]      = '{0, 0};
+        tx_err[i]        = 0;
+        tx_underrun[i]   = '{0, 0};
+        tx_discard[i]    = '{0, 0};
+        bad_ct_copies[i] = 0;
+        port_descs[i]    = 0;
       end
       for (int q = 0; q < MAX_QUEUES; q++) begin
-        queue_cells[q] = 0;
-        q_drop[q]      = '{0, 0};
+        queue_cells[q]  = 0;
+        queue_peak[q]   = 0;
+        q_drop_total[q] = '{0, 0};
+        q_enq_pkts[q]   = '{0, 0};
+        q_enq_bytes[q]  = '{0, 0};
+        q_deq_pkts[q]   = '{0, 0};
+        q_deq_bytes[q]  = '{0, 0};
+        q_ecn[q]        = '{0, 0};
+        for (int r = 0; r < REASONS; r++) q_drop[q][r] = '{0, 0};
       end
       for (int s = 0; s < MAX_PORTS / 2; s++) slice_descs[s] = 0;
       shared_total   = 0;
       held_cells     = 0;
+      limbo_cells    = 0;
+      limbo_descs    = 0;
       must_pending   = 0;
       either_pending = 0;
       recent.delete();
       walker.delete();
-      stash.delete();
+      frames.delete();
       sig_where.delete();
+      group_used.delete();
+      group_entry.delete();
+      reset_config();
     endfunction
 
     // -------------------------------------------------------------------------
-    // Admission rules
+    // Admission rules of Section 6
     // -------------------------------------------------------------------------
 
     function int unsigned port_of(logic [DEST_W-1:0] dest);
@@ -353,6 +534,10 @@ package dtm_tb_pkg;
         if (dest[p]) return p;
       end
       return 0;
+    endfunction
+
+    function logic [15:0] port_mask();
+      return 16'((32'd1 << ports) - 1);
     endfunction
 
     function int unsigned active_egress_ports();
@@ -381,181 +566,486 @@ package dtm_tb_pkg;
       return (value < 0) ? 0 : value;
     endfunction
 
-    // Section 6 rules with every counter moved by delta cells (descriptors by
-    // desc_delta). A positive delta gives the strictest view, a negative one
-    // the most lenient.
-    function bit fits(frame_t frame, int delta, int desc_delta, output bit by_min);
+    // WRED is certain to pass while the queue never held WRED_MIN cells,
+    // because the average never exceeds the largest depth since reset.
+    function bit wred_certain_pass(int unsigned q, int unsigned tc);
+      if (act.wred_max[tc] == 0) return 1'b1;
+      return queue_peak[q] < int'(act.wred_min[tc]);
+    endfunction
+
+    // One view of the rules, every counter moved by delta cells and every
+    // descriptor count by desc_delta. An uncertain WRED test refuses in the
+    // strict view only.
+    function decision_t evaluate(frame_t frame, logic [15:0] targets, int delta, int desc_delta,
+                                 bit strict);
+      decision_t   d;
       int unsigned n;
-      int unsigned dst;
       int          free_cells;
-      int unsigned q;
-      n      = cells_of(frame.len);
-      dst    = port_of(frame.dest);
-      q      = CLASSES * dst + frame.tc;
-      by_min = 1'b0;
-      if (clip(min_used[frame.src][frame.pg] + delta) + n <= pg_min[frame.pg]) begin
-        by_min = 1'b1;
-        return 1'b1;
+      int unsigned i;
+      int unsigned g;
+      int unsigned c;
+      i = frame.src;
+      g = frame.pg;
+      c = frame.tc;
+      n = cells_of(frame.len);
+      d.rule = RULE_NONE;
+      d.admitted = '0;
+      for (int p = 0; p < MAX_PORTS; p++) d.reason[p] = REASON_SHARED;
+
+      if (clip(min_used[i][g] + delta) + n <= act.pg_min[g]) begin
+        d.rule = RULE_MIN;
+        d.admitted = targets;
+        return d;
       end
-      free_cells = int'(shared_size) - clip(shared_total + delta);
-      if (free_cells < 0) return 1'b0;
-      if (clip(
-              shared_used[frame.src][frame.pg] + delta
-          ) + n > (free_cells >> pg_dt[frame.pg])) begin
-        return 1'b0;
+
+      free_cells = int'(act.shared_size) - clip(shared_total + delta);
+      if (free_cells >= 0 && clip(shared_used[i][g] + delta) + n <= (free_cells >> act.pg_dt[g]))
+      begin
+        if (act.lossless[c]) begin
+          d.rule = RULE_SHARED;
+          d.admitted = targets;
+          return d;
+        end
+        for (int p = 0; p < ports; p++) begin
+          int unsigned q;
+          if (!targets[p]) continue;
+          q = CLASSES * p + c;
+          if (clip(queue_cells[q] + delta) + n > (free_cells >> act.queue_dt[c])) begin
+            d.reason[p] = REASON_QUEUE;
+          end else if (clip(slice_descs[p/2] + desc_delta) + 1 > act.slice_desc_limit ||
+                       clip(port_descs[p] + desc_delta) + 1 > act.port_desc_limit) begin
+            d.reason[p] = REASON_DESC;
+          end else if (strict && (act.ecn[c] ? queue_peak[q] >= int'(act.wred_max[c]) &&
+                                               act.wred_max[c] != 0 : !wred_certain_pass(q, c)))
+          begin
+            d.reason[p] = REASON_WRED;
+          end else begin
+            d.admitted[p] = 1'b1;
+          end
+        end
+        if (d.admitted != '0) d.rule = RULE_SHARED;
+        return d;
       end
-      if (!lossless[frame.tc]) begin
-        if (clip(queue_cells[q] + delta) + n > (free_cells >> queue_dt[frame.tc])) return 1'b0;
-        if (clip(slice_descs[dst/2] + desc_delta) + 1 > slice_desc_limit) return 1'b0;
+
+      if (act.lossless[c]) begin
+        if (clip(headroom_used[i][g] + delta) + n <= (act.pg_headroom[g] >> act.speed[i])) begin
+          d.rule = RULE_HEADROOM;
+          d.admitted = targets;
+          return d;
+        end
+        for (int p = 0; p < MAX_PORTS; p++) d.reason[p] = REASON_LOSSLESS;
       end
-      return 1'b1;
+      return d;
     endfunction
 
-    function void charge(frame_t frame, bit by_min);
-      int unsigned n;
-      int unsigned dst;
-      n   = cells_of(frame.len);
-      dst = port_of(frame.dest);
-      if (by_min) begin
-        min_used[frame.src][frame.pg] += n;
-      end else begin
-        shared_used[frame.src][frame.pg] += n;
-        shared_total += n;
+    // Reasons a refused target may be counted under. The counters of the
+    // checks lag independently, so every check is taken as possibly failing
+    // when it fails at the top of the band and certainly failing when it fails
+    // at the bottom, and a reason is possible when every earlier check may
+    // pass. The three views alone would miss a check that fails only in
+    // between, such as the queue threshold just after the group test passes.
+    function void possible_reasons(frame_t frame, logic [15:0] targets, int band, int desc_band,
+                                   output int unsigned reasons[MAX_PORTS]);
+      int          n;
+      int unsigned i;
+      int unsigned g;
+      int unsigned c;
+      int          high_free;
+      int          low_free;
+      int          high_limit;
+      int          low_limit;
+      bit          shared_may_fail;
+      bit          shared_must_fail;
+      i = frame.src;
+      g = frame.pg;
+      c = frame.tc;
+      n = int'(cells_of(frame.len));
+      for (int p = 0; p < MAX_PORTS; p++) reasons[p] = 0;
+
+      // Minimum and group shared test
+      if (clip(min_used[i][g] + band) + n <= int'(act.pg_min[g])) return;
+      high_free = int'(act.shared_size) - clip(shared_total + band);
+      low_free  = int'(act.shared_size) - clip(shared_total - band);
+      shared_may_fail = high_free < 0 ||
+                        clip(shared_used[i][g] + band) + n > (high_free >> act.pg_dt[g]);
+      shared_must_fail = low_free < 0 ||
+                         clip(shared_used[i][g] - band) + n > (low_free >> act.pg_dt[g]);
+
+      // Headroom
+      if (act.lossless[c]) begin
+        if (shared_may_fail &&
+            clip(headroom_used[i][g] + band) + n > int'(act.pg_headroom[g] >> act.speed[i])) begin
+          for (int p = 0; p < ports; p++) if (targets[p]) reasons[p] = 1 << REASON_LOSSLESS;
+        end
+        return;
       end
-      queue_cells[CLASSES*dst+frame.tc] += n;
-      slice_descs[dst/2] += 1;
-      held_cells += n;
+
+      // Target checks of a lossy frame
+      high_limit = (high_free < 0) ? -1 : (high_free >> act.queue_dt[c]);
+      low_limit  = (low_free < 0) ? -1 : (low_free >> act.queue_dt[c]);
+      for (int p = 0; p < ports; p++) begin
+        int unsigned q;
+        if (!targets[p]) continue;
+        q = CLASSES * p + c;
+        if (shared_may_fail) reasons[p] |= 1 << REASON_SHARED;
+        if (shared_must_fail) continue;
+        if (clip(queue_cells[q] + band) + n > high_limit) reasons[p] |= 1 << REASON_QUEUE;
+        if (clip(queue_cells[q] - band) + n > low_limit) continue;
+        if (clip(slice_descs[p/2] + desc_band) + 1 > int'(act.slice_desc_limit) ||
+            clip(port_descs[p] + desc_band) + 1 > int'(act.port_desc_limit)) begin
+          reasons[p] |= 1 << REASON_DESC;
+        end
+        if (clip(slice_descs[p/2] - desc_band) + 1 > int'(act.slice_desc_limit) ||
+            clip(port_descs[p] - desc_band) + 1 > int'(act.port_desc_limit)) begin
+          continue;
+        end
+        if (act.ecn[c] ? queue_peak[q] >= int'(act.wred_max[c]) && act.wred_max[c] != 0 :
+                         !wred_certain_pass(q, c)) begin
+          reasons[p] |= 1 << REASON_WRED;
+        end
+      end
     endfunction
 
+    function void charge_group(frame_rec_t rec);
+      int unsigned i;
+      int unsigned g;
+      i = rec.frame.src;
+      g = rec.frame.pg;
+      case (rec.rule)
+        RULE_MIN: min_used[i][g] += rec.cells;
+        RULE_SHARED: begin
+          shared_used[i][g] += rec.cells;
+          shared_total += rec.cells;
+        end
+        RULE_HEADROOM: headroom_used[i][g] += rec.cells;
+        default: ;
+      endcase
+      held_cells += rec.cells;
+    endfunction
+
+    // Returned cells go to headroom first, then shared use, then minimum
     function void release_group(int unsigned src, int unsigned pg, int unsigned n);
-      int unsigned from_shared;
-      from_shared = (shared_used[src][pg] < n) ? shared_used[src][pg] : n;
-      shared_used[src][pg] -= from_shared;
-      shared_total -= from_shared;
-      min_used[src][pg] -= n - from_shared;
+      int unsigned part;
+      part = (headroom_used[src][pg] < n) ? headroom_used[src][pg] : n;
+      headroom_used[src][pg] -= part;
+      n -= part;
+      part = (shared_used[src][pg] < n) ? shared_used[src][pg] : n;
+      shared_used[src][pg] -= part;
+      shared_total -= part;
+      n -= part;
+      min_used[src][pg] -= n;
       if (min_used[src][pg] < 0) fail($sformatf("model min_used[%0d][%0d] negative", src, pg));
     endfunction
 
-    function void release_frame(frame_t frame);
-      int unsigned n;
-      int unsigned dst;
-      n   = cells_of(frame.len);
-      dst = port_of(frame.dest);
-      release_group(frame.src, frame.pg, n);
-      queue_cells[CLASSES*dst+frame.tc] -= n;
-      slice_descs[dst/2] -= 1;
-      held_cells -= n;
+    function void charge_copy(expect_t copy);
+      int unsigned q;
+      q = CLASSES * copy.port + copy.frame.tc;
+      queue_cells[q] += cells_of(copy.frame.len);
+      if (queue_cells[q] + int'(CONCURRENT_CYCLES) > queue_peak[q]) begin
+        queue_peak[q] = queue_cells[q] + int'(CONCURRENT_CYCLES);
+      end
+      slice_descs[copy.port/2] += 1;
+      port_descs[copy.port] += 1;
     endfunction
 
-    // Verdict at the first beat, before the frame is charged
-    function verdict_e decide(frame_t frame, output bit nominal, output bit by_min);
-      logic        [DEST_W-1:0] targets;
-      int                       band;
-      int                       desc_band;
-      int unsigned              active;
-      bit                       unused_min;
-      targets = frame.dest & DEST_W'((64'd1 << ports) - 1);
-      nominal = 1'b0;
-      by_min  = 1'b0;
-      if (frame.len == 0 || frame.len > MAX_FRAME) return VERDICT_FIXED_DROP;
-      if (frame.mcast || $countones(targets) > 1) return VERDICT_FIXED_DROP;
-      if (targets == '0) return VERDICT_FIXED_DROP;
+    function void release_copy(expect_t copy);
+      queue_cells[CLASSES*copy.port+copy.frame.tc] -= cells_of(copy.frame.len);
+      slice_descs[copy.port/2] -= 1;
+      port_descs[copy.port] -= 1;
+    endfunction
 
-      age_bands();
-      active    = active_egress_ports();
-      band      = int'(active * EGRESS_AHEAD_CELLS);
-      desc_band = int'(active * EGRESS_AHEAD_DESCS + recent.size());
-      foreach (recent[k]) band += int'(recent[k].cells);
-      foreach (walker[k]) band += int'(walker[k].cells);
+    // A copy is gone: the group is returned with the last charged copy
+    function void copy_closed(int unsigned id, expect_t copy, bit was_delivered);
+      if (copy.charged) release_copy(copy);
+      if (!frames.exists(id)) return;
+      if (was_delivered) frames[id].delivered++;
+      frames[id].open_copies--;
+      if (frames[id].open_copies == 0) begin
+        if (frames[id].group_charged) begin
+          release_group(frames[id].frame.src, frames[id].frame.pg, frames[id].cells);
+          held_cells -= frames[id].cells;
+          if (!$onehot(frames[id].targets)) walker.push_back('{tb_cycle, frames[id].cells, 0});
+        end
+        if (!frames[id].frame.err && frames[id].frame.bytes == frames[id].frame.len &&
+            frames[id].delivered == 0 && !frames[id].any_admit) begin
+          count_drop(frames[id].frame.src);
+        end
+        frames.delete(id);
+      end
+    endfunction
 
-      nominal = fits(frame, 0, 0, by_min);
-      if (fits(frame, band, desc_band, unused_min)) return VERDICT_ADMIT;
-      if (!fits(frame, -band, -desc_band, unused_min)) return VERDICT_DROP;
-      return VERDICT_EITHER;
+    // -------------------------------------------------------------------------
+    // Target set and cut-through rule
+    // -------------------------------------------------------------------------
+
+    function logic [15:0] target_set(frame_t frame);
+      int unsigned index;
+      if (!frame.mcast) return 16'(frame.dest) & port_mask();
+      index = int'(frame.dest[11:0]) % groups;
+      if (!group_entry.exists(index)) begin
+        fail($sformatf("frame %0d uses group %0d, which was not written since reset", frame.id,
+                       index));
+      end
+      group_used[index] = tb_cycle;
+      return group_entry[index] & port_mask();
+    endfunction
+
+    // Section 4.4, read at the first beat
+    function bit cut_through(int unsigned src, logic [15:0] targets);
+      if (targets == '0) return 1'b0;
+      for (int p = 0; p < ports; p++) begin
+        if (!targets[p]) continue;
+        if (!act.port_ct[src][p] || act.speed[src] > act.speed[p]) return 1'b0;
+      end
+      return 1'b1;
     endfunction
 
     // -------------------------------------------------------------------------
     // Events from the source models
     // -------------------------------------------------------------------------
 
-    // First beat accepted: decide, charge and queue the expectation
+    // First beat accepted: decide every target, charge and record the frame
     function void first_beat(frame_t frame);
-      expect_t  entry;
-      bit       nominal;
-      bit       by_min;
-      verdict_e verdict;
-      verdict = decide(frame, nominal, by_min);
-      verdicts[verdict]++;
-      entry.frame       = frame;
-      entry.sig         = '0;
-      entry.verdict     = verdict;
-      entry.charged     = 1'b0;
-      entry.first_cycle = tb_cycle;
-      entry.last_cycle  = 0;
-      if (verdict == VERDICT_FIXED_DROP) begin
-        stash[frame.id] = entry;
+      frame_rec_t  rec;
+      logic [15:0] targets;
+      decision_t   strict_view;
+      decision_t   nominal_view;
+      decision_t   lenient_view;
+      int unsigned reasons      [MAX_PORTS];
+      int          band;
+      int          desc_band;
+      int          unsure_cells;
+      int          unsure_descs;
+      int unsigned active;
+      bit          ct;
+
+      rec.frame       = frame;
+      rec.cells       = cells_of(frame.len);
+      rec.rule        = RULE_NONE;
+      rec.fixed_drop  = 1'b0;
+      rec.group_charged = 1'b0;
+      rec.any_admit   = 1'b0;
+      rec.gappy       = 1'b0;
+      rec.open_copies = 0;
+      rec.delivered   = 0;
+      rec.ecn_seen    = -1;
+      rec.optional    = '0;
+      rec.first_cycle = tb_cycle;
+      rec.copies.delete();
+
+      targets = target_set(frame);
+      rec.targets = targets;
+      if (frame.len == 0 || frame.len > MAX_FRAME || targets == '0) begin
+        verdicts[VERDICT_FIXED_DROP]++;
+        rec.fixed_drop = 1'b1;
+        frames[frame.id] = rec;
         return;
       end
-      if (verdict == VERDICT_ADMIT || (verdict == VERDICT_EITHER && nominal)) begin
-        charge(frame, by_min);
-        entry.charged = 1'b1;
-        recent.push_back('{tb_cycle, cells_of(frame.len)});
+
+      age_bands();
+      active    = active_egress_ports();
+      band      = int'(active * EGRESS_AHEAD_CELLS) + limbo_cells;
+      desc_band = int'(active * EGRESS_AHEAD_DESCS) + limbo_descs + $countones(targets) - 1;
+      foreach (recent[k]) begin
+        band += int'(recent[k].cells);
+        desc_band += int'(recent[k].descs);
       end
-      stash[frame.id] = entry;
+      foreach (walker[k]) band += int'(walker[k].cells);
+
+      strict_view  = evaluate(frame, targets, band, desc_band, 1'b1);
+      nominal_view = evaluate(frame, targets, 0, 0, 1'b0);
+
+      // Frames with no certain copy may have been refused by the design, which
+      // then holds none of their charges, so the lenient view leaves them out.
+      unsure_cells = 0;
+      unsure_descs = 0;
+      foreach (frames[id]) begin
+        if (frames[id].group_charged && !frames[id].any_admit) begin
+          unsure_cells += int'(frames[id].cells);
+          unsure_descs += $countones(frames[id].targets);
+        end
+      end
+
+      lenient_view = evaluate(frame, targets, -band - unsure_cells, -desc_band - unsure_descs,
+                              1'b0);
+      possible_reasons(frame, targets, band, desc_band, reasons);
+      ct = cut_through(frame.src, targets);
+
+      for (int p = 0; p < ports; p++) begin
+        expect_t copy;
+        int unsigned q;
+        if (!targets[p]) continue;
+        q = CLASSES * p + frame.tc;
+        copy.frame       = frame;
+        copy.port        = p;
+        copy.sig         = '0;
+        copy.ct          = ct;
+        copy.bad         = 1'b0;
+        copy.optional    = 1'b0;
+        copy.first_cycle = tb_cycle;
+        copy.last_cycle  = 0;
+        copy.reasons     = reasons[p];
+        copy.ecn_possible = 1'b0;
+        for (int t = 0; t < ports; t++) begin
+          if (targets[t] && !wred_certain_pass(CLASSES * t + frame.tc, frame.tc)) begin
+            copy.ecn_possible = act.ecn[frame.tc] && !act.lossless[frame.tc];
+          end
+        end
+        if (strict_view.admitted[p]) copy.verdict = VERDICT_ADMIT;
+        else if (!lenient_view.admitted[p]) copy.verdict = VERDICT_DROP;
+        else copy.verdict = VERDICT_EITHER;
+        if (!strict_view.admitted[p]) copy.reasons |= 1 << strict_view.reason[p];
+        if (!nominal_view.admitted[p]) copy.reasons |= 1 << nominal_view.reason[p];
+        if (!lenient_view.admitted[p]) copy.reasons |= 1 << lenient_view.reason[p];
+        if (copy.reasons == 0) copy.reasons = 1 << strict_view.reason[p];
+        copy.charged = nominal_view.admitted[p];
+        verdicts[copy.verdict]++;
+        copies_made++;
+        if (copy.verdict == VERDICT_ADMIT) rec.any_admit = 1'b1;
+        if (copy.charged) charge_copy(copy);
+        rec.copies.push_back(copy);
+      end
+
+      // Lossless frames refused at the headroom
+      if (act.lossless[frame.tc] && lenient_view.rule == RULE_NONE) begin
+        pg_lossless_drop[frame.src][frame.pg].lo++;
+        pg_lossless_drop[frame.src][frame.pg].hi++;
+      end else if (act.lossless[frame.tc] && strict_view.rule == RULE_NONE) begin
+        pg_lossless_drop[frame.src][frame.pg].hi++;
+      end
+
+      if (nominal_view.rule != RULE_NONE) begin
+        rec.rule = nominal_view.rule;
+        rec.group_charged = 1'b1;
+        charge_group(rec);
+        recent.push_back('{tb_cycle, rec.cells, $countones(targets)});
+      end
+      frames[frame.id] = rec;
     endfunction
 
-    // Last beat accepted: settle the outcome of the frame
+    // The source inserted an idle cycle inside the frame, or was held off
+    function void note_gap(int unsigned id);
+      if (frames.exists(id)) frames[id].gappy = 1'b1;
+    endfunction
+
+    // Last beat accepted: settle the outcome of every copy
     function void last_beat(frame_t frame, logic [63:0] sig);
-      expect_t     entry;
-      int unsigned dst;
-      int unsigned q;
-      bit          bad;
-      if (!stash.exists(frame.id))
-        fail($sformatf("frame %0d ended without a first beat", frame.id));
-      entry = stash[frame.id];
-      stash.delete(frame.id);
-      entry.sig        = sig;
-      entry.last_cycle = tb_cycle;
-      dst              = port_of(frame.dest);
-      q                = CLASSES * dst + frame.tc;
-      bad              = frame.err || frame.bytes != frame.len;
+      frame_rec_t rec;
+      bit         bad;
+      bit         some_either;
+      if (!frames.exists(frame.id)) fail($sformatf("frame %0d ended without a first beat", frame.id));
+      rec = frames[frame.id];
+      bad = frame.err || frame.bytes != frame.len;
       rx_pkts[frame.src]++;
       rx_bytes[frame.src] += frame.bytes;
 
-      case (entry.verdict)
-        VERDICT_FIXED_DROP: begin
-          count_drop(frame.src);
+      if (rec.fixed_drop) begin
+        count_drop(frame.src);
+        frames.delete(frame.id);
+        return;
+      end
+
+      some_either = 1'b0;
+      foreach (rec.copies[k]) begin
+        if (rec.copies[k].verdict == VERDICT_EITHER) some_either = 1'b1;
+      end
+
+      // Refused everywhere: dropped at the first beat
+      if (!rec.any_admit && !some_either && rec.delivered == 0) begin
+        foreach (rec.copies[k]) count_refused(rec.copies[k], 1'b1);
+        count_drop(frame.src);
+        if (rec.group_charged) begin
+          release_group(frame.src, frame.pg, rec.cells);
+          held_cells -= rec.cells;
         end
-        VERDICT_DROP: begin
-          count_drop(frame.src);
-          q_drop[q].lo++;
-          q_drop[q].hi++;
+        frames.delete(frame.id);
+        return;
+      end
+
+      if (bad) begin
+        settle_bad(rec, some_either);
+        return;
+      end
+
+      // Good frame: every admitted or either-way copy is expected
+      rec.open_copies = 0;
+      foreach (rec.copies[k]) begin
+        expect_t copy;
+        copy = rec.copies[k];
+        copy.sig = sig;
+        copy.last_cycle = tb_cycle;
+        if (copy.verdict == VERDICT_DROP) begin
+          count_refused(copy, 1'b1);
+          continue;
         end
-        VERDICT_ADMIT, VERDICT_EITHER: begin
-          if (bad) begin
-            drop_or_err[frame.src]++;
-            rx_err[frame.src].hi++;
-            if (entry.verdict == VERDICT_ADMIT) begin
-              rx_err[frame.src].lo++;
-            end else begin
-              rx_drop[frame.src].hi++;
-              q_drop[q].hi++;
-            end
-            if (entry.charged) begin
-              release_frame(frame);
-              walker.push_back('{tb_cycle, cells_of(frame.len)});
-            end
-          end else begin
-            expected[frame.src][dst][frame.tc].push_back(entry);
-            sig_where[sig].push_back(location(entry));
-            pending[dst][frame.tc]++;
-            if (entry.verdict == VERDICT_ADMIT) must_pending++;
-            else either_pending++;
-            ideal_add(dst, frame.len, tb_cycle);
-          end
+        rec.open_copies++;
+        expected[frame.src][copy.port][frame.tc].push_back(copy);
+        sig_where[sig].push_back(location(copy));
+        pending[copy.port][frame.tc]++;
+        if (copy.verdict == VERDICT_ADMIT) must_pending++;
+        else either_pending++;
+        if (copy.ct) ct_copies++;
+        ideal_add(copy.port, frame.len, tb_cycle);
+      end
+      rec.copies.delete();
+
+      // Every copy already ended by an underrun
+      if (rec.open_copies == 0) begin
+        if (rec.group_charged) begin
+          release_group(frame.src, frame.pg, rec.cells);
+          held_cells -= rec.cells;
+          walker.push_back('{tb_cycle, rec.cells, 0});
         end
-        default: ;
-      endcase
+        frames.delete(frame.id);
+        return;
+      end
+      frames[frame.id] = rec;
+    endfunction
+
+    // An errored frame: stored copies are discarded at the last beat, cut-through
+    // copies are flagged or discarded at the egress
+    function void settle_bad(frame_rec_t rec, bit some_either);
+      frame_t frame;
+      frame = rec.frame;
+      drop_or_err[frame.src]++;
+      rx_err[frame.src].hi++;
+      if (rec.any_admit) rx_err[frame.src].lo++;
+      else rx_drop[frame.src].hi++;
+
+      foreach (rec.copies[k]) begin
+        expect_t     copy;
+        int unsigned q;
+        copy = rec.copies[k];
+        q    = CLASSES * copy.port + frame.tc;
+        if (copy.verdict == VERDICT_DROP) begin
+          count_refused(copy, 1'b1);
+          continue;
+        end
+        if (copy.verdict == VERDICT_EITHER) count_refused(copy, 1'b0);
+        if (copy.ecn_possible) q_ecn[q].hi++;
+        if (copy.charged) release_copy(copy);
+        if (copy.ct) begin
+          copy.bad = 1'b1;
+          copy.last_cycle = tb_cycle;
+          expected[frame.src][copy.port][frame.tc].push_back(copy);
+          pending[copy.port][frame.tc]++;
+          either_pending++;
+          limbo_cells += rec.cells;
+          limbo_descs += 1;
+          bad_ct_copies[copy.port]++;
+          q_enq_pkts[q].hi++;
+          q_enq_bytes[q].hi += (frame.bytes > frame.len) ? frame.bytes : frame.len;
+          q_deq_pkts[q].hi++;
+          q_deq_bytes[q].hi += (frame.bytes > frame.len) ? frame.bytes : frame.len;
+          if (copy.verdict == VERDICT_ADMIT) q_enq_pkts[q].lo++;
+        end
+      end
+      if (rec.group_charged) begin
+        release_group(frame.src, frame.pg, rec.cells);
+        held_cells -= rec.cells;
+        walker.push_back('{tb_cycle, rec.cells, 0});
+      end
+      frames.delete(frame.id);
     endfunction
 
     function void count_drop(int unsigned src);
@@ -564,28 +1054,54 @@ package dtm_tb_pkg;
       drop_or_err[src]++;
     endfunction
 
-    // An either-way frame the design did not deliver
-    function void resolve_dropped(expect_t entry);
+    // A refused copy, certain or possible, in the counter of its reason
+    function void count_refused(expect_t copy, bit certain);
+      int unsigned q;
+      q = CLASSES * copy.port + copy.frame.tc;
+      q_drop_total[q].hi++;
+      if (certain) q_drop_total[q].lo++;
+      for (int r = 0; r < REASONS; r++) begin
+        if (copy.reasons[r]) q_drop[q][r].hi++;
+      end
+      if (certain && $countones(copy.reasons) == 1) begin
+        for (int r = 0; r < REASONS; r++) begin
+          if (copy.reasons[r]) q_drop[q][r].lo++;
+        end
+      end
+    endfunction
+
+    // An expected copy that never appeared
+    function void resolve_missing(expect_t entry);
       int unsigned dst;
-      dst = port_of(entry.frame.dest);
-      count_drop(entry.frame.src);
-      q_drop[CLASSES*dst+entry.frame.tc].lo++;
-      q_drop[CLASSES*dst+entry.frame.tc].hi++;
+      int unsigned q;
+      dst = entry.port;
+      q   = CLASSES * dst + entry.frame.tc;
       unindex(entry);
-      either_dropped++;
       either_pending--;
       pending[dst][entry.frame.tc]--;
-      if (entry.charged) release_frame(entry.frame);
+      if (entry.bad) begin
+        // A cut-through copy discarded at the egress, or refused at admission
+        tx_discard[dst].hi++;
+        if (entry.verdict == VERDICT_ADMIT) tx_discard[dst].lo++;
+        limbo_cells -= cells_of(entry.frame.len);
+        limbo_descs -= 1;
+        walker.push_back('{tb_cycle, cells_of(entry.frame.len), 1});
+        return;
+      end
+      count_refused(entry, 1'b1);
+      either_dropped++;
+      copy_closed(entry.frame.id, entry, 1'b0);
     endfunction
 
     // -------------------------------------------------------------------------
     // Delivery from the MAC models
     // -------------------------------------------------------------------------
 
-    // Returns the class of the matched frame. Earlier frames of the same
-    // ingress, egress and class may be skipped only when they were either-way.
-    function int unsigned delivered_frame(int unsigned port, logic [63:0] sig, int unsigned bytes,
-                                          longint unsigned first_beat_cycle);
+    // A frame without the error flag. Earlier copies of the same ingress,
+    // egress and class may be skipped only when they were either-way.
+    function void delivered_frame(int unsigned port, logic [63:0] sig, int unsigned bytes,
+                                  bit ecn, longint unsigned first_beat_cycle,
+                                  longint unsigned present_cycle);
       int      found_src;
       int      found_tc;
       int      found_index;
@@ -601,13 +1117,14 @@ package dtm_tb_pkg;
           c = sig_where[sig][w] & 8'hff;
           if (e != port) continue;
           foreach (expected[i][e][c][k]) begin
-            if (expected[i][e][c][k].sig == sig && expected[i][e][c][k].frame.bytes == bytes) begin
+            if (!expected[i][e][c][k].bad && expected[i][e][c][k].sig == sig &&
+                expected[i][e][c][k].frame.bytes == bytes) begin
               found_src   = i;
               found_tc    = c;
               found_index = k;
               break;
             end
-            if (expected[i][e][c][k].verdict == VERDICT_ADMIT) break;
+            if (expected[i][e][c][k].verdict == VERDICT_ADMIT && !expected[i][e][c][k].bad) break;
           end
           if (found_src >= 0) break;
         end
@@ -615,32 +1132,208 @@ package dtm_tb_pkg;
       if (found_src < 0) fail(explain_unmatched(port, sig, bytes));
 
       for (int k = 0; k < found_index; k++) begin
-        resolve_dropped(expected[found_src][port][found_tc].pop_front());
+        resolve_missing(expected[found_src][port][found_tc].pop_front());
       end
       entry = expected[found_src][port][found_tc].pop_front();
+      tx_bytes[port].lo += bytes;
+      tx_bytes[port].hi += bytes;
+      take(entry, port, bytes, first_beat_cycle, present_cycle);
+      check_ecn(entry, ecn);
+      seen_sigs[sig] = sig;
+    endfunction
+
+    // Bookkeeping of a copy taken off its FIFO and seen on the wire
+    function void take(expect_t entry, int unsigned port, int unsigned bytes,
+                       longint unsigned first_beat_cycle, longint unsigned present_cycle);
+      int unsigned q;
+      q = CLASSES * port + entry.frame.tc;
       unindex(entry);
-      pending[port][found_tc]--;
-      if (entry.verdict == VERDICT_ADMIT) begin
+      pending[port][entry.frame.tc]--;
+      if (entry.verdict == VERDICT_ADMIT && !entry.bad) begin
         must_pending--;
       end else begin
         either_pending--;
-        either_admitted++;
+        if (!entry.bad) either_admitted++;
       end
-      if (entry.charged) release_frame(entry.frame);
-      seen_sigs[sig] = sig;
+      if (!entry.bad) begin
+        q_enq_pkts[q].lo++;
+        q_enq_pkts[q].hi++;
+        q_enq_bytes[q].lo += entry.frame.len;
+        q_enq_bytes[q].hi += entry.frame.len;
+        q_deq_pkts[q].lo++;
+        q_deq_pkts[q].hi++;
+        q_deq_bytes[q].lo += entry.frame.len;
+        q_deq_bytes[q].hi += entry.frame.len;
+        copy_closed(entry.frame.id, entry, 1'b1);
+      end
       tx_pkts[port]++;
-      tx_bytes[port] += bytes;
       delivered++;
-      note_start(port, found_tc, first_beat_cycle);
-      return found_tc;
+      note_start(port, entry.frame.tc, first_beat_cycle);
+      if (record_latency && entry.ct) begin
+        latencies.push_back('{entry.first_cycle, present_cycle, port, entry.frame.src,
+                              entry.frame.id, entry.ct});
+      end
+    endfunction
+
+    // Section 6.4: a mark is possible only where WRED may act, and a marked
+    // frame carries the mark on every copy
+    function void check_ecn(expect_t entry, bit ecn);
+      int unsigned q;
+      q = CLASSES * entry.port + entry.frame.tc;
+      if (ecn && !entry.ecn_possible) begin
+        fail($sformatf("frame %0d on port %0d carries an ECN mark that WRED cannot give",
+                       entry.frame.id, entry.port));
+      end
+      if (ecn) begin
+        q_ecn[q].lo++;
+        q_ecn[q].hi++;
+      end
+      if (frames.exists(entry.frame.id)) begin
+        if (frames[entry.frame.id].ecn_seen >= 0 && frames[entry.frame.id].ecn_seen != int'(ecn)) begin
+          fail($sformatf("frame %0d copies differ in their ECN mark", entry.frame.id));
+        end
+        frames[entry.frame.id].ecn_seen = int'(ecn);
+      end
+    endfunction
+
+    // A frame with the error flag on its last beat. It must be a cut-through
+    // copy that ended errored at its ingress, or one whose ingress stalled
+    // (underrun), or any copy while ECC errors are injected.
+    function void delivered_flagged(int unsigned port, int unsigned bytes, bit ecn,
+                                    longint unsigned first_beat_cycle,
+                                    longint unsigned present_cycle);
+      int              best_src;
+      int              best_tc;
+      int              best_index;
+      longint unsigned best_cycle;
+      bit              underrun;
+      best_src = -1;
+      best_cycle = '1;
+
+      // Copies whose last beat has been received
+      for (int i = 0; i < ports; i++) begin
+        for (int c = 0; c < CLASSES; c++) begin
+          foreach (expected[i][port][c][k]) begin
+            expect_t entry;
+            bit      fits;
+            entry = expected[i][port][c][k];
+            fits  = (entry.bad || (entry.ct && frames.exists(entry.frame.id) &&
+                                   frames[entry.frame.id].gappy) || ecc_flags_allowed) &&
+                    flagged_bytes_fit(entry.frame, bytes);
+            if (fits && entry.first_cycle < best_cycle) begin
+              best_src   = i;
+              best_tc    = c;
+              best_index = k;
+              best_cycle = entry.first_cycle;
+            end
+            if (fits || (entry.verdict == VERDICT_ADMIT && !entry.bad)) break;
+          end
+        end
+      end
+
+      // A cut-through copy still arriving, ended early by an underrun
+      foreach (frames[id]) begin
+        if (frames[id].copies.size() == 0 || !frames[id].gappy) continue;
+        foreach (frames[id].copies[k]) begin
+          expect_t copy;
+          copy = frames[id].copies[k];
+          if (copy.port != port || !copy.ct || copy.verdict == VERDICT_DROP) continue;
+          if (!flagged_bytes_fit(copy.frame, bytes)) continue;
+          if (copy.first_cycle < best_cycle && frames[id].first_cycle < best_cycle) begin
+            best_src   = -2 - int'(k);
+            best_tc    = int'(id);
+            best_cycle = copy.first_cycle;
+          end
+        end
+      end
+
+      if (best_src == -1) begin
+        fail($sformatf("port %0d sent a frame of %0d bytes with the error flag, and no copy may end so",
+                       port, bytes));
+      end
+
+      flagged++;
+      tx_err[port]++;
+      tx_bytes[port].hi += bytes;
+      tx_bytes[port].lo += (bytes > BEAT_BYTES) ? bytes - BEAT_BYTES : 0;
+
+      if (best_src <= -2) begin
+        // Taken from the frame record: its copy is not expected any more
+        int unsigned id;
+        int unsigned k;
+        expect_t     copy;
+        id   = best_tc;
+        k    = -2 - best_src;
+        copy = frames[id].copies[k];
+        frames[id].copies.delete(k);
+        frames[id].delivered++;
+        frames[id].any_admit = 1'b1;
+        tx_underrun[port].lo++;
+        tx_underrun[port].hi++;
+        tx_pkts[port]++;
+        delivered++;
+        underrun_copy(id, copy);
+        return;
+      end
+
+      for (int k = 0; k < best_index; k++) begin
+        resolve_missing(expected[best_src][port][best_tc].pop_front());
+      end
+      begin
+        expect_t entry;
+        entry = expected[best_src][port][best_tc].pop_front();
+        underrun = !entry.bad && !ecc_flags_allowed;
+        if (entry.bad) begin
+          int unsigned q;
+          q = CLASSES * port + entry.frame.tc;
+          limbo_cells -= cells_of(entry.frame.len);
+          limbo_descs -= 1;
+          walker.push_back('{tb_cycle, cells_of(entry.frame.len), 1});
+          tx_underrun[port].hi++;
+          q_deq_pkts[q].lo++;
+          if (entry.verdict != VERDICT_ADMIT) q_enq_pkts[q].lo++;
+        end else if (underrun) begin
+          tx_underrun[port].lo++;
+          tx_underrun[port].hi++;
+        end else begin
+          tx_underrun[port].hi++;
+        end
+        take(entry, port, bytes, first_beat_cycle, present_cycle);
+      end
+    endfunction
+
+    // A flagged copy ends at its declared length, or after its last written
+    // cell when it was cut short. An underrun ends it on a cell boundary with
+    // one extra beat.
+    function bit flagged_bytes_fit(frame_t frame, int unsigned bytes);
+      int unsigned sent;
+      sent = (cells_of(frame.bytes) < cells_of(frame.len)) ? cells_of(frame.bytes) * CELL_BYTES
+                                                           : frame.len;
+      return bytes == sent || (bytes % CELL_BYTES == BEAT_BYTES && bytes <= sent + BEAT_BYTES);
+    endfunction
+
+    // A copy ended by an underrun before its ingress finished. The rest of
+    // the packet is read and discarded, so its charges return later.
+    function void underrun_copy(int unsigned id, expect_t copy);
+      int unsigned q;
+      q = CLASSES * copy.port + copy.frame.tc;
+      q_enq_pkts[q].lo++;
+      q_enq_pkts[q].hi++;
+      q_enq_bytes[q].hi += copy.frame.len;
+      q_deq_pkts[q].lo++;
+      q_deq_pkts[q].hi++;
+      q_deq_bytes[q].hi += copy.frame.len;
+      if (copy.charged) release_copy(copy);
+      walker.push_back('{tb_cycle, cells_of(copy.frame.len), 1});
     endfunction
 
     function int unsigned location(expect_t entry);
-      return (entry.frame.src << 16) | (port_of(entry.frame.dest) << 8) | entry.frame.tc;
+      return (entry.frame.src << 16) | (entry.port << 8) | entry.frame.tc;
     endfunction
 
     function void unindex(expect_t entry);
       int unsigned where;
+      if (entry.bad || !sig_where.exists(entry.sig)) return;
       where = location(entry);
       foreach (sig_where[entry.sig][w]) begin
         if (sig_where[entry.sig][w] == where) begin
@@ -652,22 +1345,15 @@ package dtm_tb_pkg;
     endfunction
 
     function string explain_unmatched(int unsigned port, logic [63:0] sig, int unsigned bytes);
-      if (seen_sigs.exists(sig)) begin
+      if (seen_sigs.exists(sig) && !sig_where.exists(sig)) begin
         return $sformatf("port %0d delivered a frame twice (%0d bytes)", port, bytes);
       end
       for (int i = 0; i < ports; i++) begin
         for (int e = 0; e < ports; e++) begin
           for (int c = 0; c < CLASSES; c++) begin
             foreach (expected[i][e][c][k]) begin
-              if (expected[i][e][c][k].sig == sig) begin
-                if (e != port) begin
-                  return $sformatf(
-                      "frame %0d for port %0d delivered on port %0d",
-                      expected[i][e][c][k].frame.id,
-                      e,
-                      port
-                  );
-                end
+              if (expected[i][e][c][k].sig == sig && !expected[i][e][c][k].bad) begin
+                if (e != port) continue;
                 return $sformatf(
                     "frame %0d (ingress %0d class %0d) delivered out of order on port %0d",
                     expected[i][e][c][k].frame.id,
@@ -680,8 +1366,15 @@ package dtm_tb_pkg;
           end
         end
       end
-      foreach (stash[id]) begin
-        if (stash[id].sig == sig) return $sformatf("frame %0d delivered before its last beat", id);
+      if (sig_where.exists(sig)) begin
+        return $sformatf("a frame of %0d bytes delivered on port %0d, which is not its target",
+                         bytes, port);
+      end
+      foreach (frames[id]) begin
+        if (frames[id].copies.size() != 0 && frames[id].frame.bytes == bytes) begin
+          return $sformatf("port %0d delivered a frame of %0d bytes before the last beat of frame %0d arrived, or corrupted",
+                           port, bytes, id);
+        end
       end
       return $sformatf(
           "port %0d delivered an unknown or corrupted frame of %0d bytes", port, bytes
@@ -760,14 +1453,15 @@ package dtm_tb_pkg;
       end
     endfunction
 
-    // Store-and-forward: the frame may start on the wire at its last beat
+    // Store-and-forward: the frame may start on the wire at its last beat and
+    // leaves at the line rate of its egress port
     function void ideal_add(int unsigned port, int unsigned len, longint unsigned arrival);
       real start;
       real finish;
       real duration;
       real overlap_start;
       real overlap_end;
-      duration = real'(wire_milli(len)) / rate_milli;
+      duration = real'(wire_milli(len)) / real'(SPEED_MILLI[act.speed[port]]);
       start = (real'(arrival) > ideal_free_at[port]) ? real'(arrival) : ideal_free_at[port];
       finish = start + duration;
       ideal_free_at[port] = finish;
@@ -787,7 +1481,7 @@ package dtm_tb_pkg;
         for (int e = 0; e < ports; e++) begin
           for (int c = 0; c < CLASSES; c++) begin
             while (expected[i][e][c].size() != 0) begin
-              if (expected[i][e][c][0].verdict == VERDICT_ADMIT) begin
+              if (expected[i][e][c][0].verdict == VERDICT_ADMIT && !expected[i][e][c][0].bad) begin
                 fail($sformatf(
                      "frame %0d from port %0d to port %0d class %0d was never delivered",
                      expected[i][e][c][0].frame.id,
@@ -796,7 +1490,7 @@ package dtm_tb_pkg;
                      c
                      ));
               end
-              resolve_dropped(expected[i][e][c].pop_front());
+              resolve_missing(expected[i][e][c].pop_front());
             end
           end
         end

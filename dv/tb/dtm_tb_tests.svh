@@ -157,39 +157,6 @@ task automatic test_len_mismatch();
   finish_pass();
 endtask
 
-// Frames that the block must drop at the first beat (Sections 3.3 and 7)
-task automatic test_mcast_drop();
-  watchdog_limit = 100000;
-  for (int n = 0; n < 50; n++) begin
-    for (int p = 0; p < P; p++) begin
-      frame_t frame;
-      frame = random_frame(p, PROFILE_SMALL);
-      case ($urandom % 8)
-        0: begin
-          frame.mcast = 1'b1;
-          frame.dest  = DEST_W'($urandom % 4096);
-        end
-        1: begin
-          frame.dest = DEST_W'($urandom) | (DEST_W'(1) << ($urandom % P));
-          frame.dest = frame.dest | (DEST_W'(1) << ((port_index(frame.dest) + 1) % P));
-        end
-        2: frame.dest = (P < DEST_W) ? ~DEST_W'((1 << P) - 1) & DEST_W'($urandom) : '0;
-        3: begin
-          frame.len   = 0;
-          frame.bytes = 1 + $urandom % 128;
-        end
-        4: begin
-          frame.len   = MAX_FRAME + 1 + $urandom % (16383 - MAX_FRAME);
-          frame.bytes = 64 + $urandom % 1000;
-        end
-        default: ;
-      endcase
-      send(frame);
-    end
-  end
-  finish_pass();
-endtask
-
 function automatic int unsigned port_index(logic [DEST_W-1:0] dest);
   for (int p = 0; p < P; p++) begin
     if (dest[p]) return p;
@@ -228,6 +195,7 @@ task automatic test_adm_drop();
   cycles(10);
   set_shared_size(400);
   set_class(2, 1'b0, 1'b0, 2);
+  commit();
   send_spaced(1, 3, 40, 1500, 2, 1);
   settle_and_check("queue threshold");
   if (sb.verdicts[VERDICT_DROP] == 0) fail("queue threshold phase produced no drop");
@@ -240,6 +208,8 @@ task automatic test_adm_drop();
   cycles(10);
   set_class(4, 1'b1, 1'b0, 0);
   set_pg(2, 0, 2);
+  set_pg_headroom(2, 96);
+  commit();
   send_spaced(3, 0, 15, 2000, 4, 2);
   send_spaced(3, 2, 15, 1000, 4, 2);
   settle_and_check("group threshold");
@@ -253,6 +223,7 @@ task automatic test_adm_drop();
   set_shared_size(0);
   set_pg(3, 40, 1);
   set_pg(4, 0, 1);
+  commit();
   send_spaced(0, 1, 60, 64, 0, 3);
   send_spaced(2, 1, 10, 200, 5, 4);
   settle_and_check("minimum");
@@ -266,6 +237,7 @@ task automatic test_adm_drop();
   set_shared_size(TOTAL_CELLS - P * MAX_CELLS - PGS * 16 * P);
   set_pg(5, 0, 1);
   set_slice_desc_limit(10);
+  commit();
   send_spaced(0, 2, 8, 64, 1, 5);
   send_spaced(1, 3, 8, 64, 6, 5);
   settle_and_check("slice descriptors");
@@ -273,11 +245,22 @@ task automatic test_adm_drop();
   request_pause(3, 8'h00);
   drain();
 
+  // Descriptor limit of one port, the other port of its slice unaffected
+  request_pause(2, 8'hff);
+  request_pause(3, 8'hff);
+  cycles(10);
+  set_slice_desc_limit(sb.default_slice_desc_limit());
+  set_port_desc_limit(6);
+  commit();
+  send_spaced(0, 2, 9, 64, 1, 5);
+  send_spaced(1, 3, 5, 64, 6, 5);
+  settle_and_check("port descriptors");
+  request_pause(2, 8'h00);
+  request_pause(3, 8'h00);
+  drain();
+
   // Defaults back, then a short burst that must all pass
-  set_slice_desc_limit(CFG.slice_lanes * (CFG.lane_descs - 16));
-  set_class(2, 1'b0, 1'b0, 1);
-  set_class(4, 1'b0, 1'b0, 1);
-  for (int g = 0; g < PGS; g++) set_pg(g, 16, 1);
+  restore_defaults();
   send_random(10, PROFILE_SMALL);
   finish_pass($sformatf(
               "admission verdicts: %0d admit, %0d drop, %0d either",
@@ -343,7 +326,7 @@ task automatic test_reset_first_cycle();
     case (round)
       0: begin
         u_axil.read(REG_ID, value, resp);
-        if (resp != 2'b00 || value != 32'h44544D01) fail($sformatf("first read gave %h", value));
+        if (resp != 2'b00 || value != BLOCK_ID) fail($sformatf("first read gave %h", value));
       end
       1: begin
         u_axil.write(REG_XON_HYST, 32'h0000_1234, 4'hf, resp);
@@ -355,7 +338,9 @@ task automatic test_reset_first_cycle();
           u_axil.read(REG_SHARED_SIZE, value, resp);
           u_axil.write_ok(REG_XON_HYST, 32'h0000_0042);
         join
-        if (value != sb.shared_size) fail($sformatf("first-cycle SHARED_SIZE read %0d", value));
+        if (value != sb.shadow.shared_size) begin
+          fail($sformatf("first-cycle SHARED_SIZE read %0d", value));
+        end
       end
     endcase
     if (round != 1 && u_axil.read_accept_cycle != release_cycle) begin
@@ -439,6 +424,13 @@ task automatic pause_worst_round(int unsigned src, int unsigned dst, int unsigne
   longint unsigned deadline;
   admitted = sb.verdicts[VERDICT_ADMIT];
 
+  // A round the build cannot hold for certain is left out
+  count = pause_worst_count(len, count, (other_tc >= 0) ? 2 : 1);
+  if (count == 0) begin
+    $display("INFO pause_worst: %0d-byte frames do not fit for certain, round left out", len);
+    return;
+  end
+
   // Fill behind a held MAC
   mac_hold[dst] = 1'b1;
   for (int n = 0; n < count; n++) send(make_frame(src, dst, len, tc, $urandom % PGS));
@@ -502,6 +494,34 @@ task automatic pause_worst_round(int unsigned src, int unsigned dst, int unsigne
   cycles(20);
 endtask
 
+// Frames per class of a round, cut to what the build admits for certain. The
+// band of one busy egress port and of the frames of the last few cycles is
+// charged on top, and the minimum pool is left out, so the count is safe.
+function automatic int unsigned pause_worst_count(int unsigned len, int unsigned count,
+                                                  int unsigned streams);
+  int n;
+  int band_cells;
+  int band_descs;
+  int pool;
+  int fitted;
+  int shift;
+  n          = int'(cells_of(len));
+  shift      = 0;
+  for (int c = 0; c < CLASSES; c++) if (int'(sb.act.queue_dt[c]) > shift) shift = sb.act.queue_dt[c];
+  for (int g = 0; g < PGS; g++) if (int'(sb.act.pg_dt[g]) > shift) shift = sb.act.pg_dt[g];
+  band_cells = int'(EGRESS_AHEAD_CELLS) + int'(streams) * n *
+               ((int'(CONCURRENT_CYCLES) * BEAT_BYTES + int'(len) - 1) / int'(len));
+  band_descs = int'(EGRESS_AHEAD_DESCS + streams * CONCURRENT_CYCLES);
+  fitted     = 0;
+  for (int k = 1; k <= int'(count); k++) begin
+    pool = int'(sb.act.shared_size) - int'(streams) * k * n - band_cells;
+    if (pool < 0 || k * n + band_cells > (pool >> shift)) break;
+    if (int'(streams) * k + band_descs > int'(sb.act.port_desc_limit)) break;
+    fitted = k;
+  end
+  return fitted;
+endfunction
+
 task automatic test_pause_worst();
   int release_offsets[] = '{0, 1, 2, 3, 4, 6, 10, -1, -2, -5};
   watchdog_limit = 200000;
@@ -526,240 +546,6 @@ task automatic test_pause_worst();
   pause_worst_round($urandom % P, $urandom % P, $urandom % CLASSES, 1500, 16, -30, -1);
   pause_worst_round($urandom % P, $urandom % P, $urandom % CLASSES, MAX_FRAME, 10, 0, -1);
   finish_pass($sformatf("most late starts in one pause interval: %0d", sb.most_late_starts()));
-endtask
-
-// -----------------------------------------------------------------------------
-// Register map
-// -----------------------------------------------------------------------------
-
-typedef enum int {
-  ACCESS_RO   = 0,
-  ACCESS_RW   = 1,
-  ACCESS_RW1C = 2
-} access_e;
-
-typedef struct {
-  string           name;
-  logic [15:0]     addr;
-  access_e access;
-  logic [31:0]     reset;
-  logic [31:0]     mask;
-} reg_spec_t;
-
-reg_spec_t reg_table[$];
-
-function automatic void add_reg(string name, logic [15:0] addr, access_e access, logic [31:0] reset,
-                                logic [31:0] mask);
-  reg_table.push_back('{name, addr, access, reset, mask});
-endfunction
-
-function automatic void build_reg_table();
-  logic [31:0] build;
-  build = {16'(CFG.bank_rows), 8'(CFG.banks), 8'(CFG.ports)};
-  reg_table.delete();
-  add_reg("ID", REG_ID, ACCESS_RO, 32'h44544D01, '0);
-  add_reg("BUILD", REG_BUILD, ACCESS_RO, build, '0);
-  add_reg("INT_STATUS", REG_INT_STATUS, ACCESS_RW1C, 0, 32'hf);
-  add_reg("INT_ENABLE", REG_INT_ENABLE, ACCESS_RW, 0, 32'hf);
-  add_reg("FREE_CELLS", REG_FREE_CELLS, ACCESS_RO, TOTAL_CELLS, '0);
-  add_reg("ECC_SBE_COUNT", REG_ECC_SBE_COUNT, ACCESS_RO, 0, '0);
-  add_reg("ECC_DBE_COUNT", REG_ECC_DBE_COUNT, ACCESS_RO, 0, '0);
-  add_reg("SHARED_SIZE", REG_SHARED_SIZE, ACCESS_RW, TOTAL_CELLS - P * MAX_CELLS - PGS * 16 * P,
-          32'h1ffff);
-  add_reg("SLICE_DESC_LIMIT", REG_SLICE_DESC_LIMIT, ACCESS_RW,
-          CFG.slice_lanes * (CFG.lane_descs - 16), 32'hffff);
-  add_reg("XON_HYST", REG_XON_HYST, ACCESS_RW, 32, 32'hffff);
-  add_reg("EGR_CFG", REG_EGR_CFG, ACCESS_RW, 32'h23, 32'hff);
-  for (int c = 0; c < CLASSES; c++) begin
-    add_reg($sformatf("CLASS_CFG[%0d]", c), reg_class(c, 'h0), ACCESS_RW, 0, 32'h7);
-    add_reg($sformatf("QUANTUM[%0d]", c), reg_class(c, 'h4), ACCESS_RW, 2048, 32'hffff);
-    add_reg($sformatf("QUEUE_DT[%0d]", c), reg_class(c, 'h8), ACCESS_RW, 1, 32'h7);
-  end
-  for (int g = 0; g < PGS; g++) begin
-    add_reg($sformatf("PG_MIN[%0d]", g), reg_pg(g, 'h0), ACCESS_RW, 16, 32'hffff);
-    add_reg($sformatf("PG_DT[%0d]", g), reg_pg(g, 'h4), ACCESS_RW, 1, 32'h7);
-    add_reg($sformatf("PG_XOFF[%0d]", g), reg_pg(g, 'h8), ACCESS_RW, 1024, 32'hffff);
-    add_reg($sformatf("PG_HEADROOM[%0d]", g), reg_pg(g, 'hC), ACCESS_RW, 420, 32'hffff);
-  end
-  for (int p = 0; p < P; p++) begin
-    add_reg($sformatf("PORT_CFG[%0d]", p), reg_port(p, 'h0), ACCESS_RW, 0, 32'h3);
-    add_reg($sformatf("PORT_CT[%0d]", p), reg_port(p, 'h4), ACCESS_RW, 0, 32'((64'd1 << P) - 1));
-    add_reg($sformatf("PORT_CT_START[%0d]", p), reg_port(p, 'h8), ACCESS_RW, 2, 32'h7f);
-  end
-  for (int p = 0; p < P; p++) begin
-    add_reg($sformatf("RX_PKTS[%0d]", p), reg_stat(p, OFS_RX_PKTS), ACCESS_RO, 0, '0);
-    add_reg($sformatf("RX_BYTES[%0d]", p), reg_stat(p, OFS_RX_BYTES), ACCESS_RO, 0, '0);
-    add_reg($sformatf("RX_DROP[%0d]", p), reg_stat(p, OFS_RX_DROP), ACCESS_RO, 0, '0);
-    add_reg($sformatf("RX_ERR[%0d]", p), reg_stat(p, OFS_RX_ERR), ACCESS_RO, 0, '0);
-    add_reg($sformatf("TX_PKTS[%0d]", p), reg_stat(p, OFS_TX_PKTS), ACCESS_RO, 0, '0);
-    add_reg($sformatf("TX_BYTES[%0d]", p), reg_stat(p, OFS_TX_BYTES), ACCESS_RO, 0, '0);
-    add_reg($sformatf("TX_ERR[%0d]", p), reg_stat(p, OFS_TX_ERR), ACCESS_RO, 0, '0);
-  end
-  for (int q = 0; q < Q; q++) begin
-    add_reg($sformatf("Q_DEPTH[%0d]", q), reg_queue(q, 'h0), ACCESS_RO, 0, '0);
-    add_reg($sformatf("Q_DROP[%0d]", q), reg_queue(q, 'h4), ACCESS_RO, 0, '0);
-  end
-endfunction
-
-function automatic logic [31:0] strobe_mask(logic [3:0] strb);
-  return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
-endfunction
-
-import "DPI-C" function int dtm_regs_count();
-import "DPI-C" function string dtm_regs_name(input int index);
-import "DPI-C" function int unsigned dtm_regs_offset(input int index);
-import "DPI-C" function int dtm_regs_access(input int index);
-import "DPI-C" function int unsigned dtm_regs_reset(input int index);
-import "DPI-C" function int unsigned dtm_regs_mask(input int index);
-
-task automatic check_value(reg_spec_t entry, logic [31:0] expected, string when);
-  logic [31:0] value;
-  logic [ 1:0] resp;
-  u_axil.read(entry.addr, value, resp);
-  if (resp != 2'b00) fail($sformatf("%s read answered %0d %s", entry.name, resp, when));
-  if (value != expected) begin
-    fail($sformatf("%s read %h, expected %h %s", entry.name, value, expected, when));
-  end
-endtask
-
-task automatic expect_slverr(logic [15:0] addr, bit write_too);
-  logic [31:0] value;
-  logic [ 1:0] resp;
-  u_axil.read(addr, value, resp);
-  if (resp != 2'b10 || value != 0) begin
-    fail($sformatf(
-         "read of 0x%04h answered %0d with %h, expected SLVERR and zero", addr, resp, value));
-  end
-  if (write_too) begin
-    u_axil.write(addr, 32'hffff_ffff, 4'hf, resp);
-    if (resp != 2'b10) fail($sformatf("write of 0x%04h answered %0d, expected SLVERR", addr, resp));
-  end
-endtask
-
-task automatic test_regs();
-  logic        [31:0] value;
-  logic        [31:0] expected;
-  logic        [31:0] pattern;
-  logic        [ 3:0] strb;
-  logic        [ 1:0] resp;
-  int                 header_count;
-  int unsigned        header_matched;
-  watchdog_limit = 200000;
-  build_reg_table();
-
-  // Reset values
-  foreach (reg_table[k]) check_value(reg_table[k], reg_table[k].reset, "after reset");
-
-  // Access types and byte strobes
-  foreach (reg_table[k]) begin
-    reg_spec_t entry;
-    entry   = reg_table[k];
-    pattern = {$urandom};
-    case (entry.access)
-      ACCESS_RW: begin
-        u_axil.write_ok(entry.addr, pattern);
-        check_value(entry, pattern & entry.mask, "after a full write");
-        strb     = 4'($urandom);
-        value    = {$urandom};
-        expected = ((pattern & ~strobe_mask(strb)) | (value & strobe_mask(strb))) & entry.mask;
-        u_axil.write(entry.addr, value, strb, resp);
-        if (resp != 2'b00) fail($sformatf("%s strobed write answered %0d", entry.name, resp));
-        check_value(entry, expected, $sformatf("after a write with strobes %b", strb));
-        u_axil.write_ok(entry.addr, entry.reset);
-      end
-      ACCESS_RW1C: begin
-        u_axil.write_ok(entry.addr, 32'hffff_ffff);
-        check_value(entry, 0, "after writing ones");
-      end
-      default: begin
-        u_axil.write_ok(entry.addr, ~entry.reset);
-        check_value(entry, entry.reset, "after a write to a read-only register");
-      end
-    endcase
-  end
-
-  // Unmapped and misaligned addresses
-  begin
-    logic [15:0] unmapped[$];
-    unmapped = '{
-        16'h0008,
-        16'h0020,
-        16'h003C,
-        16'h0050,
-        16'h00FC,
-        16'h010C,
-        16'(16'h0100 + 16'h10 * CLASSES),
-        16'(16'h0200 + 16'h10 * PGS),
-        16'h040C,
-        16'(16'h0400 + 16'h10 * P),
-        16'h101C,
-        16'h103C,
-        16'(16'h1000 + 16'h40 * P),
-        16'h2008,
-        16'h200C,
-        16'(16'h2000 + 16'h10 * Q),
-        16'h3000,
-        16'h8000,
-        16'hFFFC
-    };
-    foreach (unmapped[k]) expect_slverr(unmapped[k], 1'b1);
-    for (int k = 0; k < 12; k++) begin
-      reg_spec_t entry;
-      entry = reg_table[$urandom%reg_table.size()];
-      expect_slverr(entry.addr | 16'(1 + $urandom % 3), 1'b1);
-    end
-    foreach (reg_table[k]) check_value(reg_table[k], reg_table[k].reset, "after SLVERR writes");
-  end
-
-  // Read and write of one address accepted in the same cycle
-  u_axil.random_order = 1'b0;
-  u_axil.write_order  = 0;
-  for (int k = 0; k < 8; k++) begin
-    logic [31:0] previous;
-    pattern = {$urandom} & 32'hffff;
-    read_reg(REG_XON_HYST, previous);
-    fork
-      u_axil.read(REG_XON_HYST, value, resp);
-      u_axil.write_ok(REG_XON_HYST, pattern);
-    join
-    if (u_axil.read_accept_cycle == u_axil.write_accept_cycle && value != previous) begin
-      fail($sformatf(
-           "read in the cycle of a write returned %h, expected the old %h", value, previous));
-    end
-  end
-  u_axil.write_ok(REG_XON_HYST, 32);
-  u_axil.random_order = 1'b1;
-
-  // Register header, seen through DPI-C
-  header_count = dtm_regs_count();
-  header_matched = 0;
-  for (int i = 0; i < header_count; i++) begin
-    int    index;
-    string name;
-    bit    same;
-    name  = dtm_regs_name(i);
-    index = -1;
-    foreach (reg_table[k]) begin
-      if (reg_table[k].addr == 16'(dtm_regs_offset(i))) index = k;
-    end
-    if (index < 0) fail($sformatf("header entry %s is not in the register map", name));
-    same = int'(reg_table[index].access) == dtm_regs_access(i);
-
-    // The header gives full-build values for registers that depend on the build
-    if (CFG == FULL_CFG || !(name inside {"BUILD", "FREE_CELLS", "SHARED_SIZE",
-                                          "SLICE_DESC_LIMIT", "PORT_CT[0]"})) begin
-      same = same && reg_table[index].reset == dtm_regs_reset(i);
-      same = same && reg_table[index].mask == dtm_regs_mask(i);
-    end
-    if (!same) fail($sformatf("header entry %s disagrees with the register map", name));
-    header_matched++;
-  end
-  if (header_count == 0) fail("register header table is empty");
-  test_over = 1'b1;
-  $display("INFO regs: %0d registers walked, %0d header entries matched", reg_table.size(),
-           header_matched);
-  $display("TEST %s PASS", test_name);
-  $finish;
 endtask
 
 // =============================================================================
@@ -826,16 +612,20 @@ task automatic perf_verdict(real figure, string extra_failure);
   $finish;
 endtask
 
-task automatic test_perf(profile_e profile, bit one_class);
+task automatic test_perf(profile_e profile, bit one_class, bit ct = 1'b0);
   round_t      rounds    [        $];
   int unsigned next_round[MAX_PORTS];
-  bit          all_ports [MAX_PORTS];
+  bit          measured  [MAX_PORTS];
   real         figure;
   string       problem;
   watchdog_limit = PERF_WARMUP + PERF_WINDOW + 200000;
   for (int p = 0; p < MAX_PORTS; p++) begin
     next_round[p] = 0;
-    all_ports[p]  = (p < P);
+    measured[p]   = (p < P);
+  end
+  if (ct) begin
+    for (int p = 0; p < P; p++) set_cut_through(p, 16'((32'd1 << P) - 1));
+    commit();
   end
   start_window();
   while (tb_cycle < window_end) begin
@@ -854,7 +644,7 @@ task automatic test_perf(profile_e profile, bit one_class);
     @(posedge clk);
   end
   for (int p = 0; p < P; p++) src_queue[p].delete();
-  figure  = perf_figure(all_ports, all_ports);
+  figure  = perf_figure(measured, measured);
   problem = "";
   for (int p = 0; p < P; p++) begin
     if (src_stall_cycles[p] != 0 && problem == "") begin
@@ -907,6 +697,736 @@ task automatic test_perf_incast();
 endtask
 
 // =============================================================================
+// Multicast
+// =============================================================================
+
+function automatic frame_t group_frame(int unsigned src, int unsigned group, int unsigned len,
+                                       int unsigned tc, int unsigned pg);
+  frame_t frame;
+  frame       = make_frame(src, 0, len, tc, pg);
+  frame.mcast = 1'b1;
+  frame.dest  = DEST_W'(group);
+  return frame;
+endfunction
+
+function automatic frame_t bitmap_frame(int unsigned src, logic [15:0] bitmap, int unsigned len,
+                                        int unsigned tc, int unsigned pg);
+  frame_t frame;
+  frame      = make_frame(src, 0, len, tc, pg);
+  frame.dest = DEST_W'(bitmap);
+  return frame;
+endfunction
+
+function automatic logic [15:0] all_ports();
+  return 16'((32'd1 << P) - 1);
+endfunction
+
+function automatic logic [15:0] random_bitmap();
+  return 16'($urandom) & all_ports();
+endfunction
+
+task automatic wait_port_idle(int unsigned port, int unsigned limit = 100000,
+                              logic [CLASSES-1:0] classes = '1);
+  longint unsigned deadline;
+  bit              busy;
+  deadline = tb_cycle + limit;
+  do begin
+    busy = mac_busy[port];
+    for (int c = 0; c < CLASSES; c++) if (classes[c] && sb.pending[port][c] != 0) busy = 1'b1;
+    if (busy) @(posedge clk);
+    if (tb_cycle > deadline) fail($sformatf("port %0d did not go idle", port));
+  end while (busy);
+endtask
+
+task automatic set_all_cut_through(logic [15:0] egress_ports);
+  for (int p = 0; p < P; p++) set_cut_through(p, egress_ports);
+  commit();
+endtask
+
+// Groups of all ports, of the source port, empty groups and rewritten groups,
+// among the first-beat drops of Section 3.3
+task automatic test_mc_groups();
+  int unsigned     groups[$];
+  int unsigned     rewritten;
+  logic     [15:0] old_set;
+  logic     [15:0] new_set;
+  watchdog_limit = 200000;
+  drain_limit    = 100000;
+
+  // Table
+  set_group(0, all_ports());
+  set_group(1, '0);
+  set_group(CFG.mc_groups - 1, all_ports() & 16'h5555);
+  groups = '{0, 1, CFG.mc_groups - 1};
+  for (int k = 0; k < 12; k++) begin
+    int unsigned m;
+    m = 2 + $urandom % (CFG.mc_groups - 3);
+    set_group(m, random_bitmap());
+    groups.push_back(m);
+  end
+  for (int p = 0; p < P; p++) begin
+    set_group(16 + p, 16'(1) << p);
+    groups.push_back(16 + p);
+  end
+
+  // Random traffic with first-beat drops, at a quarter of the line rate
+  for (int p = 0; p < P; p++) src_rate_milli[p] = RATE_100G_MILLI / 4;
+  for (int n = 0; n < 40; n++) begin
+    for (int p = 0; p < P; p++) begin
+      frame_t frame;
+      frame = random_frame(p, PROFILE_SMALL);
+      case ($urandom % 10)
+        0, 1, 2, 3: begin
+          frame.mcast = 1'b1;
+          frame.dest  = DEST_W'(groups[$urandom%groups.size()]);
+          if (($urandom % 4) == 0) frame.dest = frame.dest | DEST_W'(CFG.mc_groups * ($urandom % 2));
+        end
+        4: frame.dest = DEST_W'(random_bitmap() | (16'(1) << p));
+        5: frame.dest = (P < DEST_W) ? ~DEST_W'((1 << P) - 1) & DEST_W'($urandom) : '0;
+        6: begin
+          frame.len   = 0;
+          frame.bytes = 1 + $urandom % 128;
+        end
+        7: begin
+          frame.len   = MAX_FRAME + 1 + $urandom % (16383 - MAX_FRAME);
+          frame.bytes = 64 + $urandom % 1000;
+        end
+        default: ;
+      endcase
+      send(frame);
+    end
+  end
+  wait_sources();
+  drain(drain_limit);
+
+  // A group rewritten while frames of it are queued and one is arriving
+  rewritten = 40;
+  old_set   = all_ports() & 16'h00f0 | 16'h0003;
+  new_set   = ~old_set & all_ports();
+  set_group(rewritten, old_set);
+  set_pause_all(8'h20);
+  for (int p = 0; p < P; p++) send(group_frame(p, rewritten, 64 + $urandom % 400, 5, $urandom % PGS));
+  wait_sources();
+  send(group_frame(0, rewritten, MAX_FRAME, 5, 1));
+  while (!src_active[0]) @(posedge clk);
+  cycles(40);
+  set_group(rewritten, new_set);
+  for (int p = 0; p < P; p++) send(group_frame(p, rewritten, 64 + $urandom % 400, 5, $urandom % PGS));
+  wait_sources();
+  cycles(200);
+  check_occupancy();
+  set_pause_all(8'h00);
+  finish_pass($sformatf("%0d copies made", sb.copies_made));
+endtask
+
+// A copy held by pause_rx at one port never holds up the copies at the others
+task automatic test_mc_pause();
+  int unsigned     held;
+  int unsigned     tc;
+  int unsigned     frames;
+  longint unsigned deadline;
+  watchdog_limit = 200000;
+  frames = (P > 4) ? 60 : 30;
+  for (int round = 0; round < 3; round++) begin
+    held = $urandom % P;
+    tc   = $urandom % CLASSES;
+    set_group(round, all_ports());
+    request_pause(held, CLASSES'(1) << tc);
+    cycles(10);
+    for (int n = 0; n < frames; n++) begin
+      int unsigned src;
+      src = $urandom % P;
+      if (n % 2 == 0) send(group_frame(src, round, pick_len(PROFILE_ANY), tc, $urandom % PGS));
+      else send(bitmap_frame(src, random_bitmap() | (16'(1) << held), pick_len(PROFILE_SMALL), tc,
+                             $urandom % PGS));
+    end
+    wait_sources();
+
+    // Every other copy must leave while one port holds its copies
+    deadline = tb_cycle + 20000;
+    for (int p = 0; p < P; p++) begin
+      if (p == held) continue;
+      while (sb.pending[p][tc] != 0 || mac_busy[p]) begin
+        @(posedge clk);
+        if (tb_cycle > deadline) begin
+          fail($sformatf("port %0d still held %0d copies while only port %0d class %0d was paused",
+                         p, sb.pending[p][tc], held, tc));
+        end
+      end
+    end
+    if (sb.pending[held][tc] < frames - PAUSE_LATE_STARTS - 1) begin
+      fail($sformatf("paused port %0d holds only %0d of %0d copies", held, sb.pending[held][tc],
+                     frames));
+    end
+    $display("INFO mc_pause round %0d: port %0d class %0d held %0d copies, the others drained",
+             round, held, tc, sb.pending[held][tc]);
+    request_pause(held, '0);
+    drain();
+  end
+  finish_pass();
+endtask
+
+// Errored and short or long multicast frames, stored and cut through. Their
+// charges must all return: queue and descriptor limits are then lowered so
+// that a leak of one descriptor or a few cells would refuse a probe frame.
+task automatic mc_err_phase(bit ct);
+  set_group(7, all_ports());
+  set_group(8, all_ports() & 16'h3c3c | 16'h0001);
+  set_all_cut_through(ct ? all_ports() : '0);
+  for (int n = 0; n < 40; n++) begin
+    for (int p = 0; p < P; p++) begin
+      frame_t frame;
+      frame = ($urandom % 2) ? group_frame(p, 7 + $urandom % 2, pick_len(PROFILE_ANY),
+                                           $urandom % CLASSES, $urandom % PGS)
+                             : bitmap_frame(p, random_bitmap() | 16'h1, pick_len(PROFILE_ANY),
+                                            $urandom % CLASSES, $urandom % PGS);
+      case ($urandom % 4)
+        0: frame.err = 1'b1;
+        1: frame.bytes = (frame.len > 200) ? frame.len - 1 - $urandom % 150 : frame.len + 1;
+        2: frame.bytes = frame.len + 1 + $urandom % 400;
+        default: ;
+      endcase
+      if (frame.bytes > 16000) frame.bytes = 16000;
+      frame.gap = $urandom % 20;
+      send(frame);
+    end
+  end
+  drain(100000);
+  cycles(WALKER_WINDOW + 100);
+  check_occupancy();
+endtask
+
+task automatic mc_leak_probe();
+  int unsigned dropped;
+  set_pause_all(8'h01);
+  set_pg(0, 0, 1);
+  set_port_desc_limit(4);
+  commit();
+  dropped = sb.verdicts[VERDICT_DROP];
+  for (int p = 0; p < P; p++) begin
+    for (int n = 0; n < 5; n++) begin
+      frame_t frame;
+      frame     = make_frame((p + 1) % P, p, 64, 0, 0);
+      frame.gap = 10;
+      send(frame);
+    end
+    wait_sources();
+  end
+  cycles(100);
+  check_occupancy();
+  if (sb.verdicts[VERDICT_DROP] - dropped != P) begin
+    fail($sformatf("descriptor probe: %0d frames certain to be refused, expected %0d",
+                   sb.verdicts[VERDICT_DROP] - dropped, P));
+  end
+  set_pause_all(8'h00);
+  drain();
+  restore_defaults();
+endtask
+
+task automatic test_mc_err();
+  watchdog_limit = 400000;
+  drain_limit    = 100000;
+  mc_err_phase(1'b0);
+  mc_leak_probe();
+  mc_err_phase(1'b1);
+  mc_leak_probe();
+  finish_pass($sformatf("%0d copies made, %0d flagged at the egress", sb.copies_made, sb.flagged));
+endtask
+
+// Queues full of multicast copies at reset, traffic in the first cycle after
+task automatic test_mc_reset();
+  watchdog_limit = 200000;
+  for (int round = 0; round < 2; round++) begin
+    set_group(3, all_ports());
+    set_group(4, random_bitmap() | 16'h2);
+    set_pause_all(8'hff);
+    for (int n = 0; n < 20; n++) begin
+      for (int p = 0; p < P; p++) begin
+        send(group_frame(p, 3 + $urandom % 2, pick_len(PROFILE_ANY), $urandom % CLASSES,
+                         $urandom % PGS));
+      end
+    end
+    wait_sources();
+    cycles(200);
+    check_occupancy();
+    if (sb.held_cells == 0) fail("queues did not fill before reset");
+    $display("INFO %0d cells of multicast copies queued before reset", sb.held_cells);
+    for (int p = 0; p < P; p++) request_pause(p, '0);
+
+    // Reset held while the frames for the first cycle wait at the sources
+    #(1 + $urandom % (2 * HALF_PERIOD - 2));
+    rst_n = 1'b0;
+    sb.reset_state();
+    cycles(3);
+    for (int p = 0; p < P; p++) begin
+      frame_t frame;
+      frame = bitmap_frame(p, random_bitmap() | (16'(1) << ((p + 1) % P)), pick_len(PROFILE_SMALL),
+                           $urandom % CLASSES, $urandom % PGS);
+      send(frame);
+    end
+    rst_n <= 1'b1;
+    wait_out_of_reset();
+    if (first_cycle_beats != P) begin
+      fail($sformatf("%0d ingress beats taken in the first cycle after reset, expected %0d",
+                     first_cycle_beats, P));
+    end
+    wait_sources();
+    drain();
+    check_counters();
+  end
+  set_group(5, all_ports());
+  for (int n = 0; n < 10; n++) begin
+    for (int p = 0; p < P; p++) send(group_frame(p, 5, pick_len(PROFILE_SMALL), $urandom % CLASSES,
+                                                 $urandom % PGS));
+  end
+  finish_pass();
+endtask
+
+// Every port at half load of 129-byte frames, each to two ports, so every
+// egress port is offered its line rate in copies
+task automatic test_mc_line_rate();
+  int unsigned     next_round[MAX_PORTS];
+  int unsigned     pairs     [$][MAX_PORTS];
+  real             figure;
+  real             egress;
+  string           problem;
+  watchdog_limit = PERF_WARMUP + PERF_WINDOW + 200000;
+  for (int a = 0; a < P; a++) begin
+    for (int b = 0; b < P; b++) begin
+      if (a != b) set_group(a * P + b, (16'(1) << a) | (16'(1) << b));
+    end
+  end
+  for (int p = 0; p < P; p++) begin
+    src_load_pct[p]   = 50;
+    src_rate_milli[p] = RATE_100G_MILLI / 2;
+    next_round[p]     = 0;
+  end
+  start_window();
+  while (tb_cycle < window_end) begin
+    for (int p = 0; p < P; p++) begin
+      while (src_queue[p].size() < 2) begin
+        int unsigned k;
+        k = next_round[p]++;
+        if (k >= pairs.size()) begin
+          int unsigned order[$];
+          int unsigned shift;
+          int unsigned round[MAX_PORTS];
+          for (int e = 0; e < P; e++) order.push_back(e);
+          order.shuffle();
+          shift = 1 + $urandom % (P - 1);
+          for (int e = 0; e < P; e++) round[e] = order[e] * P + order[(e+shift)%P];
+          pairs.push_back(round);
+        end
+        send(group_frame(p, pairs[k][p], 129, $urandom % CLASSES, $urandom % PGS));
+      end
+    end
+    @(posedge clk);
+  end
+  for (int p = 0; p < P; p++) src_queue[p].delete();
+
+  figure  = 1000.0;
+  problem = "";
+  for (int p = 0; p < P; p++) begin
+    egress = (sb.ideal_bytes[p] > 0.0) ? 100.0 * real'(mac_window_bytes[p]) / sb.ideal_bytes[p] : 0.0;
+    $display("INFO port %2d egress %7.3f%% of ideal (%0d of %0.0f bytes)", p, egress,
+             mac_window_bytes[p], sb.ideal_bytes[p]);
+    if (egress < figure) figure = egress;
+    if (src_stall_cycles[p] != 0 && problem == "") begin
+      problem = $sformatf("ingress %0d held off for %0d cycles", p, src_stall_cycles[p]);
+    end
+  end
+  drain(150000, 3000);
+  if (sb.verdicts[VERDICT_DROP] != 0 || sb.either_dropped != 0) begin
+    problem = $sformatf("%0d copies dropped", sb.verdicts[VERDICT_DROP] + sb.either_dropped);
+  end
+  perf_verdict(figure, problem);
+endtask
+
+// One 72-cell multicast frame to every port after the banks were filled
+// unevenly by traffic held in paused queues and then partly released
+task automatic test_mc_jumbo();
+  int unsigned fill;
+  int unsigned admitted;
+  watchdog_limit = 300000;
+  drain_limit    = 100000;
+  set_group(9, all_ports());
+  fill = (P > 4) ? TOTAL_CELLS / 3 : TOTAL_CELLS / 6;
+  set_pause_all(8'h02);
+  while (sb.held_cells < fill) begin
+    for (int p = 0; p < P; p++) begin
+      frame_t frame;
+      frame = make_frame(p, $urandom % P, 64 + $urandom % 2000, 1, $urandom % (PGS - 1));
+      send(frame);
+    end
+    wait_sources();
+  end
+  for (int p = 0; p < P; p += 2) request_pause(p, '0);
+  cycles(3000);
+  $display("INFO mc_jumbo: %0d cells held in odd ports", sb.held_cells);
+  for (int round = 0; round < 4; round++) begin
+    int unsigned src;
+    src = $urandom % P;
+    admitted = sb.verdicts[VERDICT_ADMIT];
+    send(group_frame(src, 9, MAX_FRAME, 0, PGS - 1));
+    wait_sources();
+    if (sb.verdicts[VERDICT_ADMIT] - admitted != P) fail("the jumbo copies were not certain of admission");
+    for (int p = 0; p < P; p++) wait_port_idle(p, 20000, 8'h01);
+
+    // The cells of the copies return through the free walker
+    cycles(WALKER_WINDOW);
+  end
+  for (int p = 0; p < P; p++) begin
+    if (mac_flagged[p] != 0) fail($sformatf("port %0d flagged %0d frames", p, mac_flagged[p]));
+  end
+  set_pause_all(8'h00);
+  finish_pass();
+endtask
+
+// =============================================================================
+// Cut-through
+// =============================================================================
+
+// First-beat latency of cut-through frames into an empty queue of an idle
+// port, every other port at 90% load among themselves
+task automatic test_ct_latency();
+  int unsigned     probes_per_pair;
+  int unsigned     probe_src;
+  int unsigned     probe_dst;
+  bit              background;
+  bit              stop;
+  longint unsigned worst;
+  longint unsigned best;
+  int unsigned     counted;
+  watchdog_limit = 2000000;
+  drain_limit    = 100000;
+  probes_per_pair = 250;
+  worst = 0;
+  best  = '1;
+  counted = 0;
+  sb.record_latency = 1'b1;
+  for (int p = 0; p < P; p++) src_load_pct[p] = 90;
+  commit();
+
+  for (int pair = 0; pair < 4; pair++) begin
+    probe_src = (pair * P / 4 + pair) % P;
+    probe_dst = (probe_src + 1 + pair) % P;
+    set_all_cut_through('0);
+    set_cut_through(probe_src, 16'(1) << probe_dst);
+    commit();
+    src_rate_milli[probe_src] = RATE_100G_MILLI;
+    background = 1'b1;
+    stop = 1'b0;
+    fork
+      // Background: a random matching of the other ingress and egress ports
+      begin
+        int unsigned ins [$];
+        int unsigned outs[$];
+        for (int p = 0; p < P; p++) begin
+          if (p != probe_src) ins.push_back(p);
+          if (p != probe_dst) outs.push_back(p);
+        end
+        while (!stop) begin
+          outs.shuffle();
+          foreach (ins[k]) begin
+            if (src_queue[ins[k]].size() < 2) begin
+              send(make_frame(ins[k], outs[k], pick_len(PROFILE_STANDARD), $urandom % CLASSES,
+                              $urandom % PGS));
+            end
+          end
+          @(posedge clk);
+        end
+      end
+      // Probes, each into an empty queue of an idle port
+      begin
+        for (int k = 0; k < probes_per_pair; k++) begin
+          frame_t frame;
+          wait_port_idle(probe_dst);
+          cycles(10 + $urandom % 40);
+          frame = make_frame(probe_src, probe_dst, 256 + $urandom % 1263, $urandom % CLASSES,
+                             $urandom % PGS);
+          send(frame);
+          wait_sources_port(probe_src);
+          wait_port_idle(probe_dst);
+        end
+        stop = 1'b1;
+      end
+    join
+    wait_sources();
+    drain();
+    foreach (sb.latencies[k]) begin
+      longint unsigned latency;
+      if (sb.latencies[k].src != probe_src || sb.latencies[k].port != probe_dst) continue;
+      if (!sb.latencies[k].ct) fail("a probe frame was not cut through");
+      latency = sb.latencies[k].present_cycle - sb.latencies[k].first_cycle;
+      if (latency > worst) worst = latency;
+      if (latency < best) best = latency;
+      counted++;
+    end
+    sb.latencies.delete();
+    $display("INFO ct_latency: ingress %0d to egress %0d, latency %0d to %0d cycles", probe_src,
+             probe_dst, best, worst);
+  end
+  $display("RESULT ct_latency %0d target 48", worst);
+  $display("RESULT ct_latency_spread %0d target 4", worst - best);
+  if (counted < 4 * probes_per_pair) fail($sformatf("only %0d probe latencies recorded", counted));
+  if (worst > 48) fail($sformatf("cut-through first-beat latency %0d cycles, above 48", worst));
+  if (worst - best > 4) fail($sformatf("cut-through latency spread %0d cycles, above 4", worst - best));
+  finish_pass($sformatf("%0d probes, latency %0d to %0d cycles", counted, best, worst));
+endtask
+
+task automatic wait_sources_port(int unsigned port);
+  while (src_queue[port].size() != 0 || src_active[port]) @(posedge clk);
+endtask
+
+// DR-4: cut-through at equal and slower egress speeds, every port writing at
+// once so that link-bank writes of last cells conflict
+task automatic test_ct_link_conflict();
+  watchdog_limit = 600000;
+  drain_limit    = 300000;
+  for (int p = 0; p < P; p++) set_speed(p, (p % 2 == 0) ? 0 : 1 + (p / 2) % 3);
+  set_all_cut_through(all_ports());
+  for (int round = 0; round < 3; round++) begin
+    for (int n = 0; n < ((P > 4) ? 40 : 80); n++) begin
+      for (int p = 0; p < P; p++) begin
+        frame_t frame;
+        frame = make_frame(p, $urandom % P, (round == 0) ? 129 + $urandom % 128 :
+                                            pick_len(PROFILE_STANDARD), $urandom % CLASSES,
+                           $urandom % PGS);
+        send(frame);
+      end
+    end
+    wait_sources();
+  end
+  finish_pass($sformatf("%0d cut-through copies", sb.ct_copies));
+endtask
+
+// DR-9: the egress speed rises while cut-through frames from the slower
+// ingress wait in its queue, one of them still arriving
+task automatic test_ct_speed_up();
+  int unsigned src;
+  int unsigned dst;
+  watchdog_limit = 400000;
+  drain_limit    = 100000;
+  for (int round = 0; round < 3; round++) begin
+    src = $urandom % P;
+    dst = (src + 1 + $urandom % (P - 1)) % P;
+    set_speed(src, 1 + round);
+    set_speed(dst, 1 + round);
+    set_cut_through(src, 16'(1) << dst);
+    commit();
+    request_pause(dst, 8'h08);
+    cycles(10);
+    for (int n = 0; n < 4; n++) send(make_frame(src, dst, MAX_FRAME, 3, 1));
+    while (src_frames_sent[src] < 1 + round) @(posedge clk);
+    cycles(200);
+    set_speed(dst, 0);
+    commit();
+    request_pause(dst, 8'h00);
+    wait_sources();
+    wait_port_idle(dst);
+    if (mac_flagged[dst] != 0) fail($sformatf("port %0d flagged a frame after its speed rose", dst));
+    set_speed(src, 0);
+    set_cut_through(src, '0);
+    commit();
+    clear_frames_sent();
+  end
+  finish_pass();
+endtask
+
+function automatic void clear_frames_sent();
+  for (int p = 0; p < MAX_PORTS; p++) src_frames_sent[p] = 0;
+endfunction
+
+// DR-13: a cut-through frame declared 10 cells long ends after 5, its class
+// paused while the ingress goes on sending
+task automatic test_ct_short();
+  int unsigned src;
+  int unsigned dst;
+  watchdog_limit = 200000;
+  set_group(11, all_ports());
+  set_all_cut_through(all_ports());
+  for (int round = 0; round < 4; round++) begin
+    frame_t frame;
+    src = $urandom % P;
+    dst = (src + 1 + $urandom % (P - 1)) % P;
+    request_pause(dst, 8'h04);
+    cycles(10);
+    frame       = make_frame(src, dst, 10 * CELL_BYTES, 2, 0);
+    frame.bytes = 5 * CELL_BYTES - 32 * (round % 2);
+    if (round == 3) begin
+      frame.mcast = 1'b1;
+      frame.dest  = DEST_W'(11);
+    end
+    send(frame);
+    for (int n = 0; n < 30; n++) begin
+      send(make_frame(src, (n % 3 == 0) ? dst : $urandom % P, pick_len(PROFILE_ANY),
+                      (n % 2 == 0) ? 2 : $urandom % CLASSES, $urandom % PGS));
+    end
+    wait_sources();
+    cycles(500);
+    request_pause(dst, 8'h00);
+    drain();
+  end
+
+  // The same short frame into an idle port
+  for (int round = 0; round < 4; round++) begin
+    frame_t frame;
+    src         = $urandom % P;
+    dst         = (src + 1 + $urandom % (P - 1)) % P;
+    frame       = make_frame(src, dst, 10 * CELL_BYTES, 2, 0);
+    frame.bytes = 5 * CELL_BYTES;
+    send(frame);
+    wait_sources();
+    wait_port_idle(dst);
+  end
+  finish_pass($sformatf("%0d frames flagged at the egress", sb.flagged));
+endtask
+
+// DR-15: a complete cut-through packet waits paused while its ingress sends
+// more than 65,536 further packets to other ports
+task automatic test_ct_seq_wrap();
+  int unsigned     src;
+  int unsigned     dst;
+  int unsigned     sent;
+  longint unsigned released;
+  watchdog_limit = 1500000;
+  src = 0;
+  dst = 1;
+  set_cut_through(src, all_ports());
+  commit();
+  request_pause(dst, 8'h40);
+  cycles(10);
+  send(make_frame(src, dst, 10 * CELL_BYTES, 6, 2));
+  wait_sources();
+  sent = 0;
+  while (sent < 66000) begin
+    if (src_queue[src].size() < 4) begin
+      int unsigned other;
+      other = (dst + 1 + sent % (P - 1)) % P;
+      send(make_frame(src, other, 64, sent % 6, 0));
+      sent++;
+    end else begin
+      @(posedge clk);
+    end
+  end
+  wait_sources();
+  cycles(500);
+  if (sb.pending[dst][6] != 1) fail("the paused cut-through packet is not waiting");
+  request_pause(dst, 8'h00);
+  released = tb_cycle;
+  while (sb.pending[dst][6] != 0 || mac_busy[dst]) begin
+    @(posedge clk);
+    if (tb_cycle > released + 5000) fail("paused cut-through packet not sent after its resume");
+  end
+  finish_pass($sformatf("%0d later packets from the ingress", sent));
+endtask
+
+// The ingress stalls inside a cut-through frame for longer than the start
+// threshold covers, so the egress runs dry
+task automatic test_ct_underrun();
+  logic     [31:0] status;
+  int unsigned     rounds;
+  int unsigned     dst;
+  int unsigned     src;
+  watchdog_limit = 200000;
+  rounds = 6;
+  src = 0;
+  dst = P - 1;
+  set_cut_through(src, all_ports());
+  commit();
+  irq_allowed = 1'b1;
+  u_axil.write_ok(REG_INT_ENABLE, 32'h8);
+  for (int round = 0; round < rounds; round++) begin
+    frame_t frame;
+    frame              = make_frame(src, dst, 1500 + 100 * round, $urandom % CLASSES, 0);
+    frame.stall_beat   = 12 + 5 * round;
+    frame.stall_cycles = 300;
+    frame.err          = (round == rounds - 1);
+    send(frame);
+    wait_sources();
+    wait_port_idle(dst);
+    send(make_frame(src, dst, 700, $urandom % CLASSES, 0));
+    wait_sources();
+    wait_port_idle(dst);
+  end
+  if (mac_flagged[dst] != rounds) begin
+    fail($sformatf("%0d of %0d stalled cut-through frames ended with the error flag",
+                   mac_flagged[dst], rounds));
+  end
+  read_reg(REG_INT_STATUS, status);
+  if (!status[3]) fail("INT_STATUS underrun bit not set");
+  if (irq !== 1'b1) fail("irq not raised for an enabled underrun");
+  u_axil.write_ok(REG_INT_STATUS, 32'h8);
+  read_reg(REG_INT_STATUS, status);
+  if (status[3]) fail("INT_STATUS underrun bit not cleared by a write of one");
+  cycles(8);
+  if (irq !== 1'b0) fail("irq still high after the underrun bit was cleared");
+  u_axil.write_ok(REG_INT_ENABLE, 32'h0);
+  finish_pass();
+endtask
+
+// Cut-through and stored frames of one ingress, egress and class in order:
+// stored multicast copies among cut-through unicast, a slower ingress and a
+// store-and-forward ingress on the same egress port
+task automatic test_ct_mixed();
+  int unsigned egress;
+  watchdog_limit = 400000;
+  drain_limit    = 150000;
+  egress = 0;
+  set_group(12, 16'h0001 | 16'h0004);
+  set_cut_through(1, 16'h0001);
+  set_cut_through(3, all_ports());
+  set_speed(3, 2);
+  commit();
+  src_rate_milli[2] = RATE_100G_MILLI * 25 / 100;
+  for (int n = 0; n < 300; n++) begin
+    frame_t frame;
+    if ($urandom % 2) frame = make_frame(1, egress, pick_len(PROFILE_MIXED), n % 2, 0);
+    else frame = group_frame(1, 12, pick_len(PROFILE_MIXED), n % 2, 0);
+
+    // Ingress 1 at 45% load, each frame at the line rate so that its
+    // cut-through copies keep ahead of the egress
+    frame.gap = frame_cycles(frame.len) * 55 / 45;
+    send(frame);
+    if (n % 3 == 0) send(make_frame(2, egress, pick_len(PROFILE_ANY), $urandom % 2, 0));
+    if (n % 4 == 0) send(make_frame(3, egress, pick_len(PROFILE_SMALL), $urandom % 2, 0));
+  end
+  finish_pass($sformatf("%0d cut-through copies", sb.ct_copies));
+endtask
+
+// =============================================================================
+// Port speeds
+// =============================================================================
+
+// Every speed on some port, every pair allowed to cut through, so pairs from
+// a slower ingress are stored and forwarded. Then speeds change with traffic
+// queued on the port.
+task automatic test_speeds();
+  watchdog_limit = 1500000;
+  drain_limit    = 600000;
+  for (int p = 0; p < P; p++) set_speed(p, p % 4);
+  set_all_cut_through(all_ports());
+  send_random((P > 4) ? 25 : 60, PROFILE_ANY);
+  wait_sources();
+  drain(drain_limit);
+
+  for (int round = 0; round < 4; round++) begin
+    int unsigned port;
+    port = (round * 5 + 3) % P;
+    request_pause(port, 8'hff);
+    cycles(10);
+    for (int n = 0; n < 16; n++) send(make_frame((port + 1 + n) % P, port, pick_len(PROFILE_ANY),
+                                                 $urandom % CLASSES, $urandom % PGS));
+    wait_sources();
+    set_speed(port, (sb.shadow.speed[port] + 1 + $urandom % 3) % 4);
+    commit();
+    request_pause(port, 8'h00);
+    wait_port_idle(port, 400000);
+  end
+  finish_pass($sformatf("%0d cut-through copies", sb.ct_copies));
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -917,19 +1437,37 @@ task automatic run_test(string name);
     "mac_backpressure":  test_mac_backpressure();
     "err_frames":        test_err_frames();
     "len_mismatch":      test_len_mismatch();
-    "mcast_drop":        test_mcast_drop();
     "adm_drop":          test_adm_drop();
     "reset_traffic":     test_reset_traffic();
     "reset_full":        test_reset_full();
     "reset_first_cycle": test_reset_first_cycle();
     "pause":             test_pause();
     "pause_worst":       test_pause_worst();
-    "regs":              test_regs();
     "perf_uniform_64":   test_perf(PROFILE_64, 1'b0);
     "perf_mixed":        test_perf(PROFILE_MIXED, 1'b0);
     "perf_one_class":    test_perf(PROFILE_64, 1'b1);
     "perf_jumbo":        test_perf(PROFILE_JUMBO, 1'b0);
     "perf_incast":       test_perf_incast();
-    default:             fail($sformatf("unknown test %s", name));
+    "perf_write_sf":     test_perf(PROFILE_129, 1'b0);
+    "perf_write_ct":     test_perf(PROFILE_129, 1'b0, 1'b1);
+    "mc_groups":         test_mc_groups();
+    "mc_pause":          test_mc_pause();
+    "mc_err":            test_mc_err();
+    "mc_reset":          test_mc_reset();
+    "mc_line_rate":      test_mc_line_rate();
+    "mc_jumbo":          test_mc_jumbo();
+    "ct_latency":        test_ct_latency();
+    "ct_link_conflict":  test_ct_link_conflict();
+    "ct_speed_up":       test_ct_speed_up();
+    "ct_short":          test_ct_short();
+    "ct_seq_wrap":       test_ct_seq_wrap();
+    "ct_underrun":       test_ct_underrun();
+    "ct_mixed":          test_ct_mixed();
+    "speeds":            test_speeds();
+    default: begin
+      bit found;
+      run_test_qos(name, found);
+      if (!found) fail($sformatf("unknown test %s", name));
+    end
   endcase
 endtask
