@@ -5,10 +5,12 @@
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
+STA       ?= sta
+ASAP7_LIB ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 BUILD     ?= build
 JOBS      ?= $(shell nproc)
 
-UNITS     := distributor admission qm_slice read_sched
+UNITS     := distributor admission qm_slice read_sched free_walker mc_refcount
 
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
              --unroll-count 8 --unroll-stmts 64 --timescale 1ps/1ps \
@@ -18,11 +20,15 @@ SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 RTL_SRC   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 TB_SRC    := $(wildcard dv/tb/* dv/unit/*/* sw/*.h)
 
-.PHONY: all lint elab test sim clean ci
+.PHONY: all lint elab test sim clean ci synth
 
 all: lint elab test
 
-ci: lint elab test mutants
+# The builds run side by side with three compile jobs each, then the
+# simulations and mutants use every core
+ci:
+	$(MAKE) -j4 JOBS=3 lint elab sim
+	$(MAKE) test mutants
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on both builds
@@ -56,12 +62,17 @@ $(BUILD)/tb/Vdtm_tb: $(RTL_SRC) $(TB_SRC)
 	$(VERILATOR) $(SIM_FLAGS) -f rtl/dtm_full.f -f dv/tb/tb.f --top-module dtm_tb \
 	  -Mdir $(BUILD)/tb -o Vdtm_tb
 
+$(BUILD)/tb_reduced/Vdtm_tb: $(RTL_SRC) $(TB_SRC)
+	mkdir -p $(BUILD)/tb_reduced
+	$(VERILATOR) $(SIM_FLAGS) +define+DTM_TB_REDUCED -f rtl/dtm_full.f -f dv/tb/tb.f \
+	  --top-module dtm_tb -Mdir $(BUILD)/tb_reduced -o Vdtm_tb
+
 $(BUILD)/unit_%/Vtb: $(RTL_SRC) $(TB_SRC)
 	mkdir -p $(BUILD)/unit_$*
 	$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
 	  -Mdir $(BUILD)/unit_$* -o Vtb
 
-sim: $(BUILD)/tb/Vdtm_tb $(foreach unit,$(UNITS),$(BUILD)/unit_$(unit)/Vtb)
+sim: $(BUILD)/tb/Vdtm_tb $(BUILD)/tb_reduced/Vdtm_tb $(foreach unit,$(UNITS),$(BUILD)/unit_$(unit)/Vtb)
 
 test: sim
 	dv/run_tests.sh dv/tests.list $(BUILD) $(JOBS)
@@ -76,3 +87,21 @@ clean:
 .PHONY: mutants
 mutants:
 	dv/mutants/run.sh
+
+# -----------------------------------------------------------------------------
+# Synthesis: full build on ASAP7, timed at the slow corner
+# -----------------------------------------------------------------------------
+
+SYN_CELLS := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+             SIMPLE_RVT_SS_nldm_211120
+
+synth:
+	mkdir -p $(BUILD)/syn/lib
+	for cells in $(SYN_CELLS); do \
+	  gunzip -c $(ASAP7_LIB)/asap7sc7p5t_$$cells.lib.gz > $(BUILD)/syn/lib/asap7sc7p5t_$$cells.lib; \
+	done
+	cp $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(BUILD)/syn/lib/
+	SYN_BUILD=$(BUILD)/syn SYN_FILES=rtl/dtm_full.f SYN_TOP=dtm_top TMPDIR=/tmp \
+	  $(YOSYS) -q -l $(BUILD)/syn/synth.log -c syn/synth.tcl
+	SYN_BUILD=$(BUILD)/syn SYN_TOP=dtm_top $(STA) -no_init -exit syn/sta.tcl
+	syn/summary.sh $(BUILD)/syn
