@@ -11,7 +11,8 @@ count=${1:-30}
 seed=${2:-1}
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
-next=$(( $(grep -c '^M' "$table" 2>/dev/null || true) + 1 ))
+last=$(grep -o '^M[0-9]*' "$table" | tr -d M | sort -n | tail -1)
+next=$(( 10#${last:-0} + 1 ))
 
 # Unit sources, without the package, types, wrappers and top levels
 units=$(ls rtl/dtm_*.sv | grep -Ev 'dtm_(pkg|top|top_reduced|ram_1r1w|fifo|skid|rr_arb|reset_sync)\.sv')
@@ -57,6 +58,8 @@ pick() {
           *admission*)   test='unit_admission_*' ;;
           *qm_* | *desc_pool*) test='unit_qm_slice_*' ;;
           *read_sched*)  test='unit_read_sched_*' ;;
+          *free_walker* | *link_memory*) test='unit_free_walker_*' ;;
+          *mc_refcount*) test='unit_mc_refcount_*' ;;
         esac
         printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t\t\n' "$next" "$class" "$file" "$line" \
           "$(sed 's/^ *//' <<<"$text")" "$(sed 's/^ *//' <<<"$new")" "$test"
