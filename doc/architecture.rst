@@ -50,7 +50,7 @@ Field                       Full build  Reduced build
 ``bank_rows``               2,048       256
 ``mc_groups``               4,096       256
 ``slice_lanes``             8           8
-``lane_descs``              1,024       64
+``lane_descs``              2,048       64
 ==========================  ==========  ============
 
 Fixed sizes are constants of ``dtm_pkg``: a beat of 32 bytes, a cell of four
@@ -93,8 +93,8 @@ They are fixed, and every unit relies on them.
 ===================================  ========================================================
 Event                                Consequence
 ===================================  ========================================================
-First beat accepted at ``t``         ``hdr_valid`` at ``t+1``, ``adm_req_valid`` at ``t+3``,
-                                     ``adm_rsp_valid`` at ``t+7``
+First beat accepted at ``t``         ``hdr_valid`` at ``t+1``, ``adm_req_valid`` at ``t+3`` or
+                                     ``t+4``, ``adm_rsp_valid`` at ``t+7`` or ``t+8``
 Write grant (``wr_gnt``) at ``t``    ``bank_wr`` and ``link_wr`` at ``t``. The buffer samples
                                      the port's ``cell_data`` at ``t``. The row is written in
                                      ``t+2`` and the pointer in ``t`` or ``t+1``. The cell
@@ -128,122 +128,412 @@ Arrays are unpacked and indexed by port, bank, slice or lane. In the tables,
 The ingress takes frames from its AXI4-Stream port, asks for an admission
 decision at the first beat, assembles admitted beats into cells, writes them
 through the distributor, links them into a chain and enqueues the packet into
-its ordered enqueue stream after its last cell is committed.
+its ordered enqueue stream. A store-and-forward packet is enqueued when its
+last cell is committed and a cut-through packet when its first cell is
+committed. The ports are listed in the table below.
 
 ============================  ====  ================== ==================================================
 Port                          Dir   Type               Function
 ============================  ====  ================== ==================================================
 ``s_axis_*``                  in    see interface      AXI4-Stream slave of the port
 ``hdr_valid``, ``hdr``        out   ``hdr_req_t``      reg. One per frame, the cycle after its first beat
-``adm_rsp_valid``,            in    ``adm_rsp_t``      Decision, one per ``hdr_valid``, in order, exactly
-``adm_rsp``                                            6 cycles after it
+``adm_rsp_valid``,            in    ``adm_rsp_t``      Decision, one per ``hdr_valid``, in order, 6 or 7
+``adm_rsp``                                            cycles after it and never more than
+                                                       ``ADM_LAT_MAX`` (8)
 ``wr_req_valid``, ``wr_req``  out   ``wr_req_t``       reg. Head cell wants a row. Held until granted
 ``cell_data``                 out   ``cell_t``         reg. Head cell data and tag, stable while requested
 ``wr_gnt_valid``,             in    ``cell_id_t``      Grant of one row for the head cell
 ``wr_gnt_cell``
-``progress``                  out   ``progress_t``     reg. Cut-through progress of the current packet
+``progress``                  out   ``progress_t``     reg. Packet being written and its committed cells
 ``enq_valid``, ``enq_req``,   out,  ``enq_req_t``      Enqueue stream toward the replicator
 ``enq_ready``                 in
 ``walk_valid``,               out,  ``walk_job_t``     Discard job toward the free walker
 ``walk_job``, ``walk_ready``  in
 ``charge_ret``                out   ``charge_ret_t``   reg. Returns to admission
 ``rx_event``                  out   ``port_event_t``   reg. Frame received, per frame at its last beat
-``cfg``                       in    ``rt_cfg_t``       Run-time configuration
+``cfg``                       in    ``rt_cfg_t``       Run-time configuration (not read)
 ============================  ====  ================== ==================================================
 
-The sideband is captured at the first beat and sent as ``hdr``. Beats wait in a
-staging buffer of at least 16 beats until their frame's decision arrives, so
-``s_axis_tready`` stays high at back-to-back 64-byte frames. A dropped frame's
-beats are popped and discarded at one per cycle. An admitted frame's beats are
-packed four to a cell (the last cell partial, unused bytes undefined). Cells
-wait in a cell queue of at least 2 cells for their grant.
+The sideband is captured at the first beat and sent as ``hdr``. Beats wait in
+a staging buffer of 16 beats until their frame's decision arrives. Decisions
+are queued in order as they come, so a latency that varies from frame to frame
+is absorbed, and ``s_axis_tready`` stays high at back-to-back 64-byte frames
+with the longest decision latency. A dropped frame's beats are popped and
+discarded. An admitted frame's beats are packed four to a cell (the last cell
+partial, unused bytes undefined), up to two beats per cycle, and cells wait in
+a cell queue of 2 cells for their grant.
 
-A write request carries the previous cell of the same packet (``prev``) when
-there is one, so the distributor can write that cell's next-cell pointer with
-the grant. The ingress never requests more cells than ``n = ceil(len/128)``.
-A frame longer than ``len`` is cut at ``n`` cells and treated as errored.
+A cell is built in the cycle its final beat leaves staging, so its tag holds
+everything known at that beat. The error flag and byte count of a frame's last
+beat therefore always reach the tag of the last cell, also when that beat is
+the one that completes the cell.
 
-At the last beat the ingress knows the frame's outcome:
+The write request carries the fields below. The distributor copies
+``first``, ``last``, ``mcast`` and ``copies`` into ``bank_wr`` with the grant.
 
-* good: when its last cell has been granted, one ``enq_req`` with the
-  descriptor (``head`` the first cell, ``cells`` the cells written, ``len``,
-  ``src``, ``pg``, ``tc``, ``ecn`` from the decision, ``seq`` its sequence
-  number) and the decision's target mask. If it wrote fewer cells than
-  reserved, a ``charge_ret`` with ``buf_cells`` = ``queue_cells`` = reserved
-  less written and ``desc`` = 0;
-* errored (``err``, byte count differs from ``len``, or cut): no enqueue. If
-  any cell was written, a ``walk_job`` for the written cells. A ``charge_ret``
-  with ``buf_cells`` = reserved less written, ``queue_cells`` = reserved and
-  ``desc`` = 1.
+==============  ======================================================================
+Field           Value
+==============  ======================================================================
+``prev_valid``  Set for every cell but the first of a packet
+``prev``        The previous cell of the packet, whose next-cell pointer is written
+                with the grant
+``first``       First cell of the packet
+``last``        Last cell written for the packet, also the last written cell of a
+                frame that was cut or ended short
+``mcast``       The decision admitted more than one target
+``copies``      Number of admitted targets
+==============  ======================================================================
 
-The sequence number counts admitted frames of the port. ``progress`` gives
-the sequence number of the packet whose cells are being written, the number of
-its cells committed and whether its last cell is committed.
+The ingress never requests more cells than ``n = ceil(len/128)``, the
+reservation. A frame longer than ``len`` is cut at ``n`` cells and treated as
+errored. A cell takes its place at the head of the request only when the
+enqueue or walk job it will cause has room in its 2-entry FIFO, so a grant
+never waits on a downstream handshake.
 
-4.2 Multicast replicator (``dtm_replicator``)
----------------------------------------------
+The enqueue request holds the descriptor and the admitted targets. Its fields
+depend on the mode of the frame, which comes with the decision
+(``adm_rsp.ct``), as listed below.
 
-The replicator resolves targets and keeps one ordered enqueue stream per
-ingress port. The group table, reference counts and copy completions are not
-built, and a multicast frame or a bitmap with more than one bit gets an empty
-target set plus ``mcast`` = 1 in its admission request.
+==============  ===================================  ===================================
+Field           Store-and-forward                    Cut-through
+==============  ===================================  ===================================
+Enqueued        With the grant of the last cell      With the grant of the first cell
+``head``        First cell                           First cell
+``cells``       Cells written                        Cells reserved
+``len``         Declared length                      Declared length
+``mcast``       More than one admitted target        More than one admitted target
+``ct``          0                                    1
+``ecn``         From the decision                    From the decision
+==============  ===================================  ===================================
+
+Because both modes enqueue with a grant and cells are granted in order, the
+enqueue stream of a port keeps the arrival order of its frames. A frame is
+errored when ``err`` is set on its last beat, its byte count differs from
+``len`` or it is cut. Its last written cell carries ``tag.last`` and
+``tag.err``. The end of a frame is handled as follows:
+
+* store-and-forward, good: enqueued. If fewer cells were written than reserved,
+  a ``charge_ret`` with ``buf_cells`` = ``queue_cells`` = reserved less written
+  and ``desc`` = 0;
+* store-and-forward, errored: not enqueued. A ``walk_job`` for the written
+  cells and a ``charge_ret`` with ``buf_cells`` = reserved less written,
+  ``queue_cells`` = reserved and ``desc`` = 1, for every admitted target;
+* cut-through, good or errored: already enqueued, so no walk job. Any unused
+  reservation is returned as for a good stored frame, with ``desc`` = 0.
+
+``progress`` names the packet whose cells are being written by its packet ID
+(``head``), with the number of its cells committed and whether its last cell
+is committed. It is loaded in the cycle of each grant, so it shows a commit from
+the following cycle, and it holds until the next packet's first cell is
+granted. ``valid`` is set by the first grant after reset.
+
+4.2 Multicast replicator (``dtm_replicator``, ``dtm_replicator_pair``)
+-----------------------------------------------------------------------
+
+The replicator resolves the target set of every header, decides whether the
+frame is cut through, and keeps one ordered enqueue stream per ingress port.
+A header with ``mcast`` = 0 takes its ``dest`` bitmap masked to the ``P``
+ports. A header with ``mcast`` = 1 reads the group table entry named by
+``dest`` bits ``GroupW-1:0``, so index bits above the table size are ignored.
+The ports are listed below.
 
 ==============================  ====  ===============  ==================================================
 Port                            Dir   Type             Function
 ==============================  ====  ===============  ==================================================
 ``hdr_valid[P]``, ``hdr[P]``    in    ``hdr_req_t``    Headers from the ingresses
-``adm_req_valid[P]``,           out   ``adm_req_t``    reg. Exactly 2 cycles after ``hdr_valid``.
-``adm_req[P]``                                         ``targets`` = bitmap masked to ``P`` ports;
-                                                       ``bad_len`` when ``len`` is 0 or above 9,216
+``adm_req_valid[P]``,           out   ``adm_req_t``    reg. 2 or 3 cycles after ``hdr_valid``, in order
+``adm_req[P]``                                         per port. ``targets`` = the resolved target set,
+                                                       ``mcast`` = more than one target, ``ct`` = cut
+                                                       through, ``bad_len`` when ``len`` is 0 or above
+                                                       9,216
 ``enq_valid[P]``,               in,   ``enq_req_t``    Enqueue streams from the ingresses. ``enq_ready``
-``enq_req[P]``,                 out                    is high while the stream FIFO (at least 4 deep)
-``enq_ready[P]``                                       has room
+``enq_req[P]``,                 out                    is high while the stream FIFO (4 deep) has room
+``enq_ready[P]``
 ``stream_valid[P]``,            out   ``enq_req_t``    reg. Head of each stream with the targets whose
 ``stream_head[P]``                                     copies are still to be accepted
 ``stream_ack[P]``               in    ``port_mask_t``  Copies accepted this cycle, one bit per target
                                                        port, from the slices
-``cfg``                         in    ``rt_cfg_t``     Run-time configuration
+``gt_req_valid``, ``gt_req``    in    ``gt_req_t``     Group table write or read from control
+``gt_rsp_valid``, ``gt_rsp``    out   ``port_mask_t``  reg. Entry read, 3 cycles after the read request
+``cfg``                         in    ``rt_cfg_t``     ``pair_ct`` and ``port_speed``
 ==============================  ====  ===============  ==================================================
 
-A stream's head stays until every copy has been acknowledged. Its remaining
-target mask is updated in the cycle after an acknowledgement, so a slice
-never sees a copy it has acknowledged.
+The group table holds ``mc_groups`` entries of ``P`` bits. It is kept in
+``P/2 + 1`` replicas behind ``dtm_ram_1r1w``. Replica ``k`` serves the headers
+of ports ``2k`` and ``2k+1`` (one ``dtm_replicator_pair`` each), and the last
+replica serves control reads only, because header reads can use every cycle
+of the pair replicas at the 64-byte frame rate. A write from control is
+registered and goes to every replica in the next cycle, in parallel with any
+header read. The cycles of a table access are given in the table below,
+counted from the cycle of ``gt_req_valid``.
 
-4.3 Admission (``dtm_admission``)
----------------------------------
+==================================  ====================================================
+Access at ``t``                     Effect
+==================================  ====================================================
+Write                               Entry written at the end of ``t+1``. Header reads
+                                    issued from ``t+2`` on return the new entry
+Read                                ``gt_rsp_valid`` and ``gt_rsp`` at ``t+3``. A read
+                                    issued in the cycle after a write of the same entry
+                                    returns the new entry
+==================================  ====================================================
 
-Admission implements Section 6 of the interface specification with 16
-parallel deciders, one per ingress port.
+Each pair replica gives one read per cycle. A header with ``mcast`` = 1 reads
+in the cycle of its ``hdr_valid`` (fast, request 2 cycles later) or in the next
+cycle (slow, request 3 cycles later). Headers that need no read are resolved
+in the same pipeline. The read slot is assigned by these rules:
+
+#. a slow read reserved in the previous cycle has the slot;
+#. a port whose previous header is still in its first stage and slow keeps
+   its new header slow, so its requests stay in order;
+#. when both ports of the pair want the fast slot, or both want the slow slot
+   of the next cycle, a preference bit of the pair picks one and then flips.
+
+With headers of one port at least 2 cycles apart, as in back-to-back 64-byte
+frames, every header is served in one of its two cycles. A group header can
+find no slot only when a port of the pair sends a group frame of one beat (32
+bytes or less) with the next frame right behind it. Such a header is sent to
+admission with an empty target set and is dropped as ``DROP_EMPTY``.
+
+A frame is cut through when its target set is not empty and every target
+``p`` has ``pair_ct[src][p]`` set and ``port_speed[src] <= port_speed[p]``.
+This table of pairs is registered from ``cfg`` every cycle, so a header uses
+the settings of the cycle in which its first beat was accepted.
+
+A stream's head stays until every copy has been acknowledged, whatever the
+number of targets, and a target equal to the ingress port is handled like
+any other. The remaining target mask is updated in the cycle after an
+acknowledgement, so a slice never sees a copy it has acknowledged.
+
+4.2.1 Reference counts (``dtm_mc_refcount``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dtm_mc_refcount`` counts the copies of every multicast packet still to be
+read and sends the packet to the free walker after the last one. The count of
+a packet is held at its packet ID, in one ``dtm_ram_1r1w`` per bank of
+``Rows`` words of ``PortW + 1`` bits (5 bits in the full build). Its ports are
+listed below.
 
 =============================  ====  ================  ==================================================
 Port                           Dir   Type              Function
 =============================  ====  ================  ==================================================
-``adm_req_valid[P]``,          in    ``adm_req_t``     Requests from the replicator
-``adm_req[P]``
+``bank_wr[Banks]``             in    ``bank_wr_t``     With ``valid``, ``first`` and ``mcast``, sets the
+                                                       count of ``row`` to ``copies``
+``mc_done_valid[P]``,          in,   ``walk_job_t``    A copy has read its last cell. ``mc_done_ready``
+``mc_done[P]``,                out                     is room in a 2-entry input FIFO and does not
+``mc_done_ready[P]``                                   depend on ``mc_done_valid``
+``rel_valid[Banks]``,          out,  ``walk_job_t``    Release job of a packet whose count reached
+``rel_job[Banks]``,            in                      zero, on the bank of its packet ID, held until
+``rel_ready[Banks]``                                   ``rel_ready``, from a 4-entry FIFO
+=============================  ====  ================  ==================================================
+
+A count is set only from ``bank_wr`` and is never initialised otherwise. A
+set always names a freshly allocated row, so it never meets a decrement of
+the same row.
+
+Each bank runs one decrement per cycle through three stages: choice, RAM read
+and write back. In the choice stage the bank picks one input head of its bank
+round robin, and takes with it every other input head that names the same
+packet ID, so completions of one packet from many ports in one cycle cost one
+decrement of their number. The heads are compared pairwise ahead of the
+choice. In the write-back stage the new count is written and, when it is
+zero, the job of the chosen completion is pushed into the bank's release
+FIFO. A read issued in the cycle of a write to the same row returns the old
+count, so the written count is passed to the next decrement of the bank
+instead of the RAM output.
+
+A set has the write port of its bank. A decrement in the write-back stage in
+that cycle, or while the release FIFO is full, waits with its count in flops
+and holds the stages behind it. The cycles of one packet are given in the
+table below.
+
+==========================================  =============================================
+Event at ``t``                              Consequence
+==========================================  =============================================
+Set on ``bank_wr``                          Count written at the end of ``t``
+Last completion taken (``mc_done_valid``    Release job on ``rel_valid`` at ``t+4`` at the
+and ``mc_done_ready``)                      earliest
+==========================================  =============================================
+
+The unit keeps up with every port completing one copy every 3 cycles when
+packet IDs are spread over the banks, and with all ports completing copies of
+one packet in the same cycle. A bank whose packets are completed by many
+ports at once serves one packet per cycle and holds the other completions at
+their inputs.
+
+The assertions check that a set names a row without a live count and carries
+2 to ``P`` copies, that no decrement reaches a row without a live count or
+takes a count below zero, that a count is released once per set, that a set
+never names the row in the write-back stage, and the valid and ready rules
+of ``mc_done`` and ``rel_job``. A simulation-only bit per row marks the
+counts that are live.
+
+4.3 Admission (``dtm_admission``)
+---------------------------------
+
+Admission implements Section 6 of the interface specification. It has one
+decider per ingress port (``dtm_admission_decider``), one counter block
+(``dtm_admission_counters``), one WRED block (``dtm_admission_wred``) and one
+flow-control block (``dtm_admission_xoff``). Its ports are listed below.
+
+=============================  ====  ================  ==================================================
+Port                           Dir   Type              Function
+=============================  ====  ================  ==================================================
+``adm_req_valid[P]``,          in    ``adm_req_t``     Requests from the replicator. ``src`` must equal
+``adm_req[P]``                                         the port index
 ``adm_rsp_valid[P]``,          out   ``adm_rsp_t``     reg. Exactly 4 cycles after the request.
-``adm_rsp[P]``                                         ``targets`` = the admitted targets
+``adm_rsp[P]``                                         ``targets`` = the admitted targets, ``ecn`` = the
+                                                       frame's mark, ``ct`` copied from the request
 ``release_cell[Banks]``        in    ``release_t``     One freed or read cell per bank and cycle
-``charge_ret[P]``              in    ``charge_ret_t``  Returns from the ingresses
+``charge_ret[P]``              in    ``charge_ret_t``  Returns from the ingresses, ``src`` equal to the
+                                                       port index
 ``deq_valid[P]``               in    logic             A descriptor left a queue of port ``p``
-``drop_event[P]``              out   ``drop_event_t``  reg. One per dropped frame, with reason
+``adm_event[P]``               out   ``adm_event_t``   reg. One per decided frame, in the cycle of its
+                                                       response
 ``queue_cells[Queues]``        out   ``CellCountW``    reg. Per-queue cell counters
-``xoff``                       out   ``[P][8]``        reg. Held low (not built)
+``pg_usage[P][8]``             out   ``pg_usage_t``    reg. ``used`` = minimum, shared and headroom use
+                                                       of the group, ``headroom`` = its headroom use
+``shared_used_total``          out   ``CellCountW``    reg. ``shared_total``
+``xoff[P]``                    out   ``[8]``           reg. ``xoff_tx`` of each group
 ``cfg``                        in    ``rt_cfg_t``      Run-time configuration
 =============================  ====  ================  ==================================================
 
-A drop with reason ``DROP_LENGTH``, ``DROP_EMPTY`` or ``DROP_MCAST`` is
-decided from the request alone. An admitted frame charges ``cells`` to its
-group (minimum or shared), to every target queue, and one descriptor to every
-target port's slice. A ``release_cell`` with ``buf_cell`` returns one cell to the
-group of ``src`` and ``pg``, shared use first. A ``release_cell`` with ``queue_cell``
-returns one cell to queue ``8 dst + tc``. A ``charge_ret`` returns
-``buf_cells`` to the group, ``queue_cells`` to every target queue and, with
-``desc``, one descriptor to every target slice. ``deq_valid[p]`` returns one
-descriptor to the slice of port ``p``. Counters are updated from all sources
-with a pipeline of at most 2 cycles.
+4.3.1 Decision
+~~~~~~~~~~~~~~
+
+A request accepted at ``t`` waits in the decider for three cycles and is
+decided in ``t+3`` against the counters of that cycle. The response, the
+admission event and the charge toward the counters are registered together
+and appear at ``t+4``. The decision applies the rules of the specification
+in order: minimum, shared pool, headroom for lossless frames, drop. A frame
+whose length is bad or whose target set is empty is dropped from the request
+alone, with ``DROP_LENGTH`` or ``DROP_EMPTY`` and an empty ``refused`` mask.
+
+A lossy frame in the shared pool is checked per target port ``p`` against
+``queue_cells[8p+c]``, the slice and port descriptor limits and WRED. The
+admitted mask is the set of targets that pass every check, so a copy refused
+by one queue does not drop the others, and a frame with no target left is
+dropped. The reason in ``adm_event`` is ``DROP_QUEUE`` when any refused
+target failed its queue threshold, otherwise ``DROP_DESC`` when any failed a
+descriptor limit, otherwise ``DROP_WRED``. The masks ``refused_desc`` and
+``refused_wred`` name the targets refused by a descriptor limit or by WRED,
+so the queue counters count every target under its own first failed check. A lossy frame that fails the shared test is refused
+at every target with ``DROP_SHARED``, and a lossless frame whose headroom is
+full with ``DROP_LOSSLESS``. ``adm_rsp.reason`` is ``DROP_NONE`` for an
+admitted frame, also when some of its targets were refused.
+
+The charge names the pool (minimum, shared or headroom), the group, the
+class, the admitted targets and the cell count. A multicast frame charges its
+group once, and each admitted target its queue, its slice and its port.
+
+4.3.2 Counters
+~~~~~~~~~~~~~~
+
+The counters are updated in two stages. Stage A forms the sum of every
+event for each counter: a group takes the charge and end-of-packet return of
+its own ingress port and the bank releases that name it, a queue, port or
+slice takes terms from all 16 deciders, all 16 ingress returns and all
+banks. Stage B adds the sums to the counters. For a group, the returns are
+credited to headroom first, then to shared use, then to the minimum, after
+the admits of the same cycle. The three candidate results are summed in
+parallel and one is chosen by the signs of the first two, so stage B holds
+one carry chain. The slice counter is kept as its own register and always
+equals the sum of its two port counters.
+
+The lags seen by a decision are given below.
+
+=============================================  ========================================
+Event                                          First decision that sees it
+=============================================  ========================================
+Decision in cycle ``d``                        Decision in ``d+3`` (group, queue and
+                                               descriptor counters and thresholds)
+Release, return or dequeue in cycle ``r``      ``r+2`` for the counters, ``r+4`` for the
+                                               dynamic thresholds
+Register change in cycle ``k``                 ``k+2``, all fields together
+=============================================  ========================================
+
+The dynamic thresholds ``free >> PG_DT[g]`` and ``free >> QUEUE_DT[c]`` are
+registered from the pool total, which adds the shared admits of the last two
+cycles to the sum of the group counters, so that admits reach the thresholds
+as early as the counters. The total reported on ``shared_used_total`` is the
+sum of the group counters alone, so admits and returns reach it with the same
+lag of 3 cycles.
+
+The admission registers are copied twice in the unit. The counter block
+registers its thresholds from the first copy, and the deciders read the
+second, which keeps every decision on one configuration.
+
+4.3.3 WRED and ECN
+~~~~~~~~~~~~~~~~~~
+
+The averages are kept in flops, ``CellCountW + 8`` bits per queue. A sweep
+visits queue ``k mod 8P`` in cycle ``k`` after reset over three stages: it
+samples ``queue_cells`` and the old average, forms
+``(queue_cells << 8 - avg) >>> WRED_WEIGHT`` with an arithmetic shift, and
+writes the sum back. Consecutive stages hold different queues, so no bypass
+is needed.
+
+Every queue has its WRED state computed in two stages every cycle. The first
+compares the integer part of the average with ``WRED_MIN`` and ``WRED_MAX`` of
+its class and registers the excess over ``WRED_MIN``. The second multiplies the
+excess by ``WRED_SLOPE`` and saturates the product at 65,535. When both the
+excess and the slope are 256 or more the product saturates anyway, so each
+queue needs only an 8 x 16 multiplier. A class whose ``WRED_MAX`` is 0 passes.
+
+Each decider draws its 16-bit number from a 32-bit Galois LFSR (polynomial
+``x^32 + x^22 + x^2 + x + 1``) that advances 16 steps every cycle from a seed
+that differs per port. A target whose queue is between the thresholds is
+refused when the number is below the probability, or, with ECN enabled for
+the class, admitted and marked. The frame's mark is the OR over its
+admitted targets.
+
+4.3.4 XOFF
+~~~~~~~~~~
+
+Group ``g`` of port ``i`` raises ``xoff`` when class ``g`` is lossless and
+any of the following holds: a frame of the group was admitted into headroom,
+its headroom use is not zero, its shared use is at or above the XOFF point
+``min(PG_XOFF[g], free >> PG_DT[g])``, or a slice has fewer free descriptors
+than ``DESC_RESERVE`` (registered in the counter block). It clears only when
+its headroom use is zero, its shared use plus ``XON_HYST`` is below both terms
+of the XOFF point and no slice is short of the reserve, and at once when the
+class is not lossless. The comparison with the hysteresis added is the same
+as shared use below the point less ``XON_HYST``, with 0 when that is
+negative.
+
+The thresholds are compared in the cycle they are registered, not through a
+registered XOFF point. With a registered point a return could reach the
+group counter before the admits of other groups had lowered the point, and
+XOFF would drop for one cycle. The lossless mask is registered once more than
+the deciders' copy, because the thresholds read as zero for two cycles after
+reset. The latencies from the triggers are given below.
+
+===========================================  ==================================
+Trigger                                      ``xoff`` high
+===========================================  ==================================
+Headroom admit decided in ``d``              ``d+2``, one cycle after the
+                                             response
+Shared use or the point changed in the       1 cycle later
+counters
+Slice short of the reserve in the counters   2 cycles later
+===========================================  ==================================
+
+4.3.5 Assertions
+~~~~~~~~~~~~~~~~
+
+The unit asserts the 4-cycle response latency, one event per response with
+disjoint admitted and refused masks, no mark on a dropped frame, no underflow
+or overflow of any counter, that the group, queue and descriptor counters
+equal the charges less the returns seen two cycles before, that each ingress
+returns only its own charges, that the pool total matches the group counters
+and recent admits, and that the XOFF of a lossless group rises within 16
+cycles of a trigger and stays low for a group that is not lossless.
 
 4.4 Distributor (``dtm_distributor``)
 -------------------------------------
+
+The distributor holds the free rows of every bank and grants one row to each
+write request it can serve, with the next-cell pointer write of the previous
+cell in the same cycle. Its ports are listed in the table below.
 
 =============================  ====  ================  ==================================================
 Port                           Dir   Type              Function
@@ -252,26 +542,48 @@ Port                           Dir   Type              Function
 ``wr_req[P]``
 ``wr_gnt_valid[P]``,           out   ``cell_id_t``     reg. Row granted to the port's head cell
 ``wr_gnt_cell[P]``
-``bank_wr[Banks]``             out   ``bank_wr_t``     reg. Same cycle as the grants: port and row per
-                                                       bank
+``bank_wr[Banks]``             out   ``bank_wr_t``     reg. Same cycle as the grants: port, row,
+                                                       ``first``, ``last``, ``mcast`` and ``copies``
+                                                       of the request per bank
 ``link_wr[Banks]``             out   ``link_wr_t``     reg. Same cycle: pointer write per link bank,
                                                        the previous cell's row and the new cell
 ``bank_rd[Banks]``             in    ``bank_rd_t``     Read grants. ``valid`` and ``free`` return
                                                        ``row`` to bank's free list
-``free_cells``                 out   ``CellCountW``    reg. Free rows over all banks
+``free_cells``                 out   ``CellCountW``    reg. Free rows over all banks, lagging grants
+                                                        and frees by at most 5 cycles
 =============================  ====  ================  ==================================================
 
 Each bank has a fresh-row counter that hands out rows 0 to ``Rows-1`` after
-reset, a free-row FIFO in a ``dtm_ram_1r1w``, a few prefetched free rows in
-flops and an occupancy count. Banks are ranked by occupancy from counts at most
-two cycles old. Requests are taken in rotating port order and the k-th request
-gets the k-th least-occupied bank that has a prefetched row. A bank is written
-at most once per cycle. A request whose previous cell lies in link bank ``b``
-competes, round robin, with other such requests for link bank ``b``, and one
-of them waits. Grants to one port are at least 2 cycles apart. In a cycle in
-which all ports request, have no link-bank conflict and every bank has a free
-row, all are granted. A request may wait only because of a link-bank conflict
-or because fewer banks than requests have a free row.
+reset, a free-row FIFO in a ``dtm_ram_1r1w``, 4 prefetched free rows in flops
+and an occupancy count. Banks are ranked by occupancy from counts at most two
+cycles old, ties to the lower bank number. Requests are taken in rotating port
+order and the k-th ranked request gets the k-th least-occupied open bank. A
+bank is open when it has a prefetched row and is not reserved for a multicast
+cell in that cycle. A bank is written at most once per cycle. A request whose
+previous cell lies in link bank ``b`` competes, round robin, with the other
+requests for link bank ``b``, and the losers wait. Grants to one port are at
+least 2 cycles apart.
+
+The cells of a multicast packet are spread over the banks. A request with
+``mcast`` set that is not the packet's first cell (a spread request) must not
+use a bank holding one of the packet's previous ``S`` cells, with ``S`` = 7 in
+the full build and ``Banks/2`` = 2 in the reduced build. The distributor keeps
+the banks of the latest ``S`` cells of the packet each port is writing. A
+spread request is not ranked. Every port is offered bank ``(p + t) mod Banks``
+in cycle ``t``, so distinct ports are offered distinct banks. A waiting spread
+request reserves its offered bank when that bank is allowed and has at least
+two prefetched rows, and it is granted the reserved bank in the next cycle if
+it wins its link bank. Reservations therefore never collide with each other or
+with the ranked requests, and a multicast cell after the first is granted at
+most once every 3 cycles per port.
+
+Unicast requests and first cells keep the rules above. In a cycle in which all
+ports request, no spread request waits for a reservation, there is no
+link-bank conflict and every bank has a free row, all are granted. A ranked
+request may wait only because of a link-bank conflict or because fewer open
+banks than ranked requests have a free row. A spread request may also wait for
+an allowed offer with two prefetched rows. Each bank is offered to each port
+once every ``Banks`` cycles, and at least ``Banks - S`` of them are allowed.
 
 4.5 Buffer (``dtm_buffer``)
 ---------------------------
@@ -293,44 +605,95 @@ walker read does not read the cell bank.
 4.6 Link memory (``dtm_link_memory``, ``dtm_free_walker``, ``dtm_desc_pool``)
 -----------------------------------------------------------------------------
 
+The link memory holds the chain of every packet in the buffer. Each bank has a
+next-cell RAM of ``Rows`` pointers and a last-cell RAM of ``Rows`` flags, both
+behind ``dtm_ram_1r1w``. The next-cell RAM is written only through ``link_wr``
+and the flag RAM only through ``bank_wr`` (its ``last`` field, written with the
+data row). Both are read only through ``bank_rd``, so every RAM port sees at
+most one access per cycle. The link memory also contains the free walker. Its
+ports are listed below.
+
 =============================  ====  ================  ==================================================
 Port                           Dir   Type              Function
 =============================  ====  ================  ==================================================
 ``link_wr[Banks]``             in    ``link_wr_t``     Next-cell pointer writes
-``bank_rd[Banks]``             in    ``bank_rd_t``     Pointer reads for egress and walker grants
-``ptr_ret[P]``                 out   ``ptr_ret_t``     reg. 2 cycles after ``bank_rd``, ``tag`` copied
+``bank_wr[Banks]``             in    ``bank_wr_t``     Last-cell flag writes (``valid``, ``row``,
+                                                       ``last``)
+``bank_rd[Banks]``             in    ``bank_rd_t``     Pointer and flag reads for egress and walker
+                                                       grants
+``ptr_ret[P]``                 out   ``ptr_ret_t``     reg. 2 cycles after ``bank_rd``, ``tag`` copied,
+                                                       ``next`` and ``last`` of the row read
 ``walk_valid[P]``,             in,   ``walk_job_t``    Discard jobs from the ingresses
 ``walk_job[P]``,               out
 ``walk_ready[P]``
-``wk_req_valid[4]``,           out   ``rd_req_t``      reg. Chain heads offered to the read scheduler,
-``wk_req[4]``                                          ``free`` = 1
-``wk_gnt[4]``                  in    logic             Grant of a walker request in the same cycle
+``rel_valid[Banks]``,          in,   ``walk_job_t``    Release jobs from the reference counts, indexed
+``rel_job[Banks]``,            out                     by the bank of the packet ID
+``rel_ready[Banks]``
+``wk_req_valid[Banks]``,       out   ``rd_req_t``      reg. One walker request per bank, ``tag`` = chain
+``wk_req[Banks]``                                      index, ``free`` = 1
+``wk_gnt[Banks]``              in    logic             Grant of the bank's walker request, same cycle
 =============================  ====  ================  ==================================================
 
-The next-cell RAM of each bank holds ``Rows`` pointers. It is written only
-through ``link_wr`` and read only through ``bank_rd``. The free walker keeps
-up to 4 chains in flight, frees one cell per grant and follows the returned
-pointer until the job's cell count is reached.
+A row's flag is written in the cycle of its ``bank_wr``. A read granted 2
+cycles later reads the RAM one cycle after that write (Section 3), so the flag
+RAM needs no bypass. The flag returns on ``ptr_ret`` with the pointer, and the
+egress ends a chain at a row whose flag is set. For a walker read, the pointer
+and the flag return to the chain named by ``bank_rd.tag``, registered per
+chain with the same timing as ``ptr_ret``.
 
-The walker reads a pointer through the same ``bank_rd`` grants. The read
-scheduler copies the walker request's ``tag`` (the chain index) into
-``bank_rd.tag``, and the pointer reaches the chain the cycle after
-``bank_rd``, so a chain loops from grant to grant in 3 cycles. A chain waits
-for the pointer of its last cell to pass before it takes a new job. The
-walker's own ports are listed below.
+The free walker frees the cells of packets that are never read with
+``free`` set: store-and-forward frames discarded by their ingress and
+multicast packets whose last copy has been read. It keeps ``WALK_CHAINS`` (32)
+chains in 4 job lanes of 8 chains. Lane ``k`` takes the jobs of ports ``k``,
+``k+4``, ... and of banks ``k``, ``k+4``, ... round robin, one per cycle, into
+an 8-entry job FIFO, and starts one job per cycle on its lowest-numbered idle
+chain. A job with a cell count of 0 leaves the FIFO without taking a chain.
+
+A chain holds the job's current cell, the cells left, the ingress port and
+the priority group. Its states are given in the table below.
+
+===========  ==================================================================
+State        Meaning
+===========  ==================================================================
+Idle         No job
+Ready        The current cell is known and waits for its bank slot
+Offered      The current cell is the request of its bank slot
+Wait         The cell was granted and freed, its pointer has not returned
+===========  ==================================================================
+
+Each bank has one slot, a registered request toward the read scheduler. A slot
+holds its request until it is granted and is refilled in the cycle of the
+grant, round robin over the chains whose current cell lies in that bank, so
+the walker can take a grant from every bank in every cycle. A grant frees the
+row. When the cell count is reached the chain goes idle at the grant and can
+start a new job in the next cycle. Otherwise it waits for the pointer, which
+returns 3 cycles after the grant, and offers the next cell to its slot in the
+same cycle. A chain therefore loops from grant to grant in 4 cycles, and 32
+chains free up to 8 cells per cycle. A returned flag ends the chain even if
+cells are left in the count. The pointer of a chain's last read by count
+returns while the chain no longer waits and is ignored, and it must carry the
+flag. The walker's own ports are listed below.
 
 =============================  ====  ================  ==================================================
 Port                           Dir   Type              Function
 =============================  ====  ================  ==================================================
-``walk_valid[P]``,             in,   ``walk_job_t``    Discard jobs, taken round robin into a 4-entry
-``walk_job[P]``,               out                     job FIFO
+``walk_valid[P]``,             in,   ``walk_job_t``    Discard jobs, port ``p`` to lane ``p mod 4``
+``walk_job[P]``,               out
 ``walk_ready[P]``
-``wk_req_valid[4]``,           out   ``rd_req_t``      reg. Current cell of each chain
-``wk_req[4]``
-``wk_gnt[4]``                  in    logic             Grant in the same cycle
-``ptr_valid[4]``,              in    ``cell_id_t``     Next cell of each chain from the pointer RAMs
-``ptr_next[4]``
+``rel_valid[Banks]``,          in,   ``walk_job_t``    Release jobs, bank ``b`` to lane ``b mod 4``
+``rel_job[Banks]``,            out
+``rel_ready[Banks]``
+``wk_req_valid[Banks]``,       out   ``rd_req_t``      reg. Bank slots
+``wk_req[Banks]``
+``wk_gnt[Banks]``              in    logic             Grant in the same cycle
+``ptr_valid[32]``,             in    ``cell_id_t``     Pointer and flag returned to each chain, 3
+``ptr_next[32]``,                                      cycles after its grant
+``ptr_last[32]``
 =============================  ====  ================  ==================================================
+
+The budget is set by 16 ports of 129-byte multicast frames at line rate,
+which leave about 2.7 cells per cycle to free on average and up to 5 in
+bursts, while the ports keep each bank busy in about one cycle of three.
 
 ``dtm_desc_pool`` is one lane's descriptor pool: a descriptor RAM and a
 next-descriptor RAM of ``lane_descs`` words, and a free list in a FIFO RAM fed
@@ -386,11 +749,17 @@ lane has no free descriptor.
 The choice of copies is registered, so ``stream_ack`` follows one cycle after
 a copy is first offered, and copies being acknowledged are masked out of the
 next choice. A packet passes through its lane RAMs into the prefetch flops (3
-descriptors per queue), so ``q_ready`` rises 4 cycles after ``stream_ack``. A
+descriptors per queue), so ``q_ready`` of an empty queue rises 4 cycles after
+``stream_ack``. While a queue holds packets, ``q_ready`` is never low for more
+than 16 cycles after the ``stream_ack`` of its oldest packet, because the
+prefetch of a queue can wait for its lane RAM port behind other queues. A
 descriptor returns to its free list when it moves into the prefetch flops.
 
 4.8 Egress scheduler (``dtm_egress_sched``, one per port)
 ---------------------------------------------------------
+
+The scheduler implements Section 5 of the interface specification. Its ports
+are listed in the table below.
 
 =============================  ====  ================  ==================================================
 Port                           Dir   Type              Function
@@ -399,19 +768,53 @@ Port                           Dir   Type              Function
 ``pause``                      in    ``[8]``           ``pause_rx`` of the port
 ``egr_ready``                  in    logic             The egress can take 2 more descriptors
 ``deq_valid``, ``deq_tc``      out   logic, class      reg. At most one every 2 cycles
-``cfg``                        in    ``rt_cfg_t``      Strict mask and quanta
+``port_urgent``                out   logic             reg. Port below its minimum rate with a backlog
+``cfg_commit``                 in    logic             A new active configuration in this cycle
+``cfg``                        in    ``rt_cfg_t``      Strict mask, quanta, shaper rates and bursts
 =============================  ====  ================  ==================================================
 
-The scheduler implements Section 5 of the interface specification. The
-pause bits are registered once, so a class can still be chosen up to 2 cycles
-after its pause bit rises. A class's deficit is cleared whenever its queue has
-no head, and a paused class keeps its deficit, which saturates at 18 bits.
-After reset the round starts at class 0. Moving the round to the next class
-takes one cycle, a dequeue blocks a decision in the following cycle, and no
-decision is taken while ``egr_ready`` is low.
+A class is eligible when its queue has a head, its registered pause bit is
+clear, its maximum bucket is not negative (or its maximum shaper is off) and
+the port's maximum bucket is not negative (or off). Among the eligible
+classes, those below their minimum are chosen first, then strict classes,
+each highest class first, and then the deficit round robin of the remaining
+non-strict classes. The pause bits are registered once, so a class can still
+be chosen up to 2 cycles after its pause bit rises. A class's deficit is
+cleared whenever its queue has no head, and a paused class keeps its deficit,
+which saturates at 18 bits. After reset the round starts at class 0. Moving
+the round to the next class takes one cycle, a dequeue blocks a decision in
+the following cycle, and no decision is taken while ``egr_ready`` is low.
+
+Each port has 18 token buckets (``dtm_egress_shaper``): a maximum and a
+minimum bucket per class and a maximum and a minimum bucket for the port. The
+length of the chosen head is registered with ``deq_tc`` and charged to the
+class's two buckets and the port's two buckets in the cycle of ``deq_valid``,
+so the next choice, 2 cycles after the last, sees the charged levels.
+``port_urgent`` is registered from the port's minimum shaper (on and not
+negative) and ``q_ready`` of any class.
+
+A bucket holds a signed level of whole bytes (26 bits) and a 20-bit fraction.
+The fraction gains the low 20 bits of the rate every cycle and its carry is
+added to the whole bytes one cycle later, together with the integer part of
+the rate, so the exact fixed-point rate accumulates without rounding and each
+update is one carry chain of at most 26 bits. The bucket is clipped when the
+level plus its gain reaches the burst. Two limits, the burst less the integer
+rate and that value less one, are registered from ``cfg`` so that the clip is
+a compare of the level against one of them. The limits lag a new
+configuration by one cycle, so a bucket above a lowered burst is clipped in
+the cycle after ``cfg_commit`` and the same path clips every bucket at its
+burst in normal operation. A shaper that is off holds its bucket at 0 and
+is not charged, so a shaper turned on after traffic has passed starts from 0,
+as after reset, rather than from a debt of the bytes it let through. A
+minimum bucket can still be charged far below zero by a class served above
+its minimum, so the level saturates at -2\ :sup:`24` bytes instead of
+wrapping.
 
 4.9 Read scheduler (``dtm_read_sched``)
 ---------------------------------------
+
+The read scheduler grants each bank to at most one request per cycle and each
+port at most one grant per cycle. Its ports are listed below.
 
 =============================  ====  ================  ==================================================
 Port                           Dir   Type              Function
@@ -419,29 +822,32 @@ Port                           Dir   Type              Function
 ``rd_req_valid[P][2]``,        in    ``rd_req_t``      reg at the egress. Up to two reads per port
 ``rd_req[P][2]``
 ``rd_gnt[P][2]``               out   logic             Same cycle. At most one per port
-``wk_req_valid[4]``,           in    ``rd_req_t``      Walker chain heads
-``wk_req[4]``
-``wk_gnt[4]``                  out   logic             Same cycle
+``wk_req_valid[Banks]``,       in    ``rd_req_t``      reg at the walker. One request per bank, for
+``wk_req[Banks]``                                      that bank
+``wk_gnt[Banks]``              out   logic             Same cycle
 ``bank_rd[Banks]``             out   ``bank_rd_t``     reg. The grants of the previous cycle
 ``release_cell[Banks]``        out   ``release_t``     reg. With ``bank_rd``: ``buf_cell`` = ``free``,
                                                        ``queue_cell`` = not walker
 =============================  ====  ================  ==================================================
 
-Each bank grants at most one request per cycle, and each port gets at most one
-grant per cycle. Urgent requests win over others. Among requests of equal
-urgency ports are served round robin, request 0 of a port ahead of its request
-1. The walker gets banks that no port requests, and a walker request that has
-waited 16 cycles wins its bank over non-urgent ports.
+Urgent requests win over others. Among requests of equal urgency ports are
+served round robin, request 0 of a port ahead of its request 1. The walker
+gets a bank that no port requests, and a walker request that has waited 16
+cycles wins its bank over non-urgent ports.
 
 Each bank has its own round-robin pointer, which moves past every port it
 picks. When two banks pick the same port in one cycle, the port keeps its
-request 0 and the other bank stays idle for that cycle. Among walker chains on
-one bank, aged chains go first, then the lowest index. For a walker grant,
-``bank_rd.port`` and ``release_cell.dst`` carry the chain index and
-``bank_rd.tag`` is copied from the walker request.
+request 0 and the other bank stays idle for that cycle. For a walker grant,
+``bank_rd.walker`` is set, ``bank_rd.tag`` carries the chain index from the
+request, and ``bank_rd.port`` and ``release_cell.dst`` are 0.
 
 4.10 Egress (``dtm_egress``, one per port)
 ------------------------------------------
+
+The egress reads the cells of the packets chosen by its scheduler, puts them
+back in order in a cell FIFO and sends them as frames on ``m_axis``. It is
+built from a read side (``dtm_egress_read``) and an output side
+(``dtm_egress_output``). Its ports are listed below.
 
 =============================  ====  ================  ==================================================
 Port                           Dir   Type              Function
@@ -449,58 +855,230 @@ Port                           Dir   Type              Function
 ``deq_desc_valid``,            in    ``desc_t``        Dequeued descriptors
 ``deq_desc``
 ``egr_ready``                  out   logic             reg. Room for 2 more descriptors
-``rd_req_valid[2]``,           out   ``rd_req_t``      reg. Read requests
+``rd_req_valid[2]``,           out   ``rd_req_t``      reg. Read requests, held until granted
 ``rd_req[2]``
 ``rd_gnt[2]``                  in    logic             Grants
-``ptr_ret``                    in    ``ptr_ret_t``     Next-cell pointers
-``rd_data``                    in    ``rd_data_t``     Cell data
-``progress[P]``                in    ``progress_t``    Ingress progress (cut-through, not used yet)
+``ptr_ret``                    in    ``ptr_ret_t``     Next-cell pointers and last-cell flags
+``rd_data``                    in    ``rd_data_t``     Cell data, cell tag and double-bit error flag
+``progress[P]``                in    ``progress_t``    Progress of the packet each ingress is writing
+``port_urgent``                in    logic             The port is below its minimum rate
+``mc_done_valid``,             out,  ``walk_job_t``    reg. A multicast copy has read its last cell:
+``mc_done``, ``mc_done_ready`` in                      ``head``, the cells read, ``src``, ``pg``. Held
+                                                       until taken
 ``m_axis_*``                   out   see interface     AXI4-Stream master of the port
-``tx_event``                   out   ``port_event_t``  reg. Frame sent, at its last beat
-``cfg``                        in    ``rt_cfg_t``      Start threshold, low mark
+``tx_event``                   out   ``port_event_t``  reg. Frame sent, ended by underrun, or dropped
+``cfg``                        in    ``rt_cfg_t``      Start thresholds, low mark, speed codes
 =============================  ====  ================  ==================================================
 
-The egress keeps up to two dequeued packets whose reads are in progress and up
-to four reads in flight, each tagged with a reserved cell slot of its
-``EGR_FIFO_CELLS``-cell FIFO, so data can return out of order and beats leave in
-order. A request is urgent when the FIFO holds fewer than ``EGR_LOW`` cells
-whose data has arrived, judged when the request is registered. A unicast read
-sets ``free``. Request slot ``e`` belongs to read engine ``e``, and at most 4
-reads are requested and not yet returned. The packets that have been
-dequeued and have not started on ``m_axis`` (in the descriptor queue, in the
-read engines or waiting in the FIFO) number at most 6, counting a dequeue the
-scheduler may have in flight, and ``egr_ready`` is low when another dequeue
-could exceed that. This bounds how many frames of a paused class can still
-start. ``EGR_START`` of 0 counts as 1 and values above the FIFO size count as
-the FIFO size. ``tx_event`` follows the cycle after the last beat is
-transferred.
+4.10.1 Reads
+~~~~~~~~~~~~
+
+Descriptors wait in a 4-entry queue. Two read engines each follow one
+packet's chain, and engine ``e`` owns request slot ``e``. A read reserves the
+next slot of the ``EGR_FIFO_CELLS``-cell FIFO in output order, and the slot
+index is the read tag (the low bits of ``TAG_W``). Data can therefore return
+out of order while beats leave in order. At most 4 reads are requested and
+not yet returned. Only the older packet reserves slots while it has cells
+left to request, so the younger engine starts as soon as the older one has
+asked for its last cell. An engine follows its chain with a loop of 4 cycles
+(grant, pointer read, ``ptr_ret``, new request).
+
+A read sets ``free`` for a unicast packet and never for a multicast one. A
+request is urgent when the FIFO holds fewer than ``EGR_LOW`` cells whose data
+has arrived, judged when the request is registered, or while ``port_urgent``
+is high. A waiting request becomes urgent when ``port_urgent`` rises and
+otherwise stays unchanged until its grant.
+
+A chain ends at the cell whose last-cell flag returns on ``ptr_ret``, or at the
+cell count of the descriptor, whichever comes first. A cut-through frame that
+was cut short at its ingress therefore ends after its last written cell.
+
+4.10.2 Cut-through reads
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each engine registers the ``progress`` of its packet's ingress every cycle.
+The packet is complete when the registered progress shows another head,
+``valid`` low or ``last_committed``, and this is latched until the engine
+leaves the packet. The latch is needed because a unicast head is freed by its
+read and can come back as the head of a later packet of the same ingress. A
+store-and-forward packet is complete from the start.
+
+While its packet is not complete, an engine requests cell ``k`` only when the
+registered ``committed`` is at least ``k+2``. The next-cell pointer of cell
+``k`` is written when cell ``k+1`` is committed, so a read never follows a
+pointer that has not been written. The last cell is read only after the
+packet is complete. The first cell of a cut-through packet is requested one
+cycle after the descriptor reaches its engine, once its progress is known.
+
+4.10.3 Frame start
+~~~~~~~~~~~~~~~~~~
+
+A frame starts when the FIFO holds, from its first cell on, the number of
+cells given in the table below, or when its last cell has arrived. The
+threshold is taken from the active configuration when the descriptor enters
+its read engine, which is the packet boundary of the egress.
+
+=====================================  ==================================================
+Frame                                  Cells held before the first beat
+=====================================  ==================================================
+Store-and-forward, unicast             ``min(cells, EGR_START)``
+Cut-through, unicast                   ``min(cells, PORT_CT_START[p])``
+Multicast                              ``min(cells, max(S, 4))``, ``S`` the value above
+=====================================  ==================================================
+
+Both thresholds of 0 count as 1, and values above 8 count as 8. The speed
+rule is checked again with the active configuration at the start of a
+cut-through frame. When the speed code of the ingress is now above that of
+the port, the frame also waits until its engine has seen the packet complete.
+
+Once started, a frame has no idle cycle until its last beat. ``tuser.ecn`` is
+the descriptor's ECN mark on every beat. The last beat carries ``tkeep`` from
+the length, except for a cut-short frame, whose last cell is sent whole.
+
+4.10.4 Errors
+~~~~~~~~~~~~~
+
+The cases below end a frame with the error flag, or drop it, as listed.
+
+==========================================  ==============================================  =============================================
+Case                                        Output                                          ``tx_event``
+==========================================  ==============================================  =============================================
+Double-bit error in a cell of the frame     Error flag on the last beat                     ``pkt``, ``err``
+Last cell with ``tag.err``, frame started   Error flag on the last beat                     ``pkt``, ``err``
+Last cell with ``tag.err`` before start     No beat, cells read and popped                  ``drop``, ``pkt`` = 0
+Next cell missing inside a frame            One extra beat: ``tlast``, error flag,          ``pkt``, ``err``, ``underrun``
+(underrun)                                  ``tkeep`` all ones, data zero
+==========================================  ==============================================  =============================================
+
+After an underrun the rest of the packet is still read, and its cells are
+popped from the FIFO as they arrive without a beat. A packet dropped before
+its start is found when its whole chain, last cell included, is in the FIFO.
+The drop waits until the output register is empty, so its ``tx_event`` never
+falls in the cycle of a frame's. The byte count of ``tx_event`` is summed
+from the ``tkeep`` bits of the beats transferred, so a flagged frame counts
+what it was sent with.
+
+4.10.5 Multicast copies
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A multicast copy reads every cell without freeing it, and each read still
+returns its queue cell to admission. After the copy's last read is granted,
+its engine reports ``mc_done`` with the number of cells it read and takes no
+new packet until the report has moved to the output register. The reports of
+the two engines are taken in turn.
+
+4.10.6 Descriptors in flight
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The packets that have been dequeued and have not started on ``m_axis`` (in the
+descriptor queue, in the read engines or waiting in the FIFO) number at most
+6, counting a dequeue the scheduler may have in flight. A packet leaves this
+count at its first beat or when it is dropped before its start. ``egr_ready``
+is low when another dequeue could exceed the bound or fill the descriptor
+queue past 2 entries. This bounds how many frames of a paused class can still
+start. ``tx_event`` follows the cycle after the last beat is transferred.
 
 4.11 Control (``dtm_control``)
 ------------------------------
+
+The control unit implements Section 10 of the interface specification: the
+AXI4-Lite slave, the shadow and active configuration, the counters,
+watermarks, ECC log, interrupt and group-table accesses. Its ports are listed
+in the table below.
 
 =============================  ====  ================  ==================================================
 Port                           Dir   Type              Function
 =============================  ====  ================  ==================================================
 ``s_axil_*``                   -     see interface     AXI4-Lite slave
-``cfg``                        out   ``rt_cfg_t``      reg. Run-time configuration
+``cfg``                        out   ``rt_cfg_t``      reg. Active configuration
+``cfg_commit``                 out   logic             reg. High in the cycle ``cfg`` takes a commit
 ``rx_event[P]``,               in    ``port_event_t``  Per-port frame events
 ``tx_event[P]``
-``drop_event[P]``              in    ``drop_event_t``  Admission drops
+``adm_event[P]``               in    ``adm_event_t``   One per decided frame, per ingress port
+``stream_valid[P]``,           in    ``enq_req_t``     Enqueue streams and the copies accepted from them
+``stream_head[P]``,
+``stream_ack[P]``
+``deq_desc_valid[P]``,         in    ``desc_t``        Dequeued descriptors
+``deq_desc[P]``
 ``ecc_report[Banks]``          in    ``ecc_report_t``  ECC reports
 ``queue_cells[Queues]``        in    ``CellCountW``    Queue depths
+``pg_usage[P][8]``,            in    ``pg_usage_t``    Group use and shared use, for the watermarks
+``shared_used``
 ``free_cells``                 in    ``CellCountW``    Free cells
+``gt_req_valid``, ``gt_req``   out   ``gt_req_t``      reg. Group table read or write
+``gt_rsp_valid``, ``gt_rsp``   in    ``port_mask_t``   Group table read answer
 ``irq``                        out   logic             reg. Interrupt
 =============================  ====  ================  ==================================================
 
-The control unit implements Section 10 of the interface specification. An
-``rx_event`` or ``tx_event`` counts when its ``pkt`` bit is set. With ``drop``
-it also counts in ``RX_DROP``, with ``err`` in ``RX_ERR`` or ``TX_ERR``.
-``Q_DROP`` counts the admission refusals (``DROP_SHARED``, ``DROP_QUEUE``,
-``DROP_DESC`` and ``DROP_LOSSLESS``), and not the drops decided from the
-request alone. The AXI4-Lite ready outputs are gated by the synchronized
-reset, so they are low in reset and high in the first cycle after it. B
-answers 2 cycles after AW and W are both held, R 3 cycles after AR, and
-``cfg`` changes 1 cycle after B. Counters lag their events by 2 to 3 cycles.
+The unit is split into the modules listed in the table below.
+
+=================================  ==================================================================
+Module                             Function
+=================================  ==================================================================
+``dtm_control``                    AXI4-Lite channels, decode, read stages, interrupt
+``dtm_control_shadow``             Shadow registers, commit and the active configuration
+``dtm_control_counters``           Port counters, ``PG_LOSSLESS_DROP``, ECC counters, interrupt events
+``dtm_control_queue_counters``     Per-queue enqueue, dequeue, drop and ECN counters
+``dtm_control_wide_counter``       One 64-bit counter in two 32-bit halves
+``dtm_control_watermarks``         Queue, group, headroom and shared-pool watermarks
+``dtm_control_ecc_log``            16-entry ECC error log
+``dtm_control_group``              ``MC_GROUP`` accesses through ``gt_req`` and ``gt_rsp``
+=================================  ==================================================================
+
+A write fires in the cycle after AW and W have both been accepted and takes
+effect one cycle later, so a read accepted in the same cycle as the write
+samples the old value. B is valid 2 cycles after the later of AW and W is
+accepted. A write of 1 to ``COMMIT``
+bit 0 loads every field of ``cfg`` from the shadow registers in one cycle,
+with ``cfg_commit`` high in that cycle, 2 cycles after the write fires.
+``cfg`` changes at no other time. Reads of shadowed registers return the
+shadow copy.
+
+A read passes through four stages after the address is accepted: decode,
+sample (local registers and the first stage of the counter read ports),
+combine (the high half of a 64-bit counter gains its pending carry) and
+answer, so R is valid 5 cycles after AR is accepted. A read of a 64-bit counter's low
+word also loads the high half into a capture register, which answers reads
+of any high word. Counters lag their events by 2 to 3 cycles, and a read
+samples them 2 cycles after AR, well within the 4 cycles allowed.
+
+Each queue sums its enqueue events over all ``P`` streams in one cycle (a
+compressor tree and one 18-bit carry chain for the bytes, a population count
+for the copies) and registers the sum before its counter. The drop and ECN
+counters sum the ``adm_event`` of all ingress ports the same way, by reason.
+An adder tree per queue was chosen over partial counters per stream flushed
+by a sweep, because a stream can reach every queue and the partial counters
+would number ``P`` times ``Queues`` (2,048 in the full build), each with its
+own flush, while the trees need no sweep and keep every counter readable by
+a plain multiplexer. A 64-bit counter adds into its low half and registers
+the carry, which the high half takes in the next cycle, so each half is one
+32-bit carry chain. The 32-bit counters cannot wrap within one second at line
+rate: the fastest, a queue's drop counter, sees at most the 64-byte frame
+rate of all ``P`` ingress ports, about 2.4 x 10\ :sup:`9` per second.
+
+The watermarks register the present queue depth, group use, headroom use and
+shared use every cycle and keep the largest value seen. A write sets a
+watermark to the registered present value.
+
+The ECC log keeps 16 entries in flops. Reports of one cycle are appended in
+bank order, lowest bank first, while the log has room, and the others are
+lost. The lost count saturates at 65,535, clears when an entry is popped from
+a full log, and every loss sets interrupt bit 4. ``ECC_LOG_ENTRY`` reads the
+oldest entry, or zero when the log is empty.
+
+``MC_GROUP`` accesses use ``gt_req``. A read issues ``gt_req`` 2 cycles after
+AR and answers on R the cycle after ``gt_rsp_valid``, so a replicator that
+answers within 12 cycles keeps the access within 16. A write whose byte
+strobes cover every port bit is issued at once; with partial strobes the
+entry is read first and merged. B answers 4 cycles after the write request,
+and the replicator must apply a table write to lookups within those 4
+cycles. At most two table reads are outstanding, one per AXI4-Lite channel,
+and the replicator must answer them in request order.
+
+The reset values that depend on the build follow the formulas of Section
+10.4 of the interface specification, with ``DESC_RESERVE`` =
+``min(614 P, L (D - 16) / 2)``, which is 8,128 in the full build (``D`` =
+2,048).
 
 5 Accounting invariants
 =======================
@@ -510,31 +1088,34 @@ FIFO or prefetched) or allocated to exactly one packet. A row is allocated by
 a write grant and freed by a read grant with ``free`` set, never twice. The
 distributor asserts that free rows plus allocated rows equal banks times rows.
 
-6 Rules fixed for features not yet built
+6 Cut-through, flow control and multicast
 ========================================
 
-Cut-through, priority flow control and multicast are not built. The rules
-below were settled before their design, so that the units built now leave room
-for them. Each has a case in the test plan that will run once the feature is
-built.
+The rules below were settled before these features were designed, and the
+units follow them.
 
 6.1 Cut-through
 ---------------
 
-The ingress publishes, every cycle, the sequence number of the packet it is
+The ingress publishes, every cycle, the packet ID of the packet it is
 writing, the number of its cells committed and whether its last cell is
 committed. An egress reads cell ``k`` of a cut-through packet only when cell
-``k+1`` is committed or cell ``k`` is the committed last cell. Sequence numbers
-are 48 bits wide (``SEQ_W``), so a number cannot return while an older packet
-with the same number still waits in a paused queue. A descriptor whose
-sequence number differs from the one published by its ingress describes a
-complete packet.
+``k+1`` is committed or cell ``k`` is the committed last cell. A descriptor
+whose packet ID differs from the one published by its ingress describes a
+complete packet. The first cell of a packet cannot be reused while its
+descriptor waits in a queue, so the packet ID identifies the packet for as
+long as it is queued, whatever the number of later packets of its ingress.
+Once the egress reads the first cell of a unicast packet the row can return
+as the ID of a later packet, so the egress latches completion from the first
+cycle it sees the last cell committed or another ID. This replaces a 48-bit
+sequence number per descriptor, which would have cost about 6 Mbit of
+descriptor RAM.
 
 A cut-through frame may end with fewer cells than its declared length. The
 link memory therefore keeps a last-cell flag per row, in a small RAM per bank
 written with the data row and read with the next-cell pointer. The flag
-returns on the pointer path, and the egress ends the chain there instead of
-following a pointer that was never written for this packet.
+returns on the pointer path, and the egress and the free walker end the chain
+there instead of following a pointer that was never written for this packet.
 
 The speed rule is checked again when a cut-through frame starts. If the
 ingress is now slower than the egress, the frame waits for its last cell.
@@ -542,27 +1123,60 @@ ingress is now slower than the egress, the frame waits for its last cell.
 6.2 Priority flow control
 -------------------------
 
-A lossless packet that fits neither the minimum nor the shared space goes into
-its group's headroom and sets the group's XOFF in the same decision. XOFF is
-cleared by level, only when the group's headroom use is zero, its shared use
-is below the XOFF point less ``XON_HYST`` and every slice it sends to has
-recovered its descriptor reserve. Released cells are credited to headroom
-first, then to shared use, then to the minimum. A lossless group enters XOFF
-when any slice has fewer free descriptors than the descriptor reserve, and not
-only a slice that the group already sends to, because lossless multicast in
-flight after XOFF can otherwise exceed the free descriptors of one slice.
+Priority group ``g`` drives ``xoff_tx[i][g]`` and is lossless when class
+``g`` is lossless. A lossless frame that fits neither its minimum nor the
+shared space goes into its group's headroom of ``PG_HEADROOM[g] >> speed``
+cells and sets the group's XOFF in the same decision, so a dynamic threshold
+below ``PG_XOFF`` cannot drop lossless frames with the headroom empty. XOFF
+is cleared by level, only when the group's headroom use is zero, its shared
+use is below the XOFF point less ``XON_HYST`` and every slice has its
+descriptor reserve free. Released cells are credited to headroom first, then
+to shared use, then to the minimum, so a group leaves XOFF only after its
+headroom has drained.
+
+Descriptors are counted per slice and per egress port for every class.
+Lossy frames are held to ``SLICE_DESC_LIMIT`` and ``PORT_DESC_LIMIT`` per
+target, and lossless frames to neither. Every lossless group of every
+ingress port enters XOFF while any slice has fewer free descriptors than
+``DESC_RESERVE``, and not only a slice the group sends to, because lossless
+multicast in flight after XOFF can otherwise exceed the free descriptors of
+one slice. A slice holds ``slice_lanes x lane_descs`` descriptors, 16,384 in
+the full build.
 
 6.3 Multicast
 -------------
 
 Multicast cells are freed only by the free walker, after the last copy is
 read. The walker must therefore free up to 5 cells per cycle, the worst-case
-cell arrival rate, so it keeps at least 32 chains in flight and may take a
-grant from every bank in one cycle. Its release-job queue is sized for that
-rate.
+cell arrival rate, so it keeps 32 chains in flight and may take a grant from
+every bank in one cycle. Its release-job queues are sized for that rate.
 
 The cells of one multicast packet must be spread over banks, because every
-copy reads every cell. The distributor treats the banks holding the last seven
-cells of the packet being written as not free for that packet, and a
-multicast frame starts at its egress only with enough cells in the FIFO to
-cover a 16-cycle read wait.
+copy reads every cell. The distributor treats the banks holding the last
+``min(7, Banks/2)`` cells of the packet being written as not free for that
+packet, and a multicast frame starts at its egress only with enough cells in
+the FIFO to cover a 16-cycle read wait.
+
+7 RAM budget
+============
+
+The RAMs of the full build, all behind ``dtm_ram_1r1w``, are listed in the
+table below. A descriptor is 49 bits (packet ID, length, cells, ingress port,
+group, class and three flags), and its lane also keeps an 11-bit next pointer
+and an 11-bit free-list entry per descriptor.
+
+========================  =========  ===============  =========
+RAM                       Instances  Words x bits     Total
+========================  =========  ===============  =========
+Cell bank                 16         2,048 x 1,162    38.1 Mbit
+Next-cell pointers        16         2,048 x 15       0.49 Mbit
+Last-cell flags           16         2,048 x 1        0.03 Mbit
+Free-row FIFO             16         2,048 x 11       0.36 Mbit
+Descriptor lanes          64         2,048 x 71       9.3 Mbit
+Reference counts          16         2,048 x 5        0.16 Mbit
+Group table               9          4,096 x 16       0.59 Mbit
+========================  =========  ===============  =========
+
+Doubling the descriptor pools to 2,048 per lane added 4.7 Mbit. A 48-bit
+sequence number per descriptor would have added another 6.3 Mbit, which is
+why cut-through identifies a packet by its packet ID (Section 6.1).

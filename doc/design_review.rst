@@ -9,8 +9,8 @@ The architecture was reviewed before design work by reviews that had only the
 requirements and the architecture. Each finding below was shown with a concrete case
 and fixed in the architecture before the RTL was written. The column "Covered
 by" names the test that covers the fix, as a ``make test`` test name, or says
-that the feature is not built yet. Findings whose test cannot run yet are also
-in the known-issues list of the README.
+that the feature is not built yet. Findings whose test fails are also in the
+known-issues list of the README.
 
 The findings of the first review are listed in the table below. All are of
 high severity, because each loses lossless frames, corrupts the buffer or
@@ -20,32 +20,32 @@ misses a throughput target.
 ID      Failing case                                        Fix                                                 Covered by
 ======  ==================================================  ==================================================  ==========================================
 DR-1    A port follows a cell chain one cell per 7 cycles,  The next-cell pointer returns on its own path 2     ``top_perf_jumbo`` (9,216-byte frames at
-        78 Gb/s, so a 1,500-byte cut-through frame runs     cycles after the bank read. The loop from grant to  100 Gb/s on all ports). The cut-through
-        dry and a jumbo frame takes 497 cycles against      grant is 4 cycles, and a read is urgent when the    part is not built yet.
-        394 on the wire.                                    egress FIFO is low.
-DR-2    A lossless group whose XOFF threshold lies above    A lossless frame that fits neither minimum nor      Not built yet (priority flow control).
-        its dynamic threshold is dropped with its headroom  shared space goes to headroom and sets XOFF in the
+        78 Gb/s, so a 1,500-byte cut-through frame runs     cycles after the bank read. The loop from grant to  100 Gb/s on all ports), ``top_ct_latency``
+        dry and a jumbo frame takes 497 cycles against 394  grant is 4 cycles, and a read is urgent when the    (cut-through frames up to 1,518 bytes
+        on the wire.                                        egress FIFO is low.                                 under 90% load).
+DR-2    A lossless group whose XOFF threshold lies above    A lossless frame that fits neither minimum nor      ``top_pfc_incast_64`` (dynamic threshold
+        its dynamic threshold is dropped with its headroom  shared space goes to headroom and sets XOFF in the  below the XOFF point).
         empty.                                              same decision.
-DR-3    Headroom sized from 64-byte frames is too small     Headroom of about 1,100 cycles at 0.315 cells per   Not built yet (priority flow control).
-        for 129-byte frames.                                cycle plus one maximum frame, scaled by speed.
-DR-4    A cut-through egress follows the pointer of a last  The ingress publishes "last cell committed". Cell   Not built yet (cut-through).
+DR-3    Headroom sized from 64-byte frames is too small     Headroom of about 1,100 cycles at 0.315 cells per   ``top_pfc_incast_129``,
+        for 129-byte frames.                                cycle plus one maximum frame, scaled by speed.      ``top_pfc_incast_jumbo``.
+DR-4    A cut-through egress follows the pointer of a last  The ingress publishes "last cell committed". Cell   ``top_ct_link_conflict``.
         cell whose write lost link-bank arbitration, and    ``k`` is read only when cell ``k+1`` is committed
         frees a row still in use.                           or ``k`` is the committed last cell.
-DR-5    A lossless incast of 64-byte frames empties a       Descriptors are counted per slice for every class,  Not built yet (priority flow control).
-        slice's descriptor pool and stalls all senders.     and lossless groups enter XOFF on the descriptor
+DR-5    A lossless incast of 64-byte frames empties a       Descriptors are counted per slice for every class,  ``top_pfc_slice_incast``,
+        slice's descriptor pool and stalls all senders.     and lossless groups enter XOFF on the descriptor    ``unit_admission_desc_reserve``.
                                                             reserve. Lossy frames drop at the slice limit.
 DR-6    One queue dequeued every 4 cycles gives 89.6% of    The next heads and their lengths are prefetched     ``top_perf_one_class``
         64-byte line rate with one class per port.          per queue, so a queue is dequeued every 2 cycles.
-DR-7    One enqueue per slice per cycle holds a 15-to-1     Each queue is 8 linked lists in 8 lanes with        ``top_perf_incast`` (lossy). The lossless part
-        incast's senders at 24% of line rate.               their own descriptor pools, so a slice takes 8      is not built yet.
-                                                            enqueues per cycle.
-DR-8    A sideband length that disagrees with the frame     The ingress never writes more cells than reserved,  ``top_len_mismatch``
-        leaks reservation or overfills the buffer.          cuts a long frame, marks it errored and returns
+DR-7    One enqueue per slice per cycle holds a 15-to-1     Each queue is 8 linked lists in 8 lanes with their  ``top_perf_incast`` (lossy),
+        incast's senders at 24% of line rate.               own descriptor pools, so a slice takes 8 enqueues   ``top_pfc_incast_64`` (lossless).
+                                                            per cycle.
+DR-8    A sideband length that disagrees with the frame     The ingress never writes more cells than reserved,  ``top_len_mismatch``, ``top_ct_short``
+        leaks reservation or overfills the buffer.          cuts a long frame, marks it errored and returns     (cut-through).
                                                             unused reservation at the last beat.
-DR-9    A port's speed rises while a cut-through frame      The speed rule is checked again when the frame      Not built yet (cut-through).
+DR-9    A port's speed rises while a cut-through frame      The speed rule is checked again when the frame      ``top_ct_speed_up``.
         from a slower port waits, and the frame underruns.  starts.
-DR-10   A frame discarded at its last beat never returns    The ingress returns queue and slice charges         ``top_err_frames``, ``top_adm_drop`` (unicast).
-        its queue and slice charges.                        directly when it discards a frame.                  The multicast part is not built yet.
+DR-10   A frame discarded at its last beat never returns    The ingress returns queue and slice charges         ``top_err_frames``, ``top_adm_drop``
+        its queue and slice charges.                        directly when it discards a frame.                  (unicast), ``top_mc_err`` (multicast).
 ======  ==================================================  ==================================================  ==========================================
 
 Two moderate findings of the first review are listed below.
@@ -53,38 +53,60 @@ Two moderate findings of the first review are listed below.
 ======  ==================================================  ==================================================  ==========================================
 ID      Failing case                                        Fix or reason for none                              Covered by
 ======  ==================================================  ==================================================  ==========================================
-DR-11   The free walker followed one chain at a time and    The walker keeps up to 4 chains in flight.          ``top_err_frames``
-        freed 0.14 cells per cycle.
-DR-12   Group-table reads have no margin at the AXI burst   Accepted. A start-of-packet pair in one cycle       Not built yet (multicast).
-        rate (8 per cycle against 8).                       costs one cycle of the 8-cycle admission budget.
+DR-11   The free walker followed one chain at a time and    The walker keeps 32 chains in four lanes (see       Superseded by DR-16: the walker now keeps
+        freed 0.14 cells per cycle.                         DR-16).                                             32 chains. ``unit_free_walker_rate``.
+DR-12   Group-table reads have no margin at the AXI burst   Accepted. A start-of-packet pair in one cycle       ``top_mc_line_rate``. A group frame of one
+        rate (8 per cycle against 8).                       costs one cycle of the 8-cycle admission budget.    beat directly followed by another group
+                                                                                                                frame of the same port pair finds no table
+                                                                                                                slot (known issue).
 ======  ==================================================  ==================================================  ==========================================
 
 2 Second review
 ===============
 
 A second review of the architecture, also by reading only, reported the six cases
-below. Each held for the architecture. None of them touches a feature that is built
-now, so the rule was settled in the Debrecen-TM Architecture (Section 6) and
-the case was entered in the test plan. All six are of high severity.
+below. Each held for the architecture, and the rule was settled in the
+Debrecen-TM Architecture (Section 6) before the feature was built. All six are
+of high severity.
 
 ======  ==================================================  ==================================================  ==========================================
 ID      Failing case                                        Fix                                                 Covered by
 ======  ==================================================  ==================================================  ==========================================
-DR-13   A short cut-through frame leaves its descriptor     A last-cell flag per row, written with the data     Not built yet (cut-through).
-        with a larger cell count. The egress follows a      row and returned with the pointer, ends the chain.
+DR-13   A short cut-through frame leaves its descriptor     A last-cell flag per row, written with the data     ``top_ct_short``,
+        with a larger cell count. The egress follows a      row and returned with the pointer, ends the chain.  ``unit_free_walker_short_count``.
         stale pointer and frees another packet's cell.
-DR-14   XOFF clears at once after a frame goes to headroom  XOFF clears by level only with headroom empty,      Not built yet (priority flow control).
-        while shared use is below the clear level, so       shared use below the clear level and descriptors
+DR-14   XOFF clears at once after a frame goes to headroom  XOFF clears by level only with headroom empty,      ``top_pfc_hysteresis``,
+        while shared use is below the clear level, so       shared use below the clear level and descriptors    ``unit_admission_xon_hysteresis``.
         headroom overflows.                                 recovered. Releases credit headroom first.
-DR-15   A 16-bit packet sequence number wraps while an      Sequence numbers are 48 bits wide (``SEQ_W``).      Not built yet (cut-through). The width is
-        older cut-through packet waits paused, so it looks                                                      in the descriptor now.
-        unfinished and its port hangs.
-DR-16   The free walker frees one multicast cell per cycle  The walker keeps at least 32 chains and may take a  Not built yet (multicast).
-        against 2.5 arriving, so the buffer fills with      grant from every bank per cycle.
-        dead cells.
-DR-17   Lossless multicast in flight after XOFF needs more  Every lossless group enters XOFF when any slice     Not built yet (priority flow control and
-        descriptors than one slice has.                     falls below the descriptor reserve.                 multicast).
-DR-18   A multicast frame written into one bank gives each  The banks holding a multicast packet's last seven   Not built yet (multicast).
-        copy one read per 16 cycles, so every copy          cells are not free for it, and a multicast frame
+DR-15   A 16-bit packet sequence number wraps while an      Packets are identified by their packet ID, which    ``top_ct_seq_wrap``.
+        older cut-through packet waits paused, so it looks  cannot return while the descriptor is queued, and
+        unfinished and its port hangs.                      the egress latches completion once it reads the
+                                                            first cell. The 48-bit sequence number is not
+                                                            needed.
+DR-16   The free walker frees one multicast cell per cycle  The walker keeps at least 32 chains and may take a  ``top_mc_line_rate``,
+        against 2.5 arriving, so the buffer fills with      grant from every bank per cycle.                    ``unit_free_walker_rate``,
+        dead cells.                                                                                             ``unit_free_walker_peak``.
+DR-17   Lossless multicast in flight after XOFF needs more  Every lossless group enters XOFF when any slice     ``top_pfc_slice_incast`` (multicast
+        descriptors than one slice has.                     falls below the descriptor reserve.                 phase), ``unit_admission_desc_reserve``.
+DR-18   A multicast frame written into one bank gives each  The banks holding a multicast packet's last seven   ``top_mc_jumbo``,
+        copy one read per 16 cycles, so every copy          cells are not free for it, and a multicast frame    ``unit_distributor_mcast_spread``.
         underruns.                                          starts with a 16-cycle read wait covered.
 ======  ==================================================  ==================================================  ==========================================
+
+3 Later findings
+================
+
+Two more faults were found when the landed design was read against the plan.
+Both are of high severity and are listed below.
+
+=========  ==================================================  ==================================================  ==========================================
+ID         Failing case                                        Fix                                                 Covered by
+=========  ==================================================  ==================================================  ==========================================
+DR-17      Sixteen ports send lossless 64-byte multicast to    16,384 descriptors per slice (2,048 per lane) and   ``top_pfc_slice_incast``,
+budget     both ports of one slice with both paused. About     a reserve of 9,824 by default.                      ``unit_admission_desc_reserve``
+           1,100 cycles of arrivals need 9,824 descriptors,
+           more than a slice of 8,192 holds at any reserve.
+DR-19      A port alone on its link has nothing to take a      A port below its minimum rate has its reads marked  ``top_shaper_min``
+           minimum rate from, so the port minimum shaper       urgent in the read scheduler, where ports share
+           had no meaning.                                     the bank read ports.
+=========  ==================================================  ==================================================  ==========================================

@@ -28,7 +28,10 @@ File                       Contents
                            egress port
 ``dtm_axil_bfm.sv``        AXI4-Lite master
 ``dtm_tb.sv``              Harness, reset and port rules, common tasks
-``dtm_tb_tests.svh``       Tests
+``dtm_tb_tests.svh``       Functional, multicast, cut-through and performance
+                           tests
+``dtm_tb_tests_qos.svh``   Flow-control, shaper, register, counter and ECC
+                           tests
 ``dtm_regs_dpi.c``         Register table of ``sw/dtm_regs.h`` through DPI-C
 ``tb.f``                   File list, paths relative to the repository root
 =========================  ===================================================
@@ -47,7 +50,8 @@ run from the build folder:
 time of each run. A run named in ``dv/known_failures.list`` is reported but does
 not fail the suite. The four-port build is compiled by hand with
 ``+define+DTM_TB_REDUCED`` and ``-f rtl/dtm_reduced.f`` in place of
-``rtl/dtm_full.f``.
+``rtl/dtm_full.f``. Every test runs on both builds and scales its traffic to
+the number of ports and the buffer size.
 
 2 Models
 ========
@@ -57,40 +61,55 @@ not fail the suite. The four-port build is compiled by hand with
 
 The source sends frames in the beat format of the Debrecen-TM Interface
 Specification, Section 3.1, with the sideband on the first beat and ``err`` on
-the last. Frames are paced to the port line rate by a byte credit bucket. A
-frame costs its bytes plus 20 bytes of preamble and gap, and the bucket gains
-23.452 bytes per cycle, which is 100 Gb/s at 533 MHz. A frame may start when
-the bucket is not negative, and its beats then leave at one per cycle. Tests
-can add idle gaps before a frame, idle cycles inside a frame, random sideband
-bits on beats where the block must ignore them, errored frames and frames
-shorter or longer than their ``len``. The payload of every beat is a hash of
-the frame number and beat index, and unused byte lanes of the last beat carry
-random bytes. The source counts cycles in which it holds a beat that is not
-accepted. A frame cut by a reset is abandoned, and the source goes on with its
-next frame.
+the last. Beats are paced to the line rate of the port by a byte credit
+bucket. A beat may leave when the bucket is not negative, and it costs its
+bytes, plus 20 bytes of preamble and gap on the first beat of a frame. The
+bucket gains the rate of the speed committed in ``PORT_CFG``, listed in the
+table below, scaled by a load factor that a test can lower.
+
+=====  =============  ===================
+Code   Speed          Bytes per cycle
+=====  =============  ===================
+0      100 Gb/s       23.452
+1      50 Gb/s        11.726
+2      25 Gb/s        5.863
+3      10 Gb/s        2.345
+=====  =============  ===================
+
+Tests can add idle gaps before a frame, random idle cycles inside a frame, one
+long stall before a chosen beat, random sideband bits on beats where the block
+must ignore them, errored frames and frames shorter or longer than their
+``len``. Pacing at the line rate is not a stall, but a cycle paced below it
+by a lowered load factor is an idle cycle. An idle cycle inside a frame, the
+long stall and a beat held off by ``s_axis_tready`` are reported to the
+scoreboard, which then allows the frame to end in an underrun where it is cut
+through. The payload of every beat is a hash of the frame number and beat
+index, and unused byte lanes of the last beat carry random bytes. The source counts cycles in
+which it holds a beat that is not accepted. A frame cut by a reset is
+abandoned, and the source goes on with its next frame.
 
 2.2 MAC sink
 ------------
 
-The sink raises ``tready`` only while its credit bucket (same rate, capped at
-two beats) holds a full beat, and it can add random stalls or hold ``tready``
-low for long periods. It checks every beat against Interface Specification
-Section 4.1:
+The sink raises ``tready`` only while its credit bucket (the rate of its
+port's speed, capped at two beats) holds a full beat, and it can add random
+stalls or hold ``tready`` low for long periods. It checks every beat against
+Interface Specification Section 4.1:
 
 * ``tvalid`` stays high from the first beat of a frame to its last;
 * a beat that is not taken is held unchanged;
 * every beat but the last has ``tkeep`` all ones and no error flag;
 * the last beat has ``tkeep`` of the form ``2**n - 1``;
-* ECN is constant over a frame and zero, because marking is not built;
-* no frame carries the error flag, because no test provokes an underrun or an
-  ECC error.
+* ECN is constant over a frame.
 
-The sink folds the kept bytes of a frame into a 64-bit signature and hands it
-to the scoreboard with the byte count and the cycle in which the first beat was
-transferred. It drives ``pause_rx`` from a per-port plan, each change applied
-after a configurable response delay, and when two changes fall due in one
-cycle only the later one reaches the pin. ``pause_rx`` is not reset with the
-block, because it belongs to the MAC.
+A frame without the error flag is folded into a 64-bit signature and handed
+to the scoreboard with its byte count, its ECN bit, the cycle in which its
+first beat was first presented and the cycle in which it was transferred. A
+frame with the error flag is handed over with its byte count only, because its
+bytes are not defined. The sink drives ``pause_rx`` from a per-port plan, each
+change applied after a configurable response delay, and when two changes fall
+due in one cycle only the later one reaches the pin. ``pause_rx`` is not reset
+with the block, because it belongs to the MAC.
 
 2.3 AXI4-Lite master
 --------------------
@@ -98,29 +117,44 @@ block, because it belongs to the MAC.
 The master has ``read`` and ``write`` tasks that return the response code, and
 checked forms that fail the test on any response other than OKAY. A write
 raises ``AWVALID`` and ``WVALID`` together or one before the other, chosen at
-random. Every access has a timeout of 200 cycles.
+random. Every access has a timeout of 200 cycles. The harness reads a 64-bit
+counter low word first (Interface Specification Section 10.2).
+
+Configuration tasks write a register and its copy in the model. A shadowed
+register (Section 10.3) reaches the model's active copy only in ``commit``,
+which writes ``COMMIT`` and waits 6 cycles, and which also sets the source and
+sink rates of every port from its committed speed. ``MC_GROUP`` entries are
+not shadowed, and the model takes a new entry at the write response. A frame
+whose first beat falls within 8 cycles before the response of a write to its
+group could use either entry, so the model fails the test on such a write as a
+fault of the stimulus.
 
 2.4 Reference model
 -------------------
 
-The reference model is an ideal output-queued switch with FIFO queues, fed
-with every frame at its first and last beat. At the first beat it applies the
-drop rules of Interface Specification Section 3.3 and the admission rules of
-Section 6 to its own counters (``min_used``, ``shared_used``, ``shared_total``,
-``queue_cells``, ``slice_descs``), which are charged at the first beat and
-returned when the frame leaves the block or is discarded. The model mirrors
-every configuration write that a test makes.
+The reference model is an ideal output-queued switch with FIFO queues and the
+admission rules of the block, fed with every frame at its first and last beat.
+At the first beat it finds the target set (the bitmap masked to the ports, or
+the group entry for a multicast frame), applies the drop rules of Interface
+Specification Section 3.3 and the admission rules of Section 6.2 to its own
+counters, and decides whether the frame is cut through (Section 4.4, every
+pair of the target set). Its counters are ``min_used``, ``shared_used``,
+``headroom_used``, ``shared_total``, ``queue_cells``, ``slice_descs`` and
+``port_descs``. A frame charges its group once and every admitted target its
+queue and descriptors. The copy charges are returned as each copy leaves the
+block, and the group charge with the last copy, headroom first, then shared
+use, then minimum.
 
 Section 6 allows a decision near a threshold to go either way. The model
-therefore evaluates each rule three times: with its counters, with every
-counter raised by a band and with every counter lowered by it. The verdict is
-given in the table below.
+therefore evaluates the rules three times: with its counters, with every
+counter raised by a band and with every counter lowered by it. The verdict for
+each target is given in the table below.
 
 ==============================================  ===============================
 Result                                          Verdict
 ==============================================  ===============================
-Fits with counters raised by the band           Must be admitted
-Does not fit with counters lowered by the band  Must be dropped
+Admitted with counters raised by the band       Must be admitted
+Refused with counters lowered by the band       Must be refused
 Otherwise                                       Either way
 ==============================================  ===============================
 
@@ -129,53 +163,92 @@ time into paused queues:
 
 * the cells of frames whose first beats fell within the previous 4 cycles,
   because the counters lag by up to two cycles and decisions in one cycle do
-  not see each other;
+  not see each other, and one descriptor for each of their copies;
 * 16 cells and 4 descriptors for every egress port that holds unpaused
   traffic, because an egress port reads up to its FIFO of 8 cells and its
   reads in flight ahead of the beats the sink sees;
 * the cells of frames discarded within the previous 2,048 cycles, because
-  the free walker returns their cells at a time the testbench cannot see.
+  the free walker returns their cells at a time the testbench cannot see;
+* the cells and descriptors of errored cut-through copies not yet flagged or
+  discarded at their egress.
 
-An admitted frame whose ``err`` is set or whose byte count differs from
-``len`` is expected to be discarded. Every other admitted frame is expected
-once on its target port with the same bytes. For throughput the model also
-runs the ideal switch itself: every frame that may be delivered starts on its
-egress wire at its last beat, or when the previous frame on that port has
-finished, and takes its bytes plus 20 at the line rate.
+WRED is applied in the raised view only. A queue whose depth in the model
+never reached ``WRED_MIN`` since reset passes for certain, because the average
+never exceeds the largest depth, and every other WRED test goes either way.
+An ECN mark is accepted only on a copy whose class has ECN enabled and whose
+queue may have passed ``WRED_MIN``. Every copy of a marked frame must carry
+the mark. A refused target is expected in the ``Q_DROP_*`` counter of the
+first check it failed. The counters of the checks lag independently, so each
+check is taken on its own as possibly failing when it fails in the raised
+view and certainly failing when it fails in the lowered view. Every check that
+may fail while all earlier checks may pass is allowed, with the sum of the
+counters exact.
+
+At the last beat the outcome of every copy is settled, as given in the table
+below.
+
+=======================================  ==================================================
+Frame                                    Expected at each admitted target
+=======================================  ==================================================
+Good                                     Sent once, with the same bytes, in order
+Errored, short or long, stored           Nothing. ``RX_ERR`` once per frame
+Errored, short or long, cut through      Sent with the error flag (``TX_ERR``) or
+                                         discarded (``TX_DISCARD``), in order
+Good, cut through, source stalled        Sent intact, or ended by an underrun with the
+                                         error flag (``TX_UNDERRUN``, ``TX_ERR``)
+=======================================  ==================================================
+
+An underrun may end a copy before the frame's last beat has arrived, so the
+model also looks for a flagged copy among the cut-through frames still
+arriving. For throughput the model also runs the ideal switch itself: every
+copy that may be delivered starts on its egress wire at its last beat, or when
+the previous frame on that port has finished, and takes its bytes plus 20 at
+the line rate of its egress port.
 
 2.5 Scoreboard
 --------------
 
-The scoreboard keeps one FIFO of expected frames per ingress port, egress
-port and class. A delivered frame is looked up by its signature and must be
-found on its own egress port. Only frames with an either-way verdict may be
-skipped ahead of it, and a skipped frame is counted as dropped. A frame that
-matches nothing is reported as delivered twice, delivered on the wrong port,
-delivered out of order or corrupted. After traffic has drained, a frame that
-had to be admitted and was not delivered fails the test, and either-way frames
-still missing are counted as dropped.
+The scoreboard keeps one FIFO of expected copies per ingress port, egress port
+and class, across unicast and multicast and stored and cut-through frames. A
+delivered frame is looked up by its signature and must be found on its own
+egress port. Only either-way copies and errored cut-through copies may be
+skipped ahead of it, and a skipped copy is counted as refused or discarded. A
+frame that matches nothing is reported as delivered twice, delivered on the
+wrong port, delivered out of order or corrupted. After traffic has drained, a
+copy that had to be admitted and was not delivered fails the test. A good
+frame none of whose copies was delivered counts as dropped at the first beat.
 
 At the end of every functional test the counters below are read over
-AXI4-Lite and compared with the model. Each either-way frame widens the
+AXI4-Lite and compared with the model. Each either-way copy widens the
 accepted range of the counters it may land in, and ``RX_DROP`` plus
 ``RX_ERR`` must still equal the model total exactly.
 
-=====================  ============================================================
-Register               Expected
-=====================  ============================================================
-``RX_PKTS[p]``         Frames sent by the source of port ``p``
-``RX_BYTES[p]``        Bytes sent by that source, modulo 2**32
-``RX_DROP[p]``         Frames dropped at the first beat (Section 3.3)
-``RX_ERR[p]``          Admitted frames discarded at the last beat
-``TX_PKTS[p]``         Frames delivered on port ``p``
-``TX_BYTES[p]``        Their bytes
-``TX_ERR[p]``          0
-``Q_DROP[q]``          Admission drops with queue ``q`` as target
-``Q_DEPTH[q]``         0 at the end, the model queue cells while queues are paused
-``FREE_CELLS``         Banks times rows at the end, less the held cells while paused
-``ECC_SBE_COUNT``,     0
+==========================  ============================================================
+Register                    Expected
+==========================  ============================================================
+``RX_PKTS[p]``              Frames sent by the source of port ``p``
+``RX_BYTES[p]``             Bytes sent by that source
+``RX_DROP[p]``              Frames dropped at the first beat (Section 3.3)
+``RX_ERR[p]``               Admitted frames errored, short or long
+``TX_PKTS[p]``              Frames seen by the sink of port ``p``, flagged or not
+``TX_BYTES[p]``             Their bytes. A flagged frame may count one beat less
+``TX_ERR[p]``               Frames seen with the error flag
+``TX_UNDERRUN[p]``          Flagged frames that can only be underruns, up to every
+                            flagged cut-through frame
+``TX_DISCARD[p]``           Errored cut-through copies never seen
+``Q_DEPTH[q]``              0 at the end, the model queue cells while queues are paused
+``Q_ENQ_PKTS[q]``,          Copies delivered, and the errored cut-through copies
+``Q_DEQ_PKTS[q]``           as a range
+``Q_ENQ_BYTES[q]``,         ``len`` of those copies
+``Q_DEQ_BYTES[q]``
+``Q_DROP_*[q]``             Refused copies by reason, and their sum
+``Q_ECN_MARKED[q]``         Copies seen with the ECN mark
+``PG_LOSSLESS_DROP[p][g]``  Lossless frames refused at the headroom
+``FREE_CELLS``              Banks times rows at the end, less the held cells while
+                            paused
+``ECC_SBE_COUNT``,          0
 ``ECC_DBE_COUNT``
-=====================  ============================================================
+==========================  ============================================================
 
 2.6 Port rules checked every cycle
 ----------------------------------
@@ -186,8 +259,9 @@ While ``rst_n`` is low and at the first two rising edges after its release,
 ``s_axil_bvalid``, ``s_axil_rvalid``, ``xoff_tx`` and ``irq`` must be low. At
 the third edge every ``s_axis_tready`` must be high, and a pending AXI4-Lite
 read or write must be accepted. Outside reset no control output may be
-unknown, ``xoff_tx`` must stay low (Section 13) and ``irq`` must stay low
-while no interrupt is enabled. A cycle watchdog set by each test fails the
+unknown, ``xoff_tx`` of a group whose class is lossy in the committed
+``CLASS_CFG`` must be low from 20 cycles after the commit (Section 6.3), and
+``irq`` must stay low while no interrupt is enabled. A cycle watchdog set by each test fails the
 test when it expires.
 
 3 Functional tests
@@ -213,14 +287,15 @@ Test                   Stimulus and checks                                      
 ``len_mismatch``       40 frames per port, three quarters shorter or longer       3.3, 8
                        than ``len`` (within and across cell boundaries, and
                        beyond 9,216 bytes), the rest good
-``mcast_drop``         Multicast frames, bitmaps with several targets, empty      3.3, 7
-                       bitmaps, ``len`` of 0 and above 9,216, among good frames
 ``adm_drop``           Spaced frames into paused queues with lowered thresholds,  6
                        in four phases: queue threshold (``SHARED_SIZE`` 400,
                        ``QUEUE_DT`` 2), group threshold of a lossless class
                        (``PG_DT`` 2), minimum only (``SHARED_SIZE`` 0,
                        ``PG_MIN`` 40 and 0) and slice descriptors
-                       (``SLICE_DESC_LIMIT`` 10). ``Q_DEPTH`` and
+                       (``SLICE_DESC_LIMIT`` 10), port descriptors
+                       (``PORT_DESC_LIMIT`` 6). The lossless phase lowers
+                       ``PG_HEADROOM`` to 96 so that frames go to headroom and
+                       then drop. Every phase is committed. ``Q_DEPTH`` and
                        ``FREE_CELLS`` are compared exactly in each phase, then
                        the queues drain and the defaults are restored
 ``reset_traffic``      Reset at a random point of a cycle in random traffic,      9
@@ -239,6 +314,60 @@ Test                   Stimulus and checks                                      
                        ``tready`` released, in the rounds of Section 3.1
 ``regs``               Register walk of Section 10.2 and the header table         10
 =====================  =========================================================  ===========================
+
+The multicast, cut-through and speed tests are listed in the table below.
+The design-review findings they cover are named in the last column.
+
+======================  ========================================================  ===============
+Test                    Stimulus and checks                                       Specification
+======================  ========================================================  ===============
+``mc_groups``           Groups of all ports, of single ports, of random sets      3.3, 7
+                        with the source port, an empty group and group indexes
+                        above the table size, bitmaps with several targets,
+                        empty bitmaps, ``len`` of 0 and above 9,216. Then a
+                        group is rewritten while frames of it wait in a paused
+                        class and a 9,216-byte frame of it is arriving, and
+                        later frames use the new entry
+``mc_pause``            One port has the class of multicast frames paused. The    5.3, 7
+                        copies at every other port must leave within 20,000
+                        cycles, then the paused port drains. Three rounds
+``mc_err``              Errored, short and long multicast frames to lossy         3.3, 4.4, DR-10
+                        queues, stored, then all cut through. After each phase
+                        ``Q_DEPTH`` and ``FREE_CELLS`` are compared exactly, and
+                        ``PORT_DESC_LIMIT`` 4 with ``PG_MIN`` 0 must admit
+                        exactly 4 of 5 probe frames per port
+``mc_reset``            Paused queues full of multicast copies, reset, and a      9, 11
+                        multicast bitmap frame on every ingress in the first
+                        cycle after reset, twice
+``mc_jumbo``            A third of the buffer held in paused queues, the even     4.3, DR-18
+                        ports released, then four 9,216-byte multicast frames
+                        to every port. No copy may carry the error flag
+``ct_link_conflict``    All pairs cut through, even ports at 100 Gb/s and odd     4.4, DR-4
+                        ports at 50, 25 and 10 Gb/s, every port sending 129 to
+                        256 bytes, then up to 1,518 bytes, to random targets
+``ct_speed_up``         9,216-byte cut-through frames between two ports of one    4.4, DR-9
+                        lower speed queue in a paused class, the egress is
+                        raised to 100 Gb/s while one frame is still arriving,
+                        then released. No frame may carry the error flag
+``ct_short``            A cut-through frame declaring 10 cells ends after 5       4.4, DR-13
+                        (or 4.75), its class paused while its ingress sends
+                        30 more frames. The frame must be flagged or discarded
+                        and every other frame intact. Then the same frame into
+                        an idle port
+``ct_seq_wrap``         A complete 10-cell cut-through frame paused while its     4.4, DR-15
+                        ingress sends 66,000 frames of 64 bytes to the other
+                        ports. It must leave within 5,000 cycles of the resume
+``ct_underrun``         Six cut-through frames whose source stalls 300 cycles     4.4, 8
+                        after 12 to 37 beats, the last also errored. Each must
+                        end with the error flag, ``INT_STATUS`` bit 3 and
+                        ``irq`` must rise and clear
+``ct_mixed``            One egress port fed by cut-through unicast and stored     4.2, 4.4
+                        multicast from one ingress, a stored ingress and a
+                        25 Gb/s ingress forced to store and forward
+``speeds``              Ports at 100, 50, 25 and 10 Gb/s in turn, all pairs       4.4
+                        allowed to cut through, random traffic, then four
+                        speed changes on ports with traffic paused in them
+======================  ========================================================  ===============
 
 3.1 Pause
 ---------
@@ -279,6 +408,12 @@ Frames   Bytes   Rounds      Release offset (cycles)         Second class
 16       1,500   3           0, 5, -30                       None
 10       9,216   1           0                               None
 =======  ======  ==========  ==============================  ==================
+
+The frames of a round are cut to the number the build admits for certain,
+counting the descriptor limit of the port, the queue threshold and the band of
+Section 2.4 on top, and a round of which not one frame fits is left out. In the
+reduced build this gives 18 frames per class with a second class, 3 frames of
+1,500 bytes and no 9,216-byte round.
 
 In the rounds with a second class, that class must be fully delivered while
 the first is still paused, because it stays eligible. The number of late
@@ -336,57 +471,298 @@ Test                  Traffic                                                   
 ``perf_incast``       Ports 1 to 15 send 64-byte frames, half to port 0 and half to           100%
                       ports 2 to 15 at random. Port 1 receives nothing, because it
                       shares the slice descriptor limit with port 0
+``perf_write_sf``     129-byte frames, the highest cell write rate                            100%
+``perf_write_ct``     129-byte frames, every pair cut through                                 100%
+``mc_line_rate``      Every port at 50% load of 129-byte multicast frames, each to two        100%
+                      ports (``MC_GROUP`` entries of every pair), so every egress port is
+                      offered its line rate in copies (DR-16). Egress figure only
 ====================  ======================================================================  ======
 
 These tests also fail when any frame is dropped (except toward port 0 in the
-incast) or when any source is held off by ``s_axis_tready``. In the incast,
+incast) or when any source is held off by ``s_axis_tready``. ``mc_line_rate``
+ends with ``FREE_CELLS`` compared with the whole buffer, as every test does.
+
+``ct_latency`` measures the first-beat latency of Interface Specification
+Section 4.4. One ingress port sends frames of 256 to 1,518 bytes, cut through
+to one egress port, each into an empty queue of an idle port, while every
+other ingress port sends frames of 64 to 1,518 bytes at 90% load to a random
+matching of the other egress ports. Four such pairs take 250 probes each. The
+test prints ``RESULT ct_latency`` with the largest latency against 48 cycles
+and ``RESULT ct_latency_spread`` with the largest less the smallest against 4.
+Frames of at least 256 bytes are used because the start threshold of 2 cells
+is then reached at the same beat for every length. In the incast,
 the ingress figure covers the 15 senders and the egress figure covers port 0,
 whose ideal queue is always backlogged, and ports 2 to 15.
 
-5 Planned tests
-===============
+5 Flow control, shaping, ECC and register tests
+===============================================
 
-The tests below cover features that are not built yet, and the design-review
-cases that need them. Each will be added when its feature is built, and none
-of them runs now.
+These tests are in ``dtm_tb_tests_qos.svh``. They use the harness, the models
+and the scoreboard of Section 2, and add monitors of their own at the pins of
+the block. Every frame a test builds is known at the egress by the first word
+of its payload, which the payload hash makes unique per frame number. Each test
+ends with the counter comparison of Section 2.5 unless stated otherwise.
 
-============  ======================================================================
-Case          Planned test
-============  ======================================================================
-DR-4          Cut-through at equal and slower ingress speeds with forced link-bank
-              conflicts on the last cell. Free plus allocated cells checked every
-              cycle.
-DR-9          A port's speed raised while cut-through frames from a slower port
-              wait in its queue. No underrun and no error flag.
-DR-13         A cut-through frame declaring 10 cells that ends after 5, its class
-              paused while its ingress goes on. After the pause the frame ends
-              with the error flag and no other packet's cell is read or freed.
-DR-15         A complete 10-cell cut-through packet held paused while its ingress
-              sends more than 65,536 further packets, then resumed with the
-              ingress idle. The packet is read as complete and the port does not
-              hang.
-DR-2, DR-3    Lossless 15-to-1 incast of 64, 129 and 9,216-byte frames, with the
-              dynamic threshold below the XOFF point, MAC pause response of 1,024
-              cycles. Zero lossless drops, XOFF within 16 cycles of the crossing,
-              headroom peak reported.
-DR-5, DR-17   Lossless 64-byte unicast and multicast incast into a paused slice.
-              No stall of other traffic from the senders, zero lossless drops.
-DR-14         A lossless group with 100 cells of shared use, XOFF point 150 and
-              hysteresis 20 takes a 72-cell frame into headroom. XOFF stays set
-              until headroom is empty and shared use is below the clear level.
-DR-10         Errored multicast frames to lossy queues. All counters return to
-              zero.
-DR-16         All ports at 50% load of 129-byte frames, each to two ports, for
-              100,000 cycles. No drops and the buffer occupancy stays bounded.
-DR-18         One 72-cell stored multicast frame to 16 idle ports after the banks
-              were left unbalanced. No underrun on any copy.
-============  ======================================================================
+5.1 Pin monitors and the upstream MAC
+-------------------------------------
+
+The egress monitor records, for every frame taken by the MAC sink, its first
+beat cycle, byte count, class, ECN mark and error flag. It fails a test when
+the ECN mark changes inside a frame. A frame is counted delivered or flagged
+per egress port and class, and marked when its ECN bit is set.
+
+Traffic of these tests comes from streams. An ingress port has up to three
+streams, each with a class, a length, a set of egress ports, a share of
+bitmap multicast and an optional limit on the frames outstanding. A frame is
+handed to the source only while the source is idle, so a stream stops at a
+frame boundary. The upstream MAC of ingress port ``i`` stops starting frames of
+group ``g`` while ``xoff_tx[i][g]`` was high a fixed number of cycles earlier
+(the pause response). The pause response is 1,024 cycles in the full build.
+
+5.2 XOFF timing
+---------------
+
+In the lossless incast tests the testbench keeps its own count of the cells
+admitted per ingress port and group, applying the rules of Interface
+Specification Section 6.2 at every first beat. Cells are returned, headroom
+first, as the egress takes the first beat of each cell. A frame that the count
+places in headroom, or a group whose shared use reaches the XOFF point
+``min(PG_XOFF, free >> PG_DT)``, requires ``xoff_tx`` high within 16 cycles
+of the decision, which is taken 7 cycles after the first beat.
+
+The block frees a cell when it reads it, and an egress port may read up to
+``EGRESS_AHEAD_CELLS`` cells ahead of the beats the sink sees. The count may
+therefore be high by that many cells, and a crossing is claimed only when it
+holds with every count lowered by that margin and one frame. Frames that
+leave late only lower the count, which delays a claim and cannot make one
+false. The largest delay from a claimed crossing to ``xoff_tx`` high is
+printed as a result.
+
+5.3 Tests
+---------
+
+The tests are listed in the table below. Names give the ``+test=`` argument.
+
+========================  ============================================================  ==============
+Test                      Stimulus and checks                                           Specification
+========================  ============================================================  ==============
+``pfc_incast_64``,        Ports 1 to ``P-1`` send class 3 (lossless) to port 0 at line  5.3, 6.2, 6.3
+``pfc_incast_129``,       rate, port 0 sends 64-byte lossy frames to port 1.
+``pfc_incast_jumbo``      ``PG_DT`` is set so that the dynamic threshold is below
+                          ``PG_XOFF``. ``SHARED_SIZE`` is lowered by the headroom of
+                          every sender. Checks: XOFF within 16 cycles of every
+                          crossing, every sender paused at least once, no lossless
+                          drop (``PG_LOSSLESS_DROP``, ``Q_DROP_*``), port 1 at 99% or
+                          more of its offered load, and the headroom peak of
+                          ``PG_HR_WATERMARK`` at most ``PG_HEADROOM``
+``pfc_slice_incast``      Ports 0 and 1 paused for class 3. Every other port sends      6.2, 6.3, 7
+                          lossless 64-byte frames into the slice, half of them
+                          multicast to both ports, and lossy frames to the ports
+                          outside it. Checks: no source held off by ``tready``, every
+                          lossy frame delivered while the slice is paused, every
+                          sender in XOFF, no lossless drop
+``pfc_hysteresis``        Ten 10-cell frames and one 72-cell frame into a paused        6.1, 6.3
+                          queue, ``SHARED_SIZE`` 260, ``PG_DT`` 0, ``PG_MIN`` 0, XOFF
+                          point 150. Rounds with ``XON_HYST`` 20 and 60
+``pfc_mixed``             Classes 5 and 3 lossless and class 1 lossy, all into port 0.  6.3, 10.3
+                          Class 3 is switched to lossy and back and the XOFF points
+                          are changed, each by a commit under traffic. Checks: no drop
+                          in class 5, no lossless drop, ``xoff_tx`` of class 3 low
+                          within 20 cycles of the commit that makes it lossy, and all
+                          ``xoff_tx`` low after draining
+``lossy_incast_partner``  Ports 2 to ``P-1`` send 64-byte lossy frames to port 0,       6.2
+                          port 0 sends to port 1 at line rate. Checks: no frame to port
+                          1 dropped, no source held off, and in the full build
+                          ``Q_DROP_DESC`` of port 0 above zero
+``lossless_drop``         One-cell lossless frames into a paused queue with the         6.2, 8
+                          upstream ignoring XOFF, ``SHARED_SIZE`` 64, ``PG_DT`` 0,
+                          ``PG_HEADROOM`` 8. Of 100 frames 56 are admitted (16
+                          minimum, 32 shared, 8 headroom). Checks: 44 in
+                          ``PG_LOSSLESS_DROP`` and ``Q_DROP_LOSSLESS``, the watermarks,
+                          interrupt bit 2 and ``irq``
+``wred_ecn``              Probes against a queue held at 60 cells (Section 6.4 below)   6.4
+``shaper_max``            Every port sends to itself at its own speed (speed code       5.2
+                          ``p mod 4``), one class shaped on even ports and the port
+                          shaped on odd ports, 31%, 57% or 83% of the payload rate,
+                          frames of 64, 256, 1,500 or 9,216 bytes
+``shaper_min``            Class 6 with a minimum rate and a quantum of 64 against       5.1, 5.2
+                          class 2 with a quantum of 16,384 on oversubscribed ports,
+                          then a port minimum on port 0 while every port reads
+                          64-byte frames at line rate
+``shaper_change``         A backlogged class from 4.0 to 9.5 bytes per cycle by a       5.2, 10.3
+                          commit, then its burst cut from 16,384 to 1,000 bytes while
+                          it is paused with a full bucket
+``commit_line_rate``      Every port at line rate with classes 5, 6 and 7 backlogged.   5.1, 10.3
+                          24 commits swap which of classes 5 and 6 is strict, with
+                          their quanta
+``ecc``                   Bit flips in the buffer RAM model while frames are held       8, 10.4
+                          (Section 6.6 below)
+``counters``              Counters and watermarks (Section 6.7 below)                  10.2, 10.4
+``regs``                  Register map walk and the software header (Section 3.2)       10
+========================  ============================================================  ==============
+
+5.4 WRED and ECN
+----------------
+
+A queue of class 4 is paused with 60 cells in it, and its average is given 200
+updates to settle. Probes of 64 bytes with ``err`` set are then sent to it, 4,000
+per setting, from a group with ``PG_MIN`` 0, so every probe meets the shared
+rule. A probe is discarded at its last beat whether it was admitted or not, so
+the depth and its average do not move, and only the first-beat verdict is
+counted in ``Q_DROP_WRED`` or ``Q_ECN_MARKED``.
+
+The settings are listed in the table below, with ``WRED_SLOPE`` 410 unless
+stated.
+
+=====================  ==========  ==========  ===  =====================
+Setting                WRED_MIN    WRED_MAX    ECN  Expected fraction
+=====================  ==========  ==========  ===  =====================
+Drop                   20          200         off  0.25 dropped
+Mark                   20          200         on   0.25 marked, 0 dropped
+Below minimum          100         200         on   0
+Above maximum          20          50          on   1 dropped
+Clipped, slope 3,000   20          200         off  65,535/65,536 dropped
+=====================  ==========  ==========  ===  =====================
+
+The integer part of the average settles at the depth or one cell below it,
+because the update ``(depth - avg) >> 4`` is zero within 16/256 of a cell,
+and a probe in flight adds one cell. The expected count is therefore taken
+between ``N p(d - 1)`` and ``N p(d + 1)``, where ``p(a) = (a - WRED_MIN) x
+WRED_SLOPE / 65536`` and ``N`` is 4,000, widened by 4.5 standard deviations of
+a binomial count, ``4.5 sqrt(N / 4)`` or 142 probes. A correct design fails
+this bound with a probability below 10\ :sup:`-5` per setting. For the drop and
+mark settings the accepted range is 834 to 1,168 against a nominal 1,000.
+
+Ten frames are then sent and delivered with the clipped probability and ECN
+on, four of them also to an empty queue of another port. All ten must carry
+the ECN mark on every beat, and so must the four copies on the other port.
+
+5.5 Shapers
+-----------
+
+A stream keeps a fixed number of frames outstanding, enough to cover the
+latency of the block at the shaped rate, so a shaped class stays backlogged
+without filling the buffer. Frames are timed by their first beat at the MAC
+sink and counted whole at that beat.
+
+The rate is measured over the 100,000 cycles that follow a warm-up of 5,000,
+from the first frame start in the window to the last, as the bytes of every
+frame but the last divided by the cycles between the two starts. It must be
+within 0.1% of the configured rate (the register value divided by
+2\ :sup:`20`). Measuring between frame starts removes the quantization of a
+frame at each end. What remains is the jitter of a start against the choice
+that caused it, a few cycles against a span of over 90,000, below 0.01%.
+
+The burst bound of Interface Specification Section 5.2 is checked over every
+interval between two frame starts from the beginning of the test: the bytes
+started in the interval must not exceed the rate times its length plus the
+burst plus one frame. Counting a frame whole at its first beat makes this
+check stricter than the wire.
+
+The minimum-rate checks accept from 0.1% below the minimum up to 5% of the
+port rate above it, because the class also earns a small share by its quantum.
+
+In ``commit_line_rate`` only the strict class may start a frame under either
+configuration, because every class is backlogged. A half-applied commit
+leaves both or neither class strict for at least one choice. Neither strict
+lets class 7 start, and an early quantum or strict change that lets the old
+class win after the new one has started shows as a return to the old class.
+After each commit up to 7 frames of the old class may still start (6 chosen
+and not started, Section 5.3, and the frame in progress).
+
+5.6 ECC
+-------
+
+The testbench inverts bits of the behavioral RAM of every bank, in every row,
+while the frames are held in paused queues. Bank ``b`` uses its own word
+(1 to 15) and bit: a check bit on even banks, whose syndrome is a single one,
+and a data bit on odd banks, whose Hsiao syndrome has an odd weight of 3 or
+more. Word 0 is never touched, so the first word that identifies a frame
+stays intact. Rows that are not in use are written before they are read, so
+only the held cells see the errors.
+
+The phases are listed in the table below. Every held cell carries one error,
+so the counts are exact.
+
+===================  ================================================  ============================================
+Phase                Frames                                             Checks
+===================  ================================================  ============================================
+Single errors        6 frames of 256 bytes (12 cells)                   Data intact, ``ECC_SBE_COUNT`` 12, 12 log
+                                                                        entries with bank, word and syndrome, bit 0
+                                                                        and ``irq``
+Log overflow         10 frames of 256 bytes (20 cells)                  16 entries and 4 lost, the lost count cleared
+                                                                        by the first pop, bit 4
+Double errors        4 frames of 384 bytes (12 cells)                   4 frames flagged, ``TX_ERR`` 4,
+                                                                        ``ECC_DBE_COUNT`` 12, bit 1
+Multicast            One 128-byte frame to ``P-1`` ports                 Every copy flagged, one count and one log
+                                                                        entry per copy, ``FREE_CELLS`` full after
+===================  ================================================  ============================================
+
+Interrupts are checked with ``INT_ENABLE`` clear (``irq`` low), then set for the
+bit (``irq`` high within 8 cycles), and after the bit is cleared by a write of
+one (``irq`` low).
+
+5.7 Counters and watermarks
+---------------------------
+
+Every class of every port is paused and ``8 P`` frames of 64 to 963 bytes are
+sent spaced by 30 cycles, so the model's counters are exact. ``Q_DEPTH``,
+``FREE_CELLS``, ``Q_WATERMARK``, ``PG_WATERMARK`` (minimum, shared and headroom
+use), ``PG_HR_WATERMARK`` (zero, the groups being lossy), ``SHARED_WATERMARK``,
+``RX_PKTS`` and ``RX_BYTES`` are compared exactly. After the queues drain the
+watermarks must still hold their peaks, and a write must set each to the
+present value, zero. Random traffic with 5% errored frames follows, and the
+counters are compared with the model at the end.
+
+The 64-bit counters are read low word first. The high words stay zero in any
+test of practical length (2\ :sup:`32` bytes take 183 million cycles at line
+rate), so the capture of the high half by the low-word read is not exercised.
+
+5.8 Reduced build
+-----------------
+
+Every test runs in the reduced build with the same checks. The figures that
+depend on the build are listed in the table below.
+
+========================  ========================================  ==========================================
+Test                      Full build                                Reduced build
+========================  ========================================  ==========================================
+``pfc_incast_*``          15 senders, pause response 1,024,         3 senders, pause response 256 (600 for
+                          ``PG_HEADROOM`` 420, ``PG_DT`` 4,          9,216 bytes), ``PG_HEADROOM`` 150 (200 for
+                          ``PG_XOFF`` 1,024                          9,216 bytes), ``PG_DT`` 1, ``PG_XOFF`` 200
+``pfc_slice_incast``      14 senders, pause response 1,024          2 senders, pause response 100, because the
+                                                                    reserve of 288 descriptors covers about
+                                                                    350 cycles of two senders
+``pfc_mixed``             ``PG_HEADROOM`` 420                        ``PG_HEADROOM`` 80, ``SHARED_SIZE`` 200
+``lossy_incast_partner``  ``Q_DROP_DESC`` of port 0 above zero      Not checked: the queue threshold is met
+                                                                    before the descriptor limit
+``shaper_max``            Frames up to 9,216 bytes, 8,192 bytes     Frames up to 1,500 bytes, 2,048 bytes
+                          outstanding per stream                    outstanding per stream
+========================  ========================================  ==========================================
+
+The headroom of the full build covers 1,024 cycles of pause response and the
+block's latency at 0.315 cells per cycle. The reduced buffer of 1,024 cells
+cannot hold that for three senders, so the pause response is shortened to
+keep the same margin.
+
+In both builds ``pfc_incast_*`` also lowers ``SHARED_SIZE`` until the
+senders meet the dynamic threshold while slice 0 still has half of its
+descriptors above ``DESC_RESERVE``. Otherwise short frames raise XOFF through
+the descriptor reserve alone and never reach headroom. ``commit_line_rate``
+copies every frame to ports ``p`` and ``p+1`` so that every class is
+backlogged, and in the reduced build raises ``SLICE_DESC_LIMIT`` to 192 and
+``PORT_DESC_LIMIT`` to 96 with ``DESC_RESERVE`` 0, because no class of that
+test is lossless.
 
 6 Results
 =========
 
-The tests were run on the full build with seed 1, four simulations at a time
-on a shared machine. The results are listed in the table below.
+The results below were taken on the full build with seed 1, four simulations
+at a time on a shared machine, with the design and testbench before
+multicast, cut-through, port speeds and the present register map were built.
+They have not been repeated with the present testbench. The multicast,
+cut-through, speed and write-rate tests of Sections 3 and 4 have not been run
+to completion yet, on either build.
 
 =====================  ======  =========  ==============================
 Test                   Result  Wall time  Figure
@@ -396,14 +772,12 @@ Test                   Result  Wall time  Figure
 ``mac_backpressure``   PASS    9 s
 ``err_frames``         PASS    4 s
 ``len_mismatch``       PASS    3 s
-``mcast_drop``         PASS    2 s
 ``adm_drop``           PASS    8 s
 ``reset_traffic``      PASS    5 s
 ``reset_full``         PASS    6 s
 ``reset_first_cycle``  PASS    4 s
 ``pause``              PASS    25 s       6 late starts at most
 ``pause_worst``        PASS    14 s       6 late starts at most
-``regs``               PASS    5 s
 ``perf_uniform_64``    PASS    113 s      100.00%
 ``perf_mixed``         PASS    105 s      99.98%
 ``perf_one_class``     PASS    113 s      100.00%
