@@ -757,37 +757,63 @@ test is lossless.
 6 Results
 =========
 
-The results below were taken on the full build with seed 1, four simulations
-at a time on a shared machine, with the design and testbench before
-multicast, cut-through, port speeds and the present register map were built.
-They have not been repeated with the present testbench. The multicast,
-cut-through, speed and write-rate tests of Sections 3 and 4 have not been run
-to completion yet, on either build.
+The top-level tests were run once on the landed design with seed 1, eight
+simulations at a time, on both builds. The results are listed in the table
+below with the figure of every performance test. A test marked "no verdict"
+had not finished when the table was taken. The failures and their reasons
+are in the known-issues list of the README, and those tests are listed in
+``dv/known_failures.list``. All 52 unit tests pass.
 
-=====================  ======  =========  ==============================
-Test                   Result  Wall time  Figure
-=====================  ======  =========  ==============================
-``sf_directed``        PASS    3 s
-``uc_random``          PASS    5 s
-``mac_backpressure``   PASS    9 s
-``err_frames``         PASS    4 s
-``len_mismatch``       PASS    3 s
-``adm_drop``           PASS    8 s
-``reset_traffic``      PASS    5 s
-``reset_full``         PASS    6 s
-``reset_first_cycle``  PASS    4 s
-``pause``              PASS    25 s       6 late starts at most
-``pause_worst``        PASS    14 s       6 late starts at most
-``perf_uniform_64``    PASS    113 s      100.00%
-``perf_mixed``         PASS    105 s      99.98%
-``perf_one_class``     PASS    113 s      100.00%
-``perf_jumbo``         PASS    102 s      99.99%
-``perf_incast``        PASS    105 s      99.99%
-=====================  ======  =========  ==============================
+========================  ==========  =======  =======  =======
+Test                      Full        Figure   Reduced  Figure
+========================  ==========  =======  =======  =======
+``sf_directed``           PASS                 PASS
+``uc_random``             PASS                 PASS
+``mac_backpressure``      PASS                 PASS
+``err_frames``            PASS                 PASS
+``len_mismatch``          PASS                 PASS
+``adm_drop``              PASS                 PASS
+``reset_traffic``         PASS                 PASS
+``reset_full``            PASS                 PASS
+``reset_first_cycle``     PASS                 PASS
+``pause``                 PASS                 PASS
+``pause_worst``           PASS                 PASS
+``regs``                  PASS                 PASS
+``perf_uniform_64``       PASS        100.00%  PASS     100.00%
+``perf_mixed``            PASS        100.00%  FAIL     74.83%
+``perf_one_class``        PASS        100.00%  PASS     100.00%
+``perf_jumbo``            PASS        100.00%  FAIL     50.02%
+``perf_incast``           no verdict           PASS     100.00%
+``mc_groups``             PASS                 PASS
+``mc_pause``              PASS                 PASS
+``mc_err``                FAIL                 PASS
+``mc_reset``              PASS                 PASS
+``mc_line_rate``          PASS        100.00%  PASS     100.00%
+``mc_jumbo``              PASS                 PASS
+``ct_latency``            PASS        38, 2    PASS     37, 1
+``ct_link_conflict``      PASS                 PASS
+``ct_speed_up``           PASS                 PASS
+``ct_short``              PASS                 PASS
+``ct_seq_wrap``           PASS                 PASS
+``ct_underrun``           PASS                 PASS
+``ct_mixed``              PASS                 PASS
+``speeds``                PASS                 PASS
+``perf_write_sf``         PASS        100.00%  PASS     100.00%
+``perf_write_ct``         PASS        100.00%  PASS     100.00%
+``pfc_incast_64``         PASS        0        PASS     0
+``pfc_incast_129``        PASS        0        PASS     0
+``pfc_incast_jumbo``      PASS        0        FAIL
+``pfc_slice_incast``      PASS                 PASS
+``pfc_hysteresis``        PASS                 PASS
+``pfc_mixed``             PASS                 PASS
+``lossy_incast_partner``  no verdict           PASS
+``lossless_drop``         PASS                 PASS
+``wred_ecn``              PASS                 PASS
+``shaper_max``            PASS                 PASS
+``shaper_min``            FAIL                 FAIL
+``shaper_change``         PASS                 PASS
+``commit_line_rate``      FAIL                 PASS
+``ecc``                   PASS                 PASS
+``counters``              PASS                 PASS
+========================  ==========  =======  =======  =======
 
-``pause``, ``pause_worst``, ``sf_directed``, ``uc_random`` and ``reset_full``
-also passed with seeds 2 and 3. In both pause tests the largest number of late
-starts in one interval was 6 on every seed. In ``pause_worst`` the rounds of
-64-byte frames with ``tready`` held at the rise reached 6, the rounds of 1,500
-and 9,216-byte frames reached 5, and the rounds with a second class reached 2
-to 4.
