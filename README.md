@@ -153,6 +153,13 @@ Each line gives an open item and its reason. The tests named in
 6. `top_lossy_incast_partner` delivered a frame out of order on port 0 in a
    full-build run before the last model corrections. Its rerun on the present
    tree had not finished when this was written, so it stays listed.
+   `top_perf_incast` passed at 99.99% before those corrections and passes on
+   the reduced build, but its full-build rerun had run for over 12 minutes
+   without a verdict, against about 4 minutes for the other performance
+   tests. The likely cause is the model's newest rule, which looks at every
+   open frame for each decision and is slow in an incast with thousands of
+   frames in flight. It may pass the test runner's limit of 25 minutes, so it
+   is listed too.
 7. A multicast group frame of one beat (32 bytes or less) followed directly by
    another group frame of the same port pair finds no group-table slot and is
    dropped as an empty target set, which Section 3.3 of the interface
