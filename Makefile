@@ -9,13 +9,14 @@ STA       ?= sta
 ASAP7_LIB ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 BUILD     ?= build
 JOBS      ?= $(shell nproc)
+CXX_OPT   ?= -Os
 
 UNITS     := distributor admission qm_slice read_sched free_walker mc_refcount
 
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
              --unroll-count 8 --unroll-stmts 64 --timescale 1ps/1ps \
              --x-initial unique --x-assign unique -Irtl -CFLAGS -I$(CURDIR)/sw \
-             --build -j $(JOBS)
+             --build -j $(JOBS) -MAKEFLAGS OPT_FAST=$(CXX_OPT)
 
 RTL_SRC   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 TB_SRC    := $(wildcard dv/tb/* dv/unit/*/* sw/*.h)

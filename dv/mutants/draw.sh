@@ -52,7 +52,7 @@ pick() {
       to=${to_text[$index]}
       if [[ "$text" == *"$from"* ]]; then
         new=${text/"$from"/"$to"}
-        test=top_uc_random,top_err_frames,top_len_mismatch,top_adm_drop
+        test=top_r_uc_random,top_r_err_frames,top_r_len_mismatch,top_r_adm_drop
         case "$file" in
           *distributor*) test='unit_distributor_*' ;;
           *admission*)   test='unit_admission_*' ;;

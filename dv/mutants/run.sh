@@ -4,7 +4,9 @@
 # =============================================================================
 # Usage: dv/mutants/run.sh [ID...]   (default: every row marked "ci")
 # A mutant is killed when its test fails, its cycle watchdog included. A build
-# error or a wall-clock time-out is not a kill.
+# error or a wall-clock time-out is not a kill. Mutant testbenches are compiled
+# without C++ optimization, because their tests are short and the compile
+# dominates.
 set -u
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -58,7 +60,8 @@ run_mutant() {
     awk -v n="$name" '$1 == n { print "build/" $2 }' "$root/dv/tests.list"
   done | sort -u)
   # shellcheck disable=SC2086
-  if ! make -C "$copy" BUILD=build JOBS=2 $targets >"$copy/build.log" 2>&1; then
+  if ! make -C "$copy" BUILD=build JOBS="${MUTANT_BUILD_JOBS:-2}" CXX_OPT=-O0 $targets \
+    >"$copy/build.log" 2>&1; then
     echo "$id no-build"
     return
   fi
@@ -85,7 +88,7 @@ run_mutant() {
 export -f run_mutant
 export root
 
-results=$(printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-4}" -I{} bash -c 'run_mutant {}')
+results=$(printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}" -I{} bash -c 'run_mutant {}')
 echo "$results" | sort
 killed=$(grep -c ' killed ' <<<"$results" || true)
 others=$(grep -vc ' killed ' <<<"$results" || true)
