@@ -4,30 +4,67 @@
 # =============================================================================
 # Usage: dv/mutants/run.sh [ID...]   (default: every row marked "ci")
 # A mutant is killed when its test fails, its cycle watchdog included. A build
-# error or a wall-clock time-out is not a kill. Mutant testbenches are compiled
-# without C++ optimization, because their tests are short and the compile
-# dominates.
+# error or a wall-clock time-out is not a kill.
+#
+# Mutant testbenches are compiled without C++ optimization and through ccache.
+# An unmutated copy is built first, so each mutant recompiles only the few
+# generated files that its changed line touches.
 set -u
 cd "$(dirname "$0")/../.."
 root=$PWD
 table=dv/mutants/mutants.tsv
-work=build/mutants
+work=$root/build/mutants
 mkdir -p "$work"
+
+export CCACHE_DIR=$work/ccache
+export CCACHE_BASEDIR=$work
+export CCACHE_NOHASHDIR=1
+export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_MAXSIZE=4G
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+fi
 
 ids=("$@")
 if [ ${#ids[@]} -eq 0 ]; then
   mapfile -t ids < <(awk -F'\t' '$1 ~ /^M/ && $9 == "ci" { print $1 }' "$table")
 fi
 
+# List entries named by a row's test column, with commas and shell patterns
+test_names() {
+  local pattern name
+  for pattern in ${1//,/ }; do
+    while read -r name _; do
+      [[ "$name" == $pattern ]] && echo "$name"
+    done < <(grep -v '^\s*#' "$root/dv/tests.list" | grep -v '^\s*$')
+  done
+}
+
+binaries_of() {
+  local name
+  for name in "$@"; do
+    awk -v n="$name" '$1 == n { print "build/" $2 }' "$root/dv/tests.list"
+  done | sort -u
+}
+
+fresh_copy() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  # Copy the committed sources, so edits in the work tree do not leak in
+  git -C "$root" archive HEAD rtl dv sw syn Makefile | tar xf - -C "$1"
+}
+
+build_copy() {
+  # shellcheck disable=SC2086
+  make -C "$1" BUILD=build JOBS="${MUTANT_BUILD_JOBS:-2}" CXX_OPT=-O0 $2 >"$1/build.log" 2>&1
+}
+
 run_mutant() {
   local id=$1 row file line old new test copy
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/mutants.tsv")
   IFS=$'\t' read -r _ _ file line old new test _ <<<"$row"
-  copy=$root/build/mutants/$id
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  # Copy the committed sources, so edits in the work tree do not leak in
-  git -C "$root" archive HEAD rtl dv sw syn Makefile | tar xf - -C "$copy"
+  copy=$work/$id
+  fresh_copy "$copy"
 
   # Apply the fault where the line still reads as drawn. A line that moved is
   # found again by its text when that text is unique in the file.
@@ -43,30 +80,18 @@ run_mutant() {
   awk -v n="$line" -v text="$new" 'NR == n { match($0, /^ */); $0 = substr($0, 1, RLENGTH) text } { print }' \
     "$copy/$file" >"$copy/$file.new" && mv "$copy/$file.new" "$copy/$file"
 
-  # The test column names list entries, with commas and shell patterns
-  local names=() pattern name
-  for pattern in ${test//,/ }; do
-    while read -r name _; do
-      [[ "$name" == $pattern ]] && names+=("$name")
-    done < <(grep -v '^\s*#' "$root/dv/tests.list" | grep -v '^\s*$')
-  done
+  local names
+  mapfile -t names < <(test_names "$test")
   if [ ${#names[@]} -eq 0 ]; then
     echo "$id no-test"
     return
   fi
-
-  local targets
-  targets=$(for name in "${names[@]}"; do
-    awk -v n="$name" '$1 == n { print "build/" $2 }' "$root/dv/tests.list"
-  done | sort -u)
-  # shellcheck disable=SC2086
-  if ! make -C "$copy" BUILD=build JOBS="${MUTANT_BUILD_JOBS:-2}" CXX_OPT=-O0 $targets \
-    >"$copy/build.log" 2>&1; then
+  if ! build_copy "$copy" "$(binaries_of "${names[@]}" | tr '\n' ' ')"; then
     echo "$id no-build"
     return
   fi
 
-  local entry binary plusargs testarg code
+  local name entry binary plusargs testarg code
   for name in "${names[@]}"; do
     entry=$(awk -v n="$name" '$1 == n' "$root/dv/tests.list")
     read -r _ binary plusargs <<<"$entry"
@@ -80,13 +105,26 @@ run_mutant() {
     fi
     if [ $code -ne 0 ] || ! grep -q "^TEST $testarg PASS" "$copy/$name.log"; then
       echo "$id killed $name"
+      rm -rf "$copy/build"
       return
     fi
   done
+  rm -rf "$copy/build"
   echo "$id survived"
 }
-export -f run_mutant
-export root
+export -f run_mutant test_names binaries_of fresh_copy build_copy
+export root work
+
+# Warm the cache with the unmutated testbenches that the rows need
+all_tests=$(for id in "${ids[@]}"; do
+  awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$table"
+done | tr '\n' ',')
+mapfile -t all_names < <(test_names "$all_tests" | sort -u)
+fresh_copy "$work/base"
+if ! MUTANT_BUILD_JOBS=$(nproc) build_copy "$work/base" "$(binaries_of "${all_names[@]}" | tr '\n' ' ')"; then
+  echo "unmutated copy does not build, see $work/base/build.log"
+  exit 1
+fi
 
 results=$(printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}" -I{} bash -c 'run_mutant {}')
 echo "$results" | sort
