@@ -348,6 +348,8 @@ package dtm_tb_pkg;
     // Expected deliveries per ingress, egress and class
     expect_t                expected            [  MAX_PORTS]          [MAX_PORTS] [CLASSES] [$];
     frame_rec_t             frames              [int unsigned];
+    int                     unsure_cells;
+    int                     unsure_descs;
     int unsigned            pending             [  MAX_PORTS]          [  CLASSES];
     int unsigned            must_pending;
     int unsigned            either_pending;
@@ -519,6 +521,8 @@ package dtm_tb_pkg;
       recent.delete();
       walker.delete();
       frames.delete();
+      unsure_cells   = 0;
+      unsure_descs   = 0;
       sig_where.delete();
       group_used.delete();
       group_entry.delete();
@@ -754,6 +758,36 @@ package dtm_tb_pkg;
       port_descs[copy.port] -= 1;
     endfunction
 
+    // Frames charged to their group with no certain copy, kept as running
+    // sums because an incast holds thousands of open frames
+    static function bit unsure(frame_rec_t rec);
+      return rec.group_charged && !rec.any_admit;
+    endfunction
+
+    function void store_frame(frame_rec_t rec);
+      if (frames.exists(rec.frame.id)) forget_frame(rec.frame.id);
+      if (unsure(rec)) begin
+        unsure_cells += int'(rec.cells);
+        unsure_descs += $countones(rec.targets);
+      end
+      frames[rec.frame.id] = rec;
+    endfunction
+
+    function void forget_frame(int unsigned id);
+      if (unsure(frames[id])) begin
+        unsure_cells -= int'(frames[id].cells);
+        unsure_descs -= $countones(frames[id].targets);
+      end
+      frames.delete(id);
+    endfunction
+
+    function void mark_admitted(int unsigned id);
+      frame_rec_t rec;
+      rec = frames[id];
+      rec.any_admit = 1'b1;
+      store_frame(rec);
+    endfunction
+
     // A copy is gone: the group is returned with the last charged copy
     function void copy_closed(int unsigned id, expect_t copy, bit was_delivered);
       if (copy.charged) release_copy(copy);
@@ -770,7 +804,7 @@ package dtm_tb_pkg;
             frames[id].delivered == 0 && !frames[id].any_admit) begin
           count_drop(frames[id].frame.src);
         end
-        frames.delete(id);
+        forget_frame(id);
       end
     endfunction
 
@@ -814,8 +848,6 @@ package dtm_tb_pkg;
       int unsigned reasons      [MAX_PORTS];
       int          band;
       int          desc_band;
-      int          unsure_cells;
-      int          unsure_descs;
       int unsigned active;
       bit          ct;
 
@@ -838,7 +870,7 @@ package dtm_tb_pkg;
       if (frame.len == 0 || frame.len > MAX_FRAME || targets == '0) begin
         verdicts[VERDICT_FIXED_DROP]++;
         rec.fixed_drop = 1'b1;
-        frames[frame.id] = rec;
+        store_frame(rec);
         return;
       end
 
@@ -857,15 +889,6 @@ package dtm_tb_pkg;
 
       // Frames with no certain copy may have been refused by the design, which
       // then holds none of their charges, so the lenient view leaves them out.
-      unsure_cells = 0;
-      unsure_descs = 0;
-      foreach (frames[id]) begin
-        if (frames[id].group_charged && !frames[id].any_admit) begin
-          unsure_cells += int'(frames[id].cells);
-          unsure_descs += $countones(frames[id].targets);
-        end
-      end
-
       lenient_view = evaluate(frame, targets, -band - unsure_cells, -desc_band - unsure_descs,
                               1'b0);
       possible_reasons(frame, targets, band, desc_band, reasons);
@@ -920,7 +943,7 @@ package dtm_tb_pkg;
         charge_group(rec);
         recent.push_back('{tb_cycle, rec.cells, $countones(targets)});
       end
-      frames[frame.id] = rec;
+      store_frame(rec);
     endfunction
 
     // The source inserted an idle cycle inside the frame, or was held off
@@ -941,7 +964,7 @@ package dtm_tb_pkg;
 
       if (rec.fixed_drop) begin
         count_drop(frame.src);
-        frames.delete(frame.id);
+        forget_frame(frame.id);
         return;
       end
 
@@ -958,7 +981,7 @@ package dtm_tb_pkg;
           release_group(frame.src, frame.pg, rec.cells);
           held_cells -= rec.cells;
         end
-        frames.delete(frame.id);
+        forget_frame(frame.id);
         return;
       end
 
@@ -996,10 +1019,10 @@ package dtm_tb_pkg;
           held_cells -= rec.cells;
           walker.push_back('{tb_cycle, rec.cells, 0});
         end
-        frames.delete(frame.id);
+        forget_frame(frame.id);
         return;
       end
-      frames[frame.id] = rec;
+      store_frame(rec);
     endfunction
 
     // An errored frame: stored copies are discarded at the last beat, cut-through
@@ -1045,7 +1068,7 @@ package dtm_tb_pkg;
         held_cells -= rec.cells;
         walker.push_back('{tb_cycle, rec.cells, 0});
       end
-      frames.delete(frame.id);
+      forget_frame(frame.id);
     endfunction
 
     function void count_drop(int unsigned src);
@@ -1267,7 +1290,7 @@ package dtm_tb_pkg;
         copy = frames[id].copies[k];
         frames[id].copies.delete(k);
         frames[id].delivered++;
-        frames[id].any_admit = 1'b1;
+        mark_admitted(id);
         tx_underrun[port].lo++;
         tx_underrun[port].hi++;
         tx_pkts[port]++;
