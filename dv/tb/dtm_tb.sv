@@ -10,8 +10,10 @@ module dtm_tb
 
 `ifdef DTM_TB_REDUCED
   localparam cfg_t CFG = REDUCED_CFG;
+  localparam reset_values_t RESET_VALUES = REDUCED_RESET;
 `else
   localparam cfg_t CFG = FULL_CFG;
+  localparam reset_values_t RESET_VALUES = FULL_RESET;
 `endif
   localparam int unsigned P = CFG.ports;
   localparam int unsigned Q = P * CLASSES;
@@ -489,17 +491,17 @@ module dtm_tb
 
   // Admission and port registers back to their reset values, committed
   task automatic restore_defaults();
-    set_shared_size(TOTAL_CELLS - P * MAX_CELLS - PGS * 16 * P);
-    set_desc_reserve(sb.default_desc_reserve());
-    set_slice_desc_limit(sb.default_slice_desc_limit());
-    set_port_desc_limit(sb.default_slice_desc_limit() / 2);
+    set_shared_size(RESET_VALUES.shared_size);
+    set_desc_reserve(RESET_VALUES.desc_reserve);
+    set_slice_desc_limit(RESET_VALUES.slice_desc_limit);
+    set_port_desc_limit(RESET_VALUES.port_desc_limit);
     for (int c = 0; c < CLASSES; c++) begin
       set_class(c, 1'b0, 1'b0, 1);
       if (sb.shadow.wred_max[c] != 0) set_wred(c, 0, 0, 0);
     end
     for (int g = 0; g < PGS; g++) begin
-      set_pg(g, 16, 1);
-      set_pg_headroom(g, 420);
+      set_pg(g, RESET_VALUES.pg_min, RESET_VALUES.pg_dt);
+      set_pg_headroom(g, RESET_VALUES.pg_headroom);
     end
     for (int p = 0; p < P; p++) begin
       set_speed(p, 0);
@@ -750,7 +752,8 @@ module dtm_tb
     if (!$value$plusargs("test=%s", test_name)) test_name = "sf_directed";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    sb = new(P, CFG.banks, CFG.bank_rows, CFG.slice_lanes, CFG.lane_descs, CFG.mc_groups);
+    sb = new(P, CFG.banks, CFG.bank_rows, CFG.slice_lanes, CFG.lane_descs, CFG.mc_groups,
+             RESET_VALUES);
     for (int p = 0; p < MAX_PORTS; p++) src_load_pct[p] = 100;
     default_knobs();
     clear_stats();

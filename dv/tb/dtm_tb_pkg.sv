@@ -52,6 +52,45 @@ package dtm_tb_pkg;
   localparam int unsigned REASONS = 5;
 
   // ---------------------------------------------------------------------------
+  // Reset values of each build
+  // ---------------------------------------------------------------------------
+
+  // Figures of the interface specification, Section 10.4, for the admission
+  // registers whose reset value depends on the build
+  typedef struct {
+    int unsigned shared_size;
+    int unsigned desc_reserve;
+    int unsigned slice_desc_limit;
+    int unsigned port_desc_limit;
+    int unsigned pg_min;
+    int unsigned pg_dt;
+    int unsigned pg_xoff;
+    int unsigned pg_headroom;
+  } reset_values_t;
+
+  localparam reset_values_t FULL_RESET = '{
+      shared_size: 29568,
+      desc_reserve: 9824,
+      slice_desc_limit: 6432,
+      port_desc_limit: 3216,
+      pg_min: 16,
+      pg_dt: 1,
+      pg_xoff: 1024,
+      pg_headroom: 420
+  };
+
+  localparam reset_values_t REDUCED_RESET = '{
+      shared_size: 672,
+      desc_reserve: 288,
+      slice_desc_limit: 96,
+      port_desc_limit: 48,
+      pg_min: 2,
+      pg_dt: 1,
+      pg_xoff: 128,
+      pg_headroom: 52
+  };
+
+  // ---------------------------------------------------------------------------
   // Shared state
   // ---------------------------------------------------------------------------
 
@@ -320,6 +359,7 @@ package dtm_tb_pkg;
     int unsigned            groups;
 
     // Configuration mirror
+    reset_values_t          defaults;
     model_cfg_t             shadow;
     model_cfg_t             act;
     longint unsigned        lossy_since         [    CLASSES];
@@ -401,7 +441,8 @@ package dtm_tb_pkg;
     real                    rate_milli;
 
     function new(int unsigned ports, int unsigned banks, int unsigned rows, int unsigned lanes,
-                 int unsigned lane_descs, int unsigned groups);
+                 int unsigned lane_descs, int unsigned groups, reset_values_t defaults);
+      this.defaults   = defaults;
       this.ports      = ports;
       this.banks      = banks;
       this.rows       = rows;
@@ -418,27 +459,23 @@ package dtm_tb_pkg;
     // -------------------------------------------------------------------------
 
     function int unsigned default_desc_reserve();
-      int unsigned by_ports;
-      int unsigned by_pool;
-      by_ports = 614 * ports;
-      by_pool  = 3 * lanes * (lane_descs - 16) / 4;
-      return (by_ports < by_pool) ? by_ports : by_pool;
+      return defaults.desc_reserve;
     endfunction
 
     function int unsigned default_slice_desc_limit();
-      return lanes * (lane_descs - 16) - default_desc_reserve();
+      return defaults.slice_desc_limit;
     endfunction
 
     function void reset_config();
-      shadow.shared_size      = banks * rows - ports * MAX_CELLS - PGS * 16 * ports;
-      shadow.desc_reserve     = default_desc_reserve();
-      shadow.slice_desc_limit = lanes * (lane_descs - 16) - shadow.desc_reserve;
-      shadow.port_desc_limit  = shadow.slice_desc_limit / 2;
+      shadow.shared_size      = defaults.shared_size;
+      shadow.desc_reserve     = defaults.desc_reserve;
+      shadow.slice_desc_limit = defaults.slice_desc_limit;
+      shadow.port_desc_limit  = defaults.port_desc_limit;
       shadow.egr_start        = 2;
       for (int g = 0; g < PGS; g++) begin
-        shadow.pg_min[g]      = 16;
-        shadow.pg_dt[g]       = 1;
-        shadow.pg_headroom[g] = 420;
+        shadow.pg_min[g]      = defaults.pg_min;
+        shadow.pg_dt[g]       = defaults.pg_dt;
+        shadow.pg_headroom[g] = defaults.pg_headroom;
       end
       for (int c = 0; c < CLASSES; c++) begin
         shadow.queue_dt[c] = 1;

@@ -234,7 +234,7 @@ task automatic test_adm_drop();
   request_pause(2, 8'hff);
   request_pause(3, 8'hff);
   cycles(10);
-  set_shared_size(TOTAL_CELLS - P * MAX_CELLS - PGS * 16 * P);
+  set_shared_size(RESET_VALUES.shared_size);
   set_pg(5, 0, 1);
   set_slice_desc_limit(10);
   commit();
