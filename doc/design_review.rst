@@ -19,7 +19,7 @@ misses a throughput target.
 ======  ==================================================  ==================================================  ==========================================
 ID      Failing case                                        Fix                                                 Covered by
 ======  ==================================================  ==================================================  ==========================================
-DR-1    A port follows a cell chain one cell per 7 cycles,  The next-cell pointer returns on its own path 2     ``top_perf_jumbo`` (9,216-byte frames at
+DR-1    A port follows a cell chain one cell per 7 cycles,  The next-cell pointer returns on its own path 2     ``top_perf_perm_jumbo`` (9,216-byte frames at
         78 Gb/s, so a 1,500-byte cut-through frame runs     cycles after the bank read. The loop from grant to  100 Gb/s on all ports), ``top_ct_latency``
         dry and a jumbo frame takes 497 cycles against 394  grant is 4 cycles, and a read is urgent when the    (cut-through frames up to 1,518 bytes
         on the wire.                                        egress FIFO is low.                                 under 90% load).
@@ -34,7 +34,7 @@ DR-4    A cut-through egress follows the pointer of a last  The ingress publishe
 DR-5    A lossless incast of 64-byte frames empties a       Descriptors are counted per slice for every class,  ``top_pfc_slice_incast``,
         slice's descriptor pool and stalls all senders.     and lossless groups enter XOFF on the descriptor    ``unit_admission_desc_reserve``.
                                                             reserve. Lossy frames drop at the slice limit.
-DR-6    One queue dequeued every 4 cycles gives 89.6% of    The next heads and their lengths are prefetched     ``top_perf_one_class``
+DR-6    One queue dequeued every 4 cycles gives 89.6% of    The next heads and their lengths are prefetched     ``top_perf_perm_one_class``
         64-byte line rate with one class per port.          per queue, so a queue is dequeued every 2 cycles.
 DR-7    One enqueue per slice per cycle holds a 15-to-1     Each queue is 8 linked lists in 8 lanes with their  ``top_perf_incast`` (lossy),
         incast's senders at 24% of line rate.               own descriptor pools, so a slice takes 8 enqueues   ``top_pfc_incast_64`` (lossless).

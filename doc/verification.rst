@@ -172,6 +172,12 @@ time into paused queues:
 * the cells and descriptors of errored cut-through copies not yet flagged or
   discarded at their egress.
 
+The lowered view also leaves out the cells and descriptors of every open
+frame that the model charged but that has no certain copy, because the design
+may have refused it and then holds none of its charges. The model keeps these
+as running sums, updated as such a frame is charged, gains a certain copy or
+closes, so a decision costs the same with thousands of frames in flight.
+
 WRED is applied in the raised view only. A queue whose depth in the model
 never reached ``WRED_MIN`` since reset passes for certain, because the average
 never exceeds the largest depth, and every other WRED test goes either way.
@@ -200,10 +206,13 @@ Good, cut through, source stalled        Sent intact, or ended by an underrun wi
 
 An underrun may end a copy before the frame's last beat has arrived, so the
 model also looks for a flagged copy among the cut-through frames still
-arriving. For throughput the model also runs the ideal switch itself: every
-copy that may be delivered starts on its egress wire at its last beat, or when
-the previous frame on that port has finished, and takes its bytes plus 20 at
-the line rate of its egress port.
+arriving. For throughput the model also runs the ideal switch itself. Its
+buffer is unbounded, so it drops nothing: every copy of a good frame, refused
+by the block or not, starts on its egress wire at its last beat, or when the
+previous frame on that port has finished, and takes its bytes plus 20 at the
+line rate of its egress port. A frame is held in the ideal switch from its last
+beat until it has left the wire, and the largest number of cells held at once
+is reported as the buffer the ideal switch needed.
 
 2.5 Scoreboard
 --------------
@@ -452,31 +461,44 @@ of the block against the ideal switch (a fixed latency of ``L`` cycles costs
 ``L / 200,000`` of the window, 0.05% at 100 cycles) and one frame at each end
 of the window (0.2% for a 9,216-byte frame against 4.69 MB per port).
 
-Destinations are drawn as a random permutation of the ports in every round,
-and in each round all ports send the same length, so every egress port is
-offered exactly its line rate. An independent draw at 100% load makes every
-egress queue a random walk with no drift, whose backlog after 200,000 cycles
-of 9,216-byte frames can exceed the shared pool in the ideal switch as well.
+In the uniform random tests (``perf_random_*``) every port draws the egress
+port of each frame uniformly from all ``P`` ports and its length from the
+profile, independently of the other ports and of its own earlier frames, and
+sends at 100% of its line rate. Every egress queue is then a random walk
+with no drift, so the ideal switch builds queues of its own. The egress
+figure compares with what the ideal switch delivers, and any frame dropped
+by the block fails the test. The test also prints the largest number of
+cells the ideal switch held at once. Where that exceeds the buffer of the
+build, no design can meet the target in that build.
 
-The performance tests are listed in the table below.
+In the permutation tests (``perf_perm_*``) the egress ports of every round
+are a random permutation of the ports and all ports send one length, so no
+two ports contend for an egress port and every egress port is offered
+exactly its line rate. They measure the block without queueing of its own.
 
-====================  ======================================================================  ======
-Test                  Traffic                                                                 Target
-====================  ======================================================================  ======
-``perf_uniform_64``   64-byte frames, random classes                                          100%
-``perf_mixed``        50% 64 bytes, 10% 65 to 256, 25% 576 to 1,518, 15% 1,519 to 9,216       100%
-``perf_one_class``    64-byte frames, all traffic of egress port ``p`` in class ``p``         100%
-                      mod 8
-``perf_jumbo``        9,216-byte frames                                                       100%
-``perf_incast``       Ports 1 to 15 send 64-byte frames, half to port 0 and half to           100%
-                      ports 2 to 15 at random. Port 1 receives nothing, because it
-                      shares the slice descriptor limit with port 0
-``perf_write_sf``     129-byte frames, the highest cell write rate                            100%
-``perf_write_ct``     129-byte frames, every pair cut through                                 100%
-``mc_line_rate``      Every port at 50% load of 129-byte multicast frames, each to two        100%
-                      ports (``MC_GROUP`` entries of every pair), so every egress port is
-                      offered its line rate in copies (DR-16). Egress figure only
-====================  ======================================================================  ======
+The performance tests are listed in the table below. The profile ``mixed``
+is 50% 64 bytes, 10% 65 to 256, 25% 576 to 1,518 and 15% 1,519 to 9,216,
+each range uniform.
+
+=========================  =================================================================  ======
+Test                       Traffic                                                            Target
+=========================  =================================================================  ======
+``perf_random_64``         Uniform random, 64-byte frames, random classes                     100%
+``perf_random_mixed``      Uniform random, mixed profile, a new length for every frame        100%
+``perf_perm_64``           Permutation rounds, 64-byte frames, random classes                 100%
+``perf_perm_mixed``        Permutation rounds, mixed profile, one length per round            100%
+``perf_perm_one_class``    Permutation rounds, 64-byte frames, all traffic of egress port     100%
+                           ``p`` in class ``p`` mod 8
+``perf_perm_jumbo``        Permutation rounds, 9,216-byte frames                              100%
+``perf_incast``            Ports 1 to 15 send 64-byte frames, half to port 0 and half to      100%
+                           ports 2 to 15 at random. Port 1 receives nothing, because it
+                           shares the slice descriptor limit with port 0
+``perf_write_sf``          129-byte frames, the highest cell write rate                       100%
+``perf_write_ct``          129-byte frames, every pair cut through                            100%
+``mc_line_rate``           Every port at 50% load of 129-byte multicast frames, each to two   100%
+                           ports (``MC_GROUP`` entries of every pair), so every egress port
+                           is offered its line rate in copies (DR-16). Egress figure only
+=========================  =================================================================  ======
 
 These tests also fail when any frame is dropped (except toward port 0 in the
 incast) or when any source is held off by ``s_axis_tready``. ``mc_line_rate``

@@ -342,6 +342,12 @@ package dtm_tb_pkg;
     bit              ct;
   } latency_t;
 
+  // A frame held by the ideal switch until it has left the wire
+  typedef struct {
+    real         finish;
+    int unsigned cells;
+  } ideal_frame_t;
+
   // Decision of one view of the admission rules
   typedef struct {
     int unsigned rule;
@@ -438,6 +444,10 @@ package dtm_tb_pkg;
     // Ideal output-queued switch and measurement window
     real                    ideal_free_at       [  MAX_PORTS];
     real                    ideal_bytes         [  MAX_PORTS];
+    ideal_frame_t           ideal_queue         [  MAX_PORTS]          [        $];
+    int unsigned            ideal_cells;
+    int unsigned            ideal_peak_cells;
+    int unsigned            ideal_peak_frames;
     real                    rate_milli;
 
     function new(int unsigned ports, int unsigned banks, int unsigned rows, int unsigned lanes,
@@ -1012,7 +1022,10 @@ package dtm_tb_pkg;
 
       // Refused everywhere: dropped at the first beat
       if (!rec.any_admit && !some_either && rec.delivered == 0) begin
-        foreach (rec.copies[k]) count_refused(rec.copies[k], 1'b1);
+        foreach (rec.copies[k]) begin
+          count_refused(rec.copies[k], 1'b1);
+          if (!bad) ideal_add(rec.copies[k].port, frame.len, tb_cycle);
+        end
         count_drop(frame.src);
         if (rec.group_charged) begin
           release_group(frame.src, frame.pg, rec.cells);
@@ -1034,6 +1047,7 @@ package dtm_tb_pkg;
         copy = rec.copies[k];
         copy.sig = sig;
         copy.last_cycle = tb_cycle;
+        ideal_add(copy.port, frame.len, tb_cycle);
         if (copy.verdict == VERDICT_DROP) begin
           count_refused(copy, 1'b1);
           continue;
@@ -1045,7 +1059,6 @@ package dtm_tb_pkg;
         if (copy.verdict == VERDICT_ADMIT) must_pending++;
         else either_pending++;
         if (copy.ct) ct_copies++;
-        ideal_add(copy.port, frame.len, tb_cycle);
       end
       rec.copies.delete();
 
@@ -1510,7 +1523,29 @@ package dtm_tb_pkg;
       for (int p = 0; p < MAX_PORTS; p++) begin
         ideal_free_at[p] = 0.0;
         ideal_bytes[p]   = 0.0;
+        ideal_queue[p].delete();
       end
+      ideal_cells       = 0;
+      ideal_peak_cells  = 0;
+      ideal_peak_frames = 0;
+    endfunction
+
+    // Cells the ideal switch holds, from the last beat of a frame until it
+    // has left the wire, and the most frames held for one port. Its buffer
+    // is unbounded, so these are what a buffer and a port's descriptors must
+    // hold to deliver as much as the ideal switch without a drop.
+    function void ideal_hold(int unsigned port, int unsigned cells, real finish,
+                             longint unsigned now);
+      for (int p = 0; p < ports; p++) begin
+        while (ideal_queue[p].size() != 0 && ideal_queue[p][0].finish <= real'(now)) begin
+          ideal_cells -= ideal_queue[p][0].cells;
+          void'(ideal_queue[p].pop_front());
+        end
+      end
+      ideal_queue[port].push_back('{finish, cells});
+      ideal_cells += cells;
+      if (ideal_cells > ideal_peak_cells) ideal_peak_cells = ideal_cells;
+      if (ideal_queue[port].size() > ideal_peak_frames) ideal_peak_frames = ideal_queue[port].size();
     endfunction
 
     // Store-and-forward: the frame may start on the wire at its last beat and
@@ -1525,6 +1560,7 @@ package dtm_tb_pkg;
       start = (real'(arrival) > ideal_free_at[port]) ? real'(arrival) : ideal_free_at[port];
       finish = start + duration;
       ideal_free_at[port] = finish;
+      ideal_hold(port, cells_of(len), finish, arrival);
       overlap_start = (start > real'(window_start)) ? start : real'(window_start);
       overlap_end = (finish < real'(window_end)) ? finish : real'(window_end);
       if (overlap_end > overlap_start) begin

@@ -612,7 +612,37 @@ task automatic perf_verdict(real figure, string extra_failure);
   $finish;
 endtask
 
-task automatic test_perf(profile_e profile, bit one_class, bit ct = 1'b0);
+// Refused copies by reason and frames dropped at the first beat, as the
+// block counts them
+task automatic report_drops();
+  string       names  [REASONS] = '{"SHARED", "QUEUE", "DESC", "WRED", "LOSSLESS"};
+  longint unsigned value;
+  logic     [31:0] word;
+  longint unsigned totals [REASONS];
+  for (int r = 0; r < REASONS; r++) totals[r] = 0;
+  for (int p = 0; p < P; p++) begin
+    string line;
+    line = "";
+    for (int r = 0; r < REASONS; r++) begin
+      longint unsigned port_total;
+      port_total = 0;
+      for (int c = 0; c < CLASSES; c++) begin
+        read_reg(reg_queue(CLASSES * p + c, OFS_Q_DROP_SHARED + 4 * r), word);
+        port_total += word;
+      end
+      totals[r] += port_total;
+      line = {line, $sformatf(" %s %0d", names[r], port_total)};
+    end
+    read_counter64(reg_stat(p, OFS_RX_DROP), value);
+    $display("INFO port %2d RX_DROP %0d, refused copies toward it:%s", p, value, line);
+  end
+  $display("INFO refused copies: SHARED %0d QUEUE %0d DESC %0d WRED %0d LOSSLESS %0d", totals[0],
+           totals[1], totals[2], totals[3], totals[4]);
+endtask
+
+// Permutation rounds, or with random_dest every frame's egress port drawn
+// uniformly and on its own
+task automatic test_perf(profile_e profile, bit one_class, bit ct = 1'b0, bit random_dest = 1'b0);
   round_t      rounds    [        $];
   int unsigned next_round[MAX_PORTS];
   bit          measured  [MAX_PORTS];
@@ -633,12 +663,18 @@ task automatic test_perf(profile_e profile, bit one_class, bit ct = 1'b0);
       while (src_queue[p].size() < 2) begin
         int unsigned k;
         int unsigned dst;
-        k = next_round[p]++;
-        if (k >= rounds.size()) rounds.push_back(make_round(profile));
-        dst = rounds[k].dst[p];
-        send(make_frame(
-             p, dst, rounds[k].len, one_class ? dst % CLASSES : $urandom % CLASSES, $urandom % PGS
-             ));
+        int unsigned len;
+        if (random_dest) begin
+          dst = $urandom % P;
+          len = pick_len(profile);
+        end else begin
+          k = next_round[p]++;
+          if (k >= rounds.size()) rounds.push_back(make_round(profile));
+          dst = rounds[k].dst[p];
+          len = rounds[k].len;
+        end
+        send(make_frame(p, dst, len, one_class ? dst % CLASSES : $urandom % CLASSES,
+                        $urandom % PGS));
       end
     end
     @(posedge clk);
@@ -651,10 +687,15 @@ task automatic test_perf(profile_e profile, bit one_class, bit ct = 1'b0);
       problem = $sformatf("ingress %0d held off for %0d cycles", p, src_stall_cycles[p]);
     end
   end
+  $display("INFO ideal switch held up to %0d cells, the buffer has %0d", sb.ideal_peak_cells,
+           TOTAL_CELLS);
+  $display("INFO ideal switch held up to %0d frames for one port, PORT_DESC_LIMIT is %0d",
+           sb.ideal_peak_frames, sb.act.port_desc_limit);
   drain(150000, 3000);
   if (sb.verdicts[VERDICT_DROP] != 0 || sb.either_dropped != 0) begin
     problem = $sformatf("%0d frames dropped", sb.verdicts[VERDICT_DROP] + sb.either_dropped);
   end
+  report_drops();
   if (problem != "") $display("INFO %s", problem);
   perf_verdict(figure, problem);
 endtask
@@ -1443,10 +1484,12 @@ task automatic run_test(string name);
     "reset_first_cycle": test_reset_first_cycle();
     "pause":             test_pause();
     "pause_worst":       test_pause_worst();
-    "perf_uniform_64":   test_perf(PROFILE_64, 1'b0);
-    "perf_mixed":        test_perf(PROFILE_MIXED, 1'b0);
-    "perf_one_class":    test_perf(PROFILE_64, 1'b1);
-    "perf_jumbo":        test_perf(PROFILE_JUMBO, 1'b0);
+    "perf_random_64":    test_perf(PROFILE_64, 1'b0, 1'b0, 1'b1);
+    "perf_random_mixed": test_perf(PROFILE_MIXED, 1'b0, 1'b0, 1'b1);
+    "perf_perm_64":      test_perf(PROFILE_64, 1'b0);
+    "perf_perm_mixed":   test_perf(PROFILE_MIXED, 1'b0);
+    "perf_perm_one_class": test_perf(PROFILE_64, 1'b1);
+    "perf_perm_jumbo":   test_perf(PROFILE_JUMBO, 1'b0);
     "perf_incast":       test_perf_incast();
     "perf_write_sf":     test_perf(PROFILE_129, 1'b0);
     "perf_write_ct":     test_perf(PROFILE_129, 1'b0, 1'b1);
