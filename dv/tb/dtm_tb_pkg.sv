@@ -87,7 +87,7 @@ package dtm_tb_pkg;
       pg_min: 2,
       pg_dt: 1,
       pg_xoff: 128,
-      pg_headroom: 52
+      pg_headroom: 420
   };
 
   // ---------------------------------------------------------------------------
@@ -297,6 +297,10 @@ package dtm_tb_pkg;
     int unsigned     reasons;
     longint unsigned first_cycle;
     longint unsigned last_cycle;
+    int              decided_queue_cells;
+    int              decided_port_descs;
+    int              decided_band;
+    int              decided_desc_band;
   } expect_t;
 
   // Per-frame record, alive until its last copy is resolved
@@ -955,6 +959,10 @@ package dtm_tb_pkg;
         copy.first_cycle = tb_cycle;
         copy.last_cycle  = 0;
         copy.reasons     = reasons[p];
+        copy.decided_queue_cells = queue_cells[q];
+        copy.decided_port_descs  = port_descs[p];
+        copy.decided_band        = band;
+        copy.decided_desc_band   = desc_band;
         copy.ecn_possible = 1'b0;
         for (int t = 0; t < ports; t++) begin
           if (targets[t] && !wred_certain_pass(CLASSES * t + frame.tc, frame.tc)) begin
@@ -1417,6 +1425,22 @@ package dtm_tb_pkg;
       if (sig_where[entry.sig].size() == 0) sig_where.delete(entry.sig);
     endfunction
 
+    // The first copy ahead in the FIFO that had to be admitted, with the
+    // model's counters and bands at its decision
+    function string explain_ahead(expect_t fifo[$], int index);
+      for (int k = 0; k < index; k++) begin
+        expect_t entry;
+        entry = fifo[k];
+        if (entry.verdict != VERDICT_ADMIT || entry.bad) continue;
+        return $sformatf({"frame %0d ahead of it had to be admitted (first beat at cycle %0d, ",
+                          "queue %0d cells, port %0d descriptors, band %0d cells and %0d ",
+                          "descriptors)"},
+                         entry.frame.id, entry.first_cycle, entry.decided_queue_cells,
+                         entry.decided_port_descs, entry.decided_band, entry.decided_desc_band);
+      end
+      return "no copy ahead of it had to be admitted";
+    endfunction
+
     function string explain_unmatched(int unsigned port, logic [63:0] sig, int unsigned bytes);
       if (seen_sigs.exists(sig) && !sig_where.exists(sig)) begin
         return $sformatf("port %0d delivered a frame twice (%0d bytes)", port, bytes);
@@ -1428,11 +1452,12 @@ package dtm_tb_pkg;
               if (expected[i][e][c][k].sig == sig && !expected[i][e][c][k].bad) begin
                 if (e != port) continue;
                 return $sformatf(
-                    "frame %0d (ingress %0d class %0d) delivered out of order on port %0d",
+                    "frame %0d (ingress %0d class %0d) delivered out of order on port %0d, %s",
                     expected[i][e][c][k].frame.id,
                     i,
                     c,
-                    port
+                    port,
+                    explain_ahead(expected[i][e][c], k)
                 );
               end
             end
