@@ -172,11 +172,30 @@ time into paused queues:
 * the cells and descriptors of errored cut-through copies not yet flagged or
   discarded at their egress.
 
-The lowered view also leaves out the cells and descriptors of every open
-frame that the model charged but that has no certain copy, because the design
-may have refused it and then holds none of its charges. The model keeps these
-as running sums, updated as such a frame is charged, gains a certain copy or
-closes, so a decision costs the same with thousands of frames in flight.
+The model's own counters follow its nominal view, but the design's follow
+the decisions it took, and Interface Specification Section 6.2 lets every
+decision near a threshold go either way. The two views are therefore widened
+by what the design may hold and the model does not:
+
+* the lowered view leaves out the cells and descriptors of every open frame
+  that the model charged but that has no certain copy, because the design
+  may have refused it;
+* the raised view adds, counter by counter, the cells and descriptors of
+  every open either-way copy and frame that the nominal view refused,
+  because the design may have admitted it. Its queue, port and slice
+  charges go to the counters of its own target, and its group charge to the
+  group counters of its ingress port and to ``shared_total``.
+
+Without the second rule a saturated queue fails the test wrongly. In a
+lossy incast the design's queue fills with copies the model refused, while
+the model's counter holds copies the design refused. Those are resolved
+only when a later frame of the same ingress port leaves the block, so the
+model's counter can fall by dozens at once while the design's queue stays
+full, and the next frame would be taken as one that must be admitted.
+
+The model keeps these charges as running sums, updated as a frame or copy is
+charged, gains a certain copy or closes, so a decision costs the same with
+thousands of frames in flight.
 
 WRED is applied in the raised view only. A queue whose depth in the model
 never reached ``WRED_MIN`` since reset passes for certain, because the average

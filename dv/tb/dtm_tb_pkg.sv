@@ -293,6 +293,7 @@ package dtm_tb_pkg;
     bit              ct;
     bit              bad;
     bit              optional;
+    bit              loose;
     bit              ecn_possible;
     int unsigned     reasons;
     longint unsigned first_cycle;
@@ -312,6 +313,7 @@ package dtm_tb_pkg;
     bit              group_charged;
     bit              any_admit;
     bit              gappy;
+    bit              loose_group;
     int unsigned     open_copies;
     int unsigned     delivered;
     int              ecn_seen;
@@ -400,6 +402,14 @@ package dtm_tb_pkg;
     frame_rec_t             frames              [int unsigned];
     int                     unsure_cells;
     int                     unsure_descs;
+
+    // Charges the design may hold and the model does not: either-way
+    // decisions the nominal view refused
+    int                     loose_group_cells   [  MAX_PORTS]          [      PGS];
+    int                     loose_total_cells;
+    int                     loose_queue_cells   [ MAX_QUEUES];
+    int                     loose_slice_descs   [MAX_PORTS/2];
+    int                     loose_port_descs    [  MAX_PORTS];
     int unsigned            pending             [  MAX_PORTS]          [  CLASSES];
     int unsigned            must_pending;
     int unsigned            either_pending;
@@ -574,6 +584,13 @@ package dtm_tb_pkg;
       frames.delete();
       unsure_cells   = 0;
       unsure_descs   = 0;
+      loose_total_cells = 0;
+      for (int i = 0; i < MAX_PORTS; i++) begin
+        for (int g = 0; g < PGS; g++) loose_group_cells[i][g] = 0;
+        loose_port_descs[i] = 0;
+      end
+      for (int q = 0; q < MAX_QUEUES; q++) loose_queue_cells[q] = 0;
+      for (int s = 0; s < MAX_PORTS / 2; s++) loose_slice_descs[s] = 0;
       sig_where.delete();
       group_used.delete();
       group_entry.delete();
@@ -636,6 +653,8 @@ package dtm_tb_pkg;
       decision_t   d;
       int unsigned n;
       int          free_cells;
+      int          group_loose;
+      int          total_loose;
       int unsigned i;
       int unsigned g;
       int unsigned c;
@@ -646,16 +665,18 @@ package dtm_tb_pkg;
       d.rule = RULE_NONE;
       d.admitted = '0;
       for (int p = 0; p < MAX_PORTS; p++) d.reason[p] = REASON_SHARED;
+      group_loose = strict ? loose_group_cells[i][g] : 0;
+      total_loose = strict ? loose_total_cells : 0;
 
-      if (clip(min_used[i][g] + delta) + n <= act.pg_min[g]) begin
+      if (clip(min_used[i][g] + delta + group_loose) + n <= act.pg_min[g]) begin
         d.rule = RULE_MIN;
         d.admitted = targets;
         return d;
       end
 
-      free_cells = int'(act.shared_size) - clip(shared_total + delta);
-      if (free_cells >= 0 && clip(shared_used[i][g] + delta) + n <= (free_cells >> act.pg_dt[g]))
-      begin
+      free_cells = int'(act.shared_size) - clip(shared_total + delta + total_loose);
+      if (free_cells >= 0 &&
+          clip(shared_used[i][g] + delta + group_loose) + n <= (free_cells >> act.pg_dt[g])) begin
         if (act.lossless[c]) begin
           d.rule = RULE_SHARED;
           d.admitted = targets;
@@ -665,10 +686,13 @@ package dtm_tb_pkg;
           int unsigned q;
           if (!targets[p]) continue;
           q = CLASSES * p + c;
-          if (clip(queue_cells[q] + delta) + n > (free_cells >> act.queue_dt[c])) begin
+          if (clip(queue_cells[q] + delta + (strict ? loose_queue_cells[q] : 0)) + n >
+              (free_cells >> act.queue_dt[c])) begin
             d.reason[p] = REASON_QUEUE;
-          end else if (clip(slice_descs[p/2] + desc_delta) + 1 > act.slice_desc_limit ||
-                       clip(port_descs[p] + desc_delta) + 1 > act.port_desc_limit) begin
+          end else if (clip(slice_descs[p/2] + desc_delta + (strict ? loose_slice_descs[p/2] : 0)) +
+                       1 > act.slice_desc_limit ||
+                       clip(port_descs[p] + desc_delta + (strict ? loose_port_descs[p] : 0)) + 1 >
+                       act.port_desc_limit) begin
             d.reason[p] = REASON_DESC;
           end else if (strict && (act.ecn[c] ? queue_peak[q] >= int'(act.wred_max[c]) &&
                                                act.wred_max[c] != 0 : !wred_certain_pass(q, c)))
@@ -683,7 +707,8 @@ package dtm_tb_pkg;
       end
 
       if (act.lossless[c]) begin
-        if (clip(headroom_used[i][g] + delta) + n <= (act.pg_headroom[g] >> act.speed[i])) begin
+        if (clip(headroom_used[i][g] + delta + group_loose) + n <=
+            (act.pg_headroom[g] >> act.speed[i])) begin
           d.rule = RULE_HEADROOM;
           d.admitted = targets;
           return d;
@@ -718,18 +743,20 @@ package dtm_tb_pkg;
       for (int p = 0; p < MAX_PORTS; p++) reasons[p] = 0;
 
       // Minimum and group shared test
-      if (clip(min_used[i][g] + band) + n <= int'(act.pg_min[g])) return;
-      high_free = int'(act.shared_size) - clip(shared_total + band);
+      if (clip(min_used[i][g] + band + loose_group_cells[i][g]) + n <= int'(act.pg_min[g])) return;
+      high_free = int'(act.shared_size) - clip(shared_total + band + loose_total_cells);
       low_free  = int'(act.shared_size) - clip(shared_total - band);
       shared_may_fail = high_free < 0 ||
-                        clip(shared_used[i][g] + band) + n > (high_free >> act.pg_dt[g]);
+                        clip(shared_used[i][g] + band + loose_group_cells[i][g]) + n >
+                        (high_free >> act.pg_dt[g]);
       shared_must_fail = low_free < 0 ||
                          clip(shared_used[i][g] - band) + n > (low_free >> act.pg_dt[g]);
 
       // Headroom
       if (act.lossless[c]) begin
         if (shared_may_fail &&
-            clip(headroom_used[i][g] + band) + n > int'(act.pg_headroom[g] >> act.speed[i])) begin
+            clip(headroom_used[i][g] + band + loose_group_cells[i][g]) + n >
+            int'(act.pg_headroom[g] >> act.speed[i])) begin
           for (int p = 0; p < ports; p++) if (targets[p]) reasons[p] = 1 << REASON_LOSSLESS;
         end
         return;
@@ -744,10 +771,14 @@ package dtm_tb_pkg;
         q = CLASSES * p + c;
         if (shared_may_fail) reasons[p] |= 1 << REASON_SHARED;
         if (shared_must_fail) continue;
-        if (clip(queue_cells[q] + band) + n > high_limit) reasons[p] |= 1 << REASON_QUEUE;
+        if (clip(queue_cells[q] + band + loose_queue_cells[q]) + n > high_limit) begin
+          reasons[p] |= 1 << REASON_QUEUE;
+        end
         if (clip(queue_cells[q] - band) + n > low_limit) continue;
-        if (clip(slice_descs[p/2] + desc_band) + 1 > int'(act.slice_desc_limit) ||
-            clip(port_descs[p] + desc_band) + 1 > int'(act.port_desc_limit)) begin
+        if (clip(slice_descs[p/2] + desc_band + loose_slice_descs[p/2]) + 1 >
+            int'(act.slice_desc_limit) ||
+            clip(port_descs[p] + desc_band + loose_port_descs[p]) + 1 > int'(act.port_desc_limit))
+        begin
           reasons[p] |= 1 << REASON_DESC;
         end
         if (clip(slice_descs[p/2] - desc_band) + 1 > int'(act.slice_desc_limit) ||
@@ -821,6 +852,10 @@ package dtm_tb_pkg;
         unsure_cells += int'(rec.cells);
         unsure_descs += $countones(rec.targets);
       end
+      if (rec.loose_group) begin
+        loose_group_cells[rec.frame.src][rec.frame.pg] += int'(rec.cells);
+        loose_total_cells += int'(rec.cells);
+      end
       frames[rec.frame.id] = rec;
     endfunction
 
@@ -829,7 +864,25 @@ package dtm_tb_pkg;
         unsure_cells -= int'(frames[id].cells);
         unsure_descs -= $countones(frames[id].targets);
       end
+      if (frames[id].loose_group) begin
+        loose_group_cells[frames[id].frame.src][frames[id].frame.pg] -= int'(frames[id].cells);
+        loose_total_cells -= int'(frames[id].cells);
+      end
       frames.delete(id);
+    endfunction
+
+    function void add_loose(expect_t copy);
+      if (!copy.loose) return;
+      loose_queue_cells[CLASSES*copy.port+copy.frame.tc] += cells_of(copy.frame.len);
+      loose_slice_descs[copy.port/2] += 1;
+      loose_port_descs[copy.port] += 1;
+    endfunction
+
+    function void drop_loose(expect_t copy);
+      if (!copy.loose) return;
+      loose_queue_cells[CLASSES*copy.port+copy.frame.tc] -= cells_of(copy.frame.len);
+      loose_slice_descs[copy.port/2] -= 1;
+      loose_port_descs[copy.port] -= 1;
     endfunction
 
     function void mark_admitted(int unsigned id);
@@ -842,6 +895,7 @@ package dtm_tb_pkg;
     // A copy is gone: the group is returned with the last charged copy
     function void copy_closed(int unsigned id, expect_t copy, bit was_delivered);
       if (copy.charged) release_copy(copy);
+      drop_loose(copy);
       if (!frames.exists(id)) return;
       if (was_delivered) frames[id].delivered++;
       frames[id].open_copies--;
@@ -909,6 +963,7 @@ package dtm_tb_pkg;
       rec.group_charged = 1'b0;
       rec.any_admit   = 1'b0;
       rec.gappy       = 1'b0;
+      rec.loose_group = 1'b0;
       rec.open_copies = 0;
       rec.delivered   = 0;
       rec.ecn_seen    = -1;
@@ -977,6 +1032,8 @@ package dtm_tb_pkg;
         if (!lenient_view.admitted[p]) copy.reasons |= 1 << lenient_view.reason[p];
         if (copy.reasons == 0) copy.reasons = 1 << strict_view.reason[p];
         copy.charged = nominal_view.admitted[p];
+        copy.loose   = copy.verdict == VERDICT_EITHER && !copy.charged;
+        add_loose(copy);
         verdicts[copy.verdict]++;
         copies_made++;
         if (copy.verdict == VERDICT_ADMIT) rec.any_admit = 1'b1;
@@ -997,6 +1054,8 @@ package dtm_tb_pkg;
         rec.group_charged = 1'b1;
         charge_group(rec);
         recent.push_back('{tb_cycle, rec.cells, $countones(targets)});
+      end else if (lenient_view.rule != RULE_NONE) begin
+        rec.loose_group = 1'b1;
       end
       store_frame(rec);
     endfunction
@@ -1098,6 +1157,8 @@ package dtm_tb_pkg;
         int unsigned q;
         copy = rec.copies[k];
         q    = CLASSES * copy.port + frame.tc;
+        drop_loose(copy);
+        copy.loose = 1'b0;
         if (copy.verdict == VERDICT_DROP) begin
           count_refused(copy, 1'b1);
           continue;
@@ -1405,6 +1466,7 @@ package dtm_tb_pkg;
       q_deq_pkts[q].hi++;
       q_deq_bytes[q].hi += copy.frame.len;
       if (copy.charged) release_copy(copy);
+      drop_loose(copy);
       walker.push_back('{tb_cycle, cells_of(copy.frame.len), 1});
     endfunction
 
