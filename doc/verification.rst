@@ -786,6 +786,29 @@ block's latency at 0.315 cells per cycle. The reduced buffer of 1,024 cells
 cannot hold that for three senders, so the pause response is shortened to
 keep the same margin.
 
+The performance tests run on the reduced build with its own reset values
+(Interface Specification Section 10.4). The permutation tests fit them. The
+uniform random tests do not, because the ideal switch of the reduced build
+holds more than the block can at the same load. Its peaks for seed 1 are
+given in the table below against what the reduced build holds.
+
+=====================  =================================  ==========================================
+Test                   Ideal switch, largest backlog      Reduced build
+=====================  =================================  ==========================================
+``perf_random_64``     727 cells, 341 frames for one      1,024 cells, ``PORT_DESC_LIMIT`` 48, and
+                       port                               at most ``8 x (64 - 16) = 384`` lossy
+                                                          descriptors per slice
+``perf_random_mixed``  4,660 cells                        1,024 cells
+=====================  =================================  ==========================================
+
+Every 64-byte frame takes one descriptor, so ``perf_random_64`` drops at the
+port descriptor limit as soon as one egress port lags by 48 frames. The
+mixed profile needs more than four times the reduced buffer, whatever the
+registers. Both tests stay listed, and their figures are those of a buffer
+smaller than the ideal switch needs. In the full build the ideal switch
+held 2,920 cells for 64-byte frames and 14,010 cells for the mixed profile,
+within its 32,768 cells and descriptor limits.
+
 In both builds ``pfc_incast_*`` also lowers ``SHARED_SIZE`` until the
 senders meet the dynamic threshold while slice 0 still has half of its
 descriptors above ``DESC_RESERVE``. Otherwise short frames raise XOFF through

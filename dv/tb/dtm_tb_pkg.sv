@@ -1054,9 +1054,11 @@ package dtm_tb_pkg;
         rec.group_charged = 1'b1;
         charge_group(rec);
         recent.push_back('{tb_cycle, rec.cells, $countones(targets)});
-      end else if (lenient_view.rule != RULE_NONE) begin
-        rec.loose_group = 1'b1;
       end
+
+      // The design may have charged the group under another rule than the
+      // model, or at all when the nominal view refused the frame
+      rec.loose_group = lenient_view.rule != RULE_NONE && strict_view.rule != lenient_view.rule;
       store_frame(rec);
     endfunction
 
