@@ -184,7 +184,11 @@ by what the design may hold and the model does not:
   every open either-way copy and frame that the nominal view refused,
   because the design may have admitted it. Its queue, port and slice
   charges go to the counters of its own target, and its group charge to the
-  group counters of its ingress port and to ``shared_total``.
+  group counters of its ingress port and to ``shared_total``. The group
+  charge of a frame whose raised and lowered views take different rules is
+  added the same way, because the design may have charged it to another
+  group counter than the model did (shared use in place of headroom, for
+  example).
 
 Without the second rule a saturated queue fails the test wrongly. In a
 lossy incast the design's queue fills with copies the model refused, while
