@@ -52,6 +52,45 @@ package dtm_tb_pkg;
   localparam int unsigned REASONS = 5;
 
   // ---------------------------------------------------------------------------
+  // Reset values of each build
+  // ---------------------------------------------------------------------------
+
+  // Figures of the interface specification, Section 10.4, for the admission
+  // registers whose reset value depends on the build
+  typedef struct {
+    int unsigned shared_size;
+    int unsigned desc_reserve;
+    int unsigned slice_desc_limit;
+    int unsigned port_desc_limit;
+    int unsigned pg_min;
+    int unsigned pg_dt;
+    int unsigned pg_xoff;
+    int unsigned pg_headroom;
+  } reset_values_t;
+
+  localparam reset_values_t FULL_RESET = '{
+      shared_size: 29568,
+      desc_reserve: 9824,
+      slice_desc_limit: 6432,
+      port_desc_limit: 3216,
+      pg_min: 16,
+      pg_dt: 1,
+      pg_xoff: 1024,
+      pg_headroom: 420
+  };
+
+  localparam reset_values_t REDUCED_RESET = '{
+      shared_size: 672,
+      desc_reserve: 288,
+      slice_desc_limit: 96,
+      port_desc_limit: 48,
+      pg_min: 2,
+      pg_dt: 1,
+      pg_xoff: 128,
+      pg_headroom: 420
+  };
+
+  // ---------------------------------------------------------------------------
   // Shared state
   // ---------------------------------------------------------------------------
 
@@ -254,10 +293,15 @@ package dtm_tb_pkg;
     bit              ct;
     bit              bad;
     bit              optional;
+    bit              loose;
     bit              ecn_possible;
     int unsigned     reasons;
     longint unsigned first_cycle;
     longint unsigned last_cycle;
+    int              decided_queue_cells;
+    int              decided_port_descs;
+    int              decided_band;
+    int              decided_desc_band;
   } expect_t;
 
   // Per-frame record, alive until its last copy is resolved
@@ -269,6 +313,7 @@ package dtm_tb_pkg;
     bit              group_charged;
     bit              any_admit;
     bit              gappy;
+    bit              loose_group;
     int unsigned     open_copies;
     int unsigned     delivered;
     int              ecn_seen;
@@ -303,6 +348,12 @@ package dtm_tb_pkg;
     bit              ct;
   } latency_t;
 
+  // A frame held by the ideal switch until it has left the wire
+  typedef struct {
+    real         finish;
+    int unsigned cells;
+  } ideal_frame_t;
+
   // Decision of one view of the admission rules
   typedef struct {
     int unsigned rule;
@@ -320,6 +371,7 @@ package dtm_tb_pkg;
     int unsigned            groups;
 
     // Configuration mirror
+    reset_values_t          defaults;
     model_cfg_t             shadow;
     model_cfg_t             act;
     longint unsigned        lossy_since         [    CLASSES];
@@ -348,6 +400,16 @@ package dtm_tb_pkg;
     // Expected deliveries per ingress, egress and class
     expect_t                expected            [  MAX_PORTS]          [MAX_PORTS] [CLASSES] [$];
     frame_rec_t             frames              [int unsigned];
+    int                     unsure_cells;
+    int                     unsure_descs;
+
+    // Charges the design may hold and the model does not: either-way
+    // decisions the nominal view refused
+    int                     loose_group_cells   [  MAX_PORTS]          [      PGS];
+    int                     loose_total_cells;
+    int                     loose_queue_cells   [ MAX_QUEUES];
+    int                     loose_slice_descs   [MAX_PORTS/2];
+    int                     loose_port_descs    [  MAX_PORTS];
     int unsigned            pending             [  MAX_PORTS]          [  CLASSES];
     int unsigned            must_pending;
     int unsigned            either_pending;
@@ -396,10 +458,15 @@ package dtm_tb_pkg;
     // Ideal output-queued switch and measurement window
     real                    ideal_free_at       [  MAX_PORTS];
     real                    ideal_bytes         [  MAX_PORTS];
+    ideal_frame_t           ideal_queue         [  MAX_PORTS]          [        $];
+    int unsigned            ideal_cells;
+    int unsigned            ideal_peak_cells;
+    int unsigned            ideal_peak_frames;
     real                    rate_milli;
 
     function new(int unsigned ports, int unsigned banks, int unsigned rows, int unsigned lanes,
-                 int unsigned lane_descs, int unsigned groups);
+                 int unsigned lane_descs, int unsigned groups, reset_values_t defaults);
+      this.defaults   = defaults;
       this.ports      = ports;
       this.banks      = banks;
       this.rows       = rows;
@@ -416,27 +483,23 @@ package dtm_tb_pkg;
     // -------------------------------------------------------------------------
 
     function int unsigned default_desc_reserve();
-      int unsigned by_ports;
-      int unsigned by_pool;
-      by_ports = 614 * ports;
-      by_pool  = 3 * lanes * (lane_descs - 16) / 4;
-      return (by_ports < by_pool) ? by_ports : by_pool;
+      return defaults.desc_reserve;
     endfunction
 
     function int unsigned default_slice_desc_limit();
-      return lanes * (lane_descs - 16) - default_desc_reserve();
+      return defaults.slice_desc_limit;
     endfunction
 
     function void reset_config();
-      shadow.shared_size      = banks * rows - ports * MAX_CELLS - PGS * 16 * ports;
-      shadow.desc_reserve     = default_desc_reserve();
-      shadow.slice_desc_limit = lanes * (lane_descs - 16) - shadow.desc_reserve;
-      shadow.port_desc_limit  = shadow.slice_desc_limit / 2;
+      shadow.shared_size      = defaults.shared_size;
+      shadow.desc_reserve     = defaults.desc_reserve;
+      shadow.slice_desc_limit = defaults.slice_desc_limit;
+      shadow.port_desc_limit  = defaults.port_desc_limit;
       shadow.egr_start        = 2;
       for (int g = 0; g < PGS; g++) begin
-        shadow.pg_min[g]      = 16;
-        shadow.pg_dt[g]       = 1;
-        shadow.pg_headroom[g] = 420;
+        shadow.pg_min[g]      = defaults.pg_min;
+        shadow.pg_dt[g]       = defaults.pg_dt;
+        shadow.pg_headroom[g] = defaults.pg_headroom;
       end
       for (int c = 0; c < CLASSES; c++) begin
         shadow.queue_dt[c] = 1;
@@ -519,6 +582,15 @@ package dtm_tb_pkg;
       recent.delete();
       walker.delete();
       frames.delete();
+      unsure_cells   = 0;
+      unsure_descs   = 0;
+      loose_total_cells = 0;
+      for (int i = 0; i < MAX_PORTS; i++) begin
+        for (int g = 0; g < PGS; g++) loose_group_cells[i][g] = 0;
+        loose_port_descs[i] = 0;
+      end
+      for (int q = 0; q < MAX_QUEUES; q++) loose_queue_cells[q] = 0;
+      for (int s = 0; s < MAX_PORTS / 2; s++) loose_slice_descs[s] = 0;
       sig_where.delete();
       group_used.delete();
       group_entry.delete();
@@ -581,6 +653,8 @@ package dtm_tb_pkg;
       decision_t   d;
       int unsigned n;
       int          free_cells;
+      int          group_loose;
+      int          total_loose;
       int unsigned i;
       int unsigned g;
       int unsigned c;
@@ -591,16 +665,18 @@ package dtm_tb_pkg;
       d.rule = RULE_NONE;
       d.admitted = '0;
       for (int p = 0; p < MAX_PORTS; p++) d.reason[p] = REASON_SHARED;
+      group_loose = strict ? loose_group_cells[i][g] : 0;
+      total_loose = strict ? loose_total_cells : 0;
 
-      if (clip(min_used[i][g] + delta) + n <= act.pg_min[g]) begin
+      if (clip(min_used[i][g] + delta + group_loose) + n <= act.pg_min[g]) begin
         d.rule = RULE_MIN;
         d.admitted = targets;
         return d;
       end
 
-      free_cells = int'(act.shared_size) - clip(shared_total + delta);
-      if (free_cells >= 0 && clip(shared_used[i][g] + delta) + n <= (free_cells >> act.pg_dt[g]))
-      begin
+      free_cells = int'(act.shared_size) - clip(shared_total + delta + total_loose);
+      if (free_cells >= 0 &&
+          clip(shared_used[i][g] + delta + group_loose) + n <= (free_cells >> act.pg_dt[g])) begin
         if (act.lossless[c]) begin
           d.rule = RULE_SHARED;
           d.admitted = targets;
@@ -610,10 +686,13 @@ package dtm_tb_pkg;
           int unsigned q;
           if (!targets[p]) continue;
           q = CLASSES * p + c;
-          if (clip(queue_cells[q] + delta) + n > (free_cells >> act.queue_dt[c])) begin
+          if (clip(queue_cells[q] + delta + (strict ? loose_queue_cells[q] : 0)) + n >
+              (free_cells >> act.queue_dt[c])) begin
             d.reason[p] = REASON_QUEUE;
-          end else if (clip(slice_descs[p/2] + desc_delta) + 1 > act.slice_desc_limit ||
-                       clip(port_descs[p] + desc_delta) + 1 > act.port_desc_limit) begin
+          end else if (clip(slice_descs[p/2] + desc_delta + (strict ? loose_slice_descs[p/2] : 0)) +
+                       1 > act.slice_desc_limit ||
+                       clip(port_descs[p] + desc_delta + (strict ? loose_port_descs[p] : 0)) + 1 >
+                       act.port_desc_limit) begin
             d.reason[p] = REASON_DESC;
           end else if (strict && (act.ecn[c] ? queue_peak[q] >= int'(act.wred_max[c]) &&
                                                act.wred_max[c] != 0 : !wred_certain_pass(q, c)))
@@ -628,7 +707,8 @@ package dtm_tb_pkg;
       end
 
       if (act.lossless[c]) begin
-        if (clip(headroom_used[i][g] + delta) + n <= (act.pg_headroom[g] >> act.speed[i])) begin
+        if (clip(headroom_used[i][g] + delta + group_loose) + n <=
+            (act.pg_headroom[g] >> act.speed[i])) begin
           d.rule = RULE_HEADROOM;
           d.admitted = targets;
           return d;
@@ -663,18 +743,20 @@ package dtm_tb_pkg;
       for (int p = 0; p < MAX_PORTS; p++) reasons[p] = 0;
 
       // Minimum and group shared test
-      if (clip(min_used[i][g] + band) + n <= int'(act.pg_min[g])) return;
-      high_free = int'(act.shared_size) - clip(shared_total + band);
+      if (clip(min_used[i][g] + band + loose_group_cells[i][g]) + n <= int'(act.pg_min[g])) return;
+      high_free = int'(act.shared_size) - clip(shared_total + band + loose_total_cells);
       low_free  = int'(act.shared_size) - clip(shared_total - band);
       shared_may_fail = high_free < 0 ||
-                        clip(shared_used[i][g] + band) + n > (high_free >> act.pg_dt[g]);
+                        clip(shared_used[i][g] + band + loose_group_cells[i][g]) + n >
+                        (high_free >> act.pg_dt[g]);
       shared_must_fail = low_free < 0 ||
                          clip(shared_used[i][g] - band) + n > (low_free >> act.pg_dt[g]);
 
       // Headroom
       if (act.lossless[c]) begin
         if (shared_may_fail &&
-            clip(headroom_used[i][g] + band) + n > int'(act.pg_headroom[g] >> act.speed[i])) begin
+            clip(headroom_used[i][g] + band + loose_group_cells[i][g]) + n >
+            int'(act.pg_headroom[g] >> act.speed[i])) begin
           for (int p = 0; p < ports; p++) if (targets[p]) reasons[p] = 1 << REASON_LOSSLESS;
         end
         return;
@@ -689,10 +771,14 @@ package dtm_tb_pkg;
         q = CLASSES * p + c;
         if (shared_may_fail) reasons[p] |= 1 << REASON_SHARED;
         if (shared_must_fail) continue;
-        if (clip(queue_cells[q] + band) + n > high_limit) reasons[p] |= 1 << REASON_QUEUE;
+        if (clip(queue_cells[q] + band + loose_queue_cells[q]) + n > high_limit) begin
+          reasons[p] |= 1 << REASON_QUEUE;
+        end
         if (clip(queue_cells[q] - band) + n > low_limit) continue;
-        if (clip(slice_descs[p/2] + desc_band) + 1 > int'(act.slice_desc_limit) ||
-            clip(port_descs[p] + desc_band) + 1 > int'(act.port_desc_limit)) begin
+        if (clip(slice_descs[p/2] + desc_band + loose_slice_descs[p/2]) + 1 >
+            int'(act.slice_desc_limit) ||
+            clip(port_descs[p] + desc_band + loose_port_descs[p]) + 1 > int'(act.port_desc_limit))
+        begin
           reasons[p] |= 1 << REASON_DESC;
         end
         if (clip(slice_descs[p/2] - desc_band) + 1 > int'(act.slice_desc_limit) ||
@@ -754,9 +840,62 @@ package dtm_tb_pkg;
       port_descs[copy.port] -= 1;
     endfunction
 
+    // Frames charged to their group with no certain copy, kept as running
+    // sums because an incast holds thousands of open frames
+    static function bit unsure(frame_rec_t rec);
+      return rec.group_charged && !rec.any_admit;
+    endfunction
+
+    function void store_frame(frame_rec_t rec);
+      if (frames.exists(rec.frame.id)) forget_frame(rec.frame.id);
+      if (unsure(rec)) begin
+        unsure_cells += int'(rec.cells);
+        unsure_descs += $countones(rec.targets);
+      end
+      if (rec.loose_group) begin
+        loose_group_cells[rec.frame.src][rec.frame.pg] += int'(rec.cells);
+        loose_total_cells += int'(rec.cells);
+      end
+      frames[rec.frame.id] = rec;
+    endfunction
+
+    function void forget_frame(int unsigned id);
+      if (unsure(frames[id])) begin
+        unsure_cells -= int'(frames[id].cells);
+        unsure_descs -= $countones(frames[id].targets);
+      end
+      if (frames[id].loose_group) begin
+        loose_group_cells[frames[id].frame.src][frames[id].frame.pg] -= int'(frames[id].cells);
+        loose_total_cells -= int'(frames[id].cells);
+      end
+      frames.delete(id);
+    endfunction
+
+    function void add_loose(expect_t copy);
+      if (!copy.loose) return;
+      loose_queue_cells[CLASSES*copy.port+copy.frame.tc] += cells_of(copy.frame.len);
+      loose_slice_descs[copy.port/2] += 1;
+      loose_port_descs[copy.port] += 1;
+    endfunction
+
+    function void drop_loose(expect_t copy);
+      if (!copy.loose) return;
+      loose_queue_cells[CLASSES*copy.port+copy.frame.tc] -= cells_of(copy.frame.len);
+      loose_slice_descs[copy.port/2] -= 1;
+      loose_port_descs[copy.port] -= 1;
+    endfunction
+
+    function void mark_admitted(int unsigned id);
+      frame_rec_t rec;
+      rec = frames[id];
+      rec.any_admit = 1'b1;
+      store_frame(rec);
+    endfunction
+
     // A copy is gone: the group is returned with the last charged copy
     function void copy_closed(int unsigned id, expect_t copy, bit was_delivered);
       if (copy.charged) release_copy(copy);
+      drop_loose(copy);
       if (!frames.exists(id)) return;
       if (was_delivered) frames[id].delivered++;
       frames[id].open_copies--;
@@ -770,7 +909,7 @@ package dtm_tb_pkg;
             frames[id].delivered == 0 && !frames[id].any_admit) begin
           count_drop(frames[id].frame.src);
         end
-        frames.delete(id);
+        forget_frame(id);
       end
     endfunction
 
@@ -814,8 +953,6 @@ package dtm_tb_pkg;
       int unsigned reasons      [MAX_PORTS];
       int          band;
       int          desc_band;
-      int          unsure_cells;
-      int          unsure_descs;
       int unsigned active;
       bit          ct;
 
@@ -826,6 +963,7 @@ package dtm_tb_pkg;
       rec.group_charged = 1'b0;
       rec.any_admit   = 1'b0;
       rec.gappy       = 1'b0;
+      rec.loose_group = 1'b0;
       rec.open_copies = 0;
       rec.delivered   = 0;
       rec.ecn_seen    = -1;
@@ -838,7 +976,7 @@ package dtm_tb_pkg;
       if (frame.len == 0 || frame.len > MAX_FRAME || targets == '0) begin
         verdicts[VERDICT_FIXED_DROP]++;
         rec.fixed_drop = 1'b1;
-        frames[frame.id] = rec;
+        store_frame(rec);
         return;
       end
 
@@ -857,15 +995,6 @@ package dtm_tb_pkg;
 
       // Frames with no certain copy may have been refused by the design, which
       // then holds none of their charges, so the lenient view leaves them out.
-      unsure_cells = 0;
-      unsure_descs = 0;
-      foreach (frames[id]) begin
-        if (frames[id].group_charged && !frames[id].any_admit) begin
-          unsure_cells += int'(frames[id].cells);
-          unsure_descs += $countones(frames[id].targets);
-        end
-      end
-
       lenient_view = evaluate(frame, targets, -band - unsure_cells, -desc_band - unsure_descs,
                               1'b0);
       possible_reasons(frame, targets, band, desc_band, reasons);
@@ -885,6 +1014,10 @@ package dtm_tb_pkg;
         copy.first_cycle = tb_cycle;
         copy.last_cycle  = 0;
         copy.reasons     = reasons[p];
+        copy.decided_queue_cells = queue_cells[q];
+        copy.decided_port_descs  = port_descs[p];
+        copy.decided_band        = band;
+        copy.decided_desc_band   = desc_band;
         copy.ecn_possible = 1'b0;
         for (int t = 0; t < ports; t++) begin
           if (targets[t] && !wred_certain_pass(CLASSES * t + frame.tc, frame.tc)) begin
@@ -899,6 +1032,8 @@ package dtm_tb_pkg;
         if (!lenient_view.admitted[p]) copy.reasons |= 1 << lenient_view.reason[p];
         if (copy.reasons == 0) copy.reasons = 1 << strict_view.reason[p];
         copy.charged = nominal_view.admitted[p];
+        copy.loose   = copy.verdict == VERDICT_EITHER && !copy.charged;
+        add_loose(copy);
         verdicts[copy.verdict]++;
         copies_made++;
         if (copy.verdict == VERDICT_ADMIT) rec.any_admit = 1'b1;
@@ -920,7 +1055,11 @@ package dtm_tb_pkg;
         charge_group(rec);
         recent.push_back('{tb_cycle, rec.cells, $countones(targets)});
       end
-      frames[frame.id] = rec;
+
+      // The design may have charged the group under another rule than the
+      // model, or at all when the nominal view refused the frame
+      rec.loose_group = lenient_view.rule != RULE_NONE && strict_view.rule != lenient_view.rule;
+      store_frame(rec);
     endfunction
 
     // The source inserted an idle cycle inside the frame, or was held off
@@ -941,7 +1080,7 @@ package dtm_tb_pkg;
 
       if (rec.fixed_drop) begin
         count_drop(frame.src);
-        frames.delete(frame.id);
+        forget_frame(frame.id);
         return;
       end
 
@@ -952,13 +1091,16 @@ package dtm_tb_pkg;
 
       // Refused everywhere: dropped at the first beat
       if (!rec.any_admit && !some_either && rec.delivered == 0) begin
-        foreach (rec.copies[k]) count_refused(rec.copies[k], 1'b1);
+        foreach (rec.copies[k]) begin
+          count_refused(rec.copies[k], 1'b1);
+          if (!bad) ideal_add(rec.copies[k].port, frame.len, tb_cycle);
+        end
         count_drop(frame.src);
         if (rec.group_charged) begin
           release_group(frame.src, frame.pg, rec.cells);
           held_cells -= rec.cells;
         end
-        frames.delete(frame.id);
+        forget_frame(frame.id);
         return;
       end
 
@@ -974,6 +1116,7 @@ package dtm_tb_pkg;
         copy = rec.copies[k];
         copy.sig = sig;
         copy.last_cycle = tb_cycle;
+        ideal_add(copy.port, frame.len, tb_cycle);
         if (copy.verdict == VERDICT_DROP) begin
           count_refused(copy, 1'b1);
           continue;
@@ -985,7 +1128,6 @@ package dtm_tb_pkg;
         if (copy.verdict == VERDICT_ADMIT) must_pending++;
         else either_pending++;
         if (copy.ct) ct_copies++;
-        ideal_add(copy.port, frame.len, tb_cycle);
       end
       rec.copies.delete();
 
@@ -996,10 +1138,10 @@ package dtm_tb_pkg;
           held_cells -= rec.cells;
           walker.push_back('{tb_cycle, rec.cells, 0});
         end
-        frames.delete(frame.id);
+        forget_frame(frame.id);
         return;
       end
-      frames[frame.id] = rec;
+      store_frame(rec);
     endfunction
 
     // An errored frame: stored copies are discarded at the last beat, cut-through
@@ -1017,6 +1159,8 @@ package dtm_tb_pkg;
         int unsigned q;
         copy = rec.copies[k];
         q    = CLASSES * copy.port + frame.tc;
+        drop_loose(copy);
+        copy.loose = 1'b0;
         if (copy.verdict == VERDICT_DROP) begin
           count_refused(copy, 1'b1);
           continue;
@@ -1045,7 +1189,7 @@ package dtm_tb_pkg;
         held_cells -= rec.cells;
         walker.push_back('{tb_cycle, rec.cells, 0});
       end
-      frames.delete(frame.id);
+      forget_frame(frame.id);
     endfunction
 
     function void count_drop(int unsigned src);
@@ -1267,7 +1411,7 @@ package dtm_tb_pkg;
         copy = frames[id].copies[k];
         frames[id].copies.delete(k);
         frames[id].delivered++;
-        frames[id].any_admit = 1'b1;
+        mark_admitted(id);
         tx_underrun[port].lo++;
         tx_underrun[port].hi++;
         tx_pkts[port]++;
@@ -1324,6 +1468,7 @@ package dtm_tb_pkg;
       q_deq_pkts[q].hi++;
       q_deq_bytes[q].hi += copy.frame.len;
       if (copy.charged) release_copy(copy);
+      drop_loose(copy);
       walker.push_back('{tb_cycle, cells_of(copy.frame.len), 1});
     endfunction
 
@@ -1344,6 +1489,22 @@ package dtm_tb_pkg;
       if (sig_where[entry.sig].size() == 0) sig_where.delete(entry.sig);
     endfunction
 
+    // The first copy ahead in the FIFO that had to be admitted, with the
+    // model's counters and bands at its decision
+    function string explain_ahead(expect_t fifo[$], int index);
+      for (int k = 0; k < index; k++) begin
+        expect_t entry;
+        entry = fifo[k];
+        if (entry.verdict != VERDICT_ADMIT || entry.bad) continue;
+        return $sformatf({"frame %0d ahead of it had to be admitted (first beat at cycle %0d, ",
+                          "queue %0d cells, port %0d descriptors, band %0d cells and %0d ",
+                          "descriptors)"},
+                         entry.frame.id, entry.first_cycle, entry.decided_queue_cells,
+                         entry.decided_port_descs, entry.decided_band, entry.decided_desc_band);
+      end
+      return "no copy ahead of it had to be admitted";
+    endfunction
+
     function string explain_unmatched(int unsigned port, logic [63:0] sig, int unsigned bytes);
       if (seen_sigs.exists(sig) && !sig_where.exists(sig)) begin
         return $sformatf("port %0d delivered a frame twice (%0d bytes)", port, bytes);
@@ -1355,11 +1516,12 @@ package dtm_tb_pkg;
               if (expected[i][e][c][k].sig == sig && !expected[i][e][c][k].bad) begin
                 if (e != port) continue;
                 return $sformatf(
-                    "frame %0d (ingress %0d class %0d) delivered out of order on port %0d",
+                    "frame %0d (ingress %0d class %0d) delivered out of order on port %0d, %s",
                     expected[i][e][c][k].frame.id,
                     i,
                     c,
-                    port
+                    port,
+                    explain_ahead(expected[i][e][c], k)
                 );
               end
             end
@@ -1450,7 +1612,29 @@ package dtm_tb_pkg;
       for (int p = 0; p < MAX_PORTS; p++) begin
         ideal_free_at[p] = 0.0;
         ideal_bytes[p]   = 0.0;
+        ideal_queue[p].delete();
       end
+      ideal_cells       = 0;
+      ideal_peak_cells  = 0;
+      ideal_peak_frames = 0;
+    endfunction
+
+    // Cells the ideal switch holds, from the last beat of a frame until it
+    // has left the wire, and the most frames held for one port. Its buffer
+    // is unbounded, so these are what a buffer and a port's descriptors must
+    // hold to deliver as much as the ideal switch without a drop.
+    function void ideal_hold(int unsigned port, int unsigned cells, real finish,
+                             longint unsigned now);
+      for (int p = 0; p < ports; p++) begin
+        while (ideal_queue[p].size() != 0 && ideal_queue[p][0].finish <= real'(now)) begin
+          ideal_cells -= ideal_queue[p][0].cells;
+          void'(ideal_queue[p].pop_front());
+        end
+      end
+      ideal_queue[port].push_back('{finish, cells});
+      ideal_cells += cells;
+      if (ideal_cells > ideal_peak_cells) ideal_peak_cells = ideal_cells;
+      if (ideal_queue[port].size() > ideal_peak_frames) ideal_peak_frames = ideal_queue[port].size();
     endfunction
 
     // Store-and-forward: the frame may start on the wire at its last beat and
@@ -1465,6 +1649,7 @@ package dtm_tb_pkg;
       start = (real'(arrival) > ideal_free_at[port]) ? real'(arrival) : ideal_free_at[port];
       finish = start + duration;
       ideal_free_at[port] = finish;
+      ideal_hold(port, cells_of(len), finish, arrival);
       overlap_start = (start > real'(window_start)) ? start : real'(window_start);
       overlap_end = (finish < real'(window_end)) ? finish : real'(window_end);
       if (overlap_end > overlap_start) begin
