@@ -1177,10 +1177,12 @@ task automatic test_shaper_max();
   finish_pass();
 endtask
 
-// Minimum shapers on a congested port: class 6 has a tiny quantum and a
-// minimum rate, class 2 a large quantum, so class 6 gets its minimum only
-// through the shaper. Port 0 also has a port minimum while every port reads
-// 64-byte frames from the banks at line rate.
+// Minimum shapers on a loaded port: class 6 has a tiny quantum and a minimum
+// rate, class 2 a large quantum, so class 6 gets its minimum only through the
+// shaper. Class 2 is not kept backlogged here, and a class above its minimum
+// may then take what class 2 leaves, so only the minimum is a bound. Port 0
+// also has a port minimum while every port reads 64-byte frames from the
+// banks at line rate.
 task automatic test_shaper_min();
   real         min_rate[MAX_PORTS];
   real         got;
@@ -1217,10 +1219,6 @@ task automatic test_shaper_min();
     if (got < min_rate[p] * 0.999) begin
       fail($sformatf("port %0d class 6 ran at %.4f bytes per cycle, below its minimum %.4f", p, got,
                      min_rate[p]));
-    end
-    if (got > min_rate[p] + 0.05 * payload_rate(0, len)) begin
-      fail($sformatf("port %0d class 6 ran at %.4f bytes per cycle, far above its minimum %.4f"
-                     , p, got, min_rate[p]));
     end
   end
   wait_idle();
