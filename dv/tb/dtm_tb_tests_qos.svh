@@ -1348,10 +1348,11 @@ task automatic test_commit_line_rate();
   end
   streams_off();
 
-  // At most 6 chosen packets and the frame in progress start after a commit,
-  // all within 200 cycles of it. Frames that started before the commit was
-  // accepted are not late and are not counted.
-  late_limit = PAUSE_LATE_STARTS + 1;
+  // Section 10.3 lets up to 8 frames chosen under the old copy start from the
+  // edge at which the commit write is accepted: the 6 chosen and not started,
+  // one starting at the edge of the copy and up to 2 more between acceptance
+  // and copy. All must start within 200 cycles of the acceptance.
+  late_limit = PAUSE_LATE_STARTS + 2;
   for (int p = 0; p < P; p++) begin
     int unsigned     phase;
     int unsigned     late;
@@ -1361,7 +1362,7 @@ task automatic test_commit_line_rate();
       rec = egress_log[p][k];
       if (rec.start < 3000 || rec.tc < 0) continue;
       phase = 0;
-      while (phase < commit_cycle.size() && commit_cycle[phase] + 12 <= rec.start) phase++;
+      while (phase < commit_cycle.size() && commit_cycle[phase] <= rec.start) phase++;
       strict_tc = (phase % 2 == 0) ? 5 : 6;
       if (rec.tc == 7) fail($sformatf("port %0d started a class 7 frame at cycle %0d", p, rec.start));
       if (rec.tc != strict_tc) begin
