@@ -213,6 +213,10 @@ end
 // xoff_tx[p][g] a fixed number of cycles after it changes, and only at frame
 // boundaries, as an Ethernet MAC does for priority pause.
 localparam int unsigned STREAMS = 3;
+
+// Class feeds of the scheduling tests are tracked as streams from here on
+localparam int unsigned FEED_STREAM = 100;
+
 localparam int unsigned XOFF_RING = 4096;
 
 typedef struct {
@@ -430,6 +434,7 @@ function automatic void cell_read_event(tracked_t entry);
 endfunction
 
 function automatic void frame_done_event(tracked_t entry, int unsigned port);
+  if (entry.stream >= FEED_STREAM) feed_done(entry.stream - FEED_STREAM, entry.len);
   if (entry.stream < STREAMS && stream_open[entry.src][entry.stream] > 0) begin
     stream_open[entry.src][entry.stream]--;
   end
@@ -2141,6 +2146,86 @@ task automatic test_map();
 endtask
 
 // =============================================================================
+// Multicast group frames back to back
+// =============================================================================
+
+// Both ports of every pair send bursts of one-beat and two-beat group frames
+// with no idle cycle between them, mixed with unicast, so a group frame of one
+// beat is directly followed by another group frame on the same pair. Every
+// copy is decided by the reference model. The bursts are spaced so that
+// nearly every copy is certain of admission, which lets a dropped group frame
+// fail the test.
+task automatic test_mc_group_b2b();
+  localparam int unsigned GROUPS = 8;
+  localparam int unsigned BURSTS = 60;
+  int unsigned burst_gap;
+  int unsigned certain;
+  int unsigned either;
+  watchdog_limit = 400000;
+  drain_limit    = 100000;
+`ifdef DTM_TB_REDUCED
+  set_shared_size(800);
+  set_desc_reserve(0);
+  set_slice_desc_limit(400);
+  set_port_desc_limit(200);
+  burst_gap = 80;
+`else
+  burst_gap = 160;
+`endif
+  commit();
+
+  // Pairs, single ports, random sets and all ports
+  for (int m = 0; m < GROUPS; m++) begin
+    logic [15:0] bitmap;
+    case (m % 4)
+      0: bitmap = 16'(3) << (2 * ($urandom % (P / 2)));
+      1: bitmap = 16'(1) << ($urandom % P);
+      2: bitmap = random_bitmap() | (16'(1) << ($urandom % P));
+      default: bitmap = all_ports();
+    endcase
+    set_group(m, bitmap);
+  end
+  cycles(20);
+
+  for (int burst = 0; burst < BURSTS; burst++) begin
+    int unsigned length;
+    length = 2 + $urandom % 5;
+    for (int p = 0; p < P; p++) begin
+      for (int k = 0; k < length; k++) begin
+        frame_t frame;
+        int unsigned roll;
+        roll = $urandom % 8;
+        if (k == 0 || roll < 4) begin
+          frame = group_frame(p, $urandom % GROUPS, 1 + $urandom % BEAT_BYTES, $urandom % CLASSES,
+                              $urandom % PGS);
+        end else if (roll < 6) begin
+          frame = group_frame(p, $urandom % GROUPS, BEAT_BYTES + 1 + $urandom % BEAT_BYTES,
+                              $urandom % CLASSES, $urandom % PGS);
+        end else begin
+          frame = make_frame(p, $urandom % P, 1 + $urandom % 256, $urandom % CLASSES,
+                             $urandom % PGS);
+        end
+        frame.gap = (k == 0) ? burst_gap : 0;
+        send(frame);
+      end
+    end
+  end
+  wait_sources();
+
+  certain = sb.verdicts[VERDICT_ADMIT];
+  either  = sb.verdicts[VERDICT_EITHER];
+  $display("INFO mc_group_b2b: %0d copies made, %0d certain of admission, %0d either way",
+           sb.copies_made, certain, either);
+  if (certain < sb.copies_made * 95 / 100) begin
+    fail($sformatf("only %0d of %0d copies were certain of admission, too few to show a drop",
+                   certain, sb.copies_made));
+  end
+  finish_pass($sformatf("%0d copies made", sb.copies_made));
+endtask
+
+`include "dtm_tb_tests_sched.svh"
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -2161,6 +2246,11 @@ task automatic run_test_qos(string name, output bit found);
     "shaper_min":          test_shaper_min();
     "shaper_change":       test_shaper_change();
     "commit_line_rate":    test_commit_line_rate();
+    "dwrr_weights":        test_dwrr_weights();
+    "strict_priority":     test_strict_priority();
+    "dwrr_jumbo_quantum":  test_dwrr_jumbo_quantum();
+    "shaper_min_backlogged": test_shaper_min_backlogged();
+    "mc_group_b2b":        test_mc_group_b2b();
     "ecc":                 test_ecc();
     "counters":            test_counters();
     default:               found = 1'b0;

@@ -1,0 +1,646 @@
+// =============================================================================
+// dtm_tb_tests_sched.svh : class scheduling and minimum shaper tests
+// =============================================================================
+
+`include "dtm_sched_model.svh"
+
+// =============================================================================
+// Class feeds
+// =============================================================================
+
+// A feed sends one class from one ingress port to one egress port and keeps
+// a bounded number of frames and cells outstanding until the MAC takes them,
+// so the class stays backlogged without filling the buffer. A feed with a
+// rate is paced by its own byte credit, preamble and gap included.
+localparam int unsigned FEEDS = 32;
+
+typedef enum {
+  LENGTH_MIXED,
+  LENGTH_STANDARD,
+  LENGTH_JUMBO,
+  LENGTH_1500
+} feed_length_e;
+
+typedef struct {
+  bit           on;
+  int unsigned  src;
+  int unsigned  dst;
+  int unsigned  tc;
+  feed_length_e lengths;
+  int unsigned  frame_limit;
+  int unsigned  cell_limit;
+  int unsigned  rate_milli;
+} feed_t;
+
+feed_t           feeds            [FEEDS];
+int unsigned     feed_count = 0;
+int unsigned     feed_open_frames [FEEDS];
+int unsigned     feed_open_cells  [FEEDS];
+int unsigned     feed_next_len    [FEEDS];
+longint          feed_credit      [FEEDS];
+int unsigned     feed_turn        [MAX_PORTS];
+bit              feeds_running = 1'b0;
+
+function automatic int unsigned feed_length(feed_length_e lengths);
+  int unsigned roll;
+  roll = $urandom % 100;
+  case (lengths)
+    LENGTH_JUMBO: return MAX_FRAME;
+    LENGTH_1500:  return 1500;
+    LENGTH_STANDARD: return 64 + $urandom % 1455;
+    default: begin
+      if (roll < 40) return 64 + $urandom % 448;
+      if (roll < 75) return 512 + $urandom % 1007;
+      if (roll < 90) return 1519 + $urandom % (MAX_FRAME - 1519);
+      return MAX_FRAME;
+    end
+  endcase
+endfunction
+
+function automatic void feeds_clear();
+  feed_count = 0;
+  for (int f = 0; f < FEEDS; f++) begin
+    feeds[f].on         = 1'b0;
+    feed_open_frames[f] = 0;
+    feed_open_cells[f]  = 0;
+    feed_credit[f]      = 0;
+  end
+  for (int p = 0; p < MAX_PORTS; p++) feed_turn[p] = 0;
+endfunction
+
+function automatic int unsigned add_feed(int unsigned src, int unsigned dst, int unsigned tc,
+                                         feed_length_e lengths, int unsigned frame_limit,
+                                         int unsigned cell_limit, int unsigned rate_milli = 0);
+  int unsigned f;
+  if (feed_count == FEEDS) fail("too many class feeds");
+  f                   = feed_count++;
+  feeds[f]            = '{1'b1, src, dst, tc, lengths, frame_limit, cell_limit, rate_milli};
+  feed_open_frames[f] = 0;
+  feed_open_cells[f]  = 0;
+  feed_credit[f]      = 0;
+  feed_next_len[f]    = feed_length(lengths);
+  return f;
+endfunction
+
+function automatic void feeds_stop(int tc = -1);
+  for (int f = 0; f < feed_count; f++) begin
+    if (tc < 0 || feeds[f].tc == tc) feeds[f].on = 1'b0;
+  end
+endfunction
+
+function automatic int unsigned feeds_open(int tc = -1);
+  int unsigned open;
+  open = 0;
+  for (int f = 0; f < feed_count; f++) begin
+    if (tc < 0 || feeds[f].tc == tc) open += feed_open_frames[f];
+  end
+  return open;
+endfunction
+
+function automatic void feed_done(int unsigned f, int unsigned len);
+  if (f >= feed_count || feed_open_frames[f] == 0) return;
+  feed_open_frames[f]--;
+  feed_open_cells[f] -= cells_of(len);
+endfunction
+
+always @(posedge clk) begin
+  for (int f = 0; f < feed_count; f++) begin
+    if (feeds[f].rate_milli != 0 && feed_credit[f] < longint'(1000 * (MAX_FRAME + WIRE_OVERHEAD)))
+      feed_credit[f] += feeds[f].rate_milli;
+  end
+end
+
+always @(negedge clk) begin
+  if (feeds_running && rst_n) begin
+    for (int p = 0; p < P; p++) begin
+      if (src_queue[p].size() != 0 || src_active[p]) continue;
+      for (int k = 0; k < feed_count; k++) begin
+        int unsigned f;
+        frame_t      frame;
+        f = (feed_turn[p] + k) % feed_count;
+        if (!feeds[f].on || feeds[f].src != p) continue;
+        if (feed_open_frames[f] >= feeds[f].frame_limit) continue;
+        if (feed_open_cells[f] + cells_of(feed_next_len[f]) > feeds[f].cell_limit) continue;
+        if (feeds[f].rate_milli != 0 && feed_credit[f] < 0) continue;
+        frame = make_frame(p, feeds[f].dst, feed_next_len[f], feeds[f].tc, feeds[f].tc);
+        track(frame, FEED_STREAM + f);
+        send(frame);
+        feed_open_frames[f]++;
+        feed_open_cells[f] += cells_of(frame.len);
+        if (feeds[f].rate_milli != 0) feed_credit[f] -= longint'(wire_milli(frame.len));
+        feed_next_len[f] = feed_length(feeds[f].lengths);
+        feed_turn[p]     = (f + 1) % feed_count;
+        break;
+      end
+    end
+  end
+end
+
+task automatic wait_feeds_empty(int tc = -1, int unsigned limit = 400000);
+  longint unsigned deadline;
+  deadline = tb_cycle + limit;
+  while (feeds_open(tc) != 0) begin
+    @(posedge clk);
+    if (tb_cycle > deadline) begin
+      fail($sformatf("%0d fed frames never left, so a fed class was not kept backlogged",
+                     feeds_open(tc)));
+    end
+  end
+endtask
+
+// Lossy thresholds that admit every fed frame for certain. The reduced
+// buffer of 1,024 cells needs a larger shared pool and descriptor limits than
+// its defaults, and every feed stays well inside them.
+task automatic sched_admission();
+`ifdef DTM_TB_REDUCED
+  set_shared_size(1000);
+  set_desc_reserve(0);
+  set_slice_desc_limit(192);
+  set_port_desc_limit(96);
+  for (int c = 0; c < CLASSES; c++) begin
+    set_class(c, 1'b0, 1'b0, 0);
+    set_pg(c, 16, 0);
+  end
+`endif
+endtask
+
+task automatic set_quantum(int unsigned c, int unsigned bytes);
+  cfg_write(reg_class(c, 'h4), bytes);
+endtask
+
+task automatic set_strict(int unsigned c, bit strict);
+  set_class(c, 1'b0, strict, sb.shadow.queue_dt[c]);
+endtask
+
+// =============================================================================
+// Measurements at the egress pins
+// =============================================================================
+
+localparam int unsigned SCHED_WINDOW = 100000;
+localparam int unsigned SCHED_WARMUP = 5000;
+localparam real SHARE_TOLERANCE = 0.01;
+localparam real LINE_RATE_TARGET = 0.995;
+
+// Frame bytes of each class whose first beat falls in the window
+function automatic void class_bytes(int unsigned port, longint unsigned from, longint unsigned to,
+                                    ref longint unsigned bytes[CLASSES]);
+  for (int c = 0; c < CLASSES; c++) bytes[c] = 0;
+  foreach (egress_log[port][k]) begin
+    egress_rec_t rec;
+    rec = egress_log[port][k];
+    if (rec.tc < 0 || rec.start < from || rec.start >= to) continue;
+    bytes[rec.tc] += rec.bytes;
+  end
+endfunction
+
+// Bytes offered by the feeds of a class to a port, by first beat at ingress
+function automatic longint unsigned offered_bytes(int unsigned port, int unsigned tc,
+                                                  longint unsigned from, longint unsigned to);
+  longint unsigned bytes;
+  bytes = 0;
+  foreach (tracked[key]) begin
+    tracked_t entry;
+    entry = tracked[key];
+    if (entry.stream < FEED_STREAM || entry.tc != tc || !entry.dest[port]) continue;
+    if (entry.first_cycle < from || entry.first_cycle >= to) continue;
+    bytes += entry.len;
+  end
+  return bytes;
+endfunction
+
+// Wire rate of a port between its first and last frame start in the window,
+// as a fraction of 100 Gb/s
+function automatic real wire_fraction(int unsigned port, longint unsigned from,
+                                      longint unsigned to);
+  start_t          starts[$];
+  longint unsigned bytes;
+  collect_starts(port, -1, from, to, starts);
+  if (starts.size() < 3) return 0.0;
+  bytes = 0;
+  for (int k = 0; k < starts.size() - 1; k++) bytes += starts[k].bytes + WIRE_OVERHEAD;
+  return real'(bytes) / real'(starts[$].cycle - starts[0].cycle) /
+      (real'(RATE_100G_MILLI) / 1000.0);
+endfunction
+
+function automatic real abs_real(real value);
+  return (value < 0.0) ? -value : value;
+endfunction
+
+// Byte shares of the round-robin members against their quanta and against the
+// reference model, which serves the same frames of each class in order.
+// Returns the largest deviation in share.
+function automatic real check_dwrr_shares(string what, int unsigned port,
+                                          logic [CLASSES-1:0] members,
+                                          int unsigned quantum[CLASSES], longint unsigned from,
+                                          longint unsigned to);
+  longint unsigned bytes        [CLASSES];
+  real             share        [CLASSES];
+  real             model_share  [CLASSES];
+  real             quantum_share[CLASSES];
+  longint unsigned total;
+  longint unsigned model_total;
+  longint unsigned quantum_total;
+  real             worst;
+  string           problem;
+  class_bytes(port, from, to, bytes);
+  total         = 0;
+  quantum_total = 0;
+  for (int c = 0; c < CLASSES; c++) begin
+    if (!members[c]) continue;
+    total += bytes[c];
+    quantum_total += quantum[c];
+  end
+  if (total == 0) fail($sformatf("%s: no round-robin bytes sent in the window", what));
+
+  // Reference model over the frames that left from the window on
+  dwrr_clear();
+  foreach (egress_log[port][k]) begin
+    egress_rec_t rec;
+    rec = egress_log[port][k];
+    if (rec.tc < 0 || rec.start < from || !members[rec.tc]) continue;
+    dwrr_queue[rec.tc].push_back(rec.bytes);
+  end
+  dwrr_serve(members, quantum, total);
+  model_total = 0;
+  for (int c = 0; c < CLASSES; c++) model_total += dwrr_served[c];
+
+  worst   = 0.0;
+  problem = "";
+  for (int c = 0; c < CLASSES; c++) begin
+    if (!members[c]) continue;
+    share[c]         = real'(bytes[c]) / real'(total);
+    model_share[c]   = (model_total == 0) ? 0.0 : real'(dwrr_served[c]) / real'(model_total);
+    quantum_share[c] = real'(quantum[c]) / real'(quantum_total);
+    $display("INFO %s: class %0d quantum %0d, %0d bytes, share %.3f%%, model %.3f%%, quantum %.3f%%",
+             what, c, quantum[c], bytes[c], 100.0 * share[c], 100.0 * model_share[c],
+             100.0 * quantum_share[c]);
+    if (abs_real(share[c] - model_share[c]) > worst) worst = abs_real(share[c] - model_share[c]);
+    if (abs_real(share[c] - quantum_share[c]) > worst) worst = abs_real(share[c] - quantum_share[c]);
+    if (problem == "" && abs_real(share[c] - quantum_share[c]) > SHARE_TOLERANCE) begin
+      problem = $sformatf("%s: class %0d took %.3f%% of the round-robin bytes, its quantum share is %.3f%%",
+                          what, c, 100.0 * share[c], 100.0 * quantum_share[c]);
+    end
+    if (problem == "" && abs_real(share[c] - model_share[c]) > SHARE_TOLERANCE) begin
+      problem = $sformatf("%s: class %0d took %.3f%% of the round-robin bytes, the reference model %.3f%%",
+                          what, c, 100.0 * share[c], 100.0 * model_share[c]);
+    end
+  end
+  if (problem != "") fail(problem);
+
+  // The model needs more frames of a class than the port ever sent
+  if (dwrr_ran_dry) begin
+    fail($sformatf("%s: a class ran out of frames in the reference model after %0d of %0d bytes",
+                   what, model_total, total));
+  end
+  return worst;
+endfunction
+
+// Every frame that starts in the window must be of the one class allowed
+function automatic void only_class_starts(string what, int unsigned port, int unsigned tc,
+                                          longint unsigned from, longint unsigned to);
+  int unsigned count;
+  count = 0;
+  foreach (egress_log[port][k]) begin
+    egress_rec_t rec;
+    rec = egress_log[port][k];
+    if (rec.start < from || rec.start >= to) continue;
+    if (rec.tc != int'(tc)) begin
+      fail($sformatf("%s: port %0d started a class %0d frame at cycle %0d while class %0d was backlogged",
+                     what, port, rec.tc, rec.start, tc));
+    end
+    count++;
+  end
+  if (count < 10) fail($sformatf("%s: port %0d started only %0d frames", what, port, count));
+  $display("INFO %s: port %0d started %0d frames, all of class %0d", what, port, count, tc);
+endfunction
+
+task automatic sched_setup();
+  watchdog_limit = 4000000;
+  clear_tracking();
+  clear_streams();
+  feeds_clear();
+  egress_logging = 1'b1;
+  feeds_running  = 1'b1;
+  sched_admission();
+endtask
+
+// Port groups: egress port e is fed by ingress ports 4e to 4e+3
+function automatic int unsigned sched_ports();
+  return P / 4;
+endfunction
+
+// =============================================================================
+// Deficit weighted round robin
+// =============================================================================
+
+// Four round-robin classes per measured port, each from its own ingress port
+// at line rate, quanta 1:2:4:8 given against the class order
+task automatic test_dwrr_weights();
+  int unsigned       members[4];
+  int unsigned       quantum[CLASSES];
+  int unsigned       frame_limit;
+  int unsigned       cell_limit;
+  logic [CLASSES-1:0] member_mask;
+  longint unsigned   from;
+  real               worst;
+  sched_setup();
+  members     = '{6, 1, 4, 3};
+  member_mask = '0;
+  for (int c = 0; c < CLASSES; c++) quantum[c] = 2048;
+  for (int k = 0; k < 4; k++) begin
+    quantum[members[k]] = 512 << k;
+    member_mask[members[k]] = 1'b1;
+    set_quantum(members[k], quantum[members[k]]);
+  end
+  commit();
+
+`ifdef DTM_TB_REDUCED
+  frame_limit = 20;
+  cell_limit  = 200;
+`else
+  frame_limit = 32;
+  cell_limit  = 600;
+`endif
+  for (int e = 0; e < sched_ports(); e++) begin
+    for (int k = 0; k < 4; k++) begin
+      void'(add_feed(4 * e + k, e, members[k], LENGTH_MIXED, frame_limit, cell_limit));
+    end
+  end
+  from = tb_cycle + SCHED_WARMUP;
+  cycles(SCHED_WARMUP + SCHED_WINDOW);
+  feeds_stop();
+  wait_feeds_empty();
+
+  worst = 0.0;
+  for (int e = 0; e < sched_ports(); e++) begin
+    real deviation;
+    real line;
+    deviation = check_dwrr_shares($sformatf("dwrr_weights port %0d", e), e, member_mask, quantum,
+                                  from, from + SCHED_WINDOW);
+    if (deviation > worst) worst = deviation;
+    line = wire_fraction(e, from, from + SCHED_WINDOW);
+    $display("INFO dwrr_weights: port %0d at %.3f%% of its line rate", e, 100.0 * line);
+    if (line < LINE_RATE_TARGET) begin
+      fail($sformatf("port %0d ran at %.3f%% of its line rate with four classes backlogged", e,
+                     100.0 * line));
+    end
+  end
+  $display("RESULT dwrr_weights %.3f target %.3f", 100.0 * worst, 100.0 * SHARE_TOLERANCE);
+  finish_pass();
+endtask
+
+// Strict classes 6 and 3 and round-robin classes 4 and 1 on each measured
+// port. First the strict classes are offered 20% and 15% of the line and the
+// round-robin classes share the rest 3:1. Then class 6 and class 3 in turn are
+// backlogged, and no other class may start a frame.
+task automatic test_strict_priority();
+  localparam int unsigned STRICT_HIGH = 6;
+  localparam int unsigned STRICT_LOW = 3;
+  localparam int unsigned SHARED_HIGH = 4;
+  localparam int unsigned SHARED_LOW = 1;
+  localparam int unsigned ORDER_WINDOW = 20000;
+  int unsigned        quantum[CLASSES];
+  logic [CLASSES-1:0] member_mask;
+  int unsigned        frame_limit;
+  int unsigned        cell_limit;
+  longint unsigned    from;
+  real                worst;
+  sched_setup();
+  for (int c = 0; c < CLASSES; c++) quantum[c] = 2048;
+  quantum[SHARED_HIGH] = 3072;
+  quantum[SHARED_LOW]  = 1024;
+  set_quantum(SHARED_HIGH, quantum[SHARED_HIGH]);
+  set_quantum(SHARED_LOW, quantum[SHARED_LOW]);
+  set_strict(STRICT_HIGH, 1'b1);
+  set_strict(STRICT_LOW, 1'b1);
+  member_mask = '0;
+  member_mask[SHARED_HIGH] = 1'b1;
+  member_mask[SHARED_LOW] = 1'b1;
+  commit();
+
+`ifdef DTM_TB_REDUCED
+  frame_limit = 11;
+  cell_limit  = 100;
+`else
+  frame_limit = 24;
+  cell_limit  = 200;
+`endif
+
+  // Strict classes below the line rate
+  for (int e = 0; e < sched_ports(); e++) begin
+    void'(add_feed(4 * e, e, STRICT_HIGH, LENGTH_STANDARD, frame_limit, cell_limit,
+                   RATE_100G_MILLI / 5));
+    void'(add_feed(4 * e + 1, e, STRICT_LOW, LENGTH_STANDARD, frame_limit, cell_limit,
+                   RATE_100G_MILLI * 3 / 20));
+    void'(add_feed(4 * e + 2, e, SHARED_HIGH, LENGTH_STANDARD, frame_limit, cell_limit));
+    void'(add_feed(4 * e + 3, e, SHARED_LOW, LENGTH_STANDARD, frame_limit, cell_limit));
+  end
+  from = tb_cycle + SCHED_WARMUP;
+  cycles(SCHED_WARMUP + SCHED_WINDOW);
+  feeds_stop();
+  wait_feeds_empty();
+
+  worst = 0.0;
+  for (int e = 0; e < sched_ports(); e++) begin
+    longint unsigned bytes[CLASSES];
+    longint unsigned total;
+    real             line;
+    class_bytes(e, from, from + SCHED_WINDOW, bytes);
+    total = 0;
+    for (int c = 0; c < CLASSES; c++) total += bytes[c];
+    for (int k = 0; k < 2; k++) begin
+      int unsigned     tc;
+      longint unsigned offered;
+      real             gap;
+      tc      = (k == 0) ? STRICT_HIGH : STRICT_LOW;
+      offered = offered_bytes(e, tc, from, from + SCHED_WINDOW);
+      gap     = abs_real(real'(bytes[tc]) - real'(offered)) / real'(total);
+      $display("INFO strict_priority port %0d: strict class %0d offered %0d bytes, sent %0d", e, tc,
+               offered, bytes[tc]);
+      if (gap > worst) worst = gap;
+      if (gap > SHARE_TOLERANCE) begin
+        fail($sformatf("port %0d sent %0d bytes of strict class %0d against %0d offered", e,
+                       bytes[tc], tc, offered));
+      end
+    end
+    begin
+      real deviation;
+      deviation = check_dwrr_shares($sformatf("strict_priority port %0d remainder", e), e,
+                                    member_mask, quantum, from, from + SCHED_WINDOW);
+      if (deviation > worst) worst = deviation;
+    end
+    line = wire_fraction(e, from, from + SCHED_WINDOW);
+    $display("INFO strict_priority: port %0d at %.3f%% of its line rate", e, 100.0 * line);
+    if (line < LINE_RATE_TARGET) begin
+      fail($sformatf("port %0d ran at %.3f%% of its line rate", e, 100.0 * line));
+    end
+  end
+
+  // Both strict classes backlogged, then the lower one alone
+  feeds_clear();
+  for (int e = 0; e < sched_ports(); e++) begin
+    void'(add_feed(4 * e, e, STRICT_HIGH, LENGTH_STANDARD, frame_limit, cell_limit));
+    void'(add_feed(4 * e + 1, e, STRICT_HIGH, LENGTH_STANDARD, frame_limit, cell_limit));
+    void'(add_feed(4 * e + 2, e, STRICT_LOW, LENGTH_STANDARD, frame_limit, cell_limit));
+    void'(add_feed(4 * e + 3, e, STRICT_LOW, LENGTH_STANDARD, frame_limit, cell_limit));
+    void'(add_feed(4 * e, e, SHARED_HIGH, LENGTH_STANDARD, frame_limit, cell_limit));
+    void'(add_feed(4 * e + 1, e, SHARED_LOW, LENGTH_STANDARD, frame_limit, cell_limit));
+    void'(add_feed(4 * e + 2, e, SHARED_HIGH, LENGTH_STANDARD, frame_limit, cell_limit));
+    void'(add_feed(4 * e + 3, e, SHARED_LOW, LENGTH_STANDARD, frame_limit, cell_limit));
+  end
+  cycles(3000);
+  from = tb_cycle;
+  cycles(ORDER_WINDOW);
+  for (int e = 0; e < sched_ports(); e++) begin
+    only_class_starts("strict_priority", e, STRICT_HIGH, from, from + ORDER_WINDOW);
+  end
+  feeds_stop(STRICT_HIGH);
+  wait_feeds_empty(STRICT_HIGH);
+  cycles(1000);
+  from = tb_cycle;
+  cycles(ORDER_WINDOW);
+  for (int e = 0; e < sched_ports(); e++) begin
+    only_class_starts("strict_priority", e, STRICT_LOW, from, from + ORDER_WINDOW);
+  end
+  feeds_stop();
+  wait_feeds_empty();
+  $display("RESULT strict_priority %.3f target %.3f", 100.0 * worst, 100.0 * SHARE_TOLERANCE);
+  finish_pass();
+endtask
+
+// The smallest quantum with 9,216-byte frames: one class sent by two ingress
+// ports, then four classes, then four classes with QUANTUM written as 1,
+// which counts as the smallest quantum
+task automatic test_dwrr_jumbo_quantum();
+  int unsigned     classes[4];
+  int unsigned     frame_limit;
+  longint unsigned from;
+  real             lowest;
+  string           phase_name[3];
+  sched_setup();
+  classes    = '{0, 3, 5, 7};
+  phase_name = '{"one class", "four classes", "four classes, QUANTUM 1"};
+`ifdef DTM_TB_REDUCED
+  frame_limit = 3;
+`else
+  frame_limit = 6;
+`endif
+  lowest = 1.0;
+  for (int phase = 0; phase < 3; phase++) begin
+    for (int c = 0; c < CLASSES; c++) set_quantum(c, (phase == 2) ? 1 : DWRR_MIN_QUANTUM);
+    commit();
+    feeds_clear();
+    for (int e = 0; e < sched_ports(); e++) begin
+      for (int k = 0; k < 4; k++) begin
+        if (phase == 0 && k >= 2) continue;
+        void'(add_feed(4 * e + k, e, (phase == 0) ? 2 : classes[k], LENGTH_JUMBO, frame_limit,
+                       frame_limit * MAX_CELLS));
+      end
+    end
+    from = tb_cycle + SCHED_WARMUP;
+    cycles(SCHED_WARMUP + SCHED_WINDOW);
+    feeds_stop();
+    for (int e = 0; e < sched_ports(); e++) begin
+      real line;
+      line = wire_fraction(e, from, from + SCHED_WINDOW);
+      $display("INFO dwrr_jumbo_quantum: port %0d, %s, %.3f%% of its line rate", e,
+               phase_name[phase], 100.0 * line);
+      if (line < lowest) lowest = line;
+      if (line < LINE_RATE_TARGET) begin
+        fail($sformatf("port %0d ran at %.3f%% of its line rate, %s at the smallest quantum", e,
+                       100.0 * line, phase_name[phase]));
+      end
+    end
+    wait_feeds_empty();
+  end
+  $display("RESULT dwrr_jumbo_quantum %.3f target %.3f", 100.0 * lowest, 100.0 * LINE_RATE_TARGET);
+  finish_pass();
+endtask
+
+// =============================================================================
+// Minimum shapers with every class backlogged
+// =============================================================================
+
+// Egress port e is fed class 6 by ingress e and class 2 by ingress e + P/2.
+// First class 6 holds a minimum against class 2 with a quantum 256 times its
+// own. Then class 7 is strict and backlogged, and classes 6 and 2 each get
+// exactly their minimum.
+task automatic test_shaper_min_backlogged();
+  localparam int unsigned LEN = 1500;
+  real             min6 [MAX_PORTS];
+  real             min2;
+  real             port_rate;
+  int unsigned     frame_limit;
+  longint unsigned from;
+  sched_setup();
+  port_rate = payload_rate(0, LEN);
+  min2      = real'(rate_code(0.15 * port_rate)) / 1048576.0;
+  set_quantum(6, 64);
+  set_quantum(2, 16384);
+  for (int e = 0; e < P / 2; e++) begin
+    min6[e] = real'(rate_code((0.2 + 0.05 * (e % 4)) * port_rate)) / 1048576.0;
+    cfg_write(map_class_shaper(e, 6, MAP_MIN_RATE), rate_code(min6[e]));
+  end
+  commit();
+`ifdef DTM_TB_REDUCED
+  frame_limit = 8;
+`else
+  frame_limit = 16;
+`endif
+
+  for (int phase = 0; phase < 2; phase++) begin
+    feeds_clear();
+    if (phase == 1) begin
+      set_strict(7, 1'b1);
+      for (int e = 0; e < P / 2; e++) begin
+        cfg_write(map_class_shaper(e, 2, MAP_MIN_RATE), rate_code(min2));
+      end
+      commit();
+    end
+    for (int e = 0; e < P / 2; e++) begin
+      void'(add_feed(e, e, 6, LENGTH_1500, frame_limit, frame_limit * cells_of(LEN)));
+      void'(add_feed(e + P / 2, e, 2, LENGTH_1500, frame_limit, frame_limit * cells_of(LEN)));
+      if (phase == 1) begin
+        void'(add_feed(e, e, 7, LENGTH_1500, frame_limit, frame_limit * cells_of(LEN)));
+        void'(add_feed(e + P / 2, e, 7, LENGTH_1500, frame_limit, frame_limit * cells_of(LEN)));
+      end
+    end
+    from = tb_cycle + SCHED_WARMUP;
+    cycles(SCHED_WARMUP + SCHED_WINDOW);
+    feeds_stop();
+
+    for (int e = 0; e < P / 2; e++) begin
+      for (int k = 0; k < 2; k++) begin
+        int unsigned tc;
+        real         minimum;
+        real         got;
+        start_t      starts[$];
+        tc      = (k == 0) ? 6 : 2;
+        minimum = (tc == 6) ? min6[e] : min2;
+        if (phase == 0 && tc == 2) continue;
+        collect_starts(e, tc, from, from + SCHED_WINDOW, starts);
+        got = measured_rate(starts);
+        $display("INFO shaper_min_backlogged phase %0d: port %0d class %0d at %.4f bytes per cycle, minimum %.4f",
+                 phase, e, tc, got, minimum);
+        if (got < minimum * 0.999) begin
+          fail($sformatf("port %0d class %0d ran at %.4f bytes per cycle, below its minimum %.4f",
+                         e, tc, got, minimum));
+        end
+        if (got > minimum + 0.05 * port_rate) begin
+          fail($sformatf("port %0d class %0d ran at %.4f bytes per cycle, far above its minimum %.4f with %s backlogged",
+                         e, tc, got, minimum, (phase == 0) ? "class 2" : "strict class 7"));
+        end
+      end
+      begin
+        real line;
+        line = wire_fraction(e, from, from + SCHED_WINDOW);
+        if (line < LINE_RATE_TARGET) begin
+          fail($sformatf("port %0d ran at %.3f%% of its line rate in phase %0d", e, 100.0 * line,
+                         phase));
+        end
+      end
+    end
+    wait_feeds_empty();
+  end
+  finish_pass();
+endtask
