@@ -101,11 +101,6 @@ int dtm_header_build_value(const char *name, int reduced, int *value) {
   if (strncmp(name, "PG_XOFF[", 8) == 0)
     return build_pick(reduced, DTM_FULL_PG_XOFF_RESET, 1, DTM_REDUCED_PG_XOFF_RESET, value);
 #endif
-#if defined(DTM_FULL_PG_HEADROOM_RESET) && defined(DTM_REDUCED_PG_HEADROOM_RESET)
-  if (strncmp(name, "PG_HEADROOM[", 12) == 0)
-    return build_pick(reduced, DTM_FULL_PG_HEADROOM_RESET, 1, DTM_REDUCED_PG_HEADROOM_RESET,
-                      value);
-#endif
 #if defined(DTM_FULL_PORT_DESC_LIMIT_RESET) && defined(DTM_REDUCED_PORT_DESC_LIMIT_RESET)
   if (strcmp(name, "PORT_DESC_LIMIT") == 0)
     return build_pick(reduced, DTM_FULL_PORT_DESC_LIMIT_RESET, 1,

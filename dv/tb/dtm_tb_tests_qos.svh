@@ -1811,14 +1811,13 @@ function automatic void map_build();
   int unsigned port_cells;
   int unsigned pg_min_reset;
   int unsigned pg_xoff_reset;
-  int unsigned pg_headroom_reset;
 
-  // Buffer shares scale with the cells per port, rounded down
-  port_cells        = TOTAL_CELLS / P;
-  pg_min_reset      = 16 * port_cells / 2048;
-  pg_xoff_reset     = 1024 * port_cells / 2048;
-  pg_headroom_reset = 420 * port_cells / 2048;
-  shared_reset      = TOTAL_CELLS - MAX_CELLS * P - PGS * P * pg_min_reset;
+  // Buffer shares scale with the cells per port, rounded down. The headroom
+  // follows the link, not the buffer, and keeps 420 on both builds.
+  port_cells    = TOTAL_CELLS / P;
+  pg_min_reset  = 16 * port_cells / 2048;
+  pg_xoff_reset = 1024 * port_cells / 2048;
+  shared_reset  = TOTAL_CELLS - MAX_CELLS * P - PGS * P * pg_min_reset;
 `ifdef DTM_TB_REDUCED
   reserve_reset = 288;
   slice_reset   = 96;
@@ -1858,8 +1857,7 @@ function automatic void map_build();
     map_add($sformatf("PG_MIN[%0d]", g), reg_pg(g, 'h0), KIND_RW, pg_min_reset, 32'hffff);
     map_add($sformatf("PG_DT[%0d]", g), reg_pg(g, 'h4), KIND_RW, 1, 32'h7);
     map_add($sformatf("PG_XOFF[%0d]", g), reg_pg(g, 'h8), KIND_RW, pg_xoff_reset, 32'hffff);
-    map_add($sformatf("PG_HEADROOM[%0d]", g), reg_pg(g, 'hC), KIND_RW, pg_headroom_reset,
-            32'hffff);
+    map_add($sformatf("PG_HEADROOM[%0d]", g), reg_pg(g, 'hC), KIND_RW, 420, 32'hffff);
   end
   for (int p = 0; p < P; p++) begin
     map_add($sformatf("PORT_CFG[%0d]", p), reg_port(p, 'h0), KIND_RW, 0, 32'h3);
