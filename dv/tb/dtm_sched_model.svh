@@ -2,15 +2,15 @@
 // dtm_sched_model.svh : deficit round robin reference for one port
 // =============================================================================
 
-// The queues hold the frame lengths of each class in service order. The round
-// visits the classes in ascending order and skips classes that are not
-// members, so a strict or idle class takes no part.
+// Frame lengths of each class are queued in service order. The round visits
+// the classes in ascending order and passes over those that are not members,
+// so strict and idle classes take no part.
 localparam int unsigned DWRR_MIN_QUANTUM = 64;
 
-int unsigned     dwrr_queue  [CLASSES][$];
-longint unsigned dwrr_served [CLASSES];
+int unsigned dwrr_queue[CLASSES][$];
+longint unsigned dwrr_served[CLASSES];
 longint unsigned dwrr_deficit[CLASSES];
-bit              dwrr_ran_dry;
+bit dwrr_ran_dry;
 
 function automatic void dwrr_clear();
   for (int c = 0; c < CLASSES; c++) begin

@@ -32,21 +32,21 @@ typedef struct {
   int unsigned  rate_milli;
 } feed_t;
 
-feed_t           feeds            [FEEDS];
-int unsigned     feed_count = 0;
-int unsigned     feed_open_frames [FEEDS];
-int unsigned     feed_open_cells  [FEEDS];
-int unsigned     feed_next_len    [FEEDS];
-longint          feed_credit      [FEEDS];
-int unsigned     feed_turn        [MAX_PORTS];
-bit              feeds_running = 1'b0;
+feed_t       feeds                [    FEEDS];
+int unsigned feed_count = 0;
+int unsigned feed_open_frames     [    FEEDS];
+int unsigned feed_open_cells      [    FEEDS];
+int unsigned feed_next_len        [    FEEDS];
+longint      feed_credit          [    FEEDS];
+int unsigned feed_turn            [MAX_PORTS];
+bit          feeds_running = 1'b0;
 
 function automatic int unsigned feed_length(feed_length_e lengths);
   int unsigned roll;
   roll = $urandom % 100;
   case (lengths)
     LENGTH_JUMBO: return MAX_FRAME;
-    LENGTH_1500:  return 1500;
+    LENGTH_1500: return 1500;
     LENGTH_STANDARD: return 64 + $urandom % 1455;
     default: begin
       if (roll < 40) return 64 + $urandom % 448;
@@ -138,12 +138,14 @@ end
 
 task automatic wait_feeds_empty(int tc = -1, int unsigned limit = 400000);
   longint unsigned deadline;
+  int unsigned     open;
   deadline = tb_cycle + limit;
-  while (feeds_open(tc) != 0) begin
+  open     = feeds_open(tc);
+  while (open != 0) begin
     @(posedge clk);
+    open = feeds_open(tc);
     if (tb_cycle > deadline) begin
-      fail($sformatf("%0d fed frames never left, so a fed class was not kept backlogged",
-                     feeds_open(tc)));
+      fail($sformatf("%0d fed frames never left, so a fed class was not kept backlogged", open));
     end
   end
 endtask
@@ -229,14 +231,13 @@ endfunction
 // Byte shares of the round-robin members against their quanta and against the
 // reference model, which serves the same frames of each class in order.
 // Returns the largest deviation in share.
-function automatic real check_dwrr_shares(string what, int unsigned port,
-                                          logic [CLASSES-1:0] members,
-                                          int unsigned quantum[CLASSES], longint unsigned from,
-                                          longint unsigned to);
-  longint unsigned bytes        [CLASSES];
-  real             share        [CLASSES];
-  real             model_share  [CLASSES];
-  real             quantum_share[CLASSES];
+function automatic real check_dwrr_shares(
+    string what, int unsigned port, logic [CLASSES-1:0] members, int unsigned quantum[CLASSES],
+    longint unsigned from, longint unsigned to);
+  longint unsigned bytes         [CLASSES];
+  real             share         [CLASSES];
+  real             model_share   [CLASSES];
+  real             quantum_share [CLASSES];
   longint unsigned total;
   longint unsigned model_total;
   longint unsigned quantum_total;
@@ -271,26 +272,42 @@ function automatic real check_dwrr_shares(string what, int unsigned port,
     share[c]         = real'(bytes[c]) / real'(total);
     model_share[c]   = (model_total == 0) ? 0.0 : real'(dwrr_served[c]) / real'(model_total);
     quantum_share[c] = real'(quantum[c]) / real'(quantum_total);
-    $display("INFO %s: class %0d quantum %0d, %0d bytes, share %.3f%%, model %.3f%%, quantum %.3f%%",
-             what, c, quantum[c], bytes[c], 100.0 * share[c], 100.0 * model_share[c],
-             100.0 * quantum_share[c]);
+    $display(
+        "INFO %s: class %0d quantum %0d, %0d bytes, share %.3f%%, model %.3f%%, quantum %.3f%%",
+        what, c, quantum[c], bytes[c], 100.0 * share[c], 100.0 * model_share[c],
+        100.0 * quantum_share[c]);
     if (abs_real(share[c] - model_share[c]) > worst) worst = abs_real(share[c] - model_share[c]);
-    if (abs_real(share[c] - quantum_share[c]) > worst) worst = abs_real(share[c] - quantum_share[c]);
+    if (abs_real(share[c] - quantum_share[c]) > worst)
+      worst = abs_real(share[c] - quantum_share[c]);
     if (problem == "" && abs_real(share[c] - quantum_share[c]) > SHARE_TOLERANCE) begin
-      problem = $sformatf("%s: class %0d took %.3f%% of the round-robin bytes, its quantum share is %.3f%%",
-                          what, c, 100.0 * share[c], 100.0 * quantum_share[c]);
+      problem = $sformatf(
+          "%s: class %0d took %.3f%% of the round-robin bytes, its quantum share is %.3f%%",
+          what,
+          c,
+          100.0 * share[c],
+          100.0 * quantum_share[c]
+      );
     end
     if (problem == "" && abs_real(share[c] - model_share[c]) > SHARE_TOLERANCE) begin
-      problem = $sformatf("%s: class %0d took %.3f%% of the round-robin bytes, the reference model %.3f%%",
-                          what, c, 100.0 * share[c], 100.0 * model_share[c]);
+      problem = $sformatf(
+          "%s: class %0d took %.3f%% of the round-robin bytes, the reference model %.3f%%",
+          what,
+          c,
+          100.0 * share[c],
+          100.0 * model_share[c]
+      );
     end
   end
   if (problem != "") fail(problem);
 
   // The model needs more frames of a class than the port ever sent
   if (dwrr_ran_dry) begin
-    fail($sformatf("%s: a class ran out of frames in the reference model after %0d of %0d bytes",
-                   what, model_total, total));
+    fail($sformatf(
+         "%s: a class ran out of frames in the reference model after %0d of %0d bytes",
+         what,
+         model_total,
+         total
+         ));
   end
   return worst;
 endfunction
@@ -305,8 +322,14 @@ function automatic void only_class_starts(string what, int unsigned port, int un
     rec = egress_log[port][k];
     if (rec.start < from || rec.start >= to) continue;
     if (rec.tc != int'(tc)) begin
-      fail($sformatf("%s: port %0d started a class %0d frame at cycle %0d while class %0d was backlogged",
-                     what, port, rec.tc, rec.start, tc));
+      fail($sformatf(
+           "%s: port %0d started a class %0d frame at cycle %0d while class %0d was backlogged",
+           what,
+           port,
+           rec.tc,
+           rec.start,
+           tc
+           ));
     end
     count++;
   end
@@ -336,13 +359,13 @@ endfunction
 // Four round-robin classes per measured port, each from its own ingress port
 // at line rate, quanta 1:2:4:8 given against the class order
 task automatic test_dwrr_weights();
-  int unsigned       members[4];
-  int unsigned       quantum[CLASSES];
-  int unsigned       frame_limit;
-  int unsigned       cell_limit;
-  logic [CLASSES-1:0] member_mask;
-  longint unsigned   from;
-  real               worst;
+  int unsigned                   members     [      4];
+  int unsigned                   quantum     [CLASSES];
+  int unsigned                   frame_limit;
+  int unsigned                   cell_limit;
+  logic            [CLASSES-1:0] member_mask;
+  longint unsigned               from;
+  real                           worst;
   sched_setup();
   members     = '{6, 1, 4, 3};
   member_mask = '0;
@@ -381,8 +404,9 @@ task automatic test_dwrr_weights();
     line = wire_fraction(e, from, from + SCHED_WINDOW);
     $display("INFO dwrr_weights: port %0d at %.3f%% of its line rate", e, 100.0 * line);
     if (line < LINE_RATE_TARGET) begin
-      fail($sformatf("port %0d ran at %.3f%% of its line rate with four classes backlogged", e,
-                     100.0 * line));
+      fail($sformatf(
+           "port %0d ran at %.3f%% of its line rate with four classes backlogged", e, 100.0 * line
+           ));
     end
   end
   $display("RESULT dwrr_weights %.3f target %.3f", 100.0 * worst, 100.0 * SHARE_TOLERANCE);
@@ -399,12 +423,12 @@ task automatic test_strict_priority();
   localparam int unsigned SHARED_HIGH = 4;
   localparam int unsigned SHARED_LOW = 1;
   localparam int unsigned ORDER_WINDOW = 20000;
-  int unsigned        quantum[CLASSES];
-  logic [CLASSES-1:0] member_mask;
-  int unsigned        frame_limit;
-  int unsigned        cell_limit;
-  longint unsigned    from;
-  real                worst;
+  int unsigned                   quantum     [CLASSES];
+  logic            [CLASSES-1:0] member_mask;
+  int unsigned                   frame_limit;
+  int unsigned                   cell_limit;
+  longint unsigned               from;
+  real                           worst;
   sched_setup();
   for (int c = 0; c < CLASSES; c++) quantum[c] = 2048;
   quantum[SHARED_HIGH] = 3072;
@@ -428,10 +452,12 @@ task automatic test_strict_priority();
 
   // Strict classes below the line rate
   for (int e = 0; e < sched_ports(); e++) begin
-    void'(add_feed(4 * e, e, STRICT_HIGH, LENGTH_STANDARD, frame_limit, cell_limit,
-                   RATE_100G_MILLI / 5));
-    void'(add_feed(4 * e + 1, e, STRICT_LOW, LENGTH_STANDARD, frame_limit, cell_limit,
-                   RATE_100G_MILLI * 3 / 20));
+    void'(add_feed(
+        4 * e, e, STRICT_HIGH, LENGTH_STANDARD, frame_limit, cell_limit, RATE_100G_MILLI / 5
+    ));
+    void'(add_feed(
+        4 * e + 1, e, STRICT_LOW, LENGTH_STANDARD, frame_limit, cell_limit, RATE_100G_MILLI * 3 / 20
+    ));
     void'(add_feed(4 * e + 2, e, SHARED_HIGH, LENGTH_STANDARD, frame_limit, cell_limit));
     void'(add_feed(4 * e + 3, e, SHARED_LOW, LENGTH_STANDARD, frame_limit, cell_limit));
   end
@@ -442,7 +468,7 @@ task automatic test_strict_priority();
 
   worst = 0.0;
   for (int e = 0; e < sched_ports(); e++) begin
-    longint unsigned bytes[CLASSES];
+    longint unsigned bytes [CLASSES];
     longint unsigned total;
     real             line;
     class_bytes(e, from, from + SCHED_WINDOW, bytes);
@@ -455,18 +481,31 @@ task automatic test_strict_priority();
       tc      = (k == 0) ? STRICT_HIGH : STRICT_LOW;
       offered = offered_bytes(e, tc, from, from + SCHED_WINDOW);
       gap     = abs_real(real'(bytes[tc]) - real'(offered)) / real'(total);
-      $display("INFO strict_priority port %0d: strict class %0d offered %0d bytes, sent %0d", e, tc,
-               offered, bytes[tc]);
+      $display("INFO strict_priority port %0d: strict class %0d offered %0d bytes, sent %0d", e,
+               tc, offered, bytes[tc]);
       if (gap > worst) worst = gap;
       if (gap > SHARE_TOLERANCE) begin
-        fail($sformatf("port %0d sent %0d bytes of strict class %0d against %0d offered", e,
-                       bytes[tc], tc, offered));
+        fail($sformatf(
+             "port %0d sent %0d bytes of strict class %0d against %0d offered",
+             e,
+             bytes[tc],
+             tc,
+             offered
+             ));
       end
     end
     begin
       real deviation;
-      deviation = check_dwrr_shares($sformatf("strict_priority port %0d remainder", e), e,
-                                    member_mask, quantum, from, from + SCHED_WINDOW);
+      deviation = check_dwrr_shares(
+          $sformatf(
+              "strict_priority port %0d remainder", e
+          ),
+          e,
+          member_mask,
+          quantum,
+          from,
+          from + SCHED_WINDOW
+      );
       if (deviation > worst) worst = deviation;
     end
     line = wire_fraction(e, from, from + SCHED_WINDOW);
@@ -512,11 +551,11 @@ endtask
 // ports, then four classes, then four classes with QUANTUM written as 1,
 // which counts as the smallest quantum
 task automatic test_dwrr_jumbo_quantum();
-  int unsigned     classes[4];
+  int unsigned     classes     [4];
   int unsigned     frame_limit;
   longint unsigned from;
   real             lowest;
-  string           phase_name[3];
+  string           phase_name  [3];
   sched_setup();
   classes    = '{0, 3, 5, 7};
   phase_name = '{"one class", "four classes", "four classes, QUANTUM 1"};
@@ -533,8 +572,14 @@ task automatic test_dwrr_jumbo_quantum();
     for (int e = 0; e < sched_ports(); e++) begin
       for (int k = 0; k < 4; k++) begin
         if (phase == 0 && k >= 2) continue;
-        void'(add_feed(4 * e + k, e, (phase == 0) ? 2 : classes[k], LENGTH_JUMBO, frame_limit,
-                       frame_limit * MAX_CELLS));
+        void'(add_feed(
+            4 * e + k,
+            e,
+            (phase == 0) ? 2 : classes[k],
+            LENGTH_JUMBO,
+            frame_limit,
+            frame_limit * MAX_CELLS
+        ));
       end
     end
     from = tb_cycle + SCHED_WARMUP;
@@ -547,8 +592,12 @@ task automatic test_dwrr_jumbo_quantum();
                phase_name[phase], 100.0 * line);
       if (line < lowest) lowest = line;
       if (line < LINE_RATE_TARGET) begin
-        fail($sformatf("port %0d ran at %.3f%% of its line rate, %s at the smallest quantum", e,
-                       100.0 * line, phase_name[phase]));
+        fail($sformatf(
+             "port %0d ran at %.3f%% of its line rate, %s at the smallest quantum",
+             e,
+             100.0 * line,
+             phase_name[phase]
+             ));
       end
     end
     wait_feeds_empty();
@@ -567,7 +616,7 @@ endtask
 // exactly their minimum.
 task automatic test_shaper_min_backlogged();
   localparam int unsigned LEN = 1500;
-  real             min6 [MAX_PORTS];
+  real             min6        [MAX_PORTS];
   real             min2;
   real             port_rate;
   int unsigned     frame_limit;
@@ -614,29 +663,41 @@ task automatic test_shaper_min_backlogged();
         int unsigned tc;
         real         minimum;
         real         got;
-        start_t      starts[$];
+        start_t      starts  [$];
         tc      = (k == 0) ? 6 : 2;
         minimum = (tc == 6) ? min6[e] : min2;
         if (phase == 0 && tc == 2) continue;
         collect_starts(e, tc, from, from + SCHED_WINDOW, starts);
         got = measured_rate(starts);
-        $display("INFO shaper_min_backlogged phase %0d: port %0d class %0d at %.4f bytes per cycle, minimum %.4f",
-                 phase, e, tc, got, minimum);
+        $display(
+            "INFO shaper_min_backlogged phase %0d: port %0d class %0d at %.4f bytes per cycle, minimum %.4f",
+            phase, e, tc, got, minimum);
         if (got < minimum * 0.999) begin
-          fail($sformatf("port %0d class %0d ran at %.4f bytes per cycle, below its minimum %.4f",
-                         e, tc, got, minimum));
+          fail($sformatf(
+               "port %0d class %0d ran at %.4f bytes per cycle, below its minimum %.4f",
+               e,
+               tc,
+               got,
+               minimum
+               ));
         end
         if (got > minimum + 0.05 * port_rate) begin
-          fail($sformatf("port %0d class %0d ran at %.4f bytes per cycle, far above its minimum %.4f with %s backlogged",
-                         e, tc, got, minimum, (phase == 0) ? "class 2" : "strict class 7"));
+          fail($sformatf(
+               "port %0d class %0d ran at %.4f bytes per cycle, far above its minimum %.4f with %s backlogged",
+               e,
+               tc,
+               got,
+               minimum,
+               (phase == 0) ? "class 2" : "strict class 7"
+               ));
         end
       end
       begin
         real line;
         line = wire_fraction(e, from, from + SCHED_WINDOW);
         if (line < LINE_RATE_TARGET) begin
-          fail($sformatf("port %0d ran at %.3f%% of its line rate in phase %0d", e, 100.0 * line,
-                         phase));
+          fail($sformatf(
+               "port %0d ran at %.3f%% of its line rate in phase %0d", e, 100.0 * line, phase));
         end
       end
     end
