@@ -1324,18 +1324,21 @@ task automatic test_commit_line_rate();
   cfg_write(reg_class(5, 'h4), 256);
   cfg_write(reg_class(6, 'h4), 4096);
 `ifdef DTM_TB_REDUCED
-  // The windows must cover the latency of the block at 64 bytes, which needs
-  // more descriptors per port than the reduced defaults. No class is lossless.
+  // The windows of classes 5 and 6 hold 32 frames, each copied to two ports,
+  // so that the strict class never runs empty at either port while the other
+  // port of its frames lags. That needs more descriptors and shared cells than
+  // the reduced defaults. No class is lossless.
+  set_shared_size(900);
   set_desc_reserve(0);
-  set_slice_desc_limit(192);
-  set_port_desc_limit(96);
+  set_slice_desc_limit(320);
+  set_port_desc_limit(160);
 `endif
   commit();
   for (int p = 0; p < P; p++) begin
     logic [15:0] pair;
     pair = 16'(1 << p) | 16'(1 << ((p + 1) % P));
-    set_stream(p, 0, 5, 64 + 64 * (p % 3), pair, 100, 32);
-    set_stream(p, 1, 6, 64 + 64 * (p % 3), pair, 100, 32);
+    set_stream(p, 0, 5, 64 + 64 * (p % 3), pair, 100, 64);
+    set_stream(p, 1, 6, 64 + 64 * (p % 3), pair, 100, 64);
     set_stream(p, 2, 7, 64, pair, 100, 8);
   end
   feeder_on = 1'b1;
