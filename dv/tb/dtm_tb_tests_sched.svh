@@ -122,7 +122,7 @@ always @(negedge clk) begin
         if (feed_open_frames[f] >= feeds[f].frame_limit) continue;
         if (feed_open_cells[f] + cells_of(feed_next_len[f]) > feeds[f].cell_limit) continue;
         if (feeds[f].rate_milli != 0 && feed_credit[f] < 0) continue;
-        frame = make_frame(p, feeds[f].dst, feed_next_len[f], feeds[f].tc, feeds[f].tc);
+        frame = make_frame(p, feeds[f].dst, feed_next_len[f], feeds[f].tc, $urandom % PGS);
         track(frame, FEED_STREAM + f);
         send(frame);
         feed_open_frames[f]++;
@@ -135,6 +135,70 @@ always @(negedge clk) begin
     end
   end
 end
+
+// Fed frames received whole and not started at the egress, per egress port
+// and class. A class with none waiting cannot have been backlogged.
+int unsigned            feed_waiting         [MAX_PORTS] [CLASSES];
+longint unsigned        feed_empty_cycles    [MAX_PORTS] [CLASSES];
+bit                     feed_counting = 1'b0;
+bit                     feed_in_frame        [MAX_PORTS];
+logic            [31:0] feed_key             [MAX_PORTS];
+bit                     feed_out_frame       [MAX_PORTS];
+
+function automatic void feed_counts_clear();
+  for (int p = 0; p < MAX_PORTS; p++) begin
+    for (int c = 0; c < CLASSES; c++) feed_empty_cycles[p][c] = 0;
+  end
+endfunction
+
+// Class of a fed frame known by its first word, or -1
+function automatic int fed_class(logic [31:0] key);
+  if (!tracked.exists(key) || tracked[key].stream < FEED_STREAM) return -1;
+  return int'(tracked[key].tc);
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    for (int p = 0; p < MAX_PORTS; p++) begin
+      feed_in_frame[p]  = 1'b0;
+      feed_out_frame[p] = 1'b0;
+      for (int c = 0; c < CLASSES; c++) feed_waiting[p][c] = 0;
+    end
+  end else begin
+    for (int p = 0; p < P; p++) begin
+      int tc;
+      if (s_axis_tvalid[p] && s_axis_tready[p]) begin
+        if (!feed_in_frame[p]) feed_key[p] = s_axis_tdata[p][31:0];
+        feed_in_frame[p] = !s_axis_tlast[p];
+        tc = fed_class(feed_key[p]);
+        if (s_axis_tlast[p] && tc >= 0) begin
+          for (int e = 0; e < P; e++) begin
+            if (tracked[feed_key[p]].dest[e]) feed_waiting[e][tc]++;
+          end
+        end
+      end
+      if (m_axis_tvalid[p] && m_axis_tready[p]) begin
+        tc = fed_class(m_axis_tdata[p][31:0]);
+        if (!feed_out_frame[p] && tc >= 0 && feed_waiting[p][tc] != 0) feed_waiting[p][tc]--;
+        feed_out_frame[p] = !m_axis_tlast[p];
+      end
+      if (feed_counting) begin
+        for (int c = 0; c < CLASSES; c++) begin
+          if (feed_waiting[p][c] == 0) feed_empty_cycles[p][c]++;
+        end
+      end
+    end
+  end
+end
+
+// Window of the measurement, with the backlog counted over it
+task automatic feed_window(int unsigned warmup, int unsigned window);
+  cycles(warmup);
+  feed_counts_clear();
+  feed_counting = 1'b1;
+  cycles(window);
+  feed_counting = 1'b0;
+endtask
 
 task automatic wait_feeds_empty(int tc = -1, int unsigned limit = 400000);
   longint unsigned deadline;
@@ -157,8 +221,8 @@ task automatic sched_admission();
 `ifdef DTM_TB_REDUCED
   set_shared_size(1000);
   set_desc_reserve(0);
-  set_slice_desc_limit(192);
-  set_port_desc_limit(96);
+  set_slice_desc_limit(400);
+  set_port_desc_limit(200);
   for (int c = 0; c < CLASSES; c++) begin
     set_class(c, 1'b0, 1'b0, 0);
     set_pg(c, 16, 0);
@@ -273,9 +337,9 @@ function automatic real check_dwrr_shares(
     model_share[c]   = (model_total == 0) ? 0.0 : real'(dwrr_served[c]) / real'(model_total);
     quantum_share[c] = real'(quantum[c]) / real'(quantum_total);
     $display(
-        "INFO %s: class %0d quantum %0d, %0d bytes, share %.3f%%, model %.3f%%, quantum %.3f%%",
+        "INFO %s: class %0d quantum %0d, %0d bytes, share %.3f%%, model %.3f%%, quantum %.3f%%, %0d cycles with no frame waiting",
         what, c, quantum[c], bytes[c], 100.0 * share[c], 100.0 * model_share[c],
-        100.0 * quantum_share[c]);
+        100.0 * quantum_share[c], feed_empty_cycles[port][c]);
     if (abs_real(share[c] - model_share[c]) > worst) worst = abs_real(share[c] - model_share[c]);
     if (abs_real(share[c] - quantum_share[c]) > worst)
       worst = abs_real(share[c] - quantum_share[c]);
@@ -361,8 +425,8 @@ endfunction
 task automatic test_dwrr_weights();
   int unsigned                   members     [      4];
   int unsigned                   quantum     [CLASSES];
-  int unsigned                   frame_limit;
-  int unsigned                   cell_limit;
+  int unsigned                   frame_limit [      4];
+  int unsigned                   cell_limit  [      4];
   logic            [CLASSES-1:0] member_mask;
   longint unsigned               from;
   real                           worst;
@@ -377,20 +441,23 @@ task automatic test_dwrr_weights();
   end
   commit();
 
+  // A class is kept backlogged for the time its frames take to arrive, so its
+  // outstanding frames and cells grow with its share. A 9,216-byte frame in
+  // progress at the egress and one arriving at the ingress hold 144 cells.
 `ifdef DTM_TB_REDUCED
-  frame_limit = 20;
-  cell_limit  = 200;
+  frame_limit = '{24, 32, 48, 64};
+  cell_limit  = '{128, 160, 240, 400};
 `else
-  frame_limit = 32;
-  cell_limit  = 600;
+  frame_limit = '{32, 32, 48, 64};
+  cell_limit  = '{300, 400, 600, 900};
 `endif
   for (int e = 0; e < sched_ports(); e++) begin
     for (int k = 0; k < 4; k++) begin
-      void'(add_feed(4 * e + k, e, members[k], LENGTH_MIXED, frame_limit, cell_limit));
+      void'(add_feed(4 * e + k, e, members[k], LENGTH_MIXED, frame_limit[k], cell_limit[k]));
     end
   end
   from = tb_cycle + SCHED_WARMUP;
-  cycles(SCHED_WARMUP + SCHED_WINDOW);
+  feed_window(SCHED_WARMUP, SCHED_WINDOW);
   feeds_stop();
   wait_feeds_empty();
 
@@ -462,7 +529,7 @@ task automatic test_strict_priority();
     void'(add_feed(4 * e + 3, e, SHARED_LOW, LENGTH_STANDARD, frame_limit, cell_limit));
   end
   from = tb_cycle + SCHED_WARMUP;
-  cycles(SCHED_WARMUP + SCHED_WINDOW);
+  feed_window(SCHED_WARMUP, SCHED_WINDOW);
   feeds_stop();
   wait_feeds_empty();
 
@@ -583,7 +650,7 @@ task automatic test_dwrr_jumbo_quantum();
       end
     end
     from = tb_cycle + SCHED_WARMUP;
-    cycles(SCHED_WARMUP + SCHED_WINDOW);
+    feed_window(SCHED_WARMUP, SCHED_WINDOW);
     feeds_stop();
     for (int e = 0; e < sched_ports(); e++) begin
       real line;
@@ -655,7 +722,7 @@ task automatic test_shaper_min_backlogged();
       end
     end
     from = tb_cycle + SCHED_WARMUP;
-    cycles(SCHED_WARMUP + SCHED_WINDOW);
+    feed_window(SCHED_WARMUP, SCHED_WINDOW);
     feeds_stop();
 
     for (int e = 0; e < P / 2; e++) begin
