@@ -18,23 +18,25 @@ non-zero code. A performance test also prints ``RESULT <name> <figure> target
 
 The files of the testbench are listed in the table below.
 
-=========================  ===================================================
-File                       Contents
-=========================  ===================================================
-``dtm_tb_pkg.sv``          Frame type, payload and signature, reference model
-                           and scoreboard
-``dtm_src_bfm.sv``         Upstream pipeline source, one per ingress port
-``dtm_mac_bfm.sv``         MAC sink with pacing, stalls and pause, one per
-                           egress port
-``dtm_axil_bfm.sv``        AXI4-Lite master
-``dtm_tb.sv``              Harness, reset and port rules, common tasks
-``dtm_tb_tests.svh``       Functional, multicast, cut-through and performance
-                           tests
-``dtm_tb_tests_qos.svh``   Flow-control, shaper, register, counter and ECC
-                           tests
-``dtm_regs_dpi.c``         Register table of ``sw/dtm_regs.h`` through DPI-C
-``tb.f``                   File list, paths relative to the repository root
-=========================  ===================================================
+============================  ===================================================
+File                          Contents
+============================  ===================================================
+``dtm_tb_pkg.sv``             Frame type, payload and signature, reference model
+                              and scoreboard
+``dtm_src_bfm.sv``            Upstream pipeline source, one per ingress port
+``dtm_mac_bfm.sv``            MAC sink with pacing, stalls and pause, one per
+                              egress port
+``dtm_axil_bfm.sv``           AXI4-Lite master
+``dtm_tb.sv``                 Harness, reset and port rules, common tasks
+``dtm_tb_tests.svh``          Functional, multicast, cut-through and performance
+                              tests
+``dtm_tb_tests_qos.svh``      Flow-control, shaper, register, counter and ECC
+                              tests
+``dtm_tb_tests_sched.svh``    Class scheduling and minimum shaper tests
+``dtm_sched_model.svh``       Deficit round robin reference of one port
+``dtm_regs_dpi.c``            Register table of ``sw/dtm_regs.h`` through DPI-C
+``tb.f``                      File list, paths relative to the repository root
+============================  ===================================================
 
 The testbench is built from the repository root with Verilator 5.052 through
 the Makefile, which compiles the full build (about four minutes), and a test is
@@ -342,6 +344,15 @@ Test                    Stimulus and checks                                     
 ``mc_jumbo``            A third of the buffer held in paused queues, the even     4.3, DR-18
                         ports released, then four 9,216-byte multicast frames
                         to every port. No copy may carry the error flag
+``mc_group_b2b``        Every port sends bursts of 2 to 6 frames with no idle      3.3, 7
+                        cycle between them: group frames of one beat (1 to 32
+                        bytes) and of two beats (33 to 64 bytes) and unicast
+                        frames, over eight groups of pairs, single ports,
+                        random sets and all ports. A group frame of one beat is
+                        thus followed directly by another group frame of the
+                        same port pair. The bursts are spaced so that at least
+                        95% of the copies are certain of admission, and every
+                        copy is checked by the reference model
 ``ct_link_conflict``    All pairs cut through, even ports at 100 Gb/s and odd     4.4, DR-4
                         ports at 50, 25 and 10 Gb/s, every port sending 129 to
                         256 bytes, then up to 1,518 bytes, to random targets
@@ -543,63 +554,90 @@ printed as a result.
 
 The tests are listed in the table below. Names give the ``+test=`` argument.
 
-========================  ============================================================  ==============
-Test                      Stimulus and checks                                           Specification
-========================  ============================================================  ==============
-``pfc_incast_64``,        Ports 1 to ``P-1`` send class 3 (lossless) to port 0 at line  5.3, 6.2, 6.3
-``pfc_incast_129``,       rate, port 0 sends 64-byte lossy frames to port 1.
-``pfc_incast_jumbo``      ``PG_DT`` is set so that the dynamic threshold is below
-                          ``PG_XOFF``. ``SHARED_SIZE`` is lowered by the headroom of
-                          every sender. Checks: XOFF within 16 cycles of every
-                          crossing, every sender paused at least once, no lossless
-                          drop (``PG_LOSSLESS_DROP``, ``Q_DROP_*``), port 1 at 99% or
-                          more of its offered load, and the headroom peak of
-                          ``PG_HR_WATERMARK`` at most ``PG_HEADROOM``
-``pfc_slice_incast``      Ports 0 and 1 paused for class 3. Every other port sends      6.2, 6.3, 7
-                          lossless 64-byte frames into the slice, half of them
-                          multicast to both ports, and lossy frames to the ports
-                          outside it. Checks: no source held off by ``tready``, every
-                          lossy frame delivered while the slice is paused, every
-                          sender in XOFF, no lossless drop
-``pfc_hysteresis``        Ten 10-cell frames and one 72-cell frame into a paused        6.1, 6.3
-                          queue, ``SHARED_SIZE`` 260, ``PG_DT`` 0, ``PG_MIN`` 0, XOFF
-                          point 150. Rounds with ``XON_HYST`` 20 and 60
-``pfc_mixed``             Classes 5 and 3 lossless and class 1 lossy, all into port 0.  6.3, 10.3
-                          Class 3 is switched to lossy and back and the XOFF points
-                          are changed, each by a commit under traffic. Checks: no drop
-                          in class 5, no lossless drop, ``xoff_tx`` of class 3 low
-                          within 20 cycles of the commit that makes it lossy, and all
-                          ``xoff_tx`` low after draining
-``lossy_incast_partner``  Ports 2 to ``P-1`` send 64-byte lossy frames to port 0,       6.2
-                          port 0 sends to port 1 at line rate. Checks: no frame to port
-                          1 dropped, no source held off, and in the full build
-                          ``Q_DROP_DESC`` of port 0 above zero
-``lossless_drop``         One-cell lossless frames into a paused queue with the         6.2, 8
-                          upstream ignoring XOFF, ``SHARED_SIZE`` 64, ``PG_DT`` 0,
-                          ``PG_HEADROOM`` 8. Of 100 frames 56 are admitted (16
-                          minimum, 32 shared, 8 headroom). Checks: 44 in
-                          ``PG_LOSSLESS_DROP`` and ``Q_DROP_LOSSLESS``, the watermarks,
-                          interrupt bit 2 and ``irq``
-``wred_ecn``              Probes against a queue held at 60 cells (Section 6.4 below)   6.4
-``shaper_max``            Every port sends to itself at its own speed (speed code       5.2
-                          ``p mod 4``), one class shaped on even ports and the port
-                          shaped on odd ports, 31%, 57% or 83% of the payload rate,
-                          frames of 64, 256, 1,500 or 9,216 bytes
-``shaper_min``            Class 6 with a minimum rate and a quantum of 64 against       5.1, 5.2
-                          class 2 with a quantum of 16,384 on oversubscribed ports,
-                          then a port minimum on port 0 while every port reads
-                          64-byte frames at line rate
-``shaper_change``         A backlogged class from 4.0 to 9.5 bytes per cycle by a       5.2, 10.3
-                          commit, then its burst cut from 16,384 to 1,000 bytes while
-                          it is paused with a full bucket
-``commit_line_rate``      Every port at line rate with classes 5, 6 and 7 backlogged.   5.1, 10.3
-                          24 commits swap which of classes 5 and 6 is strict, with
-                          their quanta
-``ecc``                   Bit flips in the buffer RAM model while frames are held       8, 10.4
-                          (Section 6.6 below)
-``counters``              Counters and watermarks (Section 6.7 below)                  10.2, 10.4
-``regs``                  Register map walk and the software header (Section 3.2)       10
-========================  ============================================================  ==============
+===========================  ================================================================  ==============
+Test                         Stimulus and checks                                               Specification
+===========================  ================================================================  ==============
+``pfc_incast_64``,           Ports 1 to ``P-1`` send class 3 (lossless) to port 0 at line      5.3, 6.2, 6.3
+``pfc_incast_129``,          rate, port 0 sends 64-byte lossy frames to port 1.
+``pfc_incast_jumbo``         ``PG_DT`` is set so that the dynamic threshold is below
+                             ``PG_XOFF``. ``SHARED_SIZE`` is lowered by the headroom of
+                             every sender. Checks: XOFF within 16 cycles of every
+                             crossing, every sender paused at least once, no lossless
+                             drop (``PG_LOSSLESS_DROP``, ``Q_DROP_*``), port 1 at 99% or
+                             more of its offered load, and the headroom peak of
+                             ``PG_HR_WATERMARK`` at most ``PG_HEADROOM``
+``pfc_slice_incast``         Ports 0 and 1 paused for class 3. Every other port sends          6.2, 6.3, 7
+                             lossless 64-byte frames into the slice, half of them
+                             multicast to both ports, and lossy frames to the ports
+                             outside it. Checks: no source held off by ``tready``, every
+                             lossy frame delivered while the slice is paused, every
+                             sender in XOFF, no lossless drop
+``pfc_hysteresis``           Ten 10-cell frames and one 72-cell frame into a paused            6.1, 6.3
+                             queue, ``SHARED_SIZE`` 260, ``PG_DT`` 0, ``PG_MIN`` 0, XOFF
+                             point 150. Rounds with ``XON_HYST`` 20 and 60
+``pfc_mixed``                Classes 5 and 3 lossless and class 1 lossy, all into port 0.      6.3, 10.3
+                             Class 3 is switched to lossy and back and the XOFF points
+                             are changed, each by a commit under traffic. Checks: no drop
+                             in class 5, no lossless drop, ``xoff_tx`` of class 3 low
+                             within 20 cycles of the commit that makes it lossy, and all
+                             ``xoff_tx`` low after draining
+``lossy_incast_partner``     Ports 2 to ``P-1`` send 64-byte lossy frames to port 0,           6.2
+                             port 0 sends to port 1 at line rate. Checks: no frame to port
+                             1 dropped, no source held off, and in the full build
+                             ``Q_DROP_DESC`` of port 0 above zero
+``lossless_drop``            One-cell lossless frames into a paused queue with the             6.2, 8
+                             upstream ignoring XOFF, ``SHARED_SIZE`` 64, ``PG_DT`` 0,
+                             ``PG_HEADROOM`` 8. Of 100 frames 56 are admitted (16
+                             minimum, 32 shared, 8 headroom). Checks: 44 in
+                             ``PG_LOSSLESS_DROP`` and ``Q_DROP_LOSSLESS``, the watermarks,
+                             interrupt bit 2 and ``irq``
+``wred_ecn``                 Probes against a queue held at 60 cells (Section 6.4 below)       6.4
+``shaper_max``               Every port sends to itself at its own speed (speed code           5.2
+                             ``p mod 4``), one class shaped on even ports and the port
+                             shaped on odd ports, 31%, 57% or 83% of the payload rate,
+                             frames of 64, 256, 1,500 or 9,216 bytes
+``shaper_min``               Class 6 with a minimum rate and a quantum of 64 against           5.1, 5.2
+                             class 2 with a quantum of 16,384, both sent by the same
+                             ingress ports, so class 2 is not always backlogged. Then a
+                             port minimum on port 0 while every port reads 64-byte
+                             frames at line rate. Checks: class 6 and port 0 at their
+                             minimum or above
+``shaper_min_backlogged``    Egress port ``e`` below ``P/2`` is sent class 6 by ingress        5.1, 5.2
+                             ``e`` and class 2 by ingress ``e + P/2``, 1,500-byte frames,
+                             both backlogged. Class 6 has a minimum of 20% to 35% of the
+                             port and a quantum of 64, class 2 a quantum of 16,384. Then
+                             class 7 is strict and backlogged and class 2 has a minimum
+                             of 15%. Checks: every class with a minimum within 0.1%
+                             below and 5% of the port rate above it, the port at line
+                             rate
+``dwrr_weights``             Round-robin classes 6, 1, 4 and 3 with quanta of 512,             5.1
+                             1,024, 2,048 and 4,096 bytes, each sent at line rate by its
+                             own ingress port with frames of 64 to 9,216 bytes. Checks:
+                             every byte share within 1% of the reference model and of
+                             the quantum share, the port at line rate
+``strict_priority``          Strict classes 6 and 3 sent at 20% and 15% of the line,           5.1
+                             round-robin classes 4 and 1 with quanta of 3,072 and 1,024
+                             backlogged. Checks: each strict class sends what it is
+                             offered within 1%, classes 4 and 1 share the rest as the
+                             reference model does, the port at line rate. Then classes
+                             6 and 3 are both backlogged and only class 6 may start a
+                             frame, and once class 6 has drained only class 3
+``dwrr_jumbo_quantum``       Every ``QUANTUM`` at 64 bytes, the smallest allowed, and          5.1, 10.4
+                             9,216-byte frames, first one class sent by two ingress
+                             ports, then four classes, then four classes with
+                             ``QUANTUM`` written as 1, which counts as 64. Checks: the
+                             port at line rate in every phase
+``shaper_change``            A backlogged class from 4.0 to 9.5 bytes per cycle by a           5.2, 10.3
+                             commit, then its burst cut from 16,384 to 1,000 bytes while
+                             it is paused with a full bucket
+``commit_line_rate``         Every port at line rate with classes 5, 6 and 7 backlogged.       5.1, 10.3
+                             24 commits swap which of classes 5 and 6 is strict, with
+                             their quanta
+``ecc``                      Bit flips in the buffer RAM model while frames are held           8, 10.4
+                             (Section 6.6 below)
+``counters``                 Counters and watermarks (Section 6.7 below)                       10.2, 10.4
+``regs``                     Register map walk and the software header (Section 3.2)           10
+===========================  ================================================================  ==============
 
 5.4 WRED and ECN
 ----------------
@@ -637,8 +675,8 @@ Ten frames are then sent and delivered with the clipped probability and ECN
 on, four of them also to an empty queue of another port. All ten must carry
 the ECN mark on every beat, and so must the four copies on the other port.
 
-5.5 Shapers
------------
+5.5 Shapers and class scheduling
+--------------------------------
 
 A stream keeps a fixed number of frames outstanding, enough to cover the
 latency of the block at the shaped rate, so a shaped class stays backlogged
@@ -659,16 +697,49 @@ started in the interval must not exceed the rate times its length plus the
 burst plus one frame. Counting a frame whole at its first beat makes this
 check stricter than the wire.
 
-The minimum-rate checks accept from 0.1% below the minimum up to 5% of the
-port rate above it, because the class also earns a small share by its quantum.
+The minimum-rate checks accept from 0.1% below the minimum. Where every other
+class of the port is backlogged (``shaper_min_backlogged``), they also accept
+no more than 5% of the port rate above it, because the class then earns only a
+small share by its quantum. Elsewhere a class above its minimum may take by
+Interface Specification Section 5.1 whatever the other classes leave, so no
+upper bound applies.
+
+The scheduling tests send each class of a measured port from an ingress port
+of its own, through a class feed. A feed keeps a bounded number of frames and
+cells outstanding until the MAC sink takes them, so its class stays backlogged
+without filling the buffer, and it may be paced to a rate of its own. Egress
+port ``e`` is fed by ingress ports ``4e`` to ``4e + 3``, so the full build
+measures four ports and the reduced build one. Every fed frame must leave,
+because a frame that is dropped would leave its class without backlog. The
+cycles of the window in which a class had no frame received whole and not yet
+started are counted and printed with its share, since such a class cannot
+have been backlogged.
+
+A class's share is the bytes of its frames that start in the window, over the
+bytes of all round-robin classes of the port. The reference is a deficit round
+robin written from Interface Specification Section 5.1 and kept apart from the
+scoreboard. It serves the frames of each class in the order in which they left
+the port, starting from the window, until it has sent the same number of bytes.
+Every share must be within 1% of the model's share and of the quantum share.
+Section 5.1 bounds the error by one maximum frame per class, 0.4% of the
+bytes of a window at 100 Gb/s. A measured port must also run at 99.5% of its
+line rate or more, counting 20 bytes of preamble and gap per frame, from its
+first to its last frame start in the window.
+
+In ``strict_priority`` the bytes of a strict class that start in the window
+must equal, within 1% of the port's bytes, the bytes of that class whose first
+beats were accepted at the ingress in the same window, because a strict class
+below the line rate never waits for another class.
 
 In ``commit_line_rate`` only the strict class may start a frame under either
 configuration, because every class is backlogged. A half-applied commit
 leaves both or neither class strict for at least one choice. Neither strict
 lets class 7 start, and an early quantum or strict change that lets the old
 class win after the new one has started shows as a return to the old class.
-After each commit up to 7 frames of the old class may still start (6 chosen
-and not started, Section 5.3, and the frame in progress).
+Counted from the rising edge at which the commit write is accepted, up to 8
+frames of the old class may still start (Interface Specification Section
+10.3), all within 200 cycles, and a frame of the new class may not start
+before that edge.
 
 5.6 ECC
 -------
@@ -724,21 +795,32 @@ rate), so the capture of the high half by the low-word read is not exercised.
 Every test runs in the reduced build with the same checks. The figures that
 depend on the build are listed in the table below.
 
-========================  ========================================  ==========================================
-Test                      Full build                                Reduced build
-========================  ========================================  ==========================================
-``pfc_incast_*``          15 senders, pause response 1,024,         3 senders, pause response 256 (600 for
-                          ``PG_HEADROOM`` 420, ``PG_DT`` 4,          9,216 bytes), ``PG_HEADROOM`` 150 (200 for
-                          ``PG_XOFF`` 1,024                          9,216 bytes), ``PG_DT`` 1, ``PG_XOFF`` 200
-``pfc_slice_incast``      14 senders, pause response 1,024          2 senders, pause response 100, because the
-                                                                    reserve of 288 descriptors covers about
-                                                                    350 cycles of two senders
-``pfc_mixed``             ``PG_HEADROOM`` 420                        ``PG_HEADROOM`` 80, ``SHARED_SIZE`` 200
-``lossy_incast_partner``  ``Q_DROP_DESC`` of port 0 above zero      Not checked: the queue threshold is met
-                                                                    before the descriptor limit
-``shaper_max``            Frames up to 9,216 bytes, 8,192 bytes     Frames up to 1,500 bytes, 2,048 bytes
-                          outstanding per stream                    outstanding per stream
-========================  ========================================  ==========================================
+===========================  ========================================  ==========================================
+Test                         Full build                                Reduced build
+===========================  ========================================  ==========================================
+``pfc_incast_*``             15 senders, pause response 1,024,         3 senders, pause response 256 (600 for
+                             ``PG_HEADROOM`` 420, ``PG_DT`` 4,          9,216 bytes), ``PG_HEADROOM`` 150 (200 for
+                             ``PG_XOFF`` 1,024                          9,216 bytes), ``PG_DT`` 1, ``PG_XOFF`` 200
+``pfc_slice_incast``         14 senders, pause response 1,024          2 senders, pause response 100, because the
+                                                                       reserve of 288 descriptors covers about
+                                                                       350 cycles of two senders
+``pfc_mixed``                ``PG_HEADROOM`` 420                        ``PG_HEADROOM`` 80, ``SHARED_SIZE`` 200
+``lossy_incast_partner``     ``Q_DROP_DESC`` of port 0 above zero      Not checked: the queue threshold is met
+                                                                       before the descriptor limit
+``shaper_max``               Frames up to 9,216 bytes, 8,192 bytes     Frames up to 1,500 bytes, 2,048 bytes
+                             outstanding per stream                    outstanding per stream
+``dwrr_weights``             Four ports measured, feeds of 32 to 64    One port, feeds of 24 to 64 frames and
+                             frames and 300 to 900 cells, larger for   128 to 400 cells
+                             a larger quantum
+``strict_priority``          Four ports measured, feeds of 24 frames   One port, feeds of 11 frames and 100 cells
+                             and 200 cells
+``dwrr_jumbo_quantum``       Four ports measured, feeds of 6 frames    One port, feeds of 3 frames
+``shaper_min_backlogged``    Eight ports measured, feeds of 16 frames  Two ports, feeds of 8 frames
+``mc_group_b2b``             Bursts 160 cycles apart                   Bursts 100 cycles apart, ``SHARED_SIZE``
+                                                                       900, ``SLICE_DESC_LIMIT`` 400,
+                                                                       ``PORT_DESC_LIMIT`` 200, ``PG_DT`` and
+                                                                       ``QUEUE_DT`` 0
+===========================  ========================================  ==========================================
 
 The headroom of the full build covers 1,024 cycles of pause response and the
 block's latency at 0.315 cells per cycle. The reduced buffer of 1,024 cells
@@ -750,9 +832,21 @@ senders meet the dynamic threshold while slice 0 still has half of its
 descriptors above ``DESC_RESERVE``. Otherwise short frames raise XOFF through
 the descriptor reserve alone and never reach headroom. ``commit_line_rate``
 copies every frame to ports ``p`` and ``p+1`` so that every class is
-backlogged, and in the reduced build raises ``SLICE_DESC_LIMIT`` to 192 and
-``PORT_DESC_LIMIT`` to 96 with ``DESC_RESERVE`` 0, because no class of that
-test is lossless.
+backlogged, with windows of 32 frames for classes 5 and 6 so that the strict
+class never runs empty at either port. In the reduced build it raises
+``SHARED_SIZE`` to 900, ``SLICE_DESC_LIMIT`` to 320 and ``PORT_DESC_LIMIT`` to
+160 with ``DESC_RESERVE`` 0, because no class of that test is lossless.
+
+The scheduling tests (``dwrr_weights``, ``strict_priority``,
+``dwrr_jumbo_quantum`` and ``shaper_min_backlogged``) keep up to 928 cells
+outstanding in the reduced build. They raise ``SHARED_SIZE`` to 1,000,
+``SLICE_DESC_LIMIT`` to 400 and ``PORT_DESC_LIMIT`` to 200, with
+``DESC_RESERVE``, ``PG_DT`` and ``QUEUE_DT`` at 0 and ``PG_MIN`` at 16, and
+spread the frames of every feed over the eight priority groups, so that every
+fed frame is admitted. In ``mc_group_b2b`` the cells of every group frame stay
+in the band of Section 2.4 for 2,048 cycles, because the free walker returns
+them, so the reduced build raises its limits to leave nearly every copy
+certain of admission.
 
 6 Results
 =========

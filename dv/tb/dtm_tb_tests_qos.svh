@@ -2165,11 +2165,16 @@ task automatic test_mc_group_b2b();
   watchdog_limit = 400000;
   drain_limit    = 100000;
 `ifdef DTM_TB_REDUCED
-  set_shared_size(800);
+  // The cells of every group frame stay in the band of the model until the
+  // free walker may have returned them, which takes most of the reduced
+  // shared pool at the thresholds' default shifts
+  set_shared_size(900);
   set_desc_reserve(0);
   set_slice_desc_limit(400);
   set_port_desc_limit(200);
-  burst_gap = 80;
+  for (int c = 0; c < CLASSES; c++) set_class(c, 1'b0, 1'b0, 0);
+  for (int g = 0; g < PGS; g++) set_pg(g, 16, 0);
+  burst_gap = 100;
 `else
   burst_gap = 160;
 `endif
