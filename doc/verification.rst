@@ -809,13 +809,14 @@ Test                         Full build                                Reduced b
                                                                        before the descriptor limit
 ``shaper_max``               Frames up to 9,216 bytes, 8,192 bytes     Frames up to 1,500 bytes, 2,048 bytes
                              outstanding per stream                    outstanding per stream
-``dwrr_weights``             Four ports measured, feeds of 32 to 64    One port, feeds of 24 to 64 frames and
-                             frames and 300 to 900 cells, larger for   128 to 400 cells
+``dwrr_weights``             Four ports measured, feeds of 32 to 64    One port, feeds of 16 to 64 frames and
+                             frames and 300 to 900 cells, larger for   96 to 320 cells
                              a larger quantum
-``strict_priority``          Four ports measured, feeds of 24 frames   One port, feeds of 11 frames and 100 cells
+``strict_priority``          Four ports measured, feeds of 24 frames   One port, feeds of 11 frames and 88 cells
                              and 200 cells
-``dwrr_jumbo_quantum``       Four ports measured, feeds of 6 frames    One port, feeds of 3 frames
-``shaper_min_backlogged``    Eight ports measured, feeds of 16 frames  Two ports, feeds of 8 frames
+``dwrr_jumbo_quantum``       Four ports measured, feeds of 6 frames    One port, feeds of 3 frames, 2 with four
+                                                                       classes
+``shaper_min_backlogged``    Eight ports measured, feeds of 16 frames  Two ports, feeds of 7 frames
 ``mc_group_b2b``             Bursts 160 cycles apart                   Bursts 100 cycles apart, ``SHARED_SIZE``
                                                                        900, ``SLICE_DESC_LIMIT`` 400,
                                                                        ``PORT_DESC_LIMIT`` 200, ``PG_DT`` and
@@ -838,12 +839,14 @@ class never runs empty at either port. In the reduced build it raises
 160 with ``DESC_RESERVE`` 0, because no class of that test is lossless.
 
 The scheduling tests (``dwrr_weights``, ``strict_priority``,
-``dwrr_jumbo_quantum`` and ``shaper_min_backlogged``) keep up to 928 cells
-outstanding in the reduced build. They raise ``SHARED_SIZE`` to 1,000,
-``SLICE_DESC_LIMIT`` to 400 and ``PORT_DESC_LIMIT`` to 200, with
-``DESC_RESERVE``, ``PG_DT`` and ``QUEUE_DT`` at 0 and ``PG_MIN`` at 16, and
-spread the frames of every feed over the eight priority groups, so that every
-fed frame is admitted. In ``mc_group_b2b`` the cells of every group frame stay
+``dwrr_jumbo_quantum`` and ``shaper_min_backlogged``) keep at most 736 cells
+outstanding in the reduced build, its 1,024 cells less the guard of ``P``
+maximum frames. The feeds bound the occupancy, so these tests raise
+``SHARED_SIZE`` to 8,192, ``SLICE_DESC_LIMIT`` to 320 and ``PORT_DESC_LIMIT``
+to 160 with ``DESC_RESERVE`` 0, and every fed frame is admitted. With the
+default pool the queue test of the class with the largest share fails while
+the other classes hold their cells. The frames of every feed are spread over
+the eight priority groups. In ``mc_group_b2b`` the cells of every group frame stay
 in the band of Section 2.4 for 2,048 cycles, because the free walker returns
 them, so the reduced build raises its limits to leave nearly every copy
 certain of admission.

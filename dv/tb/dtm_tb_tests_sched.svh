@@ -214,19 +214,17 @@ task automatic wait_feeds_empty(int tc = -1, int unsigned limit = 400000);
   end
 endtask
 
-// Lossy thresholds that admit every fed frame for certain. The reduced
-// buffer of 1,024 cells needs a larger shared pool and descriptor limits than
-// its defaults, and every feed stays well inside them.
+// Lossy thresholds that admit every fed frame. The feeds hold at most 736
+// cells of the reduced buffer, its size less the guard of Section 6.2, so
+// the reduced build sets a shared pool far above the buffer and lets the feeds
+// bound the occupancy. Otherwise the queue test of the class with the largest
+// share fails while the other classes hold their cells.
 task automatic sched_admission();
 `ifdef DTM_TB_REDUCED
-  set_shared_size(1000);
+  set_shared_size(8192);
   set_desc_reserve(0);
-  set_slice_desc_limit(400);
-  set_port_desc_limit(200);
-  for (int c = 0; c < CLASSES; c++) begin
-    set_class(c, 1'b0, 1'b0, 0);
-    set_pg(c, 16, 0);
-  end
+  set_slice_desc_limit(320);
+  set_port_desc_limit(160);
 `endif
 endtask
 
@@ -445,8 +443,8 @@ task automatic test_dwrr_weights();
   // outstanding frames and cells grow with its share. A 9,216-byte frame in
   // progress at the egress and one arriving at the ingress hold 144 cells.
 `ifdef DTM_TB_REDUCED
-  frame_limit = '{24, 32, 48, 64};
-  cell_limit  = '{128, 160, 240, 400};
+  frame_limit = '{16, 24, 40, 64};
+  cell_limit  = '{96, 128, 192, 320};
 `else
   frame_limit = '{32, 32, 48, 64};
   cell_limit  = '{300, 400, 600, 900};
@@ -511,7 +509,7 @@ task automatic test_strict_priority();
 
 `ifdef DTM_TB_REDUCED
   frame_limit = 11;
-  cell_limit  = 100;
+  cell_limit  = 88;
 `else
   frame_limit = 24;
   cell_limit  = 200;
@@ -626,16 +624,16 @@ task automatic test_dwrr_jumbo_quantum();
   sched_setup();
   classes    = '{0, 3, 5, 7};
   phase_name = '{"one class", "four classes", "four classes, QUANTUM 1"};
-`ifdef DTM_TB_REDUCED
-  frame_limit = 3;
-`else
-  frame_limit = 6;
-`endif
   lowest = 1.0;
   for (int phase = 0; phase < 3; phase++) begin
     for (int c = 0; c < CLASSES; c++) set_quantum(c, (phase == 2) ? 1 : DWRR_MIN_QUANTUM);
     commit();
     feeds_clear();
+`ifdef DTM_TB_REDUCED
+    frame_limit = (phase == 0) ? 3 : 2;
+`else
+    frame_limit = 6;
+`endif
     for (int e = 0; e < sched_ports(); e++) begin
       for (int k = 0; k < 4; k++) begin
         if (phase == 0 && k >= 2) continue;
@@ -699,7 +697,7 @@ task automatic test_shaper_min_backlogged();
   end
   commit();
 `ifdef DTM_TB_REDUCED
-  frame_limit = 8;
+  frame_limit = 7;
 `else
   frame_limit = 16;
 `endif
