@@ -245,6 +245,10 @@ localparam int unsigned SCHED_WARMUP = 5000;
 localparam real SHARE_TOLERANCE = 0.01;
 localparam real LINE_RATE_TARGET = 0.995;
 
+// The classes stay backlogged this long after the window, so the reference
+// model finds the frames a class would have sent had it been served less
+localparam int unsigned SCHED_TAIL = 20000;
+
 // Frame bytes of each class whose first beat falls in the window
 function automatic void class_bytes(int unsigned port, longint unsigned from, longint unsigned to,
                                     ref longint unsigned bytes[CLASSES]);
@@ -456,6 +460,7 @@ task automatic test_dwrr_weights();
   end
   from = tb_cycle + SCHED_WARMUP;
   feed_window(SCHED_WARMUP, SCHED_WINDOW);
+  cycles(SCHED_TAIL);
   feeds_stop();
   wait_feeds_empty();
 
@@ -528,6 +533,7 @@ task automatic test_strict_priority();
   end
   from = tb_cycle + SCHED_WARMUP;
   feed_window(SCHED_WARMUP, SCHED_WINDOW);
+  cycles(SCHED_TAIL);
   feeds_stop();
   wait_feeds_empty();
 
