@@ -720,6 +720,8 @@ bytes of all round-robin classes of the port. The reference is a deficit round
 robin written from Interface Specification Section 5.1 and kept apart from the
 scoreboard. It serves the frames of each class in the order in which they left
 the port, starting from the window, until it has sent the same number of bytes.
+The feeds keep running for 20,000 cycles after the window, so the model also
+finds the frames of a class that the port served less than its share.
 Every share must be within 1% of the model's share and of the quantum share.
 Section 5.1 bounds the error by one maximum frame per class, 0.4% of the
 bytes of a window at 100 Gb/s. A measured port must also run at 99.5% of its
