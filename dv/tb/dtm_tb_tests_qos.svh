@@ -213,6 +213,10 @@ end
 // xoff_tx[p][g] a fixed number of cycles after it changes, and only at frame
 // boundaries, as an Ethernet MAC does for priority pause.
 localparam int unsigned STREAMS = 3;
+
+// Class feeds of the scheduling tests are tracked as streams from here on
+localparam int unsigned FEED_STREAM = 100;
+
 localparam int unsigned XOFF_RING = 4096;
 
 typedef struct {
@@ -430,6 +434,7 @@ function automatic void cell_read_event(tracked_t entry);
 endfunction
 
 function automatic void frame_done_event(tracked_t entry, int unsigned port);
+  if (entry.stream >= FEED_STREAM) feed_done(entry.stream - FEED_STREAM, entry.len);
   if (entry.stream < STREAMS && stream_open[entry.src][entry.stream] > 0) begin
     stream_open[entry.src][entry.stream]--;
   end
@@ -1177,10 +1182,12 @@ task automatic test_shaper_max();
   finish_pass();
 endtask
 
-// Minimum shapers on a congested port: class 6 has a tiny quantum and a
-// minimum rate, class 2 a large quantum, so class 6 gets its minimum only
-// through the shaper. Port 0 also has a port minimum while every port reads
-// 64-byte frames from the banks at line rate.
+// Minimum shapers on a loaded port: class 6 has a tiny quantum and a minimum
+// rate, class 2 a large quantum, so class 6 gets its minimum only through the
+// shaper. Class 2 is not kept backlogged here, and a class above its minimum
+// may then take what class 2 leaves, so only the minimum is a bound. Port 0
+// also has a port minimum while every port reads 64-byte frames from the
+// banks at line rate.
 task automatic test_shaper_min();
   real         min_rate[MAX_PORTS];
   real         got;
@@ -1217,10 +1224,6 @@ task automatic test_shaper_min();
     if (got < min_rate[p] * 0.999) begin
       fail($sformatf("port %0d class 6 ran at %.4f bytes per cycle, below its minimum %.4f", p, got,
                      min_rate[p]));
-    end
-    if (got > min_rate[p] + 0.05 * payload_rate(0, len)) begin
-      fail($sformatf("port %0d class 6 ran at %.4f bytes per cycle, far above its minimum %.4f"
-                     , p, got, min_rate[p]));
     end
   end
   wait_idle();
@@ -1321,18 +1324,21 @@ task automatic test_commit_line_rate();
   cfg_write(reg_class(5, 'h4), 256);
   cfg_write(reg_class(6, 'h4), 4096);
 `ifdef DTM_TB_REDUCED
-  // The windows must cover the latency of the block at 64 bytes, which needs
-  // more descriptors per port than the reduced defaults. No class is lossless.
+  // The windows of classes 5 and 6 hold 32 frames, each copied to two ports,
+  // so that the strict class never runs empty at either port while the other
+  // port of its frames lags. That needs more descriptors and shared cells than
+  // the reduced defaults. No class is lossless.
+  set_shared_size(900);
   set_desc_reserve(0);
-  set_slice_desc_limit(192);
-  set_port_desc_limit(96);
+  set_slice_desc_limit(320);
+  set_port_desc_limit(160);
 `endif
   commit();
   for (int p = 0; p < P; p++) begin
     logic [15:0] pair;
     pair = 16'(1 << p) | 16'(1 << ((p + 1) % P));
-    set_stream(p, 0, 5, 64 + 64 * (p % 3), pair, 100, 32);
-    set_stream(p, 1, 6, 64 + 64 * (p % 3), pair, 100, 32);
+    set_stream(p, 0, 5, 64 + 64 * (p % 3), pair, 100, 64);
+    set_stream(p, 1, 6, 64 + 64 * (p % 3), pair, 100, 64);
     set_stream(p, 2, 7, 64, pair, 100, 8);
   end
   feeder_on = 1'b1;
@@ -1350,10 +1356,11 @@ task automatic test_commit_line_rate();
   end
   streams_off();
 
-  // At most 6 chosen packets and the frame in progress start after a commit,
-  // all within 200 cycles of it. Frames that started before the commit was
-  // accepted are not late and are not counted.
-  late_limit = PAUSE_LATE_STARTS + 1;
+  // Section 10.3 lets up to 8 frames chosen under the old copy start from the
+  // edge at which the commit write is accepted: the 6 chosen and not started,
+  // one starting at the edge of the copy and up to 2 more between acceptance
+  // and copy. All must start within 200 cycles of the acceptance.
+  late_limit = PAUSE_LATE_STARTS + 2;
   for (int p = 0; p < P; p++) begin
     int unsigned     phase;
     int unsigned     late;
@@ -1363,7 +1370,7 @@ task automatic test_commit_line_rate();
       rec = egress_log[p][k];
       if (rec.start < 3000 || rec.tc < 0) continue;
       phase = 0;
-      while (phase < commit_cycle.size() && commit_cycle[phase] + 12 <= rec.start) phase++;
+      while (phase < commit_cycle.size() && commit_cycle[phase] <= rec.start) phase++;
       strict_tc = (phase % 2 == 0) ? 5 : 6;
       if (rec.tc == 7) fail($sformatf("port %0d started a class 7 frame at cycle %0d", p, rec.start));
       if (rec.tc != strict_tc) begin
@@ -1804,13 +1811,21 @@ function automatic void map_build();
   int unsigned reserve_reset;
   int unsigned slice_reset;
   int unsigned port_reset;
+  int unsigned port_cells;
+  int unsigned pg_min_reset;
+  int unsigned pg_xoff_reset;
+
+  // Buffer shares scale with the cells per port, rounded down. The headroom
+  // follows the link, not the buffer, and keeps 420 on both builds.
+  port_cells    = TOTAL_CELLS / P;
+  pg_min_reset  = 16 * port_cells / 2048;
+  pg_xoff_reset = 1024 * port_cells / 2048;
+  shared_reset  = TOTAL_CELLS - MAX_CELLS * P - PGS * P * pg_min_reset;
 `ifdef DTM_TB_REDUCED
-  shared_reset  = 224;
   reserve_reset = 288;
   slice_reset   = 96;
   port_reset    = 48;
 `else
-  shared_reset  = 29568;
   reserve_reset = 9824;
   slice_reset   = 6432;
   port_reset    = 3216;
@@ -1842,9 +1857,9 @@ function automatic void map_build();
     map_add($sformatf("QUEUE_DT[%0d]", c), reg_class(c, 'h8), KIND_RW, 1, 32'h7);
   end
   for (int g = 0; g < PGS; g++) begin
-    map_add($sformatf("PG_MIN[%0d]", g), reg_pg(g, 'h0), KIND_RW, 16, 32'hffff);
+    map_add($sformatf("PG_MIN[%0d]", g), reg_pg(g, 'h0), KIND_RW, pg_min_reset, 32'hffff);
     map_add($sformatf("PG_DT[%0d]", g), reg_pg(g, 'h4), KIND_RW, 1, 32'h7);
-    map_add($sformatf("PG_XOFF[%0d]", g), reg_pg(g, 'h8), KIND_RW, 1024, 32'hffff);
+    map_add($sformatf("PG_XOFF[%0d]", g), reg_pg(g, 'h8), KIND_RW, pg_xoff_reset, 32'hffff);
     map_add($sformatf("PG_HEADROOM[%0d]", g), reg_pg(g, 'hC), KIND_RW, 420, 32'hffff);
   end
   for (int p = 0; p < P; p++) begin
@@ -2132,6 +2147,91 @@ task automatic test_map();
 endtask
 
 // =============================================================================
+// Multicast group frames back to back
+// =============================================================================
+
+// Both ports of every pair send bursts of one-beat and two-beat group frames
+// with no idle cycle between them, mixed with unicast, so a group frame of one
+// beat is directly followed by another group frame on the same pair. Every
+// copy is decided by the reference model. The bursts are spaced so that
+// nearly every copy is certain of admission, which lets a dropped group frame
+// fail the test.
+task automatic test_mc_group_b2b();
+  localparam int unsigned GROUPS = 8;
+  localparam int unsigned BURSTS = 60;
+  int unsigned burst_gap;
+  int unsigned certain;
+  int unsigned either;
+  watchdog_limit = 400000;
+  drain_limit    = 100000;
+`ifdef DTM_TB_REDUCED
+  // The cells of every group frame stay in the band of the model until the
+  // free walker may have returned them, which takes most of the reduced
+  // shared pool at the thresholds' default shifts
+  set_shared_size(900);
+  set_desc_reserve(0);
+  set_slice_desc_limit(400);
+  set_port_desc_limit(200);
+  for (int c = 0; c < CLASSES; c++) set_class(c, 1'b0, 1'b0, 0);
+  for (int g = 0; g < PGS; g++) set_pg(g, 16, 0);
+  burst_gap = 100;
+`else
+  burst_gap = 160;
+`endif
+  commit();
+
+  // Pairs, single ports, random sets and all ports
+  for (int m = 0; m < GROUPS; m++) begin
+    logic [15:0] bitmap;
+    case (m % 4)
+      0: bitmap = 16'(3) << (2 * ($urandom % (P / 2)));
+      1: bitmap = 16'(1) << ($urandom % P);
+      2: bitmap = random_bitmap() | (16'(1) << ($urandom % P));
+      default: bitmap = all_ports();
+    endcase
+    set_group(m, bitmap);
+  end
+  cycles(20);
+
+  for (int burst = 0; burst < BURSTS; burst++) begin
+    int unsigned length;
+    length = 2 + $urandom % 5;
+    for (int p = 0; p < P; p++) begin
+      for (int k = 0; k < length; k++) begin
+        frame_t frame;
+        int unsigned roll;
+        roll = $urandom % 8;
+        if (k == 0 || roll < 4) begin
+          frame = group_frame(p, $urandom % GROUPS, 1 + $urandom % BEAT_BYTES, $urandom % CLASSES,
+                              $urandom % PGS);
+        end else if (roll < 6) begin
+          frame = group_frame(p, $urandom % GROUPS, BEAT_BYTES + 1 + $urandom % BEAT_BYTES,
+                              $urandom % CLASSES, $urandom % PGS);
+        end else begin
+          frame = make_frame(p, $urandom % P, 1 + $urandom % 256, $urandom % CLASSES,
+                             $urandom % PGS);
+        end
+        frame.gap = (k == 0) ? burst_gap : 0;
+        send(frame);
+      end
+    end
+  end
+  wait_sources();
+
+  certain = sb.verdicts[VERDICT_ADMIT];
+  either  = sb.verdicts[VERDICT_EITHER];
+  $display("INFO mc_group_b2b: %0d copies made, %0d certain of admission, %0d either way",
+           sb.copies_made, certain, either);
+  if (certain < sb.copies_made * 95 / 100) begin
+    fail($sformatf("only %0d of %0d copies were certain of admission, too few to show a drop",
+                   certain, sb.copies_made));
+  end
+  finish_pass($sformatf("%0d copies made", sb.copies_made));
+endtask
+
+`include "dtm_tb_tests_sched.svh"
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -2152,6 +2252,11 @@ task automatic run_test_qos(string name, output bit found);
     "shaper_min":          test_shaper_min();
     "shaper_change":       test_shaper_change();
     "commit_line_rate":    test_commit_line_rate();
+    "dwrr_weights":        test_dwrr_weights();
+    "strict_priority":     test_strict_priority();
+    "dwrr_jumbo_quantum":  test_dwrr_jumbo_quantum();
+    "shaper_min_backlogged": test_shaper_min_backlogged();
+    "mc_group_b2b":        test_mc_group_b2b();
     "ecc":                 test_ecc();
     "counters":            test_counters();
     default:               found = 1'b0;
