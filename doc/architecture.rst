@@ -732,6 +732,8 @@ Port                           Dir   Type              Function
                                                        same cycle
 ``q_ready[2]``                 out   ``[8]``           reg. Queue of class ``c`` has a head
 ``q_len[2]``                   out   ``[8][LEN_W]``    reg. Its head packet's length
+``q_backlog[2]``               out   ``[8]``           From flops. Queue of class ``c`` holds at least
+                                                       one packet, with its head shown or not
 ``deq_valid[2]``,              in    logic, class      Dequeue of the head of class ``deq_tc``, only
 ``deq_tc[2]``                                          where ``q_ready``
 ``deq_desc_valid[2]``,         out   ``desc_t``        reg. The dequeued descriptor, the next cycle
@@ -755,6 +757,12 @@ than 16 cycles after the ``stream_ack`` of its oldest packet, because the
 prefetch of a queue can wait for its lane RAM port behind other queues. A
 descriptor returns to its free list when it moves into the prefetch flops.
 
+``q_backlog`` is the OR of the queue's list count and its prefetch credit
+(packets in the prefetch flops or on their way from the lane RAMs). It stays
+high between a dequeue and the next head, which ``q_ready`` does not, and it
+is high in every cycle in which ``q_ready`` is. The dequeue of the last
+packet lowers it in the cycle after ``deq_valid``, together with ``q_ready``.
+
 4.8 Egress scheduler (``dtm_egress_sched``, one per port)
 ---------------------------------------------------------
 
@@ -765,6 +773,7 @@ are listed in the table below.
 Port                           Dir   Type              Function
 =============================  ====  ================  ==================================================
 ``q_ready``, ``q_len``         in    ``[8]``           From the port's slice
+``q_backlog``                  in    ``[8]``           From the port's slice. Queue not empty
 ``pause``                      in    ``[8]``           ``pause_rx`` of the port
 ``egr_ready``                  in    logic             The egress can take 2 more descriptors
 ``deq_valid``, ``deq_tc``      out   logic, class      reg. At most one every 2 cycles
@@ -773,17 +782,23 @@ Port                           Dir   Type              Function
 ``cfg``                        in    ``rt_cfg_t``      Strict mask, quanta, shaper rates and bursts
 =============================  ====  ================  ==================================================
 
-A class is eligible when its queue has a head, its registered pause bit is
-clear, its maximum bucket is not negative (or its maximum shaper is off) and
-the port's maximum bucket is not negative (or off). Among the eligible
-classes, those below their minimum are chosen first, then strict classes,
-each highest class first, and then the deficit round robin of the remaining
-non-strict classes. The pause bits are registered once, so a class can still
-be chosen up to 2 cycles after its pause bit rises. A class's deficit is
-cleared whenever its queue has no head, and a paused class keeps its deficit,
-which saturates at 18 bits. After reset the round starts at class 0. Moving
-the round to the next class takes one cycle, a dequeue blocks a decision in
-the following cycle, and no decision is taken while ``egr_ready`` is low.
+A class is eligible when its queue is not empty (``q_backlog``), its
+registered pause bit is clear, its maximum bucket is not negative (or its
+maximum shaper is off) and the port's maximum bucket is not negative (or off).
+Among the eligible classes, those below their minimum are chosen first, then
+strict classes, each highest class first, and then the deficit round robin of
+the remaining non-strict classes. The chosen class, or the class the round
+stands on, may show no head yet because its next packet is still being fetched
+into the prefetch flops. The decision then waits for that head instead of
+passing to a lower class, so a backlogged strict class is never overtaken and
+a round visit is never lost. The pause bits are registered once, so a class
+can still be chosen up to 2 cycles after its pause bit rises. A class's
+deficit is cleared only when ``q_backlog`` shows its queue empty. A paused
+class is passed over by the round without a quantum and keeps its deficit,
+which saturates at 18 bits. A quantum below 64 is raised to 64 where it is
+added. After reset the round starts at class 0. Moving the round to the next
+class takes one cycle, a dequeue blocks a decision in the following cycle, and
+no decision is taken while ``egr_ready`` is low.
 
 Each port has 18 token buckets (``dtm_egress_shaper``): a maximum and a
 minimum bucket per class and a maximum and a minimum bucket for the port. The

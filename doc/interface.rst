@@ -250,8 +250,16 @@ maximum shaper is not negative. Among the eligible classes:
 #. the remaining classes share the port by deficit weighted round robin.
    Each class has a deficit counter. When the round reaches a class, its
    ``QUANTUM`` is added, and it sends packets while the deficit is at least
-   the head packet's length, which is then subtracted. A class whose queue
-   becomes empty has its deficit cleared.
+   the head packet's length, which is then subtracted. A class keeps its
+   deficit while it is backlogged, also while it is paused, and has it
+   cleared only when its queue becomes empty.
+
+A ``QUANTUM`` below 64 counts as 64. Every step of the round from one class
+to the next costs a decision cycle and credits one quantum, so the round must
+credit at least one minimum frame per step to keep a 100 Gb/s port at line
+rate (a choice of a 64-byte frame then takes 3 cycles against the 3.58 cycles
+the frame needs on the wire). With 9,216-byte frames at the smallest quantum
+a frame takes 146 decision cycles against 394 on the wire.
 
 Over any interval in which a set of non-strict classes is backlogged, none is
 below its minimum and no strict class is eligible, the bytes each class sends
@@ -571,7 +579,7 @@ Name                        Address              Access  Reset                  
 ``DESC_RESERVE``            0x0054               RW, S   see below                             15:0 descriptors
 ``PORT_DESC_LIMIT``         0x0058               RW, S   see below                             15:0 descriptors per port, lossy
 ``CLASS_CFG[c]``            0x0100 + 0x10 c      RW, S   0                                     0 lossless, 1 strict, 2 ECN enable
-``QUANTUM[c]``              0x0104 + 0x10 c      RW, S   2048                                  15:0 DWRR quantum in bytes
+``QUANTUM[c]``              0x0104 + 0x10 c      RW, S   2048                                  15:0 DWRR quantum in bytes, at least 64
 ``QUEUE_DT[c]``             0x0108 + 0x10 c      RW, S   1                                     2:0 queue threshold shift
 ``PG_MIN[g]``               0x0200 + 0x10 g      RW, S   16                                    15:0 minimum cells per port
 ``PG_DT[g]``                0x0204 + 0x10 g      RW, S   1                                     2:0 shared threshold shift
