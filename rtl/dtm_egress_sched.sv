@@ -11,6 +11,7 @@ module dtm_egress_sched #(
     input  logic                                               rst_n,
     input  logic    [dtm_pkg::CLASSES-1:0]                     q_ready,
     input  logic    [dtm_pkg::CLASSES-1:0][dtm_pkg::LEN_W-1:0] q_len,
+    input  logic    [dtm_pkg::CLASSES-1:0]                     q_backlog,
     input  logic    [dtm_pkg::CLASSES-1:0]                     pause,
     input  logic                                               egr_ready,
     output logic                                               deq_valid,
@@ -24,9 +25,12 @@ module dtm_egress_sched #(
   localparam int unsigned ClassW = dtm_pkg::CLASS_W;
   localparam int unsigned DeficitW = 18;
   localparam int unsigned LenW = dtm_pkg::LEN_W;
+  localparam int unsigned QuantumW = 16;
+  localparam int unsigned MinQuantum = 64;
 
   typedef logic [ClassW-1:0] class_t;
   typedef logic [DeficitW-1:0] deficit_t;
+  typedef logic [QuantumW-1:0] quantum_t;
 
   logic     [Classes-1:0] pause_q;
   logic     [Classes-1:0] class_max_active;
@@ -50,6 +54,9 @@ module dtm_egress_sched #(
   class_t                 strict_class;
 
   class_t                 round_class;
+  logic                   round_here;
+  logic                   round_head;
+  quantum_t               quantum         [Classes];
   deficit_t               deficit         [Classes];
   deficit_t               credited        [Classes];
   deficit_t               round_deficit;
@@ -151,13 +158,15 @@ module dtm_egress_sched #(
 
   assign shaped          = (~class_max_active | class_max_ready)
                          & {Classes{!port_max_active || port_max_ready}};
-  assign eligible        = q_ready & ~pause_q & shaped;
+  assign eligible        = q_backlog & ~pause_q & shaped;
   assign min_eligible    = eligible & class_min_active & class_min_ready;
   assign strict_eligible = eligible & cfg.class_strict;
   assign round_eligible  = eligible & ~cfg.class_strict;
 
   // The slice shows the new head of a dequeued class one cycle after
-  // deq_valid, so no decision is taken while deq_valid is high.
+  // deq_valid, so no decision is taken while deq_valid is high. A class is
+  // eligible while its queue is not empty, and a chosen class without a head
+  // shown yet holds the decision until the head arrives.
   assign decide          = egr_ready && !deq_valid;
 
   // ---------------------------------------------------------------------------
@@ -190,6 +199,8 @@ module dtm_egress_sched #(
   // Deficit round robin
   // ---------------------------------------------------------------------------
 
+  assign round_here    = round_eligible[round_class];
+  assign round_head    = q_ready[round_class];
   assign round_deficit = deficit[round_class];
   assign remainder     = {1'b0, round_deficit} - (DeficitW + 1)'(q_len[round_class]);
   assign round_covered = !remainder[DeficitW];
@@ -208,12 +219,22 @@ module dtm_egress_sched #(
     end
   end
 
+  // Quanta below a minimum frame count as one. Every advance of the round
+  // costs a decision cycle, so a smaller quantum could not keep a port at
+  // line rate.
+  always_comb begin
+    for (int c = 0; c < Classes; c++) begin
+      quantum[c] = (cfg.class_quantum[c] < quantum_t'(MinQuantum))
+                 ? quantum_t'(MinQuantum) : cfg.class_quantum[c];
+    end
+  end
+
   // A class that is paused while it still has credit keeps it, so the sum
   // saturates instead of wrapping after repeated pauses.
   always_comb begin
     for (int c = 0; c < Classes; c++) begin
       logic [DeficitW:0] sum;
-      sum = {1'b0, deficit[c]} + (DeficitW + 1)'(cfg.class_quantum[c]);
+      sum = {1'b0, deficit[c]} + (DeficitW + 1)'(quantum[c]);
       credited[c] = sum[DeficitW] ? '1 : sum[DeficitW-1:0];
     end
   end
@@ -222,11 +243,12 @@ module dtm_egress_sched #(
   // Decision
   // ---------------------------------------------------------------------------
 
-  assign send_min    = decide && min_found;
-  assign send_strict = decide && !min_found && strict_found;
-  assign send_round  = decide && !min_found && !strict_found && round_eligible[round_class]
+  assign send_min    = decide && min_found && q_ready[min_class];
+  assign send_strict = decide && !min_found && strict_found && q_ready[strict_class];
+  assign send_round  = decide && !min_found && !strict_found && round_here && round_head
                      && round_covered;
-  assign advance     = decide && !min_found && !strict_found && !send_round && next_found;
+  assign advance     = decide && !min_found && !strict_found && next_found
+                     && !(round_here && (!round_head || round_covered));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,7 +287,7 @@ module dtm_egress_sched #(
       end
     end else begin
       for (int c = 0; c < Classes; c++) begin
-        if (!q_ready[c]) begin
+        if (!q_backlog[c]) begin
           deficit[c] <= '0;
         end else if (send_round && round_class == class_t'(c)) begin
           deficit[c] <= remainder[DeficitW-1:0];
@@ -282,6 +304,7 @@ module dtm_egress_sched #(
 
 `ifndef SYNTHESIS
   logic [Classes-1:0] eligible_past;
+  logic [Classes-1:0] ready_past;
   logic [Classes-1:0] strict_past;
   logic [Classes-1:0] min_past;
   logic [Classes-1:0] shaped_past;
@@ -289,6 +312,7 @@ module dtm_egress_sched #(
 
   always_ff @(posedge clk) begin
     eligible_past  <= eligible;
+    ready_past     <= q_ready;
     strict_past    <= strict_eligible;
     min_past       <= min_eligible;
     shaped_past    <= shaped;
@@ -301,8 +325,14 @@ module dtm_egress_sched #(
 
   a_deq_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
-      deq_valid |-> egr_ready_past && eligible_past[deq_tc])
+      deq_valid |-> egr_ready_past && eligible_past[deq_tc] && ready_past[deq_tc])
   else $error("port %0d: dequeue of class %0d without a ready head", PORT, deq_tc);
+
+  for (genvar c = 0; c < Classes; c++) begin : g_deficit_checks
+    a_deficit_empty :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(q_backlog[c]) |-> deficit[c] == '0)
+    else $error("port %0d: class %0d keeps a deficit with its queue empty", PORT, c);
+  end
 
   a_min_first :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -16,6 +16,7 @@ module dtm_qm_slice #(
     output logic     [                 1:0]                     stream_ack    [Ports],
     output logic     [dtm_pkg::CLASSES-1:0]                     q_ready       [    2],
     output logic     [dtm_pkg::CLASSES-1:0][dtm_pkg::LEN_W-1:0] q_len         [    2],
+    output logic     [dtm_pkg::CLASSES-1:0]                     q_backlog     [    2],
     input  logic                                                deq_valid     [    2],
     input  logic     [dtm_pkg::CLASS_W-1:0]                     deq_tc        [    2],
     output logic                                                deq_desc_valid[    2],
@@ -356,8 +357,9 @@ module dtm_qm_slice #(
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       for (int c = 0; c < Classes; c++) begin
-        q_ready[k][c] = pf_head_valid[k*Classes+c];
-        q_len[k][c]   = pf_head_desc[k*Classes+c].len;
+        q_ready[k][c]   = pf_head_valid[k*Classes+c];
+        q_len[k][c]     = pf_head_desc[k*Classes+c].len;
+        q_backlog[k][c] = list_count[k*Classes+c] != '0 || credit[k*Classes+c] != '0;
       end
     end
   end
@@ -565,6 +567,10 @@ module dtm_qm_slice #(
     a_deq_ready :
     assert property (@(posedge clk) disable iff (!rst_n) deq_valid[k] |-> q_ready[k][deq_tc[k]])
     else $error("dequeue of an empty class on port %0d", 2 * SLICE + k);
+
+    a_head_backlog :
+    assert property (@(posedge clk) disable iff (!rst_n) (q_ready[k] & ~q_backlog[k]) == '0)
+    else $error("head shown for an empty queue on port %0d", 2 * SLICE + k);
   end
 
   initial begin

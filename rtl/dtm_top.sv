@@ -105,6 +105,7 @@ module dtm_top #(
   // Queues and scheduling, per egress port
   logic        [   CLASSES-1:0]            q_ready       [ Ports];
   logic        [   CLASSES-1:0][LEN_W-1:0] q_len         [ Ports];
+  logic        [   CLASSES-1:0]            q_backlog     [ Ports];
   logic                                    deq_valid     [ Ports];
   logic        [   CLASS_W-1:0]            deq_tc        [ Ports];
   logic                                    deq_desc_valid[ Ports];
@@ -360,6 +361,7 @@ module dtm_top #(
   for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
     logic  [CLASSES-1:0]            slice_q_ready   [2];
     logic  [CLASSES-1:0][LEN_W-1:0] slice_q_len     [2];
+    logic  [CLASSES-1:0]            slice_q_backlog [2];
     logic                           slice_deq_valid [2];
     logic  [CLASS_W-1:0]            slice_deq_tc    [2];
     logic                           slice_desc_valid[2];
@@ -378,6 +380,7 @@ module dtm_top #(
         .stream_ack    (slice_ack[slice]),
         .q_ready       (slice_q_ready),
         .q_len         (slice_q_len),
+        .q_backlog     (slice_q_backlog),
         .deq_valid     (slice_deq_valid),
         .deq_tc        (slice_deq_tc),
         .deq_desc_valid(slice_desc_valid),
@@ -387,6 +390,7 @@ module dtm_top #(
     for (genvar half = 0; half < 2; half++) begin : g_port
       assign q_ready[2*slice+half]        = slice_q_ready[half];
       assign q_len[2*slice+half]          = slice_q_len[half];
+      assign q_backlog[2*slice+half]      = slice_q_backlog[half];
       assign slice_deq_valid[half]        = deq_valid[2*slice+half];
       assign slice_deq_tc[half]           = deq_tc[2*slice+half];
       assign deq_desc_valid[2*slice+half] = slice_desc_valid[half];
@@ -415,6 +419,7 @@ module dtm_top #(
         .rst_n    (rst_sync_n),
         .q_ready  (q_ready[port]),
         .q_len    (q_len[port]),
+        .q_backlog(q_backlog[port]),
         .pause    (pause_rx[port]),
         .egr_ready(egr_ready[port]),
         .deq_valid(deq_valid[port]),
