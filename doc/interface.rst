@@ -536,12 +536,27 @@ reset to zero and are read-only.
 The registers marked S in the map are shadowed. A write changes the shadow
 copy, a read returns the shadow copy, and the block keeps working with the
 active copy until a write of 1 to ``COMMIT`` bit 0 copies every shadow
-register into its active copy in one cycle. Each consumer applies the active
-copy at its next packet boundary: admission at its next decision, the egress
-scheduler at its next choice, the egress and the cut-through rule at the next
-frame start. No decision uses a mix of old and new values. The commit takes
-effect within 4 cycles of its write response. The other read-write registers
-take effect within 4 cycles of their write response.
+register into its active copy in one cycle. The copy is made at the rising
+edge that ends the first cycle of the write response on B, which is the second
+rising edge after the one at which the last of the write's address and data
+was accepted. The other read-write registers take effect within 4 cycles of
+their write response.
+
+Each consumer applies the active copy at its next packet boundary: admission
+at its next decision, the egress scheduler at its next choice, the egress and
+the cut-through rule at the next frame start. No decision uses a mix of old
+and new values.
+
+The egress scheduler takes its first choice under the new copy in the cycle
+that follows the copy, and that choice is presented to the queues one cycle
+later. A choice taken in an earlier cycle, including one still in flight to
+the queues when the copy is made, is never undone, and its packet leaves in
+the order chosen. When the copy is made a port holds at most 6 packets that
+were chosen and have not started (Section 5.3), so at most 7 frames chosen
+under the old copy start at or after the edge of the copy: those 6 and one
+that starts at that edge. One more such frame can start at the edge of
+acceptance or the edge after it, because a frame lasts at least 2 beats, so
+counted from the edge of acceptance the bound is 8.
 
 10.4 Register map
 -----------------
