@@ -877,9 +877,10 @@ Port                           Dir   Type              Function
 ``rd_data``                    in    ``rd_data_t``     Cell data, cell tag and double-bit error flag
 ``progress[P]``                in    ``progress_t``    Progress of the packet each ingress is writing
 ``port_urgent``                in    logic             The port is below its minimum rate
-``mc_done_valid``,             out,  ``walk_job_t``    reg. A multicast copy has read its last cell:
-``mc_done``, ``mc_done_ready`` in                      ``head``, the cells read, ``src``, ``pg``. Held
+``mc_done_valid``,             out   ``walk_job_t``    reg. A multicast copy has read its last cell:
+``mc_done``                                            ``head``, the cells read, ``src``, ``pg``. Held
                                                        until taken
+``mc_done_ready``              in    logic             The completion is taken
 ``m_axis_*``                   out   see interface     AXI4-Stream master of the port
 ``tx_event``                   out   ``port_event_t``  reg. Frame sent, ended by underrun, or dropped
 ``cfg``                        in    ``rt_cfg_t``      Start thresholds, low mark, speed codes

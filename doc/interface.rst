@@ -228,9 +228,31 @@ underrun is counted in ``TX_UNDERRUN`` and ``TX_ERR`` and sets interrupt bit
 A cut-through frame that ends errored, shorter or longer than ``len`` at its
 ingress is counted in ``RX_ERR``. At each egress port it is either sent with
 the error flag on its last beat (counted in ``TX_ERR``), when it had started,
-or discarded without a beat (counted in ``TX_DISCARD``). A frame cut short
-ends after its last written cell. The bytes of an errored frame are not
-defined.
+or discarded without a beat (counted in ``TX_DISCARD``). The bytes of an
+errored frame are not defined.
+
+Every copy of such a frame, unicast or multicast, ends at the length given in
+the table below. The ingress stops writing a frame at the cell count of
+``len`` and marks the last cell it writes, and every copy follows the one
+chain of cells up to that mark or up to the cell count of ``len``, whichever
+comes first. The copies of a multicast frame therefore all end at the same
+length, whichever port they leave on and whenever they start. ``B`` is the
+number of bytes received at the ingress, and ``cells(n)`` is ``n`` divided by
+the 128-byte cell, rounded up.
+
+================================================  ============================================
+Frame at its ingress                              Bytes of a flagged copy
+================================================  ============================================
+Errored, ``B`` equal to ``len``                   ``len``
+Longer than ``len``                               ``len``
+Shorter, ``cells(B)`` equal to ``cells(len)``     ``len``
+Shorter, ``cells(B)`` below ``cells(len)``        ``128 cells(B)``, the last cell sent whole
+================================================  ============================================
+
+A copy whose ingress stalled can end earlier by an underrun, with the extra
+beat described above, so it is ``128 k + 32`` bytes long for some ``k`` and at
+most 32 bytes longer than the table gives. No other length is sent with the
+error flag.
 
 5 Scheduling, shaping and pause
 ===============================
@@ -452,7 +474,8 @@ The table below gives the outcome of every error the block detects.
 Error                                          Outcome                                           Counted
 =============================================  ================================================  ==============================
 ``err`` on the last beat                       Frame discarded, or ended with the error flag     ``RX_ERR`` (Section 4.4)
-                                               when cut through
+                                               when cut through, every copy at the length of
+                                               Section 4.4
 Byte count differs from ``len``                The same                                          ``RX_ERR``
 Single-bit ECC error in a buffer word          Corrected, frame sent intact, logged              ``ECC_SBE_COUNT``, bit 0
 Double-bit ECC error in a buffer word          Every copy that reads the cell is sent with the   ``ECC_DBE_COUNT``, bit 1,
