@@ -415,18 +415,18 @@ module dtm_top #(
         .PORT    (port),
         .rt_cfg_t(rt_cfg_t)
     ) u_egress_sched (
-        .clk      (clk),
-        .rst_n    (rst_sync_n),
-        .q_ready  (q_ready[port]),
-        .q_len    (q_len[port]),
-        .q_backlog(q_backlog[port]),
-        .pause    (pause_rx[port]),
-        .egr_ready(egr_ready[port]),
-        .deq_valid(deq_valid[port]),
-        .deq_tc   (deq_tc[port]),
+        .clk        (clk),
+        .rst_n      (rst_sync_n),
+        .q_ready    (q_ready[port]),
+        .q_len      (q_len[port]),
+        .q_backlog  (q_backlog[port]),
+        .pause      (pause_rx[port]),
+        .egr_ready  (egr_ready[port]),
+        .deq_valid  (deq_valid[port]),
+        .deq_tc     (deq_tc[port]),
         .port_urgent(port_urgent[port]),
-        .cfg_commit(cfg_commit),
-        .cfg      (cfg)
+        .cfg_commit (cfg_commit),
+        .cfg        (cfg)
     );
 
     dtm_egress #(
