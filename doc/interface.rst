@@ -228,9 +228,31 @@ underrun is counted in ``TX_UNDERRUN`` and ``TX_ERR`` and sets interrupt bit
 A cut-through frame that ends errored, shorter or longer than ``len`` at its
 ingress is counted in ``RX_ERR``. At each egress port it is either sent with
 the error flag on its last beat (counted in ``TX_ERR``), when it had started,
-or discarded without a beat (counted in ``TX_DISCARD``). A frame cut short
-ends after its last written cell. The bytes of an errored frame are not
-defined.
+or discarded without a beat (counted in ``TX_DISCARD``). The bytes of an
+errored frame are not defined.
+
+Every copy of such a frame, unicast or multicast, ends at the length given in
+the table below. The ingress stops writing a frame at the cell count of
+``len`` and marks the last cell it writes, and every copy follows the one
+chain of cells up to that mark or up to the cell count of ``len``, whichever
+comes first. The copies of a multicast frame therefore all end at the same
+length, whichever port they leave on and whenever they start. ``B`` is the
+number of bytes received at the ingress, and ``cells(n)`` is ``n`` divided by
+the 128-byte cell, rounded up.
+
+================================================  ============================================
+Frame at its ingress                              Bytes of a flagged copy
+================================================  ============================================
+Errored, ``B`` equal to ``len``                   ``len``
+Longer than ``len``                               ``len``
+Shorter, ``cells(B)`` equal to ``cells(len)``     ``len``
+Shorter, ``cells(B)`` below ``cells(len)``        ``128 cells(B)``, the last cell sent whole
+================================================  ============================================
+
+A copy whose ingress stalled can end earlier by an underrun, with the extra
+beat described above, so it is ``128 k + 32`` bytes long for some ``k`` and at
+most 32 bytes longer than the table gives. No other length is sent with the
+error flag.
 
 5 Scheduling, shaping and pause
 ===============================
@@ -250,8 +272,16 @@ maximum shaper is not negative. Among the eligible classes:
 #. the remaining classes share the port by deficit weighted round robin.
    Each class has a deficit counter. When the round reaches a class, its
    ``QUANTUM`` is added, and it sends packets while the deficit is at least
-   the head packet's length, which is then subtracted. A class whose queue
-   becomes empty has its deficit cleared.
+   the head packet's length, which is then subtracted. A class keeps its
+   deficit while it is backlogged, also while it is paused, and has it
+   cleared only when its queue becomes empty.
+
+A ``QUANTUM`` below 64 counts as 64. Every step of the round from one class
+to the next costs a decision cycle and credits one quantum, so the round must
+credit at least one minimum frame per step to keep a 100 Gb/s port at line
+rate (a choice of a 64-byte frame then takes 3 cycles against the 3.58 cycles
+the frame needs on the wire). With 9,216-byte frames at the smallest quantum
+a frame takes 146 decision cycles against 394 on the wire.
 
 Over any interval in which a set of non-strict classes is backlogged, none is
 below its minimum and no strict class is eligible, the bytes each class sends
@@ -444,7 +474,8 @@ The table below gives the outcome of every error the block detects.
 Error                                          Outcome                                           Counted
 =============================================  ================================================  ==============================
 ``err`` on the last beat                       Frame discarded, or ended with the error flag     ``RX_ERR`` (Section 4.4)
-                                               when cut through
+                                               when cut through, every copy at the length of
+                                               Section 4.4
 Byte count differs from ``len``                The same                                          ``RX_ERR``
 Single-bit ECC error in a buffer word          Corrected, frame sent intact, logged              ``ECC_SBE_COUNT``, bit 0
 Double-bit ECC error in a buffer word          Every copy that reads the cell is sent with the   ``ECC_DBE_COUNT``, bit 1,
@@ -528,12 +559,27 @@ reset to zero and are read-only.
 The registers marked S in the map are shadowed. A write changes the shadow
 copy, a read returns the shadow copy, and the block keeps working with the
 active copy until a write of 1 to ``COMMIT`` bit 0 copies every shadow
-register into its active copy in one cycle. Each consumer applies the active
-copy at its next packet boundary: admission at its next decision, the egress
-scheduler at its next choice, the egress and the cut-through rule at the next
-frame start. No decision uses a mix of old and new values. The commit takes
-effect within 4 cycles of its write response. The other read-write registers
-take effect within 4 cycles of their write response.
+register into its active copy in one cycle. The copy is made at the rising
+edge that ends the first cycle of the write response on B, which is the second
+rising edge after the one at which the last of the write's address and data
+was accepted. The other read-write registers take effect within 4 cycles of
+their write response.
+
+Each consumer applies the active copy at its next packet boundary: admission
+at its next decision, the egress scheduler at its next choice, the egress and
+the cut-through rule at the next frame start. No decision uses a mix of old
+and new values.
+
+The egress scheduler takes its first choice under the new copy in the cycle
+that follows the copy, and that choice is presented to the queues one cycle
+later. A choice taken in an earlier cycle, including one still in flight to
+the queues when the copy is made, is never undone, and its packet leaves in
+the order chosen. When the copy is made a port holds at most 6 packets that
+were chosen and have not started (Section 5.3), so at most 7 frames chosen
+under the old copy start at or after the edge of the copy: those 6 and one
+that starts at that edge. One more such frame can start at the edge of
+acceptance or the edge after it, because a frame lasts at least 2 beats, so
+counted from the edge of acceptance the bound is 8.
 
 10.4 Register map
 -----------------
@@ -571,7 +617,7 @@ Name                        Address              Access  Reset                  
 ``DESC_RESERVE``            0x0054               RW, S   see below                             15:0 descriptors
 ``PORT_DESC_LIMIT``         0x0058               RW, S   see below                             15:0 descriptors per port, lossy
 ``CLASS_CFG[c]``            0x0100 + 0x10 c      RW, S   0                                     0 lossless, 1 strict, 2 ECN enable
-``QUANTUM[c]``              0x0104 + 0x10 c      RW, S   2048                                  15:0 DWRR quantum in bytes
+``QUANTUM[c]``              0x0104 + 0x10 c      RW, S   2048                                  15:0 DWRR quantum in bytes, at least 64
 ``QUEUE_DT[c]``             0x0108 + 0x10 c      RW, S   1                                     2:0 queue threshold shift
 ``PG_MIN[g]``               0x0200 + 0x10 g      RW, S   16                                    15:0 minimum cells per port
 ``PG_DT[g]``                0x0204 + 0x10 g      RW, S   1                                     2:0 shared threshold shift
