@@ -20,7 +20,7 @@ SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 RTL_SRC   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 TB_SRC    := $(wildcard dv/tb/* dv/unit/*/* sw/*.h)
 
-.PHONY: all lint elab test sim clean ci synth
+.PHONY: all lint elab test sim clean ci synth formal coverage cov_sim
 
 all: lint elab test
 
@@ -79,6 +79,37 @@ test: sim
 
 clean:
 	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Formal: SymbiYosys proofs of the unit wrappers at small sizes
+# -----------------------------------------------------------------------------
+
+FORMAL_JOBS ?= 4
+
+formal:
+	dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_JOBS)
+
+# -----------------------------------------------------------------------------
+# Coverage: line, branch and cover points of the unit and reduced testbenches
+# -----------------------------------------------------------------------------
+
+COV_FLAGS := --coverage-line --coverage-user
+COV_BUILD := $(BUILD)/cov
+
+$(COV_BUILD)/tb_reduced/Vdtm_tb: $(RTL_SRC) $(TB_SRC)
+	mkdir -p $(COV_BUILD)/tb_reduced
+	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) +define+DTM_TB_REDUCED -f rtl/dtm_full.f -f dv/tb/tb.f \
+	  --top-module dtm_tb -Mdir $(COV_BUILD)/tb_reduced -o Vdtm_tb
+
+$(COV_BUILD)/unit_%/Vtb: $(RTL_SRC) $(TB_SRC)
+	mkdir -p $(COV_BUILD)/unit_$*
+	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
+	  -Mdir $(COV_BUILD)/unit_$* -o Vtb
+
+cov_sim: $(COV_BUILD)/tb_reduced/Vdtm_tb $(foreach unit,$(UNITS),$(COV_BUILD)/unit_$(unit)/Vtb)
+
+coverage: cov_sim
+	dv/coverage/run_coverage.sh dv/tests.list $(COV_BUILD) $(JOBS)
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each run on a copy against its tests

@@ -330,4 +330,32 @@ module dtm_egress_sched #(
 
 `endif
 
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Pause bound
+  // ---------------------------------------------------------------------------
+  // A class paused at t dequeues nothing from t+2 on, the registered pause
+  // bit and the registered choice each taking one cycle.
+
+  logic [Classes-1:0] pause_one_ago;
+  logic [Classes-1:0] pause_two_ago;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pause_one_ago <= '0;
+      pause_two_ago <= '0;
+    end else begin
+      pause_one_ago <= pause;
+      pause_two_ago <= pause_one_ago;
+    end
+  end
+
+  a_pause_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> !pause_two_ago[deq_tc])
+  else $error("port %0d: class %0d dequeued 2 cycles into its pause", PORT, deq_tc);
+
+  c_pause_late_choice :
+  cover property (@(posedge clk) disable iff (!rst_n) deq_valid && pause_one_ago[deq_tc]);
+`endif
+
 endmodule

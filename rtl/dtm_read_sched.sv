@@ -315,4 +315,70 @@ module dtm_read_sched #(
   end
 `endif
 
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Waiting bounds
+  // ---------------------------------------------------------------------------
+  // Counted only while no port request is urgent, because an urgent request
+  // starves plain ones by design. Request 1 has no bound, since its port may
+  // win request 0 on another bank in every cycle its bank picks it.
+
+  localparam int unsigned FirstWaitBound = Ports;
+  localparam int unsigned WalkerWaitBound = WalkerPatience;
+
+  logic        any_urgent_req;
+  int unsigned first_wait     [Ports];
+  int unsigned walker_wait    [Banks];
+
+  always_comb begin
+    any_urgent_req = 1'b0;
+    for (int p = 0; p < Ports; p++) begin
+      for (int r = 0; r < 2; r++) begin
+        any_urgent_req = any_urgent_req || (rd_req_valid[p][r] && rd_req[p][r].urgent);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < Ports; p++) begin
+        first_wait[p] <= 0;
+      end
+      for (int b = 0; b < Banks; b++) begin
+        walker_wait[b] <= 0;
+      end
+    end else begin
+      for (int p = 0; p < Ports; p++) begin
+        if (!rd_req_valid[p][0] || rd_gnt[p][0] || any_urgent_req) begin
+          first_wait[p] <= 0;
+        end else begin
+          first_wait[p] <= first_wait[p] + 1;
+        end
+      end
+      for (int b = 0; b < Banks; b++) begin
+        if (!wk_req_valid[b] || wk_gnt[b] || any_urgent_req) begin
+          walker_wait[b] <= 0;
+        end else begin
+          walker_wait[b] <= walker_wait[b] + 1;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < Ports; p++) begin : g_first_wait
+    a_first_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) first_wait[p] <= FirstWaitBound)
+    else $error("port %0d request 0 waited %0d cycles", p, first_wait[p]);
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_walker_wait
+    a_walker_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) walker_wait[b] <= WalkerWaitBound)
+    else $error("bank %0d walker request waited %0d cycles", b, walker_wait[b]);
+  end
+
+  c_walker_aged :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_old[0] && wk_gnt[0] && g_bank[0].any_port);
+`endif
+
 endmodule

@@ -1,0 +1,242 @@
+// =============================================================================
+// fv_read_sched.sv : formal wrapper of the read scheduler
+// =============================================================================
+
+module fv_read_sched (
+    input logic         clk,
+    input logic [511:0] free_bits
+);
+
+  localparam dtm_pkg::cfg_t CFG = '{
+      ports: 4,
+      banks: 4,
+      bank_rows: 4,
+      mc_groups: 4,
+      slice_lanes: 2,
+      lane_descs: 4
+  };
+  import dtm_pkg::*;
+  `include "dtm_types.svh"
+
+  // Most cycles a request 0 or a walker request waits with no urgent port.
+  // A request 0 sees the other ports once each and one aged walker read.
+  localparam int unsigned FirstBound = Ports;
+  localparam int unsigned WalkerBound = 16;
+  localparam int unsigned WaitW = 6;
+
+  // ===========================================================================
+  // Reset and unit
+  // ===========================================================================
+
+  logic started = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  assign rst_n = started;
+
+  // Free inputs come from one top-level vector, spread over the unit's
+  // unpacked ports
+  logic    [Ports-1:0][1:0] any_req_valid;
+  rd_req_t [Ports-1:0][1:0] any_req;
+  logic    [Banks-1:0]      any_wk_valid;
+  rd_req_t [Banks-1:0]      any_wk_req;
+
+  localparam int unsigned FreeUsed = $bits(
+      any_req_valid
+  ) + $bits(
+      any_req
+  ) + $bits(
+      any_wk_valid
+  ) + $bits(
+      any_wk_req
+  );
+
+  if (FreeUsed > $bits(free_bits)) begin : g_free_check
+    $error("free input vector too narrow");
+  end
+
+  assign {any_req_valid, any_req, any_wk_valid, any_wk_req} = free_bits[FreeUsed-1:0];
+
+  logic    rd_req_valid[Ports] [2];
+  rd_req_t rd_req      [Ports] [2];
+  logic    wk_req_valid[Banks];
+  rd_req_t wk_req      [Banks];
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      for (int r = 0; r < 2; r++) begin
+        rd_req_valid[p][r] = any_req_valid[p][r];
+        rd_req[p][r]       = any_req[p][r];
+      end
+    end
+    for (int b = 0; b < Banks; b++) begin
+      wk_req_valid[b] = any_wk_valid[b];
+      wk_req[b]       = any_wk_req[b];
+    end
+  end
+
+  logic     rd_gnt      [Ports] [2];
+  logic     wk_gnt      [Banks];
+  bank_rd_t bank_rd     [Banks];
+  release_t release_cell[Banks];
+
+  dtm_read_sched #(
+      .CFG      (CFG),
+      .rd_req_t (rd_req_t),
+      .bank_rd_t(bank_rd_t),
+      .release_t(release_t)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_req_valid(rd_req_valid),
+      .rd_req      (rd_req),
+      .rd_gnt      (rd_gnt),
+      .wk_req_valid(wk_req_valid),
+      .wk_req      (wk_req),
+      .wk_gnt      (wk_gnt),
+      .bank_rd     (bank_rd),
+      .release_cell(release_cell)
+  );
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+  // Requests are held unchanged until granted, as the egress and the walker
+  // register them. Urgency is left free except in the bound checks.
+
+  logic    port_waited[Ports][2];
+  rd_req_t port_held  [Ports][2];
+  logic    walk_waited[Banks];
+  rd_req_t walk_held  [Banks];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < Ports; p++) begin
+      for (int r = 0; r < 2; r++) begin
+        port_waited[p][r] <= rst_n && rd_req_valid[p][r] && !rd_gnt[p][r];
+        port_held[p][r]   <= rd_req[p][r];
+      end
+    end
+    for (int b = 0; b < Banks; b++) begin
+      walk_waited[b] <= rst_n && wk_req_valid[b] && !wk_gnt[b];
+      walk_held[b]   <= wk_req[b];
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int p = 0; p < Ports; p++) begin
+        for (int r = 0; r < 2; r++) begin
+          if (port_waited[p][r]) begin
+            assume (rd_req_valid[p][r] && rd_req[p][r] == port_held[p][r]);
+          end
+        end
+      end
+      for (int b = 0; b < Banks; b++) begin
+        if (wk_req_valid[b]) begin
+          assume (wk_req[b].addr.bank == BankW'(b));
+        end
+        if (walk_waited[b]) begin
+          assume (wk_req_valid[b] && wk_req[b] == walk_held[b]);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // One read per bank and one grant per port
+  // ===========================================================================
+
+  logic [BankW:0] bank_grants   [Banks];
+  logic           bank_granted_q[Banks];
+  logic           any_urgent;
+
+  always_comb begin
+    any_urgent = 1'b0;
+    for (int b = 0; b < Banks; b++) begin
+      bank_grants[b] = '0;
+      for (int p = 0; p < Ports; p++) begin
+        for (int r = 0; r < 2; r++) begin
+          if (rd_gnt[p][r] && rd_req[p][r].addr.bank == BankW'(b)) begin
+            bank_grants[b] = bank_grants[b] + 1'b1;
+          end
+        end
+      end
+      for (int w = 0; w < Banks; w++) begin
+        if (wk_gnt[w] && wk_req[w].addr.bank == BankW'(b)) begin
+          bank_grants[b] = bank_grants[b] + 1'b1;
+        end
+      end
+    end
+    for (int p = 0; p < Ports; p++) begin
+      for (int r = 0; r < 2; r++) begin
+        any_urgent = any_urgent || (rd_req_valid[p][r] && rd_req[p][r].urgent);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < Banks; b++) begin
+      bank_granted_q[b] <= rst_n && bank_grants[b] != '0;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int b = 0; b < Banks; b++) begin
+        assert (bank_grants[b] <= 1);
+        assert (bank_rd[b].valid == bank_granted_q[b]);
+        assert (!wk_gnt[b] || wk_req_valid[b]);
+      end
+      for (int p = 0; p < Ports; p++) begin
+        assert (!(rd_gnt[p][0] && rd_gnt[p][1]));
+        for (int r = 0; r < 2; r++) begin
+          assert (!rd_gnt[p][r] || rd_req_valid[p][r]);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Waiting bounds
+  // ===========================================================================
+  // Counted while no port request is urgent. An urgent request starves plain
+  // ones by design, so the bounds hold for one level of urgency.
+
+  logic [WaitW-1:0] first_wait [Ports];
+  logic [WaitW-1:0] walker_wait[Banks];
+  logic             calm;
+
+  assign calm = !any_urgent;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < Ports; p++) begin
+      if (!rst_n || !rd_req_valid[p][0] || rd_gnt[p][0] || !calm) begin
+        first_wait[p] <= '0;
+      end else if (first_wait[p] != '1) begin
+        first_wait[p] <= first_wait[p] + 1'b1;
+      end
+    end
+    for (int b = 0; b < Banks; b++) begin
+      if (!rst_n || !wk_req_valid[b] || wk_gnt[b] || !calm) begin
+        walker_wait[b] <= '0;
+      end else if (walker_wait[b] != '1) begin
+        walker_wait[b] <= walker_wait[b] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int p = 0; p < Ports; p++) begin
+        assert (first_wait[p] <= WaitW'(FirstBound));
+      end
+      for (int b = 0; b < Banks; b++) begin
+        assert (walker_wait[b] <= WaitW'(WalkerBound));
+      end
+    end
+  end
+
+endmodule
