@@ -170,4 +170,11 @@ module dtm_distributor_bank #(
   else $error("push into a full prefetch");
 `endif
 
+`ifndef SYNTHESIS
+  // Last free row handed out while a row comes back in the same cycle
+  c_last_row_swap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pop && free_valid && free_rows == (OccW + 3)'(1));
+`endif
+
 endmodule

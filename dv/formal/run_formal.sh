@@ -6,13 +6,13 @@
 # A proof passes only when SymbiYosys reports PASS. A failure, an error, an
 # undecided result or the time limit fails the run.
 set -u
-build=$1
+mkdir -p "$1"
+build=$(cd "$1" && pwd)
 jobs=${2:-4}
 limit=${FORMAL_TIME_LIMIT:-540}
 here=$(cd "$(dirname "$0")" && pwd)
 
 command -v sby >/dev/null || { echo "formal: sby not found"; exit 1; }
-mkdir -p "$build"
 
 run_one() {
   local sby=$1
@@ -29,6 +29,7 @@ run_one() {
   depth=$(awk '$1 == "depth" {print $2}' "$sby")
   local scope="unbounded"
   [ "$mode" = bmc ] && scope="bounded, depth ${depth:-20}"
+  [ "$mode" = cover ] && scope="every cover reached, depth ${depth:-20} at most"
   if [ $code -eq 0 ] && [ "$status" = PASS ]; then
     echo "pass $unit $((SECONDS - start))s ($scope)"
   else

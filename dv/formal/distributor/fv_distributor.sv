@@ -1,0 +1,202 @@
+// =============================================================================
+// fv_distributor.sv : formal wrapper of the distributor and free lists
+// =============================================================================
+
+module fv_distributor (
+    input logic         clk,
+    input logic [511:0] free_bits
+);
+
+  localparam dtm_pkg::cfg_t CFG = '{
+      ports: 2,
+      banks: 2,
+      bank_rows: 8,
+      mc_groups: 4,
+      slice_lanes: 2,
+      lane_descs: 4
+  };
+  import dtm_pkg::*;
+  `include "dtm_types.svh"
+
+  localparam int unsigned OccW = $clog2(Rows + 1);
+
+  // ===========================================================================
+  // Reset and unit
+  // ===========================================================================
+
+  logic started = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  assign rst_n = started;
+
+  logic     [Ports-1:0] any_req_valid;
+  wr_req_t  [Ports-1:0] any_req;
+  bank_rd_t [Banks-1:0] any_bank_rd;
+
+  localparam int unsigned FreeUsed = $bits(any_req_valid) + $bits(any_req) + $bits(any_bank_rd);
+
+  if (FreeUsed > $bits(free_bits)) begin : g_free_check
+    $error("free input vector too narrow");
+  end
+
+  assign {any_req_valid, any_req, any_bank_rd} = free_bits[FreeUsed-1:0];
+
+  logic                      wr_req_valid[Ports];
+  wr_req_t                   wr_req      [Ports];
+  logic                      wr_gnt_valid[Ports];
+  cell_id_t                  wr_gnt_cell [Ports];
+  bank_wr_t                  bank_wr     [Banks];
+  link_wr_t                  link_wr     [Banks];
+  bank_rd_t                  bank_rd     [Banks];
+  logic     [CellCountW-1:0] free_cells;
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      wr_req_valid[p] = any_req_valid[p];
+      wr_req[p]       = any_req[p];
+    end
+    for (int b = 0; b < Banks; b++) begin
+      bank_rd[b] = any_bank_rd[b];
+    end
+  end
+
+  dtm_distributor #(
+      .CFG      (CFG),
+      .wr_req_t (wr_req_t),
+      .cell_id_t(cell_id_t),
+      .bank_wr_t(bank_wr_t),
+      .link_wr_t(link_wr_t),
+      .bank_rd_t(bank_rd_t)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_req_valid(wr_req_valid),
+      .wr_req      (wr_req),
+      .wr_gnt_valid(wr_gnt_valid),
+      .wr_gnt_cell (wr_gnt_cell),
+      .bank_wr     (bank_wr),
+      .link_wr     (link_wr),
+      .bank_rd     (bank_rd),
+      .free_cells  (free_cells)
+  );
+
+  // ===========================================================================
+  // Allocation map
+  // ===========================================================================
+  // A row is allocated from its bank write until a read frees it.
+
+  logic                  allocated  [Banks] [Rows];
+  logic [      OccW-1:0] bank_used  [Banks];
+  logic [CellCountW-1:0] total_used;
+  logic                  bank_frees [Banks];
+
+  always_comb begin
+    total_used = '0;
+    for (int b = 0; b < Banks; b++) begin
+      bank_frees[b] = bank_rd[b].valid && bank_rd[b].free;
+      bank_used[b]  = '0;
+      for (int r = 0; r < Rows; r++) begin
+        bank_used[b] = bank_used[b] + OccW'(allocated[b][r]);
+      end
+      total_used = total_used + CellCountW'(bank_used[b]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < Banks; b++) begin
+      for (int r = 0; r < Rows; r++) begin
+        if (!rst_n) begin
+          allocated[b][r] <= 1'b0;
+        end else if (bank_wr[b].valid && bank_wr[b].row == RowW'(r)) begin
+          allocated[b][r] <= 1'b1;
+        end else if (bank_frees[b] && bank_rd[b].row == RowW'(r)) begin
+          allocated[b][r] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+  // A request is held until its grant, and only an allocated row is freed.
+
+  logic    req_waited[Ports];
+  wr_req_t req_held  [Ports];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < Ports; p++) begin
+      req_waited[p] <= rst_n && wr_req_valid[p] && !wr_gnt_valid[p];
+      req_held[p]   <= wr_req[p];
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int p = 0; p < Ports; p++) begin
+        if (req_waited[p]) begin
+          assume (wr_req_valid[p] && wr_req[p] == req_held[p]);
+        end
+      end
+      for (int b = 0; b < Banks; b++) begin
+        if (bank_frees[b]) begin
+          assume (allocated[b][bank_rd[b].row]);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  always_comb begin
+    if (rst_n) begin
+      assert (free_cells + total_used == CellCountW'(Banks * Rows));
+      for (int b = 0; b < Banks; b++) begin
+        if (bank_wr[b].valid) begin
+          assert (!allocated[b][bank_wr[b].row]);
+        end
+      end
+      for (int p = 0; p < Ports; p++) begin
+        if (wr_gnt_valid[p]) begin
+          assert (bank_wr[wr_gnt_cell[p].bank].valid);
+          assert (bank_wr[wr_gnt_cell[p].bank].port == PortW'(p));
+          assert (bank_wr[wr_gnt_cell[p].bank].row == wr_gnt_cell[p].row);
+        end
+        for (int q = p + 1; q < Ports; q++) begin
+          if (wr_gnt_valid[p] && wr_gnt_valid[q]) begin
+            assert (wr_gnt_cell[p].bank != wr_gnt_cell[q].bank);
+          end
+        end
+      end
+    end
+  end
+
+  // Free rows held by each bank: fresh, listed, read from the list and
+  // prefetched, against the rows allocated and being written
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    logic [OccW+2:0] bank_free_rows;
+
+    assign bank_free_rows = (OccW + 3)'(OccW'(Rows) - dut.g_bank[b].u_bank.fresh_row) +
+                            (OccW + 3)'(dut.g_bank[b].u_bank.list_count) +
+                            (OccW + 3)'(dut.g_bank[b].u_bank.list_read_q) +
+                            (OccW + 3)'(dut.g_bank[b].u_bank.prefetch_count);
+
+    always_comb begin
+      if (rst_n) begin
+        assert (bank_free_rows + (OccW + 3)'(bank_wr[b].valid) + (OccW + 3)'(bank_used[b]) ==
+                (OccW + 3)'(Rows));
+        assert (dut.g_bank[b].u_bank.occupancy == bank_used[b]);
+        // Last free row handed out as a row returns, and a row read from the list
+        cover (dut.g_bank[b].u_bank.pop && bank_frees[b] && bank_free_rows == 1);
+        cover (dut.g_bank[b].u_bank.list_read_q && !dut.g_bank[b].u_bank.fresh_left);
+      end
+    end
+  end
+
+endmodule
