@@ -420,4 +420,81 @@ module dtm_mc_refcount #(
   end : g_check
 `endif
 
+`ifndef SYNTHESIS
+  // ===========================================================================
+  // Copies left per packet
+  // ===========================================================================
+  // Counted from the completions taken at the inputs, apart from the count
+  // RAM, so a release must come with the last copy of its set and never
+  // before it.
+
+  logic taken_in[Ports];
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      taken_in[p] = mc_done_valid[p] && mc_done_ready[p];
+    end
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_copies_check
+    logic [CountW-1:0] copies_left    [ Rows];
+    logic [CountW-1:0] taken_same     [Ports];
+    logic              taken_here     [Ports];
+    logic              taken_over;
+    logic [  RowW-1:0] release_row;
+    logic [CountW-1:0] release_left;
+    logic              release_now;
+    logic [CountW-1:0] release_amount;
+
+    always_comb begin
+      taken_over = 1'b0;
+      for (int p = 0; p < Ports; p++) begin
+        taken_here[p] = taken_in[p] && mc_done[p].head.bank == BankW'(b);
+        taken_same[p] = '0;
+        for (int q = 0; q < Ports; q++) begin
+          if (taken_in[q] && mc_done[q].head == mc_done[p].head) begin
+            taken_same[p] = taken_same[p] + 1'b1;
+          end
+        end
+        if (taken_here[p] && taken_same[p] > copies_left[mc_done[p].head.row]) begin
+          taken_over = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int r = 0; r < Rows; r++) begin
+          copies_left[r] <= '0;
+        end
+      end else begin
+        for (int p = 0; p < Ports; p++) begin
+          if (taken_here[p]) begin
+            copies_left[mc_done[p].head.row] <= copies_left[mc_done[p].head.row] - taken_same[p];
+          end
+        end
+        if (g_bank[b].set) begin
+          copies_left[g_bank[b].set_row] <= g_bank[b].set_copies;
+        end
+      end
+    end
+
+    assign release_now    = g_bank[b].rel_push;
+    assign release_row    = g_bank[b].mod_row;
+    assign release_left   = copies_left[release_row];
+    assign release_amount = g_bank[b].mod_amount;
+
+    a_copies_expected :
+    assert property (@(posedge clk) disable iff (!rst_n) !taken_over)
+    else $error("bank %0d completion beyond the copies of its set", b);
+
+    a_release_at_last :
+    assert property (@(posedge clk) disable iff (!rst_n) release_now |-> release_left == '0)
+    else $error("bank %0d row %0d released with %0d copies left", b, release_row, release_left);
+
+    c_merged_release :
+    cover property (@(posedge clk) disable iff (!rst_n) release_now && release_amount > CountW'(1));
+  end : g_copies_check
+`endif
+
 endmodule
