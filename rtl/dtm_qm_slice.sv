@@ -574,4 +574,96 @@ module dtm_qm_slice #(
   end
 `endif
 
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Queue order model
+  // ---------------------------------------------------------------------------
+  // Every acknowledged copy is kept with its cycle in a model of its queue. A
+  // dequeued descriptor must be one of the copies of the oldest cycle of its
+  // queue, because copies of one cycle take lanes in rotating stream order.
+
+  localparam int unsigned HeadWaitBound = 16;
+
+  typedef struct {
+    desc_t       desc;
+    int unsigned cycle;
+  } order_entry_t;
+
+  order_entry_t              order_model [SliceQueues] [$];
+  int unsigned               order_cycle;
+  logic         [ClassW-1:0] order_deq_tc[          2];
+  logic         [       1:0] order_lost;
+  int unsigned               head_hidden [SliceQueues];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_cycle <= 0;
+      order_lost  <= '0;
+      for (int q = 0; q < SliceQueues; q++) begin
+        order_model[q].delete();
+        head_hidden[q] <= 0;
+      end
+    end else begin
+      order_cycle <= order_cycle + 1;
+
+      // Dequeues
+      order_lost  <= '0;
+      for (int k = 0; k < 2; k++) begin
+        if (deq_desc_valid[k]) begin
+          automatic logic [SliceQueueW-1:0] queue = {k[0], order_deq_tc[k]};
+          automatic int                     found = -1;
+          for (int i = 0; i < order_model[queue].size(); i++) begin
+            if (order_model[queue][i].cycle != order_model[queue][0].cycle) break;
+            if (found < 0 && order_model[queue][i].desc == deq_desc[k]) found = i;
+          end
+          if (found < 0) begin
+            order_lost[k] <= 1'b1;
+          end else begin
+            order_model[queue].delete(found);
+          end
+        end
+      end
+
+      // Acknowledged copies
+      for (int s = 0; s < Ports; s++) begin
+        for (int k = 0; k < 2; k++) begin
+          if (stream_ack[s][k]) begin
+            order_model[k*Classes+int'(stream_head[s].desc.tc)].push_back(
+                '{desc: stream_head[s].desc, cycle: order_cycle});
+          end
+        end
+      end
+
+      // Cycles a holding queue shows no head
+      for (int q = 0; q < SliceQueues; q++) begin
+        if (order_model[q].size() != 0 && !q_ready[q/Classes][q%Classes]) begin
+          head_hidden[q] <= head_hidden[q] + 1;
+        end else begin
+          head_hidden[q] <= 0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < 2; k++) begin
+      order_deq_tc[k] <= deq_tc[k];
+    end
+  end
+
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_lost == '0)
+  else $error("dequeued descriptor out of order, duplicated or never enqueued");
+
+  for (genvar q = 0; q < SliceQueues; q++) begin : g_head_checks
+    a_head_shown :
+    assert property (@(posedge clk) disable iff (!rst_n) head_hidden[q] <= HeadWaitBound)
+    else $error("queue %0d holds packets and shows no head for %0d cycles", q, head_hidden[q]);
+  end
+
+  c_same_queue_burst :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      stream_ack[0][0] && stream_ack[1][0] && stream_head[0].desc.tc == stream_head[1].desc.tc);
+`endif
+
 endmodule
