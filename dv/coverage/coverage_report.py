@@ -172,6 +172,14 @@ def main():
         if covers[key] == 0:
             missed.append(key)
 
+    planned = {tuple(line.split()[:2]) for line in Path(args.cover_points).read_text().splitlines()
+               if line.strip() and not line.strip().startswith("#")}
+    others = sorted(key for key in covers if key not in planned)
+    if others:
+        print("\nOther cover points, not in the verification plan")
+        for source, label in others:
+            print(f"  {source:30s} {label:32s} {covers[(source, label)]}")
+
     failed = False
     if line_figure < args.limit or branch_figure < args.limit:
         print(f"\nFAIL: line {line_figure:.2f}% and branch {branch_figure:.2f}%, "
