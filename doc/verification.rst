@@ -754,7 +754,175 @@ backlogged, and in the reduced build raises ``SLICE_DESC_LIMIT`` to 192 and
 ``PORT_DESC_LIMIT`` to 96 with ``DESC_RESERVE`` 0, because no class of that
 test is lossless.
 
-6 Results
+6 Formal proofs
+===============
+
+``make formal`` runs SymbiYosys on five units at small sizes. Each unit is
+placed in a harness in ``dv/formal/<unit>/`` that drives its inputs freely
+under the assumptions of Section 6.1, keeps its own record of what the unit
+was given and checks the properties of Section 6.2 as immediate assertions.
+The Yosys frontend reads neither SVA implications nor sequences, so the
+history a property needs is held in flops of the harness. The RTL is read with
+``SYNTHESIS`` defined, which leaves out the assertion blocks of the units.
+Every property is also a concurrent assertion in the assertion block of its
+unit, so the unit and top-level tests check it at the sizes of both builds.
+
+An unbounded proof uses the PDR engine of ABC. Where PDR did not close within
+the time limit, the property is checked by bounded model checking (ABC
+``bmc3``) to a stated depth in cycles from reset, and a cover run shows that
+the harness reaches the cases of interest within that depth. A failed,
+undecided or erroneous run, or one that exceeds 540 seconds, fails the target.
+
+6.1 Harnesses
+-------------
+
+The sizes and the assumptions on the inputs of each harness are given in the
+table below.
+
+================  ==========================================  ====================================================
+Unit              Size                                        Assumptions
+================  ==========================================  ====================================================
+Read scheduler    4 ports, 4 banks                            Port and walker requests held unchanged until
+                                                              granted, a walker request names its own bank
+Egress scheduler  Port 0 of a 2-port build, all 18 shapers    None
+Distributor       2 ports, 2 banks of 8 rows                  Write requests held until granted, a free names an
+                                                              allocated row
+Reference counts  3 ports, 1 bank of 2 rows, jobs holding     A set names a row without a live packet and carries
+                  only the packet ID                          2 or 3 copies. A completion names a live packet,
+                                                              never one more than its copies, and is held until
+                                                              taken. A packet is live from its set until its
+                                                              release job is taken
+Queue manager     One slice, 4 lanes of 2 descriptors,        Stream heads held until every copy is acknowledged,
+slice             descriptors holding class, a 1-bit length   acknowledged copies removed from the target mask in
+                  and a watch mark                            the next cycle. A port dequeues only a class with a
+                                                              head, at most every 2 cycles. Two packets (A and B)
+                                                              of one target each are marked, each once
+================  ==========================================  ====================================================
+
+The marks of the queue manager harness are free inputs, so any two packets of
+a queue can be the pair, and a proof covers every pair up to its depth.
+
+6.2 Properties
+--------------
+
+The properties are listed in the table below with the concurrent assertions
+that check them in simulation.
+
+================  =============================================================  ==========================
+Unit              Property                                                       Assertions
+================  =============================================================  ==========================
+Read scheduler    At most one read per bank per cycle, and ``bank_rd`` follows   ``a_one_per_bank``,
+                  the grants of the previous cycle                               ``a_bank_rd_follows``
+                  At most one grant per port, only to a valid request            ``a_one_per_port``,
+                                                                                 ``a_grant_valid``
+                  While no port request is urgent, request 0 of a port waits     ``a_first_wait``,
+                  at most ``P`` cycles and a walker request at most 16           ``a_walker_wait``
+Egress scheduler  A class paused at cycle ``t`` is not dequeued from ``t+2``     ``a_pause_bound``
+                  while the pause holds
+                  Dequeues at least 2 cycles apart, each of a class that had a   ``a_spacing``,
+                  head while the egress was ready                                ``a_deq_eligible``
+Distributor       No row is granted while it is allocated                        ``a_no_double_alloc``
+                  ``free_cells`` plus the allocated rows equals the buffer       ``a_conservation``
+                  In every bank, the free rows (fresh, listed, being read from   ``a_row_conservation``
+                  the list, prefetched) plus the row being written plus the
+                  allocated rows equal the rows of the bank
+                  Every grant matches the write of its bank, and ports granted   ``a_one_write_per_bank``
+                  together get distinct banks
+Reference counts  A release job names its own bank and a live packet all of      ``a_release_at_last``,
+                  whose copies have been taken, so every set is released once    ``a_decrement_armed``
+                  and after its last copy
+Queue manager     A dequeued descriptor is of the class dequeued                 ``a_queue_order``
+slice             A marked packet leaves its own queue once and after its        ``a_queue_order``
+                  acknowledgement. Packet B, acknowledged to A's queue in a
+                  later cycle, leaves after A
+================  =============================================================  ==========================
+
+Request 1 of a port has no bound. Its bank drops it whenever its port is
+granted request 0 on another bank in the same cycle, and PDR finds a trace in
+which request 1 waits more than 40 cycles at 4 ports. ``a_head_shown`` (a
+queue holding packets shows a head within 16 cycles) is checked in simulation
+only, because the bounded run cannot reach 16 cycles after an
+acknowledgement. ``a_copies_expected`` checks in simulation what the
+reference-count harness assumes, that no completion exceeds the copies of its
+set.
+
+6.3 Cover points of the proofs
+------------------------------
+
+The cover runs must reach every point in the table below within the depth of
+the proof.
+
+================  ==============================================================
+Unit              Cover point
+================  ==============================================================
+Distributor       The last free row of a bank granted in the cycle a row is
+                  freed, and a row read back from the free-row list
+Reference counts  A packet of 3 copies released, and a released row set again
+Queue manager     Packets A and B through one queue in order, and both
+slice             acknowledged to one queue in one cycle
+================  ==============================================================
+
+6.4 Results
+-----------
+
+The results of ``make formal``, run with 4 jobs on a shared machine, are given
+in the table below. Every run passed, and the target took 220 seconds. PDR was
+also run on the three bounded harnesses and had not closed any of them after
+600 seconds.
+
+================  ======================  =========  ========
+Unit              Proof                   Depth      Time (s)
+================  ======================  =========  ========
+Read scheduler    Unbounded (PDR)                    83
+Egress scheduler  Unbounded (PDR)                    77
+Distributor       Bounded (``bmc3``)      18         177
+                  Cover                   18         120
+Reference counts  Bounded (``bmc3``)      11         137
+                  Cover                   16         10
+Queue manager     Bounded (``bmc3``)      12         91
+slice             Cover                   16         79
+================  ======================  =========  ========
+
+7 Coverage
+==========
+
+``make coverage`` builds the six unit testbenches and the reduced-build
+top-level testbench with Verilator line and branch coverage and with cover
+properties (``--coverage-line --coverage-user``). It runs every entry of
+``dv/tests.list`` for those binaries, each writing its own data file, merges
+the files with ``verilator_coverage`` and checks the figures of the files
+under ``rtl/``. The testbench is not counted. Verilator counts a line at every
+statement block and a branch at every arm of an ``if``, ``case`` or ``?:``,
+and the figures are read from the merged data file. The full build is not
+run with coverage, because the reduced build contains the same RTL.
+
+Lines and branches inside ``ifndef SYNTHESIS`` blocks are excluded, because
+these blocks hold only assertions and the models they use. Any other
+exclusion must be listed with its reason in ``dv/coverage/exclusions.list``,
+which is empty. The run fails when any of the following holds:
+
+* line or branch coverage over all RTL is below 90%;
+* a test fails that is not listed in ``dv/known_failures.list``;
+* a run writes no data file;
+* a cover point of the table below is never hit.
+
+The cover points of the plan are listed in the table below. Other cover
+properties of the RTL are reported but do not fail the run.
+
+====================  ========================  ==============================================
+Unit                  Cover point               Event
+====================  ========================  ==============================================
+Distributor bank      ``c_last_row_swap``       The last free row is granted in the cycle a
+                                                row is freed
+Reference counts      ``c_merged_release``      A count reaches zero by one decrement of more
+                                                than one completion
+Queue manager slice   ``c_same_queue_burst``    Two streams acknowledged to one queue in one
+                                                cycle
+Read scheduler        ``c_walker_aged``         An aged walker request wins bank 0 over a port
+Egress scheduler      ``c_pause_late_choice``   A class dequeued one cycle into its pause
+====================  ========================  ==============================================
+
+8 Results
 =========
 
 The top-level tests were run once on the landed design with seed 1, eight

@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 11
+depth 12
 
 [engines]
 abc bmc3
