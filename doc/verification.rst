@@ -866,9 +866,9 @@ slice             acknowledged to one queue in one cycle
 -----------
 
 The results of ``make formal``, run with 4 jobs on a shared machine, are given
-in the table below. Every run passed, and the target took 220 seconds. PDR was
-also run on the three bounded harnesses and had not closed any of them after
-600 seconds.
+in the table below. Every run passed, and the target took 220 seconds. PDR
+was also run on the distributor and reference-count harnesses and had closed
+neither after 600 seconds. The queue manager harness was run bounded only.
 
 ================  ======================  =========  ========
 Unit              Proof                   Depth      Time (s)
