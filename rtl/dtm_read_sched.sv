@@ -377,8 +377,10 @@ module dtm_read_sched #(
     else $error("bank %0d walker request waited %0d cycles", b, walker_wait[b]);
   end
 
-  c_walker_aged :
-  cover property (@(posedge clk) disable iff (!rst_n) walk_old[0] && wk_gnt[0] && g_bank[0].any_port);
+  for (genvar b = 0; b < Banks; b++) begin : g_walker_cover
+    c_walker_aged :
+    cover property (@(posedge clk) disable iff (!rst_n) walk_old[b] && wk_gnt[b] && g_bank[b].any_port);
+  end
 `endif
 
 endmodule
