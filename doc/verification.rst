@@ -931,25 +931,24 @@ passed, and the other 4 are known failures (``perf_jumbo``, ``perf_mixed``,
 ``pfc_incast_jumbo`` and ``shaper_min``). Every cover point of the plan was
 hit. The figures per unit are given in the table below.
 
-============================  =============  ======  ==============  ======
-Unit                          Lines          %       Branches        %
-============================  =============  ======  ==============  ======
-Ingress                       254 of 254     100.0   303 of 304      99.7
-Replicator                    122 of 122     100.0   107 of 107      100.0
-Reference counts              61 of 61       100.0   72 of 72        100.0
-Admission                     426 of 427     99.8    491 of 493      99.6
-Distributor                   164 of 164     100.0   198 of 198      100.0
-Buffer                        124 of 124     100.0   62 of 62        100.0
-Link memory and free walker   124 of 124     100.0   148 of 148      100.0
-Queue manager                 219 of 219     100.0   254 of 254      100.0
-Egress scheduler              96 of 101      95.0    93 of 100       93.0
-Read scheduler                89 of 89       100.0   108 of 108      100.0
-Egress                        308 of 313     98.4    380 of 386      98.4
-Control                       715 of 731     97.8    254 of 263      96.6
-Shared wrappers               41 of 41       100.0   51 of 51        100.0
-All RTL                       2,743 of       99.0    2,521 of        99.0
-                              2,770                  2,546
-============================  =============  ======  ==============  ======
+============================  ================  ======  ================  ======
+Unit                          Lines             %       Branches          %
+============================  ================  ======  ================  ======
+Ingress                       254 of 254        100.0   303 of 304        99.7
+Replicator                    122 of 122        100.0   107 of 107        100.0
+Reference counts              61 of 61          100.0   72 of 72          100.0
+Admission                     426 of 427        99.8    491 of 493        99.6
+Distributor                   164 of 164        100.0   198 of 198        100.0
+Buffer                        124 of 124        100.0   62 of 62          100.0
+Link memory and free walker   124 of 124        100.0   148 of 148        100.0
+Queue manager                 219 of 219        100.0   254 of 254        100.0
+Egress scheduler              96 of 101         95.0    93 of 100         93.0
+Read scheduler                89 of 89          100.0   108 of 108        100.0
+Egress                        308 of 313        98.4    380 of 386        98.4
+Control                       715 of 731        97.8    254 of 263        96.6
+Shared wrappers               41 of 41          100.0   51 of 51          100.0
+All RTL                       2,743 of 2,770    99.0    2,521 of 2,546    99.0
+============================  ================  ======  ================  ======
 
 Three features are never exercised. The choice of a class below its minimum
 rate (Interface Specification Section 5.1) is never taken, because in
