@@ -894,7 +894,7 @@ the files with ``verilator_coverage`` and checks the figures of the files
 under ``rtl/``. The testbench is not counted. Verilator counts a line at every
 statement block and a branch at every arm of an ``if``, ``case`` or ``?:``,
 and the figures are read from the merged data file. The full build is not
-run with coverage, because the reduced build contains the same RTL.
+run with coverage, because the reduced build compiles the same source files.
 
 Lines and branches inside ``ifndef SYNTHESIS`` blocks are excluded, because
 these blocks hold only assertions and the models they use. Any other
@@ -956,6 +956,31 @@ rate (Interface Specification Section 5.1) is never taken, because in
 its minimum bucket stays negative. A write of an ``MC_GROUP`` entry with
 partial byte strobes, which merges the old bitmap, is never made. An
 ``EGR_START`` or ``PORT_CT_START`` of 0, counted as 1, is never set.
+
+7.2 Cost of coverage
+--------------------
+
+The coverage binaries give the same verdicts as the plain ones, so the unit
+and reduced-build entries of ``make test`` can run on them. The reduced-build
+testbench was built both ways on a shared machine under heavy load, and four
+tests were run on both binaries side by side. The times are given in the
+table below.
+
+==============================  ==========  ==========
+Measurement                     Plain       Coverage
+==============================  ==========  ==========
+Build, reduced-build testbench  1,401 s     1,476 s
+``uc_random``                   1.8 s       2.2 s
+``mc_groups``                   2.7 s       2.7 s
+``ct_mixed``                    12.1 s      14.0 s
+``perf_uniform_64``             79.3 s      87.5 s
+==============================  ==========  ==========
+
+The plain build ran with 2 compile jobs and the coverage build with 3, at a
+load average near 30 on 8 cores. An earlier coverage build with 2 jobs at a
+lighter load took 604 s. Coverage adds up to about a quarter to the run time
+of a test. The 48 reduced-build tests took 1,320 s with coverage, three at a
+time, and the 52 unit tests 540 s, two at a time.
 
 8 Results
 =========
