@@ -960,8 +960,9 @@ partial byte strobes, which merges the old bitmap, is never made. An
 7.2 Cost of coverage
 --------------------
 
-The coverage binaries give the same verdicts as the plain ones, so the unit
-and reduced-build entries of ``make test`` can run on them. The reduced-build
+The coverage binaries passed and failed the same tests as the results of
+Section 8, so the unit and reduced-build entries of ``make test`` can run on
+them. The reduced-build
 testbench was built both ways on a shared machine under heavy load, and four
 tests were run on both binaries side by side. The times are given in the
 table below.
@@ -980,7 +981,7 @@ The plain build ran with 2 compile jobs and the coverage build with 3, at a
 load average near 30 on 8 cores. An earlier coverage build with 2 jobs at a
 lighter load took 604 s. Coverage adds up to about a quarter to the run time
 of a test. The 48 reduced-build tests took 1,320 s with coverage, three at a
-time, and the 52 unit tests 540 s, two at a time.
+time, and the 44 tests of five unit testbenches 534 s, two at a time.
 
 8 Results
 =========
