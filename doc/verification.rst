@@ -817,8 +817,8 @@ Read scheduler    At most one read per bank per cycle, and ``bank_rd`` follows  
                                                                                  ``a_grant_valid``
                   While no port request is urgent, request 0 of a port waits     ``a_first_wait``,
                   at most ``P`` cycles and a walker request at most 16           ``a_walker_wait``
-Egress scheduler  A class paused at cycle ``t`` is not dequeued from ``t+2``     ``a_pause_bound``
-                  while the pause holds
+Egress scheduler  A class whose ``pause`` is high in cycle ``t`` is not           ``a_pause_bound``
+                  dequeued in cycle ``t+2``
                   Dequeues at least 2 cycles apart, each of a class that had a   ``a_spacing``,
                   head while the egress was ready                                ``a_deq_eligible``
 Distributor       No row is granted while it is allocated                        ``a_no_double_alloc``
