@@ -17,6 +17,20 @@ module dtm_ram_1r1w #(
 );
 
   // ---------------------------------------------------------------------------
+  // Macro selection
+  // ---------------------------------------------------------------------------
+  // DTM_RAM_MACROS is defined only for place and route, where the flow refuses
+  // an array of more than 4,096 bits. Such RAMs are built from register-file
+  // macros there, and every other build keeps the behavioral array.
+
+`ifdef DTM_RAM_MACROS
+  localparam int unsigned MaxArrayBits = 4096;
+  localparam bit UseMacros = (DEPTH * WIDTH > MaxArrayBits);
+`else
+  localparam bit UseMacros = 1'b0;
+`endif
+
+  // ---------------------------------------------------------------------------
   // Behavioral array
   // ---------------------------------------------------------------------------
   // No reset and no initial contents. Simulation starts the array from random
@@ -25,16 +39,31 @@ module dtm_ram_1r1w #(
 
   logic [WIDTH-1:0] mem[DEPTH];
 
-  always_ff @(posedge clk) begin
-    if (wr_en) begin
-      mem[wr_addr] <= wr_data;
+  if (!UseMacros) begin : g_array
+    always_ff @(posedge clk) begin
+      if (wr_en) begin
+        mem[wr_addr] <= wr_data;
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (rd_en) begin
-      rd_data <= mem[rd_addr];
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_data <= mem[rd_addr];
+      end
     end
+  end else begin : g_macros
+    dtm_ram_tiles #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_tiles (
+        .clk    (clk),
+        .wr_en  (wr_en),
+        .wr_addr(wr_addr),
+        .wr_data(wr_data),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(rd_data)
+    );
   end
 
   // ---------------------------------------------------------------------------
