@@ -105,3 +105,82 @@ synth:
 	  $(YOSYS) -q -l $(BUILD)/syn/synth.log -c syn/synth.tcl
 	SYN_BUILD=$(BUILD)/syn SYN_TOP=dtm_top $(STA) -no_init -exit syn/sta.tcl
 	syn/summary.sh $(BUILD)/syn
+
+# -----------------------------------------------------------------------------
+# Place and route: reduced-build units on ASAP7, one flow at a time
+# -----------------------------------------------------------------------------
+
+PNR_UNITS   ?= buffer_bank read_sched
+PNR_CORES   ?= 3
+PNR_WORK    := $(CURDIR)/$(BUILD)/pnr
+PNR_FLOW     = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+               WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
+PNR_MODELS  := $(wildcard syn/pnr/models/*.v)
+PNR_BLOCKS  := syn/pnr/dtm_pnr_pkg.sv $(filter-out %_pkg.sv,$(wildcard syn/pnr/dtm_pnr_*.sv))
+IVERILOG    ?= iverilog
+VVP         ?= vvp
+ASAP7_CELLS ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+.PHONY: pnr pnr-lint gate
+
+pnr-lint:
+	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt syn/pnr/lint_waivers.vlt \
+	  +define+DTM_RAM_MACROS -f rtl/dtm_reduced.f rtl/dtm_ram_tiles.sv $(PNR_MODELS) \
+	  --top-module dtm_top_reduced
+	for block in $(basename $(notdir $(filter-out %_pkg.sv,$(PNR_BLOCKS)))); do \
+	  $(SLANG) -f rtl/dtm_full.f $(PNR_BLOCKS) --top $$block -q || exit 1; \
+	done
+
+# Each unit runs through the whole flow, then its routed nets and slack at
+# both corners are read back and checked. A failing unit does not stop the
+# others, but fails the target.
+pnr: pnr-lint
+	status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(PNR_FLOW) PNR_UNIT=$$unit finish && \
+	  $(PNR_FLOW) PNR_UNIT=$$unit run RUN_SCRIPT=$(CURDIR)/syn/pnr/signoff.tcl \
+	    RUN_LOG_NAME_STEM=dtm_signoff; \
+	  syn/pnr/check.sh $(PNR_WORK) dtm_$$unit || status=1; \
+	done; \
+	$(MAKE) gate || status=1; \
+	exit $$status
+
+# -----------------------------------------------------------------------------
+# Gate level: synthesized unit netlists from X through reset, and against RTL
+# -----------------------------------------------------------------------------
+
+GATE_UNITS   ?= $(patsubst dv/gate/tb_gate_reset_%.v,%,$(wildcard dv/gate/tb_gate_reset_*.v))
+GATE_SEED    ?= 1
+GATE_NETLIST  = $(PNR_WORK)/results/asap7/dtm_$(1)/base/1_2_yosys.v
+
+# Icarus runs the PDK's own cell models, which start every flop at X
+gate-reset-%:
+	mkdir -p $(BUILD)/gate
+	test -f $(call GATE_NETLIST,$*)
+	$(IVERILOG) -g2012 -o $(BUILD)/gate/reset_$*.vvp -s tb_gate_reset_$* \
+	  dv/gate/tb_gate_reset_$*.v $(call GATE_NETLIST,$*) $(ASAP7_CELLS)/*RVT*.v \
+	  $(ASAP7_CELLS)/empty.v $(PNR_MODELS) 2> $(BUILD)/gate/reset_$*.compile.log
+	$(VVP) -n $(BUILD)/gate/reset_$*.vvp | tee $(BUILD)/gate/reset_$*.log
+	grep -q "^TEST gate_reset_$* PASS" $(BUILD)/gate/reset_$*.log
+
+# Verilator runs the netlist beside the unit's RTL on random traffic
+gate-compare-%:
+	mkdir -p $(BUILD)/gate/compare_$*
+	test -f $(call GATE_NETLIST,$*)
+	GATE_MODELS="$(PNR_MODELS)" GATE_NETLIST=$(call GATE_NETLIST,$*) GATE_TOP=dtm_$* \
+	  GATE_UNIT=$* GATE_OUT=$(BUILD)/gate/compare_$*/netlist.v TMPDIR=/tmp \
+	  $(YOSYS) -q -l $(BUILD)/gate/compare_$*/netlist.log -c syn/pnr/gate_netlist.tcl
+	$(VERILATOR) $(SIM_FLAGS) -f rtl/dtm_full.f $(BUILD)/gate/compare_$*/netlist.v \
+	  $(PNR_MODELS) dv/gate/tb_gate_$*.sv --top-module tb_gate_$* \
+	  -Mdir $(BUILD)/gate/compare_$* -o Vtb
+	$(BUILD)/gate/compare_$*/Vtb +seed=$(GATE_SEED) +verilator+rand+reset+2 \
+	  | tee $(BUILD)/gate/compare_$*.log
+	grep -q "^TEST gate_$* PASS" $(BUILD)/gate/compare_$*.log
+
+gate:
+	status=0; \
+	for unit in $(GATE_UNITS); do \
+	  $(MAKE) gate-reset-$$unit || status=1; \
+	  if [ -f dv/gate/tb_gate_$$unit.sv ]; then $(MAKE) gate-compare-$$unit || status=1; fi; \
+	done; \
+	exit $$status

@@ -1,0 +1,77 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for the reduced build on ASAP7
+# =============================================================================
+
+PNR_DIR  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+PNR_REPO := $(abspath $(PNR_DIR)/../..)
+
+# -----------------------------------------------------------------------------
+# Design and unit selection
+# -----------------------------------------------------------------------------
+# PNR_UNIT names one unit of the reduced build, placed and routed as its own
+# block with the reduced configuration. The whole reduced build is far above
+# the cell count one flow run can take on this machine.
+
+PNR_UNIT ?= buffer_bank
+
+export PLATFORM          = asap7
+export DESIGN_NICKNAME   = dtm_$(PNR_UNIT)
+
+ifeq ($(PNR_UNIT),buffer_bank)
+export DESIGN_NAME         = dtm_buffer_bank
+export VERILOG_TOP_PARAMS  = Rows 256 PortW 2
+export CORE_UTILIZATION    = 25
+export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_place.tcl
+else
+export DESIGN_NAME        = dtm_pnr_$(PNR_UNIT)
+endif
+
+export VERILOG_FILES        = $(PNR_REPO)/rtl/dtm_pkg.sv \
+                              $(filter-out %/dtm_pkg.sv %/dtm_top_reduced.sv, \
+                                $(sort $(wildcard $(PNR_REPO)/rtl/dtm_*.sv))) \
+                              $(wildcard $(PNR_DIR)/dtm_pnr_pkg.sv) \
+                              $(wildcard $(PNR_DIR)/dtm_pnr_$(PNR_UNIT).sv)
+export VERILOG_INCLUDE_DIRS = $(PNR_REPO)/rtl
+export VERILOG_DEFINES      = -D DTM_RAM_MACROS
+export SDC_FILE             = $(PNR_DIR)/constraint.sdc
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     :=
+
+# -----------------------------------------------------------------------------
+# Register-file macros
+# -----------------------------------------------------------------------------
+
+PNR_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.60
+
+# Reset timing is released after detailed placement, once the reset net has
+# been buffered.
+export PRE_CTS_TCL = $(PNR_DIR)/reset_timing.tcl

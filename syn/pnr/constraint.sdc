@@ -1,0 +1,40 @@
+# =============================================================================
+# constraint.sdc : 533 MHz clock and port budgets for every unit
+# =============================================================================
+
+set clock_period 1876
+
+set input_max  [expr {0.40 * $clock_period}]
+set input_min  50
+set output_max [expr {0.40 * $clock_period}]
+set output_min 0
+
+# -----------------------------------------------------------------------------
+# Clock
+# -----------------------------------------------------------------------------
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# -----------------------------------------------------------------------------
+# Port budgets
+# -----------------------------------------------------------------------------
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay -max $input_max -clock clk $data_inputs
+set_input_delay -min $input_min -clock clk $data_inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# -----------------------------------------------------------------------------
+# Exceptions
+# -----------------------------------------------------------------------------
+# The asynchronous reset reaches every flop on one unbuffered net until the
+# placer's repair step builds its tree, so its recovery and removal checks are
+# meaningless before placement. They are released again before clock tree
+# synthesis, and only data pins are timed until then.
+
+set_false_path -from [get_ports rst_n]

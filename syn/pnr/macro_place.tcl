@@ -1,0 +1,69 @@
+# =============================================================================
+# macro_place.tcl : register-file macros in columns on the left
+# =============================================================================
+
+set block [ord::get_db_block]
+set core [$block getCoreArea]
+set dbu [$block getDbUnitsPerMicron]
+
+lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
+set channel [expr { round(8.0 * $dbu) }]
+set halo_x [expr { round($halo_x * $dbu) }]
+set halo_y [expr { round($halo_y * $dbu) }]
+
+set rows [$block getRows]
+set row_height [[[lindex $rows 0] getSite] getHeight]
+set site_width [[[lindex $rows 0] getSite] getWidth]
+
+# -----------------------------------------------------------------------------
+# Column placement
+# -----------------------------------------------------------------------------
+# The macro pins sit on the left edge, so every macro is mirrored to face the
+# standard cells on its right. Each column leaves a routing channel for the
+# pins of the column before it.
+
+set macros {}
+foreach inst [$block getInsts] {
+  if { [[$inst getMaster] getType] == "BLOCK" } {
+    lappend macros [list [$inst getName] $inst]
+  }
+}
+set macros [lsort -dictionary -index 0 $macros]
+
+proc snap { value grid } {
+  return [expr { (($value + $grid - 1) / $grid) * $grid }]
+}
+
+set x [snap [expr { [$core xMin] + $halo_x }] $site_width]
+set y [snap [expr { [$core yMin] + $halo_y }] $row_height]
+set column_width 0
+
+foreach entry $macros {
+  set inst [lindex $entry 1]
+  set width [[$inst getMaster] getWidth]
+  set height [[$inst getMaster] getHeight]
+
+  if { $y + $height + $halo_y > [$core yMax] } {
+    set x [snap [expr { $x + $column_width + 2 * $halo_x + $channel }] $site_width]
+    set y [snap [expr { [$core yMin] + $halo_y }] $row_height]
+    set column_width 0
+  }
+  if { $x + $width + $halo_x > [$core xMax] } {
+    error "macro_place: [llength $macros] macros do not fit the core"
+  }
+
+  $inst setOrient MY
+  $inst setLocation $x $y
+  $inst setPlacementStatus FIRM
+
+  set y [snap [expr { $y + $height + 2 * $halo_y }] $row_height]
+  set column_width [expr { max($column_width, $width) }]
+}
+
+puts "macro_place: [llength $macros] macros placed in columns"
+
+# The flow calls the hierarchical macro placer after this script. Every macro
+# is already placed and fixed, so the call is replaced to keep the columns.
+proc rtl_macro_placer { args } {
+  puts "macro_place: macros fixed by the floorplan script, placer not run"
+}
