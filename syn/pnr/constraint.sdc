@@ -4,7 +4,11 @@
 
 set clock_period 1876
 
-set input_max  [expr {0.40 * $clock_period}]
+# The inputs of the units placed here come from flops of the neighbouring unit
+# (read requests are registered at the egress and the walker, bank writes and
+# reads at the buffer crossbars), so they get a quarter of the cycle. Outputs
+# may feed logic before the next flop and get more.
+set input_max  [expr {0.25 * $clock_period}]
 set input_min  50
 set output_max [expr {0.40 * $clock_period}]
 set output_min 0
