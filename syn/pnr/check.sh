@@ -46,9 +46,9 @@ utilization=$(field "$logs/6_report.log" "^Design area" 5)
 
 if ls "$logs"/*.log >/dev/null 2>&1; then
   seconds=$(grep -h "^Elapsed time:" "$logs"/*.log |
-    awk '{ split($3, part, "[:.]"); n = length(part);
-           total += part[n-1] + 60 * part[n-2] + (n > 3 ? 3600 * part[n-3] : 0) }
-         END { print total + 0 }')
+    awk '{ time = $3; sub(/\[.*/, "", time); count = split(time, part, ":");
+           total += part[count] + 60 * part[count - 1] + (count > 2 ? 3600 * part[count - 2] : 0) }
+         END { printf "%d\n", total }')
 else
   fail "no logs in $logs"
   seconds=0

@@ -41,11 +41,11 @@ close $out
 # Worst slack
 # -----------------------------------------------------------------------------
 
+set out [open $report a]
 foreach corner $::env(CORNERS) {
   foreach {check path_delay} {setup max hold min} {
-    set out [open $report a]
-    puts -nonewline $out "$check $corner "
-    close $out
-    report_worst_slack -$path_delay -corner $corner -digits 1 >> $report
+    set slack [sta::worst_slack -$path_delay -corner $corner]
+    puts $out [format "%s %s worst slack %.1f" $check $corner $slack]
   }
 }
+close $out
