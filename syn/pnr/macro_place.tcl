@@ -6,10 +6,11 @@ set block [ord::get_db_block]
 set core [$block getCoreArea]
 set dbu [$block getDbUnitsPerMicron]
 
-lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
+# The flow reads halo_x and halo_y after this script, so other names are used
+lassign $::env(MACRO_PLACE_HALO) halo_width halo_height
 set channel [expr { round(8.0 * $dbu) }]
-set halo_x [expr { round($halo_x * $dbu) }]
-set halo_y [expr { round($halo_y * $dbu) }]
+set halo_x_dbu [expr { round($halo_width * $dbu) }]
+set halo_y_dbu [expr { round($halo_height * $dbu) }]
 
 set rows [$block getRows]
 set row_height [[[lindex $rows 0] getSite] getHeight]
@@ -34,8 +35,8 @@ proc snap { value grid } {
   return [expr { (($value + $grid - 1) / $grid) * $grid }]
 }
 
-set x [snap [expr { [$core xMin] + $halo_x }] $site_width]
-set y [snap [expr { [$core yMin] + $halo_y }] $row_height]
+set x [snap [expr { [$core xMin] + $halo_x_dbu }] $site_width]
+set y [snap [expr { [$core yMin] + $halo_y_dbu }] $row_height]
 set column_width 0
 
 foreach entry $macros {
@@ -43,12 +44,12 @@ foreach entry $macros {
   set width [[$inst getMaster] getWidth]
   set height [[$inst getMaster] getHeight]
 
-  if { $y + $height + $halo_y > [$core yMax] } {
-    set x [snap [expr { $x + $column_width + 2 * $halo_x + $channel }] $site_width]
-    set y [snap [expr { [$core yMin] + $halo_y }] $row_height]
+  if { $y + $height + $halo_y_dbu > [$core yMax] } {
+    set x [snap [expr { $x + $column_width + 2 * $halo_x_dbu + $channel }] $site_width]
+    set y [snap [expr { [$core yMin] + $halo_y_dbu }] $row_height]
     set column_width 0
   }
-  if { $x + $width + $halo_x > [$core xMax] } {
+  if { $x + $width + $halo_x_dbu > [$core xMax] } {
     error "macro_place: [llength $macros] macros do not fit the core"
   }
 
@@ -56,7 +57,7 @@ foreach entry $macros {
   $inst setLocation $x $y
   $inst setPlacementStatus FIRM
 
-  set y [snap [expr { $y + $height + 2 * $halo_y }] $row_height]
+  set y [snap [expr { $y + $height + 2 * $halo_y_dbu }] $row_height]
   set column_width [expr { max($column_width, $width) }]
 }
 
