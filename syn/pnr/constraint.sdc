@@ -22,13 +22,19 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # -----------------------------------------------------------------------------
 # Port budgets
 # -----------------------------------------------------------------------------
+# Port delays are measured from the clock at one flop of the unit. The flops of
+# the neighbouring units hang off the same clock tree, so after clock tree
+# synthesis their launch and capture move with its insertion delay. Delays
+# taken from the clock port would leave every input a hold violation the size
+# of that delay.
 
 set data_inputs [all_inputs -no_clocks]
+set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay -max $input_max -clock clk -reference_pin $reference $data_inputs
+set_input_delay -min $input_min -clock clk -reference_pin $reference $data_inputs
+set_output_delay -max $output_max -clock clk -reference_pin $reference [all_outputs]
+set_output_delay -min $output_min -clock clk -reference_pin $reference [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
