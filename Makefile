@@ -89,19 +89,57 @@ mutants:
 	dv/mutants/run.sh
 
 # -----------------------------------------------------------------------------
-# Synthesis: full build on ASAP7, timed at the slow corner
+# Synthesis: every unit of the full build on its own, timed at the slow corner
 # -----------------------------------------------------------------------------
 
+SYN       := $(BUILD)/syn
+SYN_JOBS  ?= 3
+SYN_UNITS := $(shell awk '!/^\#/ && NF { print $$1 }' syn/units.txt)
 SYN_CELLS := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
              SIMPLE_RVT_SS_nldm_211120
 
+.PHONY: synth syn-units
 synth:
-	mkdir -p $(BUILD)/syn/lib
+	$(MAKE) -j$(SYN_JOBS) syn-units
+	syn/summary.py $(SYN) syn/units.txt | tee $(SYN)/summary.txt
+
+syn-units: $(foreach unit,$(SYN_UNITS),$(SYN)/$(unit)/timing.rpt)
+
+$(SYN)/lib/.done:
+	mkdir -p $(SYN)/lib
 	for cells in $(SYN_CELLS); do \
-	  gunzip -c $(ASAP7_LIB)/asap7sc7p5t_$$cells.lib.gz > $(BUILD)/syn/lib/asap7sc7p5t_$$cells.lib; \
+	  gunzip -c $(ASAP7_LIB)/asap7sc7p5t_$$cells.lib.gz > $(SYN)/lib/asap7sc7p5t_$$cells.lib; \
 	done
-	cp $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(BUILD)/syn/lib/
-	SYN_BUILD=$(BUILD)/syn SYN_FILES=rtl/dtm_full.f SYN_TOP=dtm_top TMPDIR=/tmp \
-	  $(YOSYS) -q -l $(BUILD)/syn/synth.log -c syn/synth.tcl
-	SYN_BUILD=$(BUILD)/syn SYN_TOP=dtm_top $(STA) -no_init -exit syn/sta.tcl
-	syn/summary.sh $(BUILD)/syn
+	cp $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(SYN)/lib/
+	touch $@
+
+# The whole build is elaborated once, and every unit job takes its own part
+$(SYN)/design.il: $(RTL_SRC)
+	mkdir -p $(SYN)
+	TMPDIR=/tmp $(YOSYS) -q -l $(SYN)/elaborate.log -p \
+	  "read_slang --best-effort-hierarchy --unroll-limit=100000 -DSYNTHESIS \
+	   -f rtl/dtm_full.f --top dtm_top; write_rtlil $(SYN)/design.il; \
+	   select dtm_top; write_json -selected $(SYN)/top.json"
+
+# Every job has its own temporary folder, because ABC's shared library cache
+# in /tmp can be left broken by another run
+$(SYN)/%/netlist.v: $(SYN)/design.il $(SYN)/lib/.done syn/synth_unit.tcl syn/macro_lib.tcl
+	mkdir -p $(SYN)/$*
+	tmp=$$(mktemp -d /tmp/dtmsyn.XXXXXX) && \
+	instance=$$(awk '$$1 == "$*" { print $$2 }' syn/units.txt) && \
+	leaf=$${instance##*.} && \
+	SYN_BUILD=$(SYN)/$* SYN_LIB=$(SYN)/lib SYN_DESIGN=$(SYN)/design.il \
+	SYN_UNIT=dtm_$* SYN_MODULE="dtm_$${leaf#u_}\$$dtm_top.$$instance" TMPDIR=$$tmp \
+	  /usr/bin/time -f "%e s %M KB" -o $(SYN)/$*/usage.txt \
+	  $(YOSYS) -q -l $(SYN)/$*/synth.log -c syn/synth_unit.tcl; \
+	status=$$?; rm -rf $$tmp; exit $$status
+	syn/registered_outputs.py $(SYN)/$*/flat.json > $(SYN)/$*/outputs.txt
+	rm $(SYN)/$*/flat.json
+
+$(SYN)/delays.done: $(foreach unit,$(SYN_UNITS),$(SYN)/$(unit)/netlist.v) syn/port_delays.py
+	syn/port_delays.py $(SYN) syn/units.txt
+	touch $@
+
+$(SYN)/%/timing.rpt: $(SYN)/delays.done syn/sta_unit.tcl
+	SYN_BUILD=$(SYN)/$* SYN_LIB=$(SYN)/lib SYN_UNIT=dtm_$* \
+	  $(STA) -no_init -exit syn/sta_unit.tcl > $(SYN)/$*/sta.log 2>&1

@@ -1,0 +1,43 @@
+# =============================================================================
+# sta_unit.tcl : slow-corner timing of one synthesized unit
+# =============================================================================
+
+set build  $::env(SYN_BUILD)
+set unit   $::env(SYN_UNIT)
+set period 1876
+
+foreach lib [lsort [glob $::env(SYN_LIB)/*.lib]] {
+  read_liberty $lib
+}
+read_liberty $build/macros.lib
+read_verilog $build/netlist.v
+link_design $unit
+
+create_clock -name clk -period $period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+set_false_path -from [get_ports rst_n]
+set_load 2 [all_outputs]
+
+# -----------------------------------------------------------------------------
+# Port delays and reports
+# -----------------------------------------------------------------------------
+
+source $build/delays.sdc
+
+set file [open $build/timing.rpt w]
+puts $file "wns [format %.1f [sta::worst_slack -max]]"
+puts $file "tns [format %.1f [sta::total_negative_slack -max]]"
+puts $file "violations [sta::endpoint_violation_count max]"
+set worst [find_timing_paths -path_delay max]
+if {[llength $worst] == 0} {
+  puts $file "startpoint none"
+  puts $file "endpoint none"
+} else {
+  set path_end [lindex $worst 0]
+  puts $file "startpoint [get_full_name [get_property $path_end startpoint]]"
+  puts $file "endpoint [get_full_name [get_property $path_end endpoint]]"
+}
+close $file
+
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+  -fields {fanout} -digits 1 > $build/paths.rpt
