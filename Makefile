@@ -103,7 +103,7 @@ synth:
 	$(MAKE) -j$(SYN_JOBS) syn-units
 	syn/summary.py $(SYN) syn/units.txt | tee $(SYN)/summary.txt
 
-syn-units: $(foreach unit,$(SYN_UNITS),$(SYN)/$(unit)/timing.rpt)
+syn-units: $(SYN)/timing.done
 
 $(SYN)/lib/.done:
 	mkdir -p $(SYN)/lib
@@ -136,10 +136,7 @@ $(SYN)/%/netlist.v: $(SYN)/design.il $(SYN)/lib/.done syn/synth_unit.tcl syn/mac
 	syn/registered_outputs.py $(SYN)/$*/flat.json > $(SYN)/$*/outputs.txt
 	rm $(SYN)/$*/flat.json
 
-$(SYN)/delays.done: $(foreach unit,$(SYN_UNITS),$(SYN)/$(unit)/netlist.v) syn/port_delays.py
-	syn/port_delays.py $(SYN) syn/units.txt
+$(SYN)/timing.done: $(foreach unit,$(SYN_UNITS),$(SYN)/$(unit)/netlist.v) \
+                    syn/port_delays.py syn/sta_unit.tcl syn/time_units.sh
+	syn/time_units.sh $(SYN) syn/units.txt $(SYN_JOBS)
 	touch $@
-
-$(SYN)/%/timing.rpt: $(SYN)/delays.done syn/sta_unit.tcl
-	SYN_BUILD=$(SYN)/$* SYN_LIB=$(SYN)/lib SYN_UNIT=dtm_$* \
-	  $(STA) -no_init -exit syn/sta_unit.tcl > $(SYN)/$*/sta.log 2>&1

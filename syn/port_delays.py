@@ -4,21 +4,25 @@
 # =============================================================================
 """Write delays.sdc for every unit of syn/units.txt.
 
-An input driven only by registered outputs of other units, by a chip input
-or by a constant starts at REGISTERED_PS. An input driven by any unregistered
-output starts at HALF_PS, and every output must arrive HALF_PS before the
-edge, so a path through two units fits the cycle.
+An input starts at the latest arrival, measured at the previous timing pass,
+of the unit outputs that drive it, plus WIRE_PS. Chip inputs start at
+CHIP_INPUT_PS and constants at zero. A chip output must arrive CHIP_OUTPUT_PS
+before the edge. An output to another unit has no delay of its own, because
+its path is timed to the flop in the receiver.
+
+The script exits with 0 when the delays are new or changed and writes
+settled when they match the previous pass to within SETTLE_PS.
 """
 
 import json
 import re
 import sys
-from collections import defaultdict
 from pathlib import Path
 
-PERIOD_PS = 1876
-HALF_PS = PERIOD_PS // 2
-REGISTERED_PS = 150
+WIRE_PS = 50
+CHIP_INPUT_PS = 150
+CHIP_OUTPUT_PS = 938
+SETTLE_PS = 1.0
 NO_DELAY_PORTS = {"clk", "rst_n"}
 
 
@@ -32,17 +36,31 @@ def read_units(path):
     return units
 
 
-def read_outputs(path):
-    """Kind of every output bit, by port name and bit index."""
-    kinds = {}
-    for line in Path(path).read_text().splitlines():
+def read_arrivals(path):
+    """Arrival of every output bit, by port name and bit index."""
+    arrivals = {}
+    if not path.is_file():
+        return None
+    for line in path.read_text().splitlines():
         fields = line.split()
-        if len(fields) != 2:
+        match = re.fullmatch(r"(.+?)(?:\[(\d+)\])?", fields[0]) if fields else None
+        if len(fields) != 2 or not match:
             raise SystemExit(f"{path}: unparsed line: {line}")
-        match = re.fullmatch(r"(.+?)(?:\[(\d+)\])?", fields[0])
-        port, index = match.group(1), int(match.group(2) or 0)
-        kinds[(port, index)] = fields[1]
-    return kinds
+        arrivals[(match.group(1), int(match.group(2) or 0))] = float(fields[1])
+    return arrivals
+
+
+def read_delays(path):
+    delays = {}
+    if not path.is_file():
+        return delays
+    for line in path.read_text().splitlines():
+        match = re.fullmatch(r"set_(input|output)_delay (\S+) -clock clk "
+                             r"\[get_ports \{(.+)\}\]", line)
+        if not match:
+            raise SystemExit(f"{path}: unparsed line: {line}")
+        delays[(match.group(1), match.group(3))] = float(match.group(2))
+    return delays
 
 
 def main():
@@ -50,23 +68,25 @@ def main():
     units = read_units(sys.argv[2])
     top = json.loads((build / "top.json").read_text())["modules"]["dtm_top"]
 
-    # Unit type of every instance, named by its module prefix
     unit_of_type = {}
     for name, instance, _ in units:
         leaf = instance.split(".")[-1]
         unit_of_type["dtm_" + leaf[2:]] = name
-    kinds = {
-        name: read_outputs(build / name / "outputs.txt") for name, _, _ in units
-    }
+    arrivals = {name: read_arrivals(build / name / "arrivals.txt")
+                for name, _, _ in units}
 
-    # Driver of every top-level bit
+    # Driver of every top-level bit, through the wires of dtm_top
     driver = {}
     buffers = {}
+    chip_outputs = set()
     for port in top["ports"].values():
+        bits = port["bits"]
         if port["direction"] == "input":
-            for bit in port["bits"]:
+            for bit in bits:
                 driver[bit] = ("chip", None, None)
-    for cell_name, cell in top["cells"].items():
+        else:
+            chip_outputs.update(bits)
+    for cell in top["cells"].values():
         kind = cell["type"].split("$dtm_top")[0]
         for pin, bits in cell["connections"].items():
             if cell["port_directions"][pin] != "output":
@@ -76,55 +96,71 @@ def main():
                     buffers[bit] = cell["connections"]["A"][index]
                 else:
                     driver[bit] = (kind, pin, index)
+    readers = {}
+    for cell in top["cells"].values():
+        if cell["type"] == "$buf":
+            for index, bit in enumerate(cell["connections"]["A"]):
+                readers.setdefault(bit, []).append(cell["connections"]["Y"][index])
 
-    def source_kind(bit):
+    def arrival(bit):
         while bit in buffers:
             bit = buffers[bit]
         if isinstance(bit, str):
-            return "constant"
+            return 0.0
         if bit not in driver:
             raise SystemExit(f"undriven top-level bit {bit}")
         kind, pin, index = driver[bit]
         if kind == "chip":
-            return "registered"
+            return CHIP_INPUT_PS
         if kind == "dtm_reset_sync":
-            return "registered"
+            return CHIP_INPUT_PS
         if kind not in unit_of_type:
             raise SystemExit(f"no unit for driver {kind}")
-        found = kinds[unit_of_type[kind]].get((pin, index))
-        if found is None:
-            raise SystemExit(f"no timing kind for {kind}.{pin}[{index}]")
-        return found
+        table = arrivals[unit_of_type[kind]]
+        if table is None:
+            return WIRE_PS
+        if (pin, index) not in table:
+            raise SystemExit(f"no arrival for {kind}.{pin}[{index}]")
+        return table[(pin, index)] + WIRE_PS
 
+    def reaches_chip(bit):
+        pending = [bit]
+        while pending:
+            bit = pending.pop()
+            if bit in chip_outputs:
+                return True
+            pending.extend(readers.get(bit, []))
+        return False
+
+    settled = True
     for name, instance, _ in units:
         cell = top["cells"][instance]
         lines = []
         for pin, bits in sorted(cell["connections"].items()):
-            direction = cell["port_directions"][pin]
             if pin in NO_DELAY_PORTS:
                 continue
-            if direction == "output":
-                target = f"[get_ports {{{pin}}}]" if len(bits) == 1 else \
-                    f"[get_ports {{{pin}[*]}}]"
-                lines.append(f"set_output_delay {HALF_PS} -clock clk {target}")
-                continue
-            delays = defaultdict(list)
             for index, bit in enumerate(bits):
-                late = source_kind(bit) == "logic"
-                delays[HALF_PS if late else REGISTERED_PS].append(index)
-            for delay, indices in sorted(delays.items()):
-                if len(bits) == 1:
-                    targets = [f"{{{pin}}}"]
-                elif len(indices) == len(bits):
-                    targets = [f"{{{pin}[*]}}"]
-                else:
-                    targets = [f"{{{pin}[{index}]}}" for index in indices]
-                for start in range(0, len(targets), 16):
-                    group = " ".join(targets[start:start + 16])
-                    lines.append(
-                        f"set_input_delay {delay} -clock clk [get_ports {{{group}}}]"
-                    )
-        (build / name / "delays.sdc").write_text("\n".join(lines) + "\n")
+                target = pin if len(bits) == 1 else f"{pin}[{index}]"
+                if cell["port_directions"][pin] == "output":
+                    if reaches_chip(bit):
+                        lines.append(f"set_output_delay {CHIP_OUTPUT_PS} -clock clk "
+                                     f"[get_ports {{{target}}}]")
+                    continue
+                lines.append(f"set_input_delay {arrival(bit):.1f} -clock clk "
+                             f"[get_ports {{{target}}}]")
+        path = build / name / "delays.sdc"
+        before = read_delays(path)
+        text = "\n".join(lines) + "\n"
+        path.write_text(text)
+        after = read_delays(path)
+        if before.keys() != after.keys() or any(
+                abs(before[key] - after[key]) > SETTLE_PS for key in after):
+            settled = False
+    marker = build / "settled"
+    if settled:
+        marker.write_text("port delays settled\n")
+    elif marker.exists():
+        marker.unlink()
 
 
 if __name__ == "__main__":

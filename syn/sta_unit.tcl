@@ -4,7 +4,8 @@
 
 set build  $::env(SYN_BUILD)
 set unit   $::env(SYN_UNIT)
-set period 1876
+set period      1876
+set uncertainty 50
 
 foreach lib [lsort [glob $::env(SYN_LIB)/*.lib]] {
   read_liberty $lib
@@ -14,7 +15,7 @@ read_verilog $build/netlist.v
 link_design $unit
 
 create_clock -name clk -period $period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty $uncertainty [get_clocks clk]
 set_false_path -from [get_ports rst_n]
 set_load 2 [all_outputs]
 
@@ -23,6 +24,21 @@ set_load 2 [all_outputs]
 # -----------------------------------------------------------------------------
 
 source $build/delays.sdc
+
+# Arrival pass: every output is measured against the edge, and the arrivals
+# become the input delays of the receiving units
+if {$::env(SYN_PASS) eq "arrival"} {
+  set_output_delay 0 -clock clk [all_outputs]
+  set required [expr {$period - $uncertainty}]
+  set file [open $build/arrivals.txt w]
+  foreach port [all_outputs] {
+    set slack [get_property $port slack_max]
+    set arrival [expr {$slack > $period ? 0.0 : $required - $slack}]
+    puts $file "[get_full_name $port] [format %.1f $arrival]"
+  }
+  close $file
+  exit
+}
 
 set file [open $build/timing.rpt w]
 puts $file "wns [format %.1f [sta::worst_slack -max]]"
