@@ -113,13 +113,16 @@ $(SYN)/lib/.done:
 	cp $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(SYN)/lib/
 	touch $@
 
-# The whole build is elaborated once, and every unit job takes its own part
-$(SYN)/design.il: $(RTL_SRC)
+# The whole build is elaborated once, and every unit job takes its own part.
+# Identical instances then share one module, so each is synthesized once.
+$(SYN)/design.il: $(RTL_SRC) syn/share_modules.py
 	mkdir -p $(SYN)
 	TMPDIR=/tmp $(YOSYS) -q -l $(SYN)/elaborate.log -p \
 	  "read_slang --best-effort-hierarchy --unroll-limit=100000 -DSYNTHESIS \
-	   -f rtl/dtm_full.f --top dtm_top; write_rtlil $(SYN)/design.il; \
+	   -f rtl/dtm_full.f --top dtm_top; write_rtlil $(SYN)/instances.il; \
 	   select dtm_top; write_json -selected $(SYN)/top.json"
+	syn/share_modules.py $(SYN)/instances.il $@
+	rm $(SYN)/instances.il
 
 # Every job has its own temporary folder, because ABC's shared library cache
 # in /tmp can be left broken by another run
