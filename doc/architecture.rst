@@ -114,6 +114,50 @@ its row is written in ``t+2`` and a read granted at ``t+2`` reads the RAM in
 4 cycles: grant at ``t``, ``bank_rd`` at ``t+1``, pointer RAM read, ``ptr_ret``
 at ``t+3``, new request registered at ``t+4`` and granted in that cycle.
 
+3.1 Clock and unit budgets
+--------------------------
+
+The clock period is 1,876 ps (533 MHz) on ASAP7 RVT cells at the slow corner,
+with 50 ps of clock uncertainty and a load of 2 fF on every unit output.
+``make synth`` synthesizes every unit of the full build on its own, with its
+hierarchy kept, and times it with OpenSTA. A unit that is instantiated more
+than once is synthesized once, from its first instance, and the top level is
+counted as the sum of its units. The top level itself holds only wires and the
+reset synchronizer.
+
+A path between two units is cut at the unit port and timed once, in the unit
+that receives it. Every output of a unit is given the latest arrival found on
+it, and that arrival plus 50 ps of wire becomes the input delay of the port it
+drives, found from the connections of ``dtm_top``. The arrivals are carried
+from unit to unit until no input delay moves by more than 1 ps, so a path that
+passes unregistered through several units is timed over all of them. The
+delays are given in the table below.
+
+=============================================  ========================================
+Port                                           Delay
+=============================================  ========================================
+Input driven by a unit output                  Input delay: arrival at that output plus
+                                               50 ps
+Chip input, or input driven by the reset       Input delay 150 ps
+synchronizer
+Output to another unit                         None, timed in the receiver
+Chip output                                    Output delay 938 ps
+=============================================  ========================================
+
+An output is registered when only buffers or inverters lie between it and a
+flop. Such an output arrives about 100 ps after the edge, so the receiver has
+almost the whole cycle. The port tables of Section 4 mark every registered
+output with "reg". An output without the mark may pass logic after its flops,
+or logic from the unit's inputs, and its receiver then gets less of the cycle.
+``make synth`` lists the kind of every output bit of every unit, and a bit that
+is synthesized with logic behind a "reg" mark is a defect of the unit.
+
+A RAM wrapper of more than 4,096 bits is a macro and is kept as a black box.
+Its read data leaves 218 ps after the clock edge, and its address, data and
+enables must arrive 50 ps before the edge. These are the figures of the ASAP7
+``fakeram7`` macros. Those models have one corner only, so the same figures
+are used at the slow corner. A smaller RAM wrapper is built from flops.
+
 4 Units
 =======
 
