@@ -1044,17 +1044,32 @@ samples them 2 cycles after AR, well within the 4 cycles allowed.
 
 Each queue sums its enqueue events over all ``P`` streams in one cycle (a
 compressor tree and one 18-bit carry chain for the bytes, a population count
-for the copies) and registers the sum before its counter. The drop and ECN
-counters sum the ``adm_event`` of all ingress ports the same way, by reason.
-An adder tree per queue was chosen over partial counters per stream flushed
-by a sweep, because a stream can reach every queue and the partial counters
-would number ``P`` times ``Queues`` (2,048 in the full build), each with its
-own flush, while the trees need no sweep and keep every counter readable by
-a plain multiplexer. A 64-bit counter adds into its low half and registers
-the carry, which the high half takes in the next cycle, so each half is one
-32-bit carry chain. The 32-bit counters cannot wrap within one second at line
-rate: the fastest, a queue's drop counter, sees at most the 64-byte frame
-rate of all ``P`` ingress ports, about 2.4 x 10\ :sup:`9` per second.
+for the copies) and registers the sum. The drop and ECN counters sum the
+``adm_event`` of all ingress ports the same way, by reason. The sums go into
+a short accumulator per queue and counter, and the counters themselves are
+kept in one ``dtm_ram_1r1w`` word per queue (452 bits). A sweep flushes one
+queue per cycle in three stages: the RAM is read, the accumulator is added
+to the word and restarted from the increments of that cycle, and the word is
+written back. The two writes behind the adding stage are forwarded to it,
+and a word not written since reset reads as zero, so the RAM needs no
+clearing. A 64-bit counter is stored with the carry out of its low half
+still pending, so a flush adds the accumulator into the low half and the
+pending carry into the high half in parallel.
+
+A read of a queue register flushes that queue in place of the sweep, with
+the RAM read in the cycle the address is decoded, and answers with the sum
+of the adding stage, so a 64-bit counter is read whole and no event is
+lost. Reads come at least 6 cycles apart, so every queue is flushed at least
+once every ``2 Queues`` cycles. The accumulators are sized for the largest
+increments over that gap, 148 bits per queue in the full build (26 for
+enqueued bytes, 22 for dequeued bytes, 13 for copies and for each drop
+counter, 9 for dequeued copies), against the 452 bits of the counters.
+
+The 32-bit counters cannot wrap within one second at line rate: the
+fastest, a queue's drop counter, sees at most the 64-byte frame rate of all
+``P`` ingress ports, about 2.4 x 10\ :sup:`9` per second. The port counters
+stay in flops, where a 64-bit counter adds into its low half and registers
+the carry, which the high half takes in the next cycle.
 
 The watermarks register the present queue depth, group use, headroom use and
 shared use every cycle and keep the largest value seen. A write sets a

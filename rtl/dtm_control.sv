@@ -404,7 +404,8 @@ module dtm_control #(
       .deq_desc_valid(deq_desc_valid),
       .deq_desc      (deq_desc),
       .adm_event     (adm_event),
-      .rd_queue      (QueueW'(stage_sel.index)),
+      .rd_start      (read_start && read_sel.group == REG_QUEUE),
+      .rd_queue      (QueueW'(read_sel.index)),
       .rd_counter    (queue_counter),
       .rd_value      (queue_value)
   );

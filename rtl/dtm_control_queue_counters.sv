@@ -20,6 +20,7 @@ module dtm_control_queue_counters #(
     input  logic                    deq_desc_valid[Ports],
     input  desc_t                   deq_desc      [Ports],
     input  adm_event_t              adm_event     [Ports],
+    input  logic                    rd_start,
     input  logic       [QueueW-1:0] rd_queue,
     input  logic       [       3:0] rd_counter,
     output logic       [      63:0] rd_value
@@ -45,6 +46,14 @@ module dtm_control_queue_counters #(
   localparam int unsigned EcnMarked = 5;
   localparam int unsigned NarrowCounters = 6;
 
+  // A queue is flushed at least once every FlushGap cycles, because a register
+  // read takes the sweep's slot at most every other cycle. The accumulators
+  // are sized for the largest increments over that gap.
+  localparam int unsigned FlushGap = 2 * Queues;
+  localparam int unsigned GapW = $clog2(FlushGap);
+  localparam int unsigned NarrowAccW = HitW + GapW;
+  localparam int unsigned WideAccW = SumW + GapW;
+
   typedef struct packed {
     port_mask_t        targets;
     logic [ClassW-1:0] tc;
@@ -63,6 +72,19 @@ module dtm_control_queue_counters #(
     logic [ClassW-1:0]               tc;
   } drop_hit_t;
 
+  // A 64-bit counter is stored with the carry out of its low half still
+  // pending, so that a flush adds into each half in parallel.
+  typedef struct packed {
+    logic [31:0] high;
+    logic        carry;
+    logic [31:0] low;
+  } wide_t;
+
+  typedef struct packed {
+    wide_t [WideCounters-1:0]         wide;
+    logic  [NarrowCounters-1:0][31:0] narrow;
+  } entry_t;
+
   enq_hit_t              enq_hit   [ Ports];
   deq_hit_t              deq_hit   [ Ports];
   drop_hit_t             drop_hit  [ Ports];
@@ -70,10 +92,6 @@ module dtm_control_queue_counters #(
   logic     [  SumW-1:0] enq_bytes [Queues];
   logic     [  HitW-1:0] narrow_inc[Queues] [NarrowCounters];
   logic     [  SumW-1:0] wide_inc  [Queues] [WideCounters];
-  logic     [      31:0] wide_low  [Queues] [WideCounters];
-  logic     [      31:0] wide_high [Queues] [WideCounters];
-  logic                  wide_carry[Queues] [WideCounters];
-  logic     [      31:0] narrow    [Queues] [NarrowCounters];
 
   // ---------------------------------------------------------------------------
   // Input registers
@@ -143,8 +161,8 @@ module dtm_control_queue_counters #(
   // ---------------------------------------------------------------------------
 
   // Every stream may hand a copy to one queue in the same cycle, so each
-  // queue sums its hits over all streams. The sums are one compressor tree
-  // and one carry chain per queue, registered before the counters.
+  // queue sums its hits over all streams. The sums are registered before the
+  // accumulators.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int q = 0; q < Queues; q++) begin
@@ -187,42 +205,179 @@ module dtm_control_queue_counters #(
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Counters
-  // ---------------------------------------------------------------------------
-
-  for (genvar q = 0; q < Queues; q++) begin : g_queue
+  for (genvar q = 0; q < Queues; q++) begin : g_inc
     localparam int unsigned Port = q / Classes;
     localparam logic [ClassW-1:0] Class = ClassW'(q % Classes);
 
     logic dequeued;
-    assign dequeued                = deq_hit[Port].valid && deq_hit[Port].tc == Class;
+    assign dequeued              = deq_hit[Port].valid && deq_hit[Port].tc == Class;
     assign wide_inc[q][EnqPkts]  = SumW'(enq_pkts[q]);
     assign wide_inc[q][EnqBytes] = enq_bytes[q];
     assign wide_inc[q][DeqPkts]  = SumW'(dequeued);
     assign wide_inc[q][DeqBytes] = dequeued ? SumW'(deq_hit[Port].len) : '0;
+  end
 
-    for (genvar k = 0; k < WideCounters; k++) begin : g_wide
-      dtm_control_wide_counter #(
-          .IncW(SumW)
-      ) u_count (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .inc  (wide_inc[q][k]),
-          .low  (wide_low[q][k]),
-          .high (wide_high[q][k]),
-          .carry(wide_carry[q][k])
-      );
+  // ===========================================================================
+  // Flush pipeline
+  // ===========================================================================
+  // The counters live in one RAM word per queue. Each queue gathers its
+  // events in a short accumulator, and a sweep adds one accumulator per cycle
+  // into its RAM word: read in flush stage 0, add in stage 1, write in stage
+  // 2. A register read flushes its queue in the sweep's place and answers
+  // with the sum of stage 1.
+
+  logic              flush_valid [3];
+  logic [QueueW-1:0] flush_queue [3];
+  logic              flush_read  [3];
+  entry_t            write_entry;
+  logic [QueueW-1:0] sweep_queue;
+  logic [Queues-1:0] entry_written;
+  entry_t            ram_entry;
+  entry_t            old_entry;
+  entry_t            new_entry;
+
+  logic [  WideAccW-1:0] wide_acc  [Queues][WideCounters];
+  logic [NarrowAccW-1:0] narrow_acc[Queues][NarrowCounters];
+
+  // Accumulator bits in use per wide counter
+  function automatic logic [WideAccW-1:0] wide_acc_mask(int unsigned counter);
+    int unsigned width;
+    case (counter)
+      EnqPkts: width = HitW + GapW;
+      DeqPkts: width = 1 + GapW;
+      DeqBytes: width = LenW + GapW;
+      default: width = WideAccW;
+    endcase
+    return WideAccW'((33'd1 << width) - 33'd1);
+  endfunction
+
+  // Stage 0, queue choice
+  assign flush_valid[0] = 1'b1;
+  assign flush_read[0]  = rd_start;
+  assign flush_queue[0] = rd_start ? rd_queue : sweep_queue;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_queue <= '0;
+    end else begin
+      if (!rd_start) begin
+        sweep_queue <= (sweep_queue == QueueW'(Queues - 1)) ? '0 : sweep_queue + 1'b1;
+      end
     end
+  end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        for (int k = 0; k < NarrowCounters; k++) begin
-          narrow[q][k] <= '0;
+  dtm_ram_1r1w #(
+      .DEPTH(Queues),
+      .WIDTH($bits(entry_t))
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (flush_valid[2]),
+      .wr_addr(flush_queue[2]),
+      .wr_data(write_entry),
+      .rd_en  (flush_valid[0]),
+      .rd_addr(flush_queue[0]),
+      .rd_data(ram_entry)
+  );
+
+  // Stage 1, old value
+  // The RAM returns the old word for a write in the cycle of the read, so the
+  // two writes behind stage 1 are forwarded. A word never written since reset
+  // reads as zero.
+  logic              written_last;
+  logic [QueueW-1:0] written_last_queue;
+  entry_t            written_last_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_last <= 1'b0;
+    end else begin
+      written_last <= flush_valid[2];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    written_last_queue <= flush_queue[2];
+    written_last_entry <= write_entry;
+  end
+
+  always_comb begin
+    if (flush_valid[2] && flush_queue[2] == flush_queue[1]) begin
+      old_entry = write_entry;
+    end else if (written_last && written_last_queue == flush_queue[1]) begin
+      old_entry = written_last_entry;
+    end else if (entry_written[flush_queue[1]]) begin
+      old_entry = ram_entry;
+    end else begin
+      old_entry = '0;
+    end
+  end
+
+  // Stage 1, sums
+  always_comb begin
+    new_entry = old_entry;
+    for (int k = 0; k < WideCounters; k++) begin
+      logic [32:0] low_sum;
+      low_sum                = {1'b0, old_entry.wide[k].low} +
+                               33'(wide_acc[flush_queue[1]][k]);
+      new_entry.wide[k].low   = low_sum[31:0];
+      new_entry.wide[k].carry = low_sum[32];
+      new_entry.wide[k].high  = old_entry.wide[k].high + 32'(old_entry.wide[k].carry);
+    end
+    for (int k = 0; k < NarrowCounters; k++) begin
+      new_entry.narrow[k] = old_entry.narrow[k] + 32'(narrow_acc[flush_queue[1]][k]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_valid[1] <= 1'b0;
+      flush_valid[2] <= 1'b0;
+      flush_read[1]  <= 1'b0;
+      flush_read[2]  <= 1'b0;
+      entry_written  <= '0;
+    end else begin
+      flush_valid[1] <= flush_valid[0];
+      flush_valid[2] <= flush_valid[1];
+      flush_read[1]  <= flush_read[0];
+      flush_read[2]  <= flush_read[1];
+      if (flush_valid[1]) begin
+        entry_written[flush_queue[1]] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flush_queue[1] <= flush_queue[0];
+    flush_queue[2] <= flush_queue[1];
+    write_entry    <= new_entry;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Accumulators
+  // ---------------------------------------------------------------------------
+  // A queue in flush stage 1 hands its accumulator to the sum and restarts
+  // from the increments of the same cycle.
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < Queues; q++) begin
+        for (int k = 0; k < WideCounters; k++) begin
+          wide_acc[q][k] <= '0;
         end
-      end else begin
         for (int k = 0; k < NarrowCounters; k++) begin
-          narrow[q][k] <= narrow[q][k] + 32'(narrow_inc[q][k]);
+          narrow_acc[q][k] <= '0;
+        end
+      end
+    end else begin
+      for (int q = 0; q < Queues; q++) begin
+        logic flushed;
+        flushed = flush_valid[1] && flush_queue[1] == QueueW'(q);
+        for (int k = 0; k < WideCounters; k++) begin
+          wide_acc[q][k] <= ((flushed ? '0 : wide_acc[q][k]) + WideAccW'(wide_inc[q][k])) &
+                            wide_acc_mask(k);
+        end
+        for (int k = 0; k < NarrowCounters; k++) begin
+          narrow_acc[q][k] <= (flushed ? '0 : narrow_acc[q][k]) + NarrowAccW'(narrow_inc[q][k]);
         end
       end
     end
@@ -232,29 +387,20 @@ module dtm_control_queue_counters #(
   // Read port
   // ---------------------------------------------------------------------------
 
-  logic [31:0] read_low;
-  logic [31:0] read_high;
-  logic        read_carry;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_low   <= '0;
-      read_high  <= '0;
-      read_carry <= 1'b0;
-      rd_value   <= '0;
-    end else begin
-      read_high  <= '0;
-      read_carry <= 1'b0;
+      rd_value <= '0;
+    end else if (flush_read[2]) begin
       if (32'(rd_counter) < WideCounters) begin
-        read_low   <= wide_low[rd_queue][rd_counter[1:0]];
-        read_high  <= wide_high[rd_queue][rd_counter[1:0]];
-        read_carry <= wide_carry[rd_queue][rd_counter[1:0]];
+        rd_value <= {
+          write_entry.wide[rd_counter[1:0]].high + 32'(write_entry.wide[rd_counter[1:0]].carry),
+          write_entry.wide[rd_counter[1:0]].low
+        };
       end else if (32'(rd_counter) < WideCounters + NarrowCounters) begin
-        read_low <= narrow[rd_queue][32'(rd_counter)-WideCounters];
+        rd_value <= {32'd0, write_entry.narrow[32'(rd_counter)-WideCounters]};
       end else begin
-        read_low <= '0;
+        rd_value <= '0;
       end
-      rd_value <= {read_high + 32'(read_carry), read_low};
     end
   end
 
@@ -303,6 +449,67 @@ module dtm_control_queue_counters #(
         (refused_any & drop_hit[s].marked) == '0)
     else $error("ingress %0d: target both refused and admitted", s);
   end
+
+  // Reference counters, one flop counter per event as before the RAM, and
+  // the age of every accumulator
+  logic [63:0] ref_wide  [Queues][WideCounters];
+  logic [31:0] ref_narrow[Queues][NarrowCounters];
+  int unsigned acc_age   [Queues];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < Queues; q++) begin
+        acc_age[q] <= 0;
+        for (int k = 0; k < WideCounters; k++) begin
+          ref_wide[q][k] <= '0;
+        end
+        for (int k = 0; k < NarrowCounters; k++) begin
+          ref_narrow[q][k] <= '0;
+        end
+      end
+    end else begin
+      for (int q = 0; q < Queues; q++) begin
+        acc_age[q] <= (flush_valid[1] && flush_queue[1] == QueueW'(q)) ? 1 : acc_age[q] + 1;
+        for (int k = 0; k < WideCounters; k++) begin
+          ref_wide[q][k] <= ref_wide[q][k] + 64'(wide_inc[q][k]);
+        end
+        for (int k = 0; k < NarrowCounters; k++) begin
+          ref_narrow[q][k] <= ref_narrow[q][k] + 32'(narrow_inc[q][k]);
+        end
+      end
+    end
+  end
+
+  logic flush_matches;
+
+  always_comb begin
+    flush_matches = 1'b1;
+    for (int k = 0; k < WideCounters; k++) begin
+      if ({new_entry.wide[k].high, 32'd0} + {31'd0, new_entry.wide[k].carry, new_entry.wide[k].low}
+          != ref_wide[flush_queue[1]][k]) begin
+        flush_matches = 1'b0;
+      end
+    end
+    for (int k = 0; k < NarrowCounters; k++) begin
+      if (new_entry.narrow[k] != ref_narrow[flush_queue[1]][k]) begin
+        flush_matches = 1'b0;
+      end
+    end
+  end
+
+  a_flush_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_valid[1] |-> flush_matches)
+  else $error("queue %0d: flushed counters differ from their events", flush_queue[1]);
+
+  for (genvar q = 0; q < Queues; q++) begin : g_age_check
+    a_flush_gap :
+    assert property (@(posedge clk) disable iff (!rst_n) acc_age[q] <= FlushGap)
+    else $error("queue %0d not flushed for %0d cycles", q, acc_age[q]);
+  end
+
+  a_read_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_start |=> !rd_start)
+  else $error("queue counter reads in consecutive cycles");
 `endif
 
 endmodule
