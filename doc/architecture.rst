@@ -835,6 +835,10 @@ served round robin, request 0 of a port ahead of its request 1. The walker
 gets a bank that no port requests, and a walker request that has waited 16
 cycles wins its bank over non-urgent ports.
 
+Each bank picks from the ``2P`` requests as one vector, request 0 of a port
+ahead of its request 1, with the urgent and the plain level picked side by
+side, so the grant of a request is an OR over the banks' picks. The grant
+is on a same-cycle path from the egress request flops back into the egress.
 Each bank has its own round-robin pointer, which moves past every port it
 picks. When two banks pick the same port in one cycle, the port keeps its
 request 0 and the other bank stays idle for that cycle. For a walker grant,

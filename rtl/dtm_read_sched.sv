@@ -62,63 +62,86 @@ module dtm_read_sched #(
   // Port requests come in two levels, urgent and plain. An aged walker request
   // sits between them, and a fresh one below both. The walker offers at most
   // one request per bank.
+  //
+  // The grant is on the path from the egress request flops back into the
+  // egress, so each bank picks among the 2P requests as one vector, request 0
+  // of a port ahead of its request 1, and picks both levels side by side. The
+  // grant of a request is then an OR over banks.
 
-  logic [Ports-1:0] port_onehot[Banks];
+  localparam int unsigned Slots = 2 * Ports;
+
+  logic [Slots-1:0] slot_pick  [Banks];
   logic [PortW-1:0] port_idx   [Banks];
   logic             port_valid [Banks];
   logic             port_second[Banks];
   logic             walk_valid [Banks];
 
+  // First set slot at or after the round-robin pointer, else the first set.
+  // The masked slots sit below a second copy of all slots, and the lowest set
+  // bit of the pair is found with a prefix OR, which keeps the pick at log
+  // depth without a borrow chain or a select.
+  function automatic logic [Slots-1:0] rr_pick(logic [Slots-1:0] slots, logic [Slots-1:0] upper);
+    logic [2*Slots-1:0] doubled;
+    logic [2*Slots-1:0] below;
+    logic [2*Slots-1:0] lowest;
+    doubled = {slots, slots & upper};
+    below   = doubled << 1;
+    for (int shift = 1; shift < 2 * Slots; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    lowest = doubled & ~below;
+    return lowest[Slots-1:0] | lowest[2*Slots-1:Slots];
+  endfunction
+
   for (genvar b = 0; b < Banks; b++) begin : g_bank
-    logic [Ports-1:0] first_req;
-    logic [Ports-1:0] first_urgent;
-    logic [Ports-1:0] second_req;
-    logic [Ports-1:0] second_urgent;
-    logic [Ports-1:0] level_first;
-    logic [Ports-1:0] level_ports;
-    logic [Ports-1:0] upper_ports;
-    logic [Ports-1:0] rr_onehot;
+    logic [Slots-1:0] slot_req;
+    logic [Slots-1:0] slot_urgent;
+    logic [Slots-1:0] pick_urgent;
+    logic [Slots-1:0] pick_plain;
+    logic [Slots-1:0] upper_slots;
     logic [PortW-1:0] next_port;
     logic             any_urgent;
     logic             any_port;
     logic             walk_first;
 
-    // Requests for this bank
+    // Requests for this bank, slot 2p + r
     always_comb begin
       for (int p = 0; p < Ports; p++) begin
-        first_req[p]     = rd_req_valid[p][0] && (rd_req[p][0].addr.bank == BankW'(b));
-        second_req[p]    = rd_req_valid[p][1] && (rd_req[p][1].addr.bank == BankW'(b));
-        first_urgent[p]  = first_req[p] && rd_req[p][0].urgent;
-        second_urgent[p] = second_req[p] && rd_req[p][1].urgent;
+        for (int r = 0; r < 2; r++) begin
+          slot_req[2*p+r]    = rd_req_valid[p][r] && (rd_req[p][r].addr.bank == BankW'(b));
+          slot_urgent[2*p+r] = slot_req[2*p+r] && rd_req[p][r].urgent;
+        end
       end
     end
 
     // Priority level
-    assign any_urgent  = |{first_urgent, second_urgent};
-    assign any_port    = |{first_req, second_req};
-    assign walk_first  = !any_urgent && wk_req_valid[b] && walk_old[b];
-    assign level_first = any_urgent ? first_urgent : first_req;
-    assign level_ports = any_urgent ? (first_urgent | second_urgent) : (first_req | second_req);
+    assign any_urgent = |slot_urgent;
+    assign any_port   = |slot_req;
+    assign walk_first = !any_urgent && wk_req_valid[b] && walk_old[b];
 
-    // Round robin from next_port
+    // Round robin from next_port, both levels at once
     always_comb begin
       for (int p = 0; p < Ports; p++) begin
-        upper_ports[p] = level_ports[p] && (PortW'(p) >= next_port);
+        upper_slots[2*p]   = (PortW'(p) >= next_port);
+        upper_slots[2*p+1] = (PortW'(p) >= next_port);
       end
     end
 
-    assign rr_onehot = (upper_ports != '0) ? (upper_ports & ~(upper_ports - 1'b1))
-                                           : (level_ports & ~(level_ports - 1'b1));
+    assign pick_urgent = rr_pick(slot_urgent, upper_slots);
+    assign pick_plain  = rr_pick(slot_req, upper_slots);
 
     assign port_valid[b] = any_port && !walk_first;
-    assign port_onehot[b] = port_valid[b] ? rr_onehot : '0;
-    assign port_second[b] = ((rr_onehot & level_first) == '0);
+    assign slot_pick[b]  = any_urgent ? pick_urgent : (walk_first ? '0 : pick_plain);
 
     always_comb begin
-      port_idx[b] = '0;
+      port_idx[b]    = '0;
+      port_second[b] = 1'b0;
       for (int p = 0; p < Ports; p++) begin
-        if (rr_onehot[p]) begin
+        if (slot_pick[b][2*p] || slot_pick[b][2*p+1]) begin
           port_idx[b] = PortW'(p);
+        end
+        if (slot_pick[b][2*p+1]) begin
+          port_second[b] = 1'b1;
         end
       end
     end
@@ -138,13 +161,17 @@ module dtm_read_sched #(
 
 `ifndef SYNTHESIS
     a_port_onehot :
-    assert property (@(posedge clk) disable iff (!rst_n) port_valid[b] |-> $onehot(port_onehot[b]))
+    assert property (@(posedge clk) disable iff (!rst_n) port_valid[b] |-> $onehot(slot_pick[b]))
     else $error("port pick not one-hot");
     a_urgent_first :
     assert property (@(posedge clk) disable iff (!rst_n)
-        port_valid[b] && any_urgent |->
-        (port_second[b] ? second_urgent[port_idx[b]] : first_urgent[port_idx[b]]))
+        port_valid[b] && any_urgent |-> (slot_pick[b] & ~slot_urgent) == '0)
     else $error("plain request picked over an urgent one");
+    a_first_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_valid[b] && port_second[b] |->
+        !(any_urgent ? slot_urgent[2*port_idx[b]] : slot_req[2*port_idx[b]]))
+    else $error("request 1 picked over request 0 of the same port");
     a_walk_yields :
     assert property (@(posedge clk) disable iff (!rst_n)
         walk_valid[b] && any_port |-> !any_urgent && walk_old[b])
@@ -158,26 +185,24 @@ module dtm_read_sched #(
   // A port picked by two banks keeps its request 0. The bank that picked its
   // request 1 stays idle for the cycle.
 
+  logic [Slots-1:0] picked;
   logic [Ports-1:0] picked_first;
-  logic [Ports-1:0] picked_second;
-  logic             bank_port_win [Banks];
+  logic             bank_port_win[Banks];
 
   always_comb begin
-    picked_first  = '0;
-    picked_second = '0;
+    picked = '0;
     for (int b = 0; b < Banks; b++) begin
-      if (port_second[b]) begin
-        picked_second |= port_onehot[b];
-      end else begin
-        picked_first |= port_onehot[b];
-      end
+      picked |= slot_pick[b];
+    end
+    for (int p = 0; p < Ports; p++) begin
+      picked_first[p] = picked[2*p];
     end
   end
 
   always_comb begin
     for (int p = 0; p < Ports; p++) begin
-      rd_gnt[p][0] = picked_first[p];
-      rd_gnt[p][1] = picked_second[p] && !picked_first[p];
+      rd_gnt[p][0] = picked[2*p];
+      rd_gnt[p][1] = picked[2*p+1] && !picked[2*p];
     end
     for (int b = 0; b < Banks; b++) begin
       wk_gnt[b]        = walk_valid[b];
