@@ -81,17 +81,17 @@ module dtm_control_queue_counters #(
   } wide_t;
 
   typedef struct packed {
-    wide_t [WideCounters-1:0]         wide;
-    logic  [NarrowCounters-1:0][31:0] narrow;
+    wide_t [WideCounters-1:0]        wide;
+    logic [NarrowCounters-1:0][31:0] narrow;
   } entry_t;
 
-  enq_hit_t              enq_hit   [ Ports];
-  deq_hit_t              deq_hit   [ Ports];
-  drop_hit_t             drop_hit  [ Ports];
-  logic     [  HitW-1:0] enq_pkts  [Queues];
-  logic     [  SumW-1:0] enq_bytes [Queues];
-  logic     [  HitW-1:0] narrow_inc[Queues] [NarrowCounters];
-  logic     [  SumW-1:0] wide_inc  [Queues] [WideCounters];
+  enq_hit_t             enq_hit   [ Ports];
+  deq_hit_t             deq_hit   [ Ports];
+  drop_hit_t            drop_hit  [ Ports];
+  logic      [HitW-1:0] enq_pkts  [Queues];
+  logic      [SumW-1:0] enq_bytes [Queues];
+  logic      [HitW-1:0] narrow_inc[Queues] [NarrowCounters];
+  logic      [SumW-1:0] wide_inc  [Queues] [  WideCounters];
 
   // ---------------------------------------------------------------------------
   // Input registers
@@ -119,8 +119,8 @@ module dtm_control_queue_counters #(
 
   always_comb begin
     for (int s = 0; s < Ports; s++) begin
-      logic [NarrowCounters-2:0] hot;
-      port_mask_t                rest;
+      logic       [NarrowCounters-2:0] hot;
+      port_mask_t                      rest;
       hot  = adm_event[s].valid ? reason_hot(adm_event[s].reason) : '0;
       rest = adm_event[s].refused & ~adm_event[s].refused_desc & ~adm_event[s].refused_wred;
       for (int k = 0; k < NarrowCounters - 1; k++) begin
@@ -149,8 +149,7 @@ module dtm_control_queue_counters #(
         deq_hit[s].tc       <= deq_desc[s].tc;
         deq_hit[s].len      <= deq_desc[s].len;
         drop_hit[s].refused <= refused_by[s];
-        drop_hit[s].marked  <= adm_event[s].valid && adm_event[s].ecn ? adm_event[s].admitted
-                                                                       : '0;
+        drop_hit[s].marked  <= adm_event[s].valid && adm_event[s].ecn ? adm_event[s].admitted : '0;
         drop_hit[s].tc      <= adm_event[s].tc;
       end
     end
@@ -176,7 +175,7 @@ module dtm_control_queue_counters #(
       for (int q = 0; q < Queues; q++) begin
         logic [  HitW-1:0] pkts;
         logic [  SumW-1:0] bytes;
-        logic [  HitW-1:0] counts [NarrowCounters];
+        logic [  HitW-1:0] counts[NarrowCounters];
         logic [ClassW-1:0] tc;
         tc    = ClassW'(q % Classes);
         pkts  = '0;
@@ -226,27 +225,27 @@ module dtm_control_queue_counters #(
   // 2. A register read flushes its queue in the sweep's place and answers
   // with the sum of stage 1.
 
-  logic              flush_valid [3];
-  logic [QueueW-1:0] flush_queue [3];
-  logic              flush_read  [3];
-  entry_t            write_entry;
-  logic [QueueW-1:0] sweep_queue;
-  logic [Queues-1:0] entry_written;
-  entry_t            ram_entry;
-  entry_t            old_entry;
-  entry_t            new_entry;
+  logic                    flush_valid   [     3];
+  logic   [    QueueW-1:0] flush_queue   [     3];
+  logic                    flush_read    [     3];
+  entry_t                  write_entry;
+  logic   [    QueueW-1:0] sweep_queue;
+  logic   [    Queues-1:0] entry_written;
+  entry_t                  ram_entry;
+  entry_t                  old_entry;
+  entry_t                  new_entry;
 
-  logic [  WideAccW-1:0] wide_acc  [Queues][WideCounters];
-  logic [NarrowAccW-1:0] narrow_acc[Queues][NarrowCounters];
+  logic   [  WideAccW-1:0] wide_acc      [Queues] [  WideCounters];
+  logic   [NarrowAccW-1:0] narrow_acc    [Queues] [NarrowCounters];
 
   // Accumulator bits in use per wide counter
   function automatic logic [WideAccW-1:0] wide_acc_mask(int unsigned counter);
     int unsigned width;
     case (counter)
-      EnqPkts: width = HitW + GapW;
-      DeqPkts: width = 1 + GapW;
+      EnqPkts:  width = HitW + GapW;
+      DeqPkts:  width = 1 + GapW;
       DeqBytes: width = LenW + GapW;
-      default: width = WideAccW;
+      default:  width = WideAccW;
     endcase
     return WideAccW'((33'd1 << width) - 33'd1);
   endfunction
@@ -283,9 +282,9 @@ module dtm_control_queue_counters #(
   // The RAM returns the old word for a write in the cycle of the read, so the
   // two writes behind stage 1 are forwarded. A word never written since reset
   // reads as zero.
-  logic              written_last;
-  logic [QueueW-1:0] written_last_queue;
-  entry_t            written_last_entry;
+  logic                written_last;
+  logic   [QueueW-1:0] written_last_queue;
+  entry_t              written_last_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -317,8 +316,7 @@ module dtm_control_queue_counters #(
     new_entry = old_entry;
     for (int k = 0; k < WideCounters; k++) begin
       logic [32:0] low_sum;
-      low_sum                = {1'b0, old_entry.wide[k].low} +
-                               33'(wide_acc[flush_queue[1]][k]);
+      low_sum                 = {1'b0, old_entry.wide[k].low} + 33'(wide_acc[flush_queue[1]][k]);
       new_entry.wide[k].low   = low_sum[31:0];
       new_entry.wide[k].carry = low_sum[32];
       new_entry.wide[k].high  = old_entry.wide[k].high + 32'(old_entry.wide[k].carry);
@@ -445,8 +443,7 @@ module dtm_control_queue_counters #(
     else $error("stream %0d: refusal with more than one reason", s);
 
     a_refused_admitted :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (refused_any & drop_hit[s].marked) == '0)
+    assert property (@(posedge clk) disable iff (!rst_n) (refused_any & drop_hit[s].marked) == '0)
     else $error("ingress %0d: target both refused and admitted", s);
   end
 
