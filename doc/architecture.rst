@@ -557,12 +557,15 @@ Each bank has a fresh-row counter that hands out rows 0 to ``Rows-1`` after
 reset, a free-row FIFO in a ``dtm_ram_1r1w``, 4 prefetched free rows in flops
 and an occupancy count. Banks are ranked by occupancy from counts at most two
 cycles old, ties to the lower bank number. Requests are taken in rotating port
-order and the k-th ranked request gets the k-th least-occupied open bank. A
-bank is open when it has a prefetched row and is not reserved for a multicast
-cell in that cycle. A bank is written at most once per cycle. A request whose
-previous cell lies in link bank ``b`` competes, round robin, with the other
-requests for link bank ``b``, and the losers wait. Grants to one port are at
-least 2 cycles apart.
+order and the k-th ranked request gets the k-th least-occupied open bank. A bank
+is open when it has a prefetched row and is not reserved for a multicast cell in
+that cycle. The cell at every rank is formed from the bank side, which comes
+from flops, while the request ranks are still being counted. A ranked request
+then takes the cell at its rank, and a bank is written when its rank is below
+the number of ranked requests. A bank is written at most once per cycle. A
+request whose previous cell lies in link bank ``b`` competes, round robin, with
+the other requests for link bank ``b``, and the losers wait. Grants to one port
+are at least 2 cycles apart.
 
 The cells of a multicast packet are spread over the banks. A request with
 ``mcast`` set that is not the packet's first cell (a spread request) must not

@@ -31,12 +31,28 @@ module dtm_distributor #(
   localparam int unsigned RowW = dtm_pkg::row_w(CFG);
   localparam int unsigned OccW = $clog2(Rows + 1);
   localparam int unsigned RankW = $clog2(((Ports > Banks) ? Ports : Banks) + 1);
+  localparam int unsigned CountN = (Ports > Banks) ? Ports : Banks;
   localparam int unsigned PrefetchDepth = 4;
   localparam int unsigned SpreadCells = (Banks / 2 < 7) ? Banks / 2 : 7;
 
   if (Banks < Ports) begin : g_config_check
     $error("dtm_distributor needs at least as many banks as ports");
   end
+
+  // Population count as a balanced tree of adders. The ranks are on the
+  // grant path, and a plain count is mapped as a carry chain across all bits.
+  function automatic logic [RankW-1:0] count_ones(logic [CountN-1:0] bits);
+    logic [RankW-1:0] partial[CountN];
+    for (int i = 0; i < CountN; i++) begin
+      partial[i] = RankW'(bits[i]);
+    end
+    for (int width = 1; width < CountN; width = width * 2) begin
+      for (int i = 0; i + width < CountN; i = i + 2 * width) begin
+        partial[i] = partial[i] + partial[i+width];
+      end
+    end
+    return partial[0];
+  endfunction
 
   // ===========================================================================
   // Bank free lists
@@ -252,22 +268,39 @@ module dtm_distributor #(
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      req_rank[port] = RankW'($countones(req_ranked & port_ahead[port]));
+      req_rank[port] = count_ones(CountN'(req_ranked & port_ahead[port]));
     end
   end
 
   // ===========================================================================
   // Bank side
   // ===========================================================================
+  // The bank side comes from flops only, so the cell at every rank is formed
+  // while the request ranks are still being counted.
 
-  logic [Banks-1:0] bank_open;
-  logic [RankW-1:0] bank_rank [Banks];
+  logic     [Banks-1:0] bank_open;
+  logic     [RankW-1:0] bank_rank  [Banks];
+  logic     [RankW-1:0] open_count;
+  cell_id_t             rank_cell  [Banks];
 
-  assign bank_open = bank_avail & ~claim_mask;
+  assign bank_open  = bank_avail & ~claim_mask;
+  assign open_count = count_ones(CountN'(bank_open));
 
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
-      bank_rank[bank] = RankW'($countones(bank_open & bank_ahead[bank]));
+      bank_rank[bank] = count_ones(CountN'(bank_open & bank_ahead[bank]));
+    end
+  end
+
+  always_comb begin
+    for (int rank = 0; rank < Banks; rank++) begin
+      rank_cell[rank] = '0;
+      for (int bank = 0; bank < Banks; bank++) begin
+        if (bank_open[bank] && bank_rank[bank] == RankW'(rank)) begin
+          rank_cell[rank].bank = rank_cell[rank].bank | BankW'(bank);
+          rank_cell[rank].row  = rank_cell[rank].row | bank_head[bank];
+        end
+      end
     end
   end
 
@@ -276,12 +309,19 @@ module dtm_distributor #(
   // ===========================================================================
   // The k-th ranked port in port order takes the k-th open bank in rank
   // order. A spread request that won its link bank takes its reserved bank.
+  // The ranks are dense, so the ranked ports take exactly the banks whose
+  // rank is below the count of ranked ports.
 
-  logic     [Banks-1:0] match    [Ports];
+  logic     [Banks-1:0] match        [Ports];
   logic     [Ports-1:0] port_gnt;
-  cell_id_t             port_cell[Ports];
-  bank_wr_t             bank_wr_d[Banks];
-  link_wr_t             link_wr_d[Banks];
+  logic     [Ports-1:0] spread_gnt;
+  logic     [RankW-1:0] ranked_count;
+  cell_id_t             port_cell    [Ports];
+  cell_id_t             spread_cell  [Ports];
+  bank_wr_t             bank_wr_d    [Banks];
+  link_wr_t             link_wr_d    [Banks];
+
+  assign ranked_count = count_ones(CountN'(req_ranked));
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
@@ -293,22 +333,40 @@ module dtm_distributor #(
     end
   end
 
+  // Cell of each port, picked by its rank or its reservation
   always_comb begin
-    bank_pop = '0;
-    for (int bank = 0; bank < Banks; bank++) begin
-      bank_wr_d[bank]     = '0;
-      bank_wr_d[bank].row = bank_head[bank];
-    end
     for (int port = 0; port < Ports; port++) begin
-      port_gnt[port]  = 1'b0;
-      port_cell[port] = '0;
+      spread_gnt[port]  = req_eligible[port] && spread_req[port];
+      spread_cell[port] = '0;
       for (int bank = 0; bank < Banks; bank++) begin
+        if (resv_bank[port][bank]) begin
+          spread_cell[port].bank = spread_cell[port].bank | BankW'(bank);
+          spread_cell[port].row  = spread_cell[port].row | bank_head[bank];
+        end
+      end
+      port_gnt[port] = spread_gnt[port] || (req_ranked[port] && req_rank[port] < open_count);
+      port_cell[port] = spread_req[port] ? spread_cell[port] : rank_cell[req_rank[port][BankW-1:0]];
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      bank_pop[bank] = bank_open[bank] && bank_rank[bank] < ranked_count;
+      for (int port = 0; port < Ports; port++) begin
+        if (spread_gnt[port] && resv_bank[port][bank]) begin
+          bank_pop[bank] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      bank_wr_d[bank]       = '0;
+      bank_wr_d[bank].valid = bank_pop[bank];
+      bank_wr_d[bank].row   = bank_head[bank];
+      for (int port = 0; port < Ports; port++) begin
         if (match[port][bank]) begin
-          port_gnt[port]         = 1'b1;
-          port_cell[port].bank   = port_cell[port].bank | BankW'(bank);
-          port_cell[port].row    = port_cell[port].row | bank_head[bank];
-          bank_pop[bank]         = 1'b1;
-          bank_wr_d[bank].valid  = 1'b1;
           bank_wr_d[bank].port   = bank_wr_d[bank].port | PortW'(port);
           bank_wr_d[bank].first  = bank_wr_d[bank].first | wr_req[port].first;
           bank_wr_d[bank].last   = bank_wr_d[bank].last | wr_req[port].last;
@@ -524,6 +582,19 @@ module dtm_distributor #(
   assert property (@(posedge clk) disable iff (!rst_n) link_winners == link_banks)
   else $error("%0d link banks requested, %0d winners", link_banks, link_winners);
 
+  logic [Banks-1:0] bank_matched;
+
+  always_comb begin
+    bank_matched = '0;
+    for (int port = 0; port < Ports; port++) begin
+      bank_matched = bank_matched | match[port];
+    end
+  end
+
+  a_pop_matched :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_pop == bank_matched)
+  else $error("bank pops differ from the matched banks");
+
   a_grant_count :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(port_gnt) == expect_grants)
   else $error("granted %0d of %0d possible", $countones(port_gnt), expect_grants);
@@ -570,6 +641,12 @@ module dtm_distributor #(
     a_match_onehot :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match[port]))
     else $error("port %0d matched to two banks", port);
+    a_cell_matched :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_gnt[port] ? match[port][port_cell[port].bank] &&
+                         port_cell[port].row == bank_head[port_cell[port].bank]
+                       : match[port] == '0)
+    else $error("port %0d cell differs from its matched bank", port);
     a_spread :
     assert property (@(posedge clk) disable iff (!rst_n)
         wr_gnt_valid[port] && spread_req[port] |-> !spread_mask[port][wr_gnt_cell[port].bank])

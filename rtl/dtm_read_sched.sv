@@ -128,10 +128,10 @@ module dtm_read_sched #(
     end
 
     assign pick_urgent = rr_pick(slot_urgent, upper_slots);
-    assign pick_plain  = rr_pick(slot_req, upper_slots);
+    assign pick_plain = rr_pick(slot_req, upper_slots);
 
     assign port_valid[b] = any_port && !walk_first;
-    assign slot_pick[b]  = any_urgent ? pick_urgent : (walk_first ? '0 : pick_plain);
+    assign slot_pick[b] = any_urgent ? pick_urgent : (walk_first ? '0 : pick_plain);
 
     always_comb begin
       port_idx[b]    = '0;
