@@ -601,12 +601,15 @@ Each bank has a fresh-row counter that hands out rows 0 to ``Rows-1`` after
 reset, a free-row FIFO in a ``dtm_ram_1r1w``, 4 prefetched free rows in flops
 and an occupancy count. Banks are ranked by occupancy from counts at most two
 cycles old, ties to the lower bank number. Requests are taken in rotating port
-order and the k-th ranked request gets the k-th least-occupied open bank. A
-bank is open when it has a prefetched row and is not reserved for a multicast
-cell in that cycle. A bank is written at most once per cycle. A request whose
-previous cell lies in link bank ``b`` competes, round robin, with the other
-requests for link bank ``b``, and the losers wait. Grants to one port are at
-least 2 cycles apart.
+order and the k-th ranked request gets the k-th least-occupied open bank. A bank
+is open when it has a prefetched row and is not reserved for a multicast cell in
+that cycle. The cell at every rank is formed from the bank side, which comes
+from flops, while the request ranks are still being counted. A ranked request
+then takes the cell at its rank, and a bank is written when its rank is below
+the number of ranked requests. A bank is written at most once per cycle. A
+request whose previous cell lies in link bank ``b`` competes, round robin, with
+the other requests for link bank ``b``, and the losers wait. Grants to one port
+are at least 2 cycles apart.
 
 The cells of a multicast packet are spread over the banks. A request with
 ``mcast`` set that is not the packet's first cell (a spread request) must not
@@ -894,6 +897,10 @@ served round robin, request 0 of a port ahead of its request 1. The walker
 gets a bank that no port requests, and a walker request that has waited 16
 cycles wins its bank over non-urgent ports.
 
+Each bank picks from the ``2P`` requests as one vector, request 0 of a port
+ahead of its request 1, with the urgent and the plain level picked side by
+side, so the grant of a request is an OR over the banks' picks. The grant
+is on a same-cycle path from the egress request flops back into the egress.
 Each bank has its own round-robin pointer, which moves past every port it
 picks. When two banks pick the same port in one cycle, the port keeps its
 request 0 and the other bank stays idle for that cycle. For a walker grant,
@@ -1104,17 +1111,32 @@ samples them 2 cycles after AR, well within the 4 cycles allowed.
 
 Each queue sums its enqueue events over all ``P`` streams in one cycle (a
 compressor tree and one 18-bit carry chain for the bytes, a population count
-for the copies) and registers the sum before its counter. The drop and ECN
-counters sum the ``adm_event`` of all ingress ports the same way, by reason.
-An adder tree per queue was chosen over partial counters per stream flushed
-by a sweep, because a stream can reach every queue and the partial counters
-would number ``P`` times ``Queues`` (2,048 in the full build), each with its
-own flush, while the trees need no sweep and keep every counter readable by
-a plain multiplexer. A 64-bit counter adds into its low half and registers
-the carry, which the high half takes in the next cycle, so each half is one
-32-bit carry chain. The 32-bit counters cannot wrap within one second at line
-rate: the fastest, a queue's drop counter, sees at most the 64-byte frame
-rate of all ``P`` ingress ports, about 2.4 x 10\ :sup:`9` per second.
+for the copies) and registers the sum. The drop and ECN counters sum the
+``adm_event`` of all ingress ports the same way, by reason. The sums go into
+a short accumulator per queue and counter, and the counters themselves are
+kept in one ``dtm_ram_1r1w`` word per queue (452 bits). A sweep flushes one
+queue per cycle in three stages: the RAM is read, the accumulator is added
+to the word and restarted from the increments of that cycle, and the word is
+written back. The two writes behind the adding stage are forwarded to it,
+and a word not written since reset reads as zero, so the RAM needs no
+clearing. A 64-bit counter is stored with the carry out of its low half
+still pending, so a flush adds the accumulator into the low half and the
+pending carry into the high half in parallel.
+
+A read of a queue register flushes that queue in place of the sweep, with
+the RAM read in the cycle the address is decoded, and answers with the sum
+of the adding stage, so a 64-bit counter is read whole and no event is
+lost. Reads come at least 6 cycles apart, so every queue is flushed at least
+once every ``2 Queues`` cycles. The accumulators are sized for the largest
+increments over that gap, 148 bits per queue in the full build (26 for
+enqueued bytes, 22 for dequeued bytes, 13 for copies and for each drop
+counter, 9 for dequeued copies), against the 452 bits of the counters.
+
+The 32-bit counters cannot wrap within one second at line rate: the
+fastest, a queue's drop counter, sees at most the 64-byte frame rate of all
+``P`` ingress ports, about 2.4 x 10\ :sup:`9` per second. The port counters
+stay in flops, where a 64-bit counter adds into its low half and registers
+the carry, which the high half takes in the next cycle.
 
 The watermarks register the present queue depth, group use, headroom use and
 shared use every cycle and keep the largest value seen. A write sets a
