@@ -137,7 +137,7 @@ Port                          Dir   Type               Function
 ============================  ====  ================== ==================================================
 ``s_axis_*``                  in    see interface      AXI4-Stream slave of the port
 ``hdr_valid``, ``hdr``        out   ``hdr_req_t``      reg. One per frame, the cycle after its first beat
-``adm_rsp_valid``,            in    ``adm_rsp_t``      Decision, one per ``hdr_valid``, in order, 6 or 7
+``adm_rsp_valid``,            in    ``adm_rsp_t``      Decision, one per ``hdr_valid``, in order, 6
 ``adm_rsp``                                            cycles after it and never more than
                                                        ``ADM_LAT_MAX`` (8)
 ``wr_req_valid``, ``wr_req``  out   ``wr_req_t``       reg. Head cell wants a row. Held until granted
@@ -227,7 +227,7 @@ is committed. It is loaded in the cycle of each grant, so it shows a commit from
 the following cycle, and it holds until the next packet's first cell is
 granted. ``valid`` is set by the first grant after reset.
 
-4.2 Multicast replicator (``dtm_replicator``, ``dtm_replicator_pair``)
+4.2 Multicast replicator (``dtm_replicator``, ``dtm_replicator_port``)
 -----------------------------------------------------------------------
 
 The replicator resolves the target set of every header, decides whether the
@@ -241,8 +241,8 @@ The ports are listed below.
 Port                            Dir   Type             Function
 ==============================  ====  ===============  ==================================================
 ``hdr_valid[P]``, ``hdr[P]``    in    ``hdr_req_t``    Headers from the ingresses
-``adm_req_valid[P]``,           out   ``adm_req_t``    reg. 2 or 3 cycles after ``hdr_valid``, in order
-``adm_req[P]``                                         per port. ``targets`` = the resolved target set,
+``adm_req_valid[P]``,           out   ``adm_req_t``    reg. 2 cycles after ``hdr_valid``, in order per
+``adm_req[P]``                                         port. ``targets`` = the resolved target set,
                                                        ``mcast`` = more than one target, ``ct`` = cut
                                                        through, ``bad_len`` when ``len`` is 0 or above
                                                        9,216
@@ -259,13 +259,12 @@ Port                            Dir   Type             Function
 ==============================  ====  ===============  ==================================================
 
 The group table holds ``mc_groups`` entries of ``P`` bits. It is kept in
-``P/2 + 1`` replicas behind ``dtm_ram_1r1w``. Replica ``k`` serves the headers
-of ports ``2k`` and ``2k+1`` (one ``dtm_replicator_pair`` each), and the last
-replica serves control reads only, because header reads can use every cycle
-of the pair replicas at the 64-byte frame rate. A write from control is
-registered and goes to every replica in the next cycle, in parallel with any
-header read. The cycles of a table access are given in the table below,
-counted from the cycle of ``gt_req_valid``.
+``P + 1`` replicas behind ``dtm_ram_1r1w``. Replica ``p`` serves the headers
+of port ``p`` (one ``dtm_replicator_port`` each), and the last replica serves
+control reads only, because a port can send a group header in every cycle. A
+write from control is registered and goes to every replica in the next cycle,
+in parallel with any header read. The cycles of a table access are given in
+the table below, counted from the cycle of ``gt_req_valid``.
 
 ==================================  ====================================================
 Access at ``t``                     Effect
@@ -277,22 +276,14 @@ Read                                ``gt_rsp_valid`` and ``gt_rsp`` at ``t+3``. 
                                     returns the new entry
 ==================================  ====================================================
 
-Each pair replica gives one read per cycle. A header with ``mcast`` = 1 reads
-in the cycle of its ``hdr_valid`` (fast, request 2 cycles later) or in the next
-cycle (slow, request 3 cycles later). Headers that need no read are resolved
-in the same pipeline. The read slot is assigned by these rules:
-
-#. a slow read reserved in the previous cycle has the slot;
-#. a port whose previous header is still in its first stage and slow keeps
-   its new header slow, so its requests stay in order;
-#. when both ports of the pair want the fast slot, or both want the slow slot
-   of the next cycle, a preference bit of the pair picks one and then flips.
-
-With headers of one port at least 2 cycles apart, as in back-to-back 64-byte
-frames, every header is served in one of its two cycles. A group header can
-find no slot only when a port of the pair sends a group frame of one beat (32
-bytes or less) with the next frame right behind it. Such a header is sent to
-admission with an empty target set and is dropped as ``DROP_EMPTY``.
+A header with ``mcast`` = 1 reads its port's replica in the cycle of its
+``hdr_valid``. The header is registered in the same cycle and resolved in the
+next from the replica output, and its request is registered from the
+resolution, so every request follows its header by exactly 2 cycles. Headers
+that need no read take the same pipeline. Every group header is therefore
+resolved from its own table entry, also for one-beat frames sent back to back
+on every port, and ``dtm_replicator_port`` asserts that no group header is
+resolved without the table read of its index in the cycle before.
 
 A frame is cut through when its target set is not empty and every target
 ``p`` has ``pair_ct[src][p]`` set and ``port_speed[src] <= port_speed[p]``.
@@ -1174,7 +1165,7 @@ Last-cell flags           16         2,048 x 1        0.03 Mbit
 Free-row FIFO             16         2,048 x 11       0.36 Mbit
 Descriptor lanes          64         2,048 x 71       9.3 Mbit
 Reference counts          16         2,048 x 5        0.16 Mbit
-Group table               9          4,096 x 16       0.59 Mbit
+Group table               17         4,096 x 16       1.11 Mbit
 ========================  =========  ===============  =========
 
 Doubling the descriptor pools to 2,048 per lane added 4.7 Mbit. A 48-bit

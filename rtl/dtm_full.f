@@ -33,7 +33,7 @@ rtl/dtm_free_walker_lane.sv
 rtl/dtm_ingress.sv
 rtl/dtm_link_memory.sv
 rtl/dtm_mc_refcount.sv
-rtl/dtm_replicator_pair.sv
+rtl/dtm_replicator_port.sv
 rtl/dtm_qm_enq_arb.sv
 rtl/dtm_qm_prefetch.sv
 rtl/dtm_qm_slice.sv

@@ -32,7 +32,6 @@ module dtm_replicator #(
 );
 
   localparam int unsigned GroupW       = dtm_pkg::group_w(CFG);
-  localparam int unsigned Pairs        = Ports / 2;
   localparam int unsigned StreamDepth  = 4;
   localparam int unsigned StreamCountW = $clog2(StreamDepth + 1);
 
@@ -61,7 +60,7 @@ module dtm_replicator #(
   // Group table access from control
   // ===========================================================================
   // A write goes to every replica. Reads from control use a replica of their
-  // own, because the header reads can fill every cycle of the pair replicas.
+  // own, because the header reads can fill every cycle of the port replicas.
 
   logic              table_wr_en;
   logic [GroupW-1:0] table_index;
@@ -108,50 +107,29 @@ module dtm_replicator #(
   );
 
   // ===========================================================================
-  // Admission requests, one replica per port pair
+  // Admission requests, one replica per port
   // ===========================================================================
 
-  for (genvar k = 0; k < Pairs; k++) begin : g_pair
-
-    logic       pair_hdr_valid[2];
-    hdr_req_t   pair_hdr      [2];
-    port_mask_t pair_ct_allow [2];
-    logic       pair_req_valid[2];
-    adm_req_t   pair_req      [2];
-
-    always_comb begin
-      for (int j = 0; j < 2; j++) begin
-        pair_hdr_valid[j] = hdr_valid[2*k+j];
-        pair_hdr[j]       = hdr[2*k+j];
-        pair_ct_allow[j]  = ct_allow[2*k+j];
-      end
-    end
-
-    dtm_replicator_pair #(
+  for (genvar p = 0; p < Ports; p++) begin : g_resolve
+    dtm_replicator_port #(
         .CFG        (CFG),
         .hdr_req_t  (hdr_req_t),
         .adm_req_t  (adm_req_t),
         .port_mask_t(port_mask_t),
-        .PAIR       (k)
-    ) u_pair (
+        .PORT       (p)
+    ) u_port (
         .clk            (clk),
         .rst_n          (rst_n),
-        .hdr_valid      (pair_hdr_valid),
-        .hdr            (pair_hdr),
-        .ct_allow       (pair_ct_allow),
+        .hdr_valid      (hdr_valid[p]),
+        .hdr            (hdr[p]),
+        .ct_allow       (ct_allow[p]),
         .table_wr_en    (table_wr_en),
         .table_wr_index (table_index),
         .table_wr_bitmap(table_bitmap),
-        .adm_req_valid  (pair_req_valid),
-        .adm_req        (pair_req)
+        .adm_req_valid  (adm_req_valid[p]),
+        .adm_req        (adm_req[p])
     );
-
-    for (genvar j = 0; j < 2; j++) begin : g_out
-      assign adm_req_valid[2*k+j] = pair_req_valid[j];
-      assign adm_req[2*k+j]       = pair_req[j];
-    end
-
-  end : g_pair
+  end : g_resolve
 
   for (genvar p = 0; p < Ports; p++) begin : g_port
 
@@ -222,33 +200,31 @@ module dtm_replicator #(
 
 `ifndef SYNTHESIS
     // History flops stand in for $past, which Verilator evaluates wrongly
-    // inside generate loops. A header is open from hdr_valid until its
-    // request, which must come 2 or 3 cycles later and in order.
+    // inside generate loops. Every request comes exactly 2 cycles after its
+    // header.
     logic             hdr_in_valid;
     logic             req_out_valid;
     port_mask_t       req_out_targets;
     logic             req_out_ct;
     logic             req_out_mcast;
-    logic       [2:0] hdr_open;
-    logic             close_early;
+    logic       [1:0] hdr_open;
     logic             hold_past;
     enq_req_t         head_expected;
     port_mask_t       ack;
 
-    assign hdr_in_valid  = hdr_valid[p];
-    assign req_out_valid = adm_req_valid[p];
+    assign hdr_in_valid    = hdr_valid[p];
+    assign req_out_valid   = adm_req_valid[p];
     assign req_out_targets = adm_req[p].targets;
     assign req_out_ct      = adm_req[p].ct;
     assign req_out_mcast   = adm_req[p].mcast;
-    assign ack           = stream_ack[p];
-    assign close_early   = req_out_valid && !hdr_open[2] && hdr_open[1];
+    assign ack             = stream_ack[p];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         hdr_open  <= '0;
         hold_past <= 1'b0;
       end else begin
-        hdr_open  <= {hdr_open[1] && !close_early, hdr_open[0], hdr_in_valid};
+        hdr_open  <= {hdr_open[0], hdr_in_valid};
         hold_past <= head_valid && (remaining != '0);
       end
     end
@@ -258,14 +234,9 @@ module dtm_replicator #(
       head_expected.targets <= remaining;
     end
 
-    a_req_open :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        req_out_valid |-> hdr_open[2] || hdr_open[1])
-    else $error("admission request less than 2 cycles after its header");
-
-    a_req_deadline :
-    assert property (@(posedge clk) disable iff (!rst_n) hdr_open[2] |-> req_out_valid)
-    else $error("admission request more than 3 cycles after its header");
+    a_req_latency :
+    assert property (@(posedge clk) disable iff (!rst_n) req_out_valid == hdr_open[1])
+    else $error("admission request not 2 cycles after its header");
 
     a_req_ct :
     assert property (@(posedge clk) disable iff (!rst_n)
