@@ -391,7 +391,9 @@ falls within 16 cycles of a class becoming lossy.
 The headroom default of 420 cells covers about 1,100 cycles of 129-byte frames
 at 100 Gb/s (0.315 cells per cycle) plus one maximum frame, which is the
 XOFF delay, a MAC pause response of 1,024 cycles and the block's own latency.
-The ``DESC_RESERVE`` default of 9,824 in the full build covers 16 ports
+It is the same in both builds, because it is set by the link and not by the
+buffer. The reduced build can hold it for only a few lossless groups
+(Section 6.5). The ``DESC_RESERVE`` default of 9,824 in the full build covers 16 ports
 sending lossless 64-byte multicast to both ports of one slice for 1,100
 cycles.
 
@@ -416,6 +418,30 @@ When the class has ECN enabled in ``CLASS_CFG``, a target refused between
 the thresholds is admitted and marked instead. A frame marked at any admitted
 target carries the ECN mark on every beat of every copy, and is counted in
 ``Q_ECN_MARKED`` of each admitted target queue.
+
+6.5 Limits of the reduced build
+-------------------------------
+
+The reduced build has 1,024 cells. Its reset values leave a guard of
+``72 x 4 = 288`` cells and minimums of ``8 x 2 x 4 = 64`` cells, so the
+shared pool is 672 cells and the three add up to the buffer. Headroom in use
+is not part of this sum, so software that enables a lossless class must lower
+``SHARED_SIZE`` by the headroom of its lossless senders (Section 6.2). The
+limits below follow.
+
+* **Lossless senders.** The headroom of one lossless group is
+  ``PG_HEADROOM >> k`` cells for a sender at ``100 / 2^k`` Gb/s, 420 cells at
+  100 Gb/s. The shared pool of 672 cells, lowered by the headroom of every
+  lossless group, holds one group at 100 Gb/s (252 cells of shared pool
+  left), three at 50 Gb/s (``3 x 210 = 630``) or six at 25 Gb/s
+  (``6 x 105 = 630``). Two lossless groups at 100 Gb/s need 840 cells, more
+  than the shared pool.
+* **Lossless 9,216-byte frames.** A lossless group that has entered XOFF
+  must still take the 72-cell frame that crossed the threshold and the frame
+  its sender started before the pause took effect, so it needs at least
+  ``2 x 72 = 144`` cells of headroom. Three such senders into one port need
+  ``3 x 144 = 432`` cells, which leaves at most ``672 - 432 = 240`` cells of
+  shared pool.
 
 7 Multicast
 ===========
@@ -573,9 +599,9 @@ Name                        Address              Access  Reset                  
 ``CLASS_CFG[c]``            0x0100 + 0x10 c      RW, S   0                                     0 lossless, 1 strict, 2 ECN enable
 ``QUANTUM[c]``              0x0104 + 0x10 c      RW, S   2048                                  15:0 DWRR quantum in bytes
 ``QUEUE_DT[c]``             0x0108 + 0x10 c      RW, S   1                                     2:0 queue threshold shift
-``PG_MIN[g]``               0x0200 + 0x10 g      RW, S   16                                    15:0 minimum cells per port
+``PG_MIN[g]``               0x0200 + 0x10 g      RW, S   see below                             15:0 minimum cells per port
 ``PG_DT[g]``                0x0204 + 0x10 g      RW, S   1                                     2:0 shared threshold shift
-``PG_XOFF[g]``              0x0208 + 0x10 g      RW, S   1024                                  15:0 XOFF point in cells
+``PG_XOFF[g]``              0x0208 + 0x10 g      RW, S   see below                             15:0 XOFF point in cells
 ``PG_HEADROOM[g]``          0x020C + 0x10 g      RW, S   420                                   15:0 headroom in cells at 100 Gb/s
 ``PORT_CFG[p]``             0x0400 + 0x10 p      RW, S   0                                     1:0 speed: 0 100G, 1 50G, 2 25G, 3 10G
 ``PORT_CT[p]``              0x0404 + 0x10 p      RW, S   0                                     P-1:0 cut-through toward each egress port
@@ -623,13 +649,21 @@ Name                        Address              Access  Reset                  
 ``PORT_MIN_BURST[p]``       0xC08C + 0x100 p     RW, S   16384                                 15:0 bytes
 ==========================  ===================  ======  ====================================  =========================================
 
-The build-dependent reset values are given in the table below. ``L`` is the
-number of lanes (8) and ``D`` the descriptors per lane.
+The build-dependent reset values are given in the table below. The values
+that divide the buffer scale with the cells per port ``C = banks x rows / P``
+(2,048 in the full build, 256 in the reduced build), so both builds use their
+buffers in the same proportions. The guard of ``72 P`` cells in
+``SHARED_SIZE`` is set by the largest frame and the number of ports (Section
+6.2), and ``PG_HEADROOM`` by the link delay (Section 6.3), so neither is
+scaled. ``L`` is the number of lanes (8) and ``D`` the descriptors per lane.
+Divisions round down.
 
 =====================  ==========================================  ==========  =============
 Register               Reset value                                 Full build  Reduced build
 =====================  ==========================================  ==========  =============
-``SHARED_SIZE``        ``banks x rows - 72 P - 8 x 16 P``           29,568      224
+``PG_MIN[g]``          ``16 C / 2048``                             16          2
+``PG_XOFF[g]``         ``1024 C / 2048``                           1,024       128
+``SHARED_SIZE``        ``banks x rows - 72 P - 8 P x PG_MIN``      29,568      672
 ``DESC_RESERVE``       ``min(614 P, 3 L (D - 16) / 4)``            9,824       288
 ``SLICE_DESC_LIMIT``   ``L (D - 16) - DESC_RESERVE``               6,432       96
 ``PORT_DESC_LIMIT``    ``SLICE_DESC_LIMIT / 2``                    3,216       48
