@@ -37,9 +37,15 @@ module dtm_control_shadow #(
   // Reset values
   // ---------------------------------------------------------------------------
 
+  // Buffer shares scale with the cells per port, so the reduced build divides
+  // its buffer as the full build does. The guard follows the largest frame and
+  // the headroom the link delay, so neither is scaled.
   localparam int unsigned TotalCells = dtm_pkg::total_cells(CFG);
   localparam int unsigned GuardCells = dtm_pkg::guard_cells(CFG);
-  localparam int unsigned PgMinReset = 16;
+  localparam int unsigned PortCells = TotalCells / Ports;
+  localparam int unsigned FullPortCells =
+      dtm_pkg::total_cells(dtm_pkg::FULL_CFG) / dtm_pkg::FULL_CFG.ports;
+  localparam int unsigned PgMinReset = 16 * PortCells / FullPortCells;
   localparam int unsigned MinCells = Pgs * PgMinReset * Ports;
   localparam int unsigned SharedSizeReset = TotalCells - GuardCells - MinCells;
   localparam int unsigned LaneDescs = CFG.slice_lanes * (CFG.lane_descs - 16);
@@ -55,7 +61,7 @@ module dtm_control_shadow #(
   localparam int unsigned QuantumReset = 2048;
   localparam int unsigned QueueDtReset = 1;
   localparam int unsigned PgDtReset = 1;
-  localparam int unsigned PgXoffReset = 1024;
+  localparam int unsigned PgXoffReset = 1024 * PortCells / FullPortCells;
   localparam int unsigned PgHeadroomReset = 420;
   localparam int unsigned PortCtStartReset = 2;
   localparam int unsigned BurstReset = 16384;

@@ -236,10 +236,18 @@ extern "C" {
   (((uint32_t)(rows) << DTM_BUILD_ROWS_SHIFT) | ((uint32_t)(banks) << DTM_BUILD_BANKS_SHIFT) | \
    ((uint32_t)(ports) << DTM_BUILD_PORTS_SHIFT))
 
+/* Buffer values scaled by the cells per port, 2,048 in the full build */
+#define DTM_PORT_CELLS(ports, banks, rows) \
+  ((uint32_t)(banks) * (uint32_t)(rows) / (uint32_t)(ports))
+#define DTM_PORT_SCALED(value, ports, banks, rows) \
+  ((uint32_t)(value) * DTM_PORT_CELLS(ports, banks, rows) / 2048u)
+#define DTM_PG_MIN_RESET_OF(ports, banks, rows) DTM_PORT_SCALED(16u, ports, banks, rows)
+#define DTM_PG_XOFF_RESET_OF(ports, banks, rows) DTM_PORT_SCALED(1024u, ports, banks, rows)
+
 /* Buffer less one 72-cell frame per port and the default minimums */
 #define DTM_SHARED_SIZE_RESET(ports, banks, rows) \
   ((uint32_t)(banks) * (uint32_t)(rows) - 72u * (uint32_t)(ports) - \
-   8u * 16u * (uint32_t)(ports))
+   8u * DTM_PG_MIN_RESET_OF(ports, banks, rows) * (uint32_t)(ports))
 
 /* Descriptors of a slice less 16 per lane, split into reserve and limit */
 #define DTM_SLICE_DESCS(lanes, lane_descs) \
@@ -259,9 +267,9 @@ extern "C" {
 #define DTM_CLASS_CFG_RESET         0u
 #define DTM_QUANTUM_RESET           2048u
 #define DTM_QUEUE_DT_RESET          1u
-#define DTM_PG_MIN_RESET            16u
+#define DTM_PG_MIN_RESET            DTM_FULL_PG_MIN_RESET
 #define DTM_PG_DT_RESET             1u
-#define DTM_PG_XOFF_RESET           1024u
+#define DTM_PG_XOFF_RESET           DTM_FULL_PG_XOFF_RESET
 #define DTM_PG_HEADROOM_RESET       420u
 #define DTM_PORT_CFG_RESET          0u
 #define DTM_PORT_CT_RESET           0u
@@ -295,6 +303,10 @@ extern "C" {
 #define DTM_FULL_FREE_CELLS_RESET   (DTM_FULL_BANKS * DTM_FULL_ROWS)
 #define DTM_FULL_SHARED_SIZE_RESET \
   DTM_SHARED_SIZE_RESET(DTM_FULL_PORTS, DTM_FULL_BANKS, DTM_FULL_ROWS)
+#define DTM_FULL_PG_MIN_RESET \
+  DTM_PG_MIN_RESET_OF(DTM_FULL_PORTS, DTM_FULL_BANKS, DTM_FULL_ROWS)
+#define DTM_FULL_PG_XOFF_RESET \
+  DTM_PG_XOFF_RESET_OF(DTM_FULL_PORTS, DTM_FULL_BANKS, DTM_FULL_ROWS)
 #define DTM_FULL_DESC_RESERVE_RESET \
   DTM_DESC_RESERVE_RESET(DTM_FULL_PORTS, DTM_FULL_LANES, DTM_FULL_LANE_DESCS)
 #define DTM_FULL_SLICE_DESC_LIMIT_RESET \
@@ -307,6 +319,10 @@ extern "C" {
 #define DTM_REDUCED_FREE_CELLS_RESET (DTM_REDUCED_BANKS * DTM_REDUCED_ROWS)
 #define DTM_REDUCED_SHARED_SIZE_RESET \
   DTM_SHARED_SIZE_RESET(DTM_REDUCED_PORTS, DTM_REDUCED_BANKS, DTM_REDUCED_ROWS)
+#define DTM_REDUCED_PG_MIN_RESET \
+  DTM_PG_MIN_RESET_OF(DTM_REDUCED_PORTS, DTM_REDUCED_BANKS, DTM_REDUCED_ROWS)
+#define DTM_REDUCED_PG_XOFF_RESET \
+  DTM_PG_XOFF_RESET_OF(DTM_REDUCED_PORTS, DTM_REDUCED_BANKS, DTM_REDUCED_ROWS)
 #define DTM_REDUCED_DESC_RESERVE_RESET \
   DTM_DESC_RESERVE_RESET(DTM_REDUCED_PORTS, DTM_REDUCED_LANES, DTM_REDUCED_LANE_DESCS)
 #define DTM_REDUCED_SLICE_DESC_LIMIT_RESET \
