@@ -154,6 +154,12 @@ Port                          Dir   Type               Function
 ``cfg``                       in    ``rt_cfg_t``       Run-time configuration (not read)
 ============================  ====  ================== ==================================================
 
+The ingress contains two blocks connected by name. ``dtm_ingress_intake``
+takes the beats, sends the header and keeps the staging buffer with the frame
+information and decision FIFOs. ``dtm_ingress_cells`` drains the staging
+buffer into cells and holds the cell queue, the write request, the grant
+handling and the enqueue and walk FIFOs.
+
 The sideband is captured at the first beat and sent as ``hdr``. Beats wait in
 a staging buffer of 16 beats until their frame's decision arrives. Decisions
 are queued in order as they come, so a latency that varies from frame to frame

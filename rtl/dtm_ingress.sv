@@ -46,20 +46,12 @@ module dtm_ingress #(
 );
 
   // ===========================================================================
-  // Sizes and local types
+  // Sizes and shared types
   // ===========================================================================
 
   localparam int unsigned Ports = CFG.ports;
   localparam int unsigned PortW = dtm_pkg::port_w(CFG);
-  localparam int unsigned StageBeats = 16;
-  localparam int unsigned StagePtrW = $clog2(StageBeats);
-  localparam int unsigned StageCountW = $clog2(StageBeats + 1);
-  localparam int unsigned CellQueueDepth = 2;
-  localparam int unsigned EnqDepth = 2;
-  localparam int unsigned WalkDepth = 2;
   localparam int unsigned BeatBytesW = $clog2(dtm_pkg::BEAT_BYTES + 1);
-  localparam int unsigned ByteCountW = dtm_pkg::LEN_W + 2;
-  localparam int unsigned BeatIndexW = $clog2(dtm_pkg::CELL_BEATS);
   localparam int unsigned CellsW = dtm_pkg::CELLS_W;
   localparam int unsigned CopiesW = PortW + 1;
 
@@ -92,808 +84,108 @@ module dtm_ingress #(
     target_mask_t       targets;
   } decision_t;
 
-  typedef struct packed {
-    logic                        first;
-    logic                        good;
-    logic [dtm_pkg::LEN_W-1:0]   len;
-    logic [dtm_pkg::CLASS_W-1:0] tc;
-    logic [dtm_pkg::PG_W-1:0]    pg;
-    logic                        ecn;
-    logic                        ct;
-    logic                        mcast;
-    logic [CopiesW-1:0]          copies;
-    target_mask_t                targets;
-    logic [CellsW-1:0]           reserved;
-    logic [CellsW-1:0]           cells;
-  } cell_meta_t;
-
-  typedef struct packed {
-    cell_meta_t     meta;
-    dtm_pkg::cell_t payload;
-  } cell_entry_t;
-
   // ===========================================================================
-  // Intake and header
+  // Intake and staging
   // ===========================================================================
 
-  logic                          in_frame;
-  logic                          beat_accept;
-  logic                          first_accept;
-  beat_t                         beat_in;
-  frame_info_t                   info_in;
+  logic              have_one;
+  logic              have_two;
+  beat_t             head0;
+  beat_t             head1;
+  frame_info_t       info_head;
+  logic              info_empty;
+  decision_t         decision_head;
+  logic              decision_empty;
+  logic        [1:0] stage_pops;
+  logic              info_pop;
+  logic              decision_pop;
 
-  logic        [  StagePtrW-1:0] stage_wr_ptr;
-  logic        [  StagePtrW-1:0] stage_rd_ptr;
-  logic        [StageCountW-1:0] stage_count;
-  logic        [            1:0] stage_pops;
-  logic                          stage_full;
-  logic                          have_one;
-  logic                          have_two;
-  beat_t                         head0;
-  beat_t                         head1;
-
-  // The synchronized reset gates ready directly. A flop cleared by the reset
-  // would hold tready low for one cycle after reset ends.
-  assign s_axis_tready = rst_n && !stage_full;
-  assign beat_accept   = s_axis_tvalid && s_axis_tready;
-  assign first_accept  = beat_accept && !in_frame;
-
-  always_comb begin
-    beat_in.data       = s_axis_tdata;
-    beat_in.side.bytes = BeatBytesW'($countones(s_axis_tkeep));
-    beat_in.side.last  = s_axis_tlast;
-    beat_in.side.err   = s_axis_tuser.err;
-  end
-
-  always_comb begin
-    info_in.len   = s_axis_tuser.sb.len;
-    info_in.tc    = s_axis_tuser.sb.tc;
-    info_in.pg    = s_axis_tuser.sb.pg;
-    info_in.cells = dtm_pkg::len_to_cells(s_axis_tuser.sb.len);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_frame  <= 1'b0;
-      hdr_valid <= 1'b0;
-    end else begin
-      if (beat_accept) begin
-        in_frame <= !s_axis_tlast;
-      end
-      hdr_valid <= first_accept;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (first_accept) begin
-      hdr.sb <= s_axis_tuser.sb;
-    end
-  end
-
-  // ===========================================================================
-  // Staging buffer, frame info and decisions
-  // ===========================================================================
-  // A frame's info entry and its decision are both popped with its first beat.
-  // Each frame holding an entry still has its first beat in staging, so
-  // neither FIFO can hold more frames than staging holds beats.
-
-  logic                                   info_pop;
-  frame_info_t                            info_head;
-  logic                                   info_empty;
-  logic                                   info_full;
-  logic        [$clog2(StageBeats+1)-1:0] info_count;
-
-  decision_t                              decision_in;
-  logic                                   decision_pop;
-  decision_t                              decision_head;
-  logic                                   decision_empty;
-  logic                                   decision_full;
-  logic        [$clog2(StageBeats+1)-1:0] decision_count;
-
-  always_comb begin
-    decision_in.accept  = adm_rsp.accept;
-    decision_in.ecn     = adm_rsp.ecn;
-    decision_in.ct      = adm_rsp.ct;
-    decision_in.copies  = CopiesW'($countones(adm_rsp.targets));
-    decision_in.mcast   = ($countones(adm_rsp.targets) > 1);
-    decision_in.targets = adm_rsp.targets;
-  end
-
-  // Data and side band are kept in separate arrays so that neither exceeds
-  // the 4,096 bits the flow accepts for an array in flops. Two read ports let
-  // the drain take two beats per cycle and work off the backlog that builds
-  // up while a frame waits for its decision.
-  logic       [dtm_pkg::BEAT_W-1:0] stage_data[StageBeats];
-  beat_side_t                       stage_side[StageBeats];
-
-  assign stage_full = (stage_count == StageCountW'(StageBeats));
-  assign have_one   = (stage_count != '0);
-  assign have_two   = (stage_count > StageCountW'(1));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_wr_ptr <= '0;
-      stage_rd_ptr <= '0;
-      stage_count  <= '0;
-    end else begin
-      stage_wr_ptr <= stage_wr_ptr + StagePtrW'(beat_accept);
-      stage_rd_ptr <= stage_rd_ptr + StagePtrW'(stage_pops);
-      stage_count  <= stage_count + StageCountW'(beat_accept) - StageCountW'(stage_pops);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (beat_accept) begin
-      stage_data[stage_wr_ptr] <= beat_in.data;
-      stage_side[stage_wr_ptr] <= beat_in.side;
-    end
-  end
-
-  always_comb begin
-    head0.data = stage_data[stage_rd_ptr];
-    head0.side = stage_side[stage_rd_ptr];
-    head1.data = stage_data[stage_rd_ptr+1'b1];
-    head1.side = stage_side[stage_rd_ptr+1'b1];
-  end
-
-  dtm_fifo #(
-      .T    (frame_info_t),
-      .DEPTH(StageBeats)
-  ) u_info (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (first_accept),
-      .push_data(info_in),
-      .pop      (info_pop),
-      .head     (info_head),
-      .empty    (info_empty),
-      .full     (info_full),
-      .count    (info_count)
-  );
-
-  dtm_fifo #(
-      .T    (decision_t),
-      .DEPTH(StageBeats)
-  ) u_decision (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (adm_rsp_valid),
-      .push_data(decision_in),
-      .pop      (decision_pop),
-      .head     (decision_head),
-      .empty    (decision_empty),
-      .full     (decision_full),
-      .count    (decision_count)
+  dtm_ingress_intake #(
+      .CFG         (CFG),
+      .hdr_req_t   (hdr_req_t),
+      .adm_rsp_t   (adm_rsp_t),
+      .beat_side_t (beat_side_t),
+      .beat_t      (beat_t),
+      .frame_info_t(frame_info_t),
+      .decision_t  (decision_t)
+  ) u_intake (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tkeep  (s_axis_tkeep),
+      .s_axis_tlast  (s_axis_tlast),
+      .s_axis_tuser  (s_axis_tuser),
+      .hdr_valid     (hdr_valid),
+      .hdr           (hdr),
+      .adm_rsp_valid (adm_rsp_valid),
+      .adm_rsp       (adm_rsp),
+      .stage_pops    (stage_pops),
+      .info_pop      (info_pop),
+      .decision_pop  (decision_pop),
+      .have_one      (have_one),
+      .have_two      (have_two),
+      .head0         (head0),
+      .head1         (head1),
+      .info_head     (info_head),
+      .info_empty    (info_empty),
+      .decision_head (decision_head),
+      .decision_empty(decision_empty)
   );
 
   // ===========================================================================
-  // Drain and cell assembly
+  // Cell assembly, write request and enqueue
   // ===========================================================================
 
-  // Current frame
-  logic                                frame_open;
-  logic                                frame_accept;
-  logic                                frame_ecn;
-  target_mask_t                        frame_targets;
-  logic         [  dtm_pkg::LEN_W-1:0] frame_len;
-  logic         [dtm_pkg::CLASS_W-1:0] frame_tc;
-  logic         [   dtm_pkg::PG_W-1:0] frame_pg;
-  logic         [          CellsW-1:0] frame_reserved;
-  logic                                frame_ct;
-  logic                                frame_mcast;
-  logic         [         CopiesW-1:0] frame_copies;
-  logic         [      BeatIndexW-1:0] beat_index;
-  logic         [          CellsW-1:0] cells_done;
-  logic         [      ByteCountW-1:0] byte_count;
-  logic                                cut;
-
-  // Beats 0 to 2 of the cell being built
-  logic         [ dtm_pkg::BEAT_W-1:0] assembly           [dtm_pkg::CELL_BEATS-1];
-
-  // Context of the head beat
-  logic                                fresh;
-  logic                                context_ok;
-  logic                                context_accept;
-  logic                                context_ecn;
-  target_mask_t                        context_targets;
-  logic         [  dtm_pkg::LEN_W-1:0] context_len;
-  logic         [dtm_pkg::CLASS_W-1:0] context_tc;
-  logic         [   dtm_pkg::PG_W-1:0] context_pg;
-  logic         [          CellsW-1:0] context_reserved;
-  logic                                context_ct;
-  logic                                context_mcast;
-  logic         [         CopiesW-1:0] context_copies;
-  logic         [      BeatIndexW-1:0] context_beat_index;
-  logic         [          CellsW-1:0] context_cells_done;
-  logic         [      ByteCountW-1:0] context_bytes;
-  logic                                context_cut;
-
-  logic                                keep_beat;
-  logic                                single_full;
-  logic                                single_done;
-  logic                                pair_ok;
-  logic                                pair_full;
-  logic                                pair_done;
-  logic                                take_pair;
-  logic                                tail_last;
-  logic                                tail_err;
-  logic         [      ByteCountW+1:0] byte_sum;
-  logic         [      ByteCountW-1:0] bytes_total;
-  logic                                cell_full;
-  logic                                cut_now;
-  logic                                cell_done;
-  logic                                mismatch;
-  logic                                frame_err;
-  logic                                drain;
-  logic                                cell_ready;
-  cell_entry_t                         new_entry;
-
-  always_comb begin
-    fresh      = !frame_open;
-    context_ok = frame_open || !decision_empty;
-
-    if (fresh) begin
-      context_accept     = decision_head.accept;
-      context_ecn        = decision_head.ecn;
-      context_targets    = decision_head.targets;
-      context_len        = info_head.len;
-      context_tc         = info_head.tc;
-      context_pg         = info_head.pg;
-      context_reserved   = info_head.cells;
-      context_ct         = decision_head.ct;
-      context_mcast      = decision_head.mcast;
-      context_copies     = decision_head.copies;
-      context_beat_index = '0;
-      context_cells_done = '0;
-      context_bytes      = '0;
-      context_cut        = 1'b0;
-    end else begin
-      context_accept     = frame_accept;
-      context_ecn        = frame_ecn;
-      context_targets    = frame_targets;
-      context_len        = frame_len;
-      context_tc         = frame_tc;
-      context_pg         = frame_pg;
-      context_reserved   = frame_reserved;
-      context_ct         = frame_ct;
-      context_mcast      = frame_mcast;
-      context_copies     = frame_copies;
-      context_beat_index = beat_index;
-      context_cells_done = cells_done;
-      context_bytes      = byte_count;
-      context_cut        = cut;
-    end
-
-    // One beat, or two of the same frame that stay inside one cell
-    keep_beat = context_accept && !context_cut;
-    single_full = (context_beat_index == BeatIndexW'(dtm_pkg::CELL_BEATS - 1));
-    single_done = keep_beat && (head0.side.last || single_full);
-    pair_ok = have_two && !head0.side.last && !(keep_beat && single_full);
-    pair_full = (context_beat_index == BeatIndexW'(dtm_pkg::CELL_BEATS - 2));
-    pair_done = keep_beat && (head1.side.last || pair_full);
-    take_pair = pair_ok && (!pair_done || cell_ready);
-    tail_last = take_pair ? head1.side.last : head0.side.last;
-    tail_err = take_pair ? head1.side.err : head0.side.err;
-    cell_full = take_pair ? pair_full : single_full;
-    cell_done = take_pair ? pair_done : single_done;
-
-    // Byte count, saturating
-    byte_sum = {2'b0, context_bytes} + (ByteCountW + 2)'(head0.side.bytes) +
-        (take_pair ? (ByteCountW + 2)'(head1.side.bytes) : '0);
-    bytes_total = (byte_sum[ByteCountW+1:ByteCountW] != '0) ? '1 : byte_sum[ByteCountW-1:0];
-    mismatch = (bytes_total != ByteCountW'(context_len));
-
-    // Cut at the reservation
-    cut_now   = keep_beat && cell_full && !tail_last &&
-        ((CellsW + 1)'(context_cells_done) + 1'b1 >= (CellsW + 1)'(context_reserved));
-    frame_err = tail_last ? (tail_err || mismatch) : cut_now;
-
-    drain = have_one && context_ok && (take_pair || !single_done || cell_ready);
-  end
-
-  assign stage_pops   = drain ? (take_pair ? 2'd2 : 2'd1) : 2'd0;
-  assign info_pop     = drain && fresh;
-  assign decision_pop = drain && fresh;
-
-  // Completed cell
-  always_comb begin
-    for (int k = 0; k < dtm_pkg::CELL_BEATS; k++) begin
-      if (k < dtm_pkg::CELL_BEATS - 1 && BeatIndexW'(k) < context_beat_index) begin
-        new_entry.payload.data[k*dtm_pkg::BEAT_W+:dtm_pkg::BEAT_W] =
-            assembly[(k < dtm_pkg::CELL_BEATS - 1) ? k : 0];
-      end else if (BeatIndexW'(k) == context_beat_index || !take_pair) begin
-        new_entry.payload.data[k*dtm_pkg::BEAT_W+:dtm_pkg::BEAT_W] = head0.data;
-      end else begin
-        new_entry.payload.data[k*dtm_pkg::BEAT_W+:dtm_pkg::BEAT_W] = head1.data;
-      end
-    end
-    new_entry.payload.tag.last = tail_last || cut_now;
-    new_entry.payload.tag.err  = frame_err;
-    new_entry.meta.first       = (context_cells_done == '0);
-    new_entry.meta.good        = !frame_err;
-    new_entry.meta.len         = context_len;
-    new_entry.meta.tc          = context_tc;
-    new_entry.meta.pg          = context_pg;
-    new_entry.meta.ecn         = context_ecn;
-    new_entry.meta.ct          = context_ct;
-    new_entry.meta.mcast       = context_mcast;
-    new_entry.meta.copies      = context_copies;
-    new_entry.meta.targets     = context_targets;
-    new_entry.meta.reserved    = context_reserved;
-    new_entry.meta.cells       = context_cells_done + 1'b1;
-  end
-
-  // Frame state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frame_open     <= 1'b0;
-      frame_accept   <= 1'b0;
-      frame_ecn      <= 1'b0;
-      frame_targets  <= '0;
-      frame_len      <= '0;
-      frame_tc       <= '0;
-      frame_pg       <= '0;
-      frame_reserved <= '0;
-      frame_ct       <= 1'b0;
-      frame_mcast    <= 1'b0;
-      frame_copies   <= '0;
-      beat_index     <= '0;
-      cells_done     <= '0;
-      byte_count     <= '0;
-      cut            <= 1'b0;
-    end else if (drain) begin
-      frame_open <= !tail_last;
-      byte_count <= bytes_total;
-      cut        <= context_cut || cut_now;
-      if (keep_beat) begin
-        beat_index <= cell_done ? '0 : context_beat_index + 1'b1 + BeatIndexW'(take_pair);
-      end else begin
-        beat_index <= context_beat_index;
-      end
-      cells_done <= context_cells_done + CellsW'(cell_done);
-      if (fresh) begin
-        frame_accept   <= decision_head.accept;
-        frame_ecn      <= decision_head.ecn;
-        frame_targets  <= decision_head.targets;
-        frame_len      <= info_head.len;
-        frame_tc       <= info_head.tc;
-        frame_pg       <= info_head.pg;
-        frame_reserved <= info_head.cells;
-        frame_ct       <= decision_head.ct;
-        frame_mcast    <= decision_head.mcast;
-        frame_copies   <= decision_head.copies;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (drain && keep_beat && !cell_done) begin
-      for (int k = 0; k < dtm_pkg::CELL_BEATS - 1; k++) begin
-        if (context_beat_index == BeatIndexW'(k)) begin
-          assembly[k] <= head0.data;
-        end
-        if (take_pair && context_beat_index + 1'b1 == BeatIndexW'(k)) begin
-          assembly[k] <= head1.data;
-        end
-      end
-    end
-  end
-
-  // Frame received
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rx_event <= '0;
-    end else begin
-      rx_event <= '0;
-      if (drain && tail_last) begin
-        rx_event.pkt   <= 1'b1;
-        rx_event.bytes <= bytes_total[dtm_pkg::LEN_W-1:0];
-        rx_event.drop  <= !context_accept;
-        rx_event.err   <= context_accept && (context_cut || frame_err);
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Cell queue and write request
-  // ===========================================================================
-
-  logic                                       cell_push;
-  logic                                       queue_push;
-  logic                                       queue_pop;
-  cell_entry_t                                queue_head;
-  logic                                       queue_empty;
-  logic                                       queue_full;
-  logic        [$clog2(CellQueueDepth+1)-1:0] queue_count;
-
-  logic                                       head_valid;
-  cell_entry_t                                head_entry;
-  logic                                       head_open;
-  logic                                       head_from_queue;
-  logic                                       head_from_drain;
-
-  // Enqueue and walk room
-  logic                                       enq_push;
-  logic                                       enq_pop;
-  logic                                       enq_empty;
-  logic                                       enq_full;
-  logic        [      $clog2(EnqDepth+1)-1:0] enq_count;
-  logic                                       enq_room;
-  logic                                       walk_push;
-  logic                                       walk_pop;
-  logic                                       walk_empty;
-  logic                                       walk_full;
-  logic        [     $clog2(WalkDepth+1)-1:0] walk_count;
-  logic                                       walk_room;
-
-  // A cut-through packet is enqueued with its first cell, a stored one with
-  // its last good cell. A stored packet ending errored is discarded through
-  // the walker.
-  function automatic logic enqueues(cell_entry_t entry);
-    return entry.meta.ct ? entry.meta.first : (entry.payload.tag.last && entry.meta.good);
-  endfunction
-
-  function automatic logic discards(cell_entry_t entry);
-    return !entry.meta.ct && entry.payload.tag.last && !entry.meta.good;
-  endfunction
-
-  // A cell takes a row only when its enqueue or walk job has room, so its
-  // grant never has to wait on the downstream handshake.
-  function automatic logic push_room(cell_entry_t entry, logic enq_ok, logic walk_ok);
-    return (!enqueues(entry) || enq_ok) && (!discards(entry) || walk_ok);
-  endfunction
-
-  always_comb begin
-    enq_room  = (int'(enq_count) + int'(enq_push) - int'(enq_pop)) < int'(EnqDepth);
-    walk_room = (int'(walk_count) + int'(walk_push) - int'(walk_pop)) < int'(WalkDepth);
-  end
-
-  assign cell_push = drain && cell_done;
-  assign head_open = !head_valid || wr_gnt_valid;
-  assign head_from_queue = head_open && !queue_empty && push_room(queue_head, enq_room, walk_room);
-  assign head_from_drain = head_open && queue_empty && cell_push && push_room(
-      new_entry, enq_room, walk_room
+  dtm_ingress_cells #(
+      .CFG         (CFG),
+      .PORT        (PORT),
+      .wr_req_t    (wr_req_t),
+      .cell_id_t   (cell_id_t),
+      .progress_t  (progress_t),
+      .enq_req_t   (enq_req_t),
+      .walk_job_t  (walk_job_t),
+      .charge_ret_t(charge_ret_t),
+      .port_event_t(port_event_t),
+      .beat_t      (beat_t),
+      .frame_info_t(frame_info_t),
+      .decision_t  (decision_t)
+  ) u_cells (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .have_one      (have_one),
+      .have_two      (have_two),
+      .head0         (head0),
+      .head1         (head1),
+      .info_head     (info_head),
+      .info_empty    (info_empty),
+      .decision_head (decision_head),
+      .decision_empty(decision_empty),
+      .stage_pops    (stage_pops),
+      .info_pop      (info_pop),
+      .decision_pop  (decision_pop),
+      .wr_req_valid  (wr_req_valid),
+      .wr_req        (wr_req),
+      .cell_data     (cell_data),
+      .wr_gnt_valid  (wr_gnt_valid),
+      .wr_gnt_cell   (wr_gnt_cell),
+      .progress      (progress),
+      .enq_valid     (enq_valid),
+      .enq_req       (enq_req),
+      .enq_ready     (enq_ready),
+      .walk_valid    (walk_valid),
+      .walk_job      (walk_job),
+      .walk_ready    (walk_ready),
+      .charge_ret    (charge_ret),
+      .rx_event      (rx_event)
   );
-  assign cell_ready = !queue_full || head_from_queue;
-  assign queue_pop = head_from_queue;
-  assign queue_push = cell_push && !head_from_drain;
-
-  dtm_fifo #(
-      .T    (cell_entry_t),
-      .DEPTH(CellQueueDepth)
-  ) u_cell_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (queue_push),
-      .push_data(new_entry),
-      .pop      (queue_pop),
-      .head     (queue_head),
-      .empty    (queue_empty),
-      .full     (queue_full),
-      .count    (queue_count)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_valid <= 1'b0;
-    end else if (head_from_queue || head_from_drain) begin
-      head_valid <= 1'b1;
-    end else if (wr_gnt_valid) begin
-      head_valid <= 1'b0;
-    end
-  end
-
-  // The previous cell is the one granted now, or the last one granted
-  cell_id_t    last_granted;
-  cell_id_t    prev_cell;
-  cell_entry_t head_next;
-
-  assign prev_cell = wr_gnt_valid ? wr_gnt_cell : last_granted;
-  assign head_next = head_from_queue ? queue_head : new_entry;
-
-  always_ff @(posedge clk) begin
-    if (wr_gnt_valid) begin
-      last_granted <= wr_gnt_cell;
-    end
-    if (head_from_queue || head_from_drain) begin
-      head_entry        <= head_next;
-      wr_req.prev_valid <= !head_next.meta.first;
-      wr_req.prev       <= prev_cell;
-      wr_req.first      <= head_next.meta.first;
-      wr_req.last       <= head_next.payload.tag.last;
-      wr_req.mcast      <= head_next.meta.mcast;
-      wr_req.copies     <= head_next.meta.copies;
-    end
-  end
-
-  assign wr_req_valid = head_valid;
-  assign cell_data    = head_entry.payload;
-
-  // ===========================================================================
-  // Grant, progress and end of packet
-  // ===========================================================================
-
-  cell_id_t               packet_head;
-  logic      [CellsW-1:0] committed;
-  logic      [CellsW-1:0] committed_next;
-  cell_id_t               grant_head;
-  logic                   eop;
-  logic                   discard;
-  logic      [CellsW-1:0] shortfall;
-  enq_req_t               enq_in;
-  walk_job_t              walk_in;
-
-  always_comb begin
-    committed_next = head_entry.meta.first ? CellsW'(1) : committed + 1'b1;
-    grant_head     = head_entry.meta.first ? wr_gnt_cell : packet_head;
-    eop            = wr_gnt_valid && head_entry.payload.tag.last;
-    discard        = discards(head_entry);
-    shortfall      = head_entry.meta.reserved - committed_next;
-    enq_push       = wr_gnt_valid && enqueues(head_entry);
-    walk_push      = wr_gnt_valid && discard;
-  end
-
-  // A cut-through descriptor names the reservation and the declared length,
-  // because the packet is still being written when it is enqueued.
-  always_comb begin
-    enq_in            = '0;
-    enq_in.desc.head  = grant_head;
-    enq_in.desc.len   = head_entry.meta.len;
-    enq_in.desc.cells = head_entry.meta.ct ? head_entry.meta.reserved : committed_next;
-    enq_in.desc.src   = PortW'(PORT);
-    enq_in.desc.pg    = head_entry.meta.pg;
-    enq_in.desc.tc    = head_entry.meta.tc;
-    enq_in.desc.mcast = head_entry.meta.mcast;
-    enq_in.desc.ct    = head_entry.meta.ct;
-    enq_in.desc.ecn   = head_entry.meta.ecn;
-    enq_in.targets    = head_entry.meta.targets;
-
-    walk_in           = '0;
-    walk_in.head      = grant_head;
-    walk_in.cells     = committed_next;
-    walk_in.src       = PortW'(PORT);
-    walk_in.pg        = head_entry.meta.pg;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      committed  <= '0;
-      progress   <= '0;
-      charge_ret <= '0;
-    end else begin
-      if (wr_gnt_valid) begin
-        committed               <= committed_next;
-        progress.valid          <= 1'b1;
-        progress.head           <= grant_head;
-        progress.committed      <= committed_next;
-        progress.last_committed <= head_entry.payload.tag.last;
-      end
-
-      // Unused reservation, and for a discarded frame its queue and slice
-      // charges. A cut-through frame ending errored is already queued and
-      // returns only what it did not write.
-      charge_ret <= '0;
-      if (eop && (discard || shortfall != '0)) begin
-        charge_ret.valid       <= 1'b1;
-        charge_ret.src         <= PortW'(PORT);
-        charge_ret.pg          <= head_entry.meta.pg;
-        charge_ret.tc          <= head_entry.meta.tc;
-        charge_ret.targets     <= head_entry.meta.targets;
-        charge_ret.buf_cells   <= shortfall;
-        charge_ret.queue_cells <= discard ? head_entry.meta.reserved : shortfall;
-        charge_ret.desc        <= discard;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wr_gnt_valid && head_entry.meta.first) begin
-      packet_head <= wr_gnt_cell;
-    end
-  end
-
-  // ===========================================================================
-  // Enqueue stream and walk jobs
-  // ===========================================================================
-
-  assign enq_pop  = enq_valid && enq_ready;
-  assign walk_pop = walk_valid && walk_ready;
-
-  dtm_fifo #(
-      .T    (enq_req_t),
-      .DEPTH(EnqDepth)
-  ) u_enq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (enq_push),
-      .push_data(enq_in),
-      .pop      (enq_pop),
-      .head     (enq_req),
-      .empty    (enq_empty),
-      .full     (enq_full),
-      .count    (enq_count)
-  );
-
-  dtm_fifo #(
-      .T    (walk_job_t),
-      .DEPTH(WalkDepth)
-  ) u_walk (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (walk_push),
-      .push_data(walk_in),
-      .pop      (walk_pop),
-      .head     (walk_job),
-      .empty    (walk_empty),
-      .full     (walk_full),
-      .count    (walk_count)
-  );
-
-  assign enq_valid  = !enq_empty;
-  assign walk_valid = !walk_empty;
 
   // The cut-through choice arrives with the decision, so the run-time
-  // configuration is not read here. Drop reasons are counted by admission.
+  // configuration is not read here
   // verilator lint_off UNUSEDSIGNAL
-  rt_cfg_t        cfg_unused;
-  dtm_pkg::drop_e reason_unused;
-  assign cfg_unused    = cfg;
-  assign reason_unused = adm_rsp.reason;
+  rt_cfg_t cfg_unused;
+  assign cfg_unused = cfg;
   // verilator lint_on UNUSEDSIGNAL
-
-  // ===========================================================================
-  // Assertions
-  // ===========================================================================
-
-`ifndef SYNTHESIS
-  // Headers still waiting for their decision, and those past the latency bound
-  localparam int unsigned AdmLatMax = dtm_pkg::ADM_LAT_MAX;
-
-  logic [AdmLatMax-1:0] hdr_history;
-  int                   hdr_pending;
-  int                   hdr_overdue;
-  int                   hdr_overdue_now;
-
-  assign hdr_overdue_now = hdr_overdue + int'(hdr_history[AdmLatMax-1]) - int'(adm_rsp_valid);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hdr_history <= '0;
-      hdr_pending <= 0;
-      hdr_overdue <= 0;
-    end else begin
-      hdr_history <= {hdr_history[AdmLatMax-2:0], hdr_valid};
-      hdr_pending <= hdr_pending + int'(hdr_valid) - int'(adm_rsp_valid);
-      hdr_overdue <= hdr_overdue_now;
-    end
-  end
-
-  a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_tready)
-  else $error("tready high in reset");
-
-  a_rsp_has_header :
-  assert property (@(posedge clk) disable iff (!rst_n) adm_rsp_valid |-> hdr_pending > 0)
-  else $error("admission answer without a header waiting");
-
-  a_rsp_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) hdr_overdue_now <= 0)
-  else $error("admission answer later than %0d cycles after its header", AdmLatMax);
-
-  a_stage_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      int'(info_count) <= int'(stage_count) && int'(decision_count) <= int'(stage_count))
-  else $error("more frames pending than beats staged");
-
-  a_no_decision_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      adm_rsp_valid |-> !decision_full || decision_pop)
-  else $error("decision FIFO overflow");
-
-  a_info_room :
-  assert property (@(posedge clk) disable iff (!rst_n) first_accept |-> !info_full || info_pop)
-  else $error("frame info FIFO overflow");
-
-  a_first_has_info :
-  assert property (@(posedge clk) disable iff (!rst_n) have_one && fresh |-> !info_empty)
-  else $error("first beat staged without frame info");
-
-  a_admit_reserves :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      drain && fresh && decision_head.accept |->
-      info_head.cells != '0 && info_head.cells <= CellsW'(dtm_pkg::MAX_CELLS))
-  else $error("frame admitted with a reservation outside 1 to MAX_CELLS");
-
-  a_no_cell_overrun :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cell_push |-> new_entry.meta.cells <= new_entry.meta.reserved)
-  else $error("cell beyond the reservation");
-
-  a_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_req_valid && !wr_gnt_valid |=> wr_req_valid && $stable(
-      wr_req
-  ) && $stable(
-      cell_data
-  ))
-  else $error("write request dropped or changed before its grant");
-
-  a_gnt_has_req :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_gnt_valid |-> wr_req_valid)
-  else $error("grant without request");
-
-  a_gnt_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_gnt_valid |=> !wr_gnt_valid)
-  else $error("grants one cycle apart");
-
-  a_committed_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_gnt_valid |-> committed_next == head_entry.meta.cells)
-  else $error("committed cells disagree with cells assembled");
-
-  a_first_prev :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_req_valid |-> wr_req.prev_valid == !head_entry.meta.first)
-  else $error("previous-cell flag wrong");
-
-  a_enq_room :
-  assert property (@(posedge clk) disable iff (!rst_n) enq_push |-> !enq_full || enq_pop)
-  else $error("enqueue FIFO overflow");
-
-  a_walk_room :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_push |-> !walk_full || walk_pop)
-  else $error("walk FIFO overflow");
-
-  a_enq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      enq_valid && !enq_ready |=> enq_valid && $stable(
-      enq_req
-  ))
-  else $error("enqueue request dropped or changed before it was taken");
-
-  a_walk_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      walk_valid && !walk_ready |=> walk_valid && $stable(
-      walk_job
-  ))
-  else $error("walk job dropped or changed before it was taken");
-
-  a_ct_no_walk :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_push |-> !head_entry.meta.ct)
-  else $error("walk job for a cut-through packet");
-
-  a_ct_errored_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_req_valid && !head_entry.meta.good |->
-      head_entry.payload.tag.last && head_entry.payload.tag.err)
-  else $error("errored cell without the last and error flags");
-
-  a_copies :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_req_valid |-> wr_req.mcast == (wr_req.copies > CopiesW'(1)) &&
-      wr_req.copies != '0 && wr_req.copies == CopiesW'($countones(
-      head_entry.meta.targets
-  )))
-  else $error("copy count disagrees with the target mask");
-
-  a_charge_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      charge_ret.valid |-> charge_ret.buf_cells <= charge_ret.queue_cells)
-  else $error("charge return gives back more buffer than queue cells");
-
-  a_stage_room :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_count <= StageCountW'(StageBeats))
-  else $error("staging count out of range");
-
-  a_pair_one_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) drain && take_pair |-> !head0.side.last)
-  else $error("two beats of different frames drained together");
-
-  a_queue_count :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= ($bits(
-      queue_count
-  ))'(CellQueueDepth))
-  else $error("cell queue count out of range");
-`endif
 
 endmodule
