@@ -10,6 +10,7 @@ ASAP7_LIB ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 BUILD     ?= build
 JOBS      ?= $(shell nproc)
 CXX_OPT   ?= -Os
+COV       ?= --coverage-line --coverage-user
 
 UNITS     := distributor admission qm_slice read_sched free_walker mc_refcount
 
@@ -21,15 +22,16 @@ SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 RTL_SRC   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 TB_SRC    := $(wildcard dv/tb/* dv/unit/*/* sw/*.h)
 
-.PHONY: all lint elab test sim clean ci synth formal coverage cov_sim
+.PHONY: all lint elab test sim clean ci synth formal coverage
 
 all: lint elab test
 
 # The builds run side by side with three compile jobs each, then the
-# simulations and mutants use every core
+# simulations, proofs and mutants use every core
 ci:
 	$(MAKE) -j4 JOBS=3 lint elab sim
-	$(MAKE) test mutants
+	$(MAKE) coverage
+	$(MAKE) formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on both builds
@@ -65,12 +67,12 @@ $(BUILD)/tb/Vdtm_tb: $(RTL_SRC) $(TB_SRC)
 
 $(BUILD)/tb_reduced/Vdtm_tb: $(RTL_SRC) $(TB_SRC)
 	mkdir -p $(BUILD)/tb_reduced
-	$(VERILATOR) $(SIM_FLAGS) +define+DTM_TB_REDUCED -f rtl/dtm_full.f -f dv/tb/tb.f \
+	$(VERILATOR) $(SIM_FLAGS) $(COV) +define+DTM_TB_REDUCED -f rtl/dtm_full.f -f dv/tb/tb.f \
 	  --top-module dtm_tb -Mdir $(BUILD)/tb_reduced -o Vdtm_tb
 
 $(BUILD)/unit_%/Vtb: $(RTL_SRC) $(TB_SRC)
 	mkdir -p $(BUILD)/unit_$*
-	$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
+	$(VERILATOR) $(SIM_FLAGS) $(COV) -f dv/unit/$*/files.f --top-module tb_$* \
 	  -Mdir $(BUILD)/unit_$* -o Vtb
 
 sim: $(BUILD)/tb/Vdtm_tb $(BUILD)/tb_reduced/Vdtm_tb $(foreach unit,$(UNITS),$(BUILD)/unit_$(unit)/Vtb)
@@ -93,24 +95,11 @@ formal:
 # -----------------------------------------------------------------------------
 # Coverage: line, branch and cover points of the unit and reduced testbenches
 # -----------------------------------------------------------------------------
+# The unit and reduced-build testbenches are built with coverage, so the runs
+# of make test also write the coverage data.
 
-COV_FLAGS := --coverage-line --coverage-user
-COV_BUILD := $(BUILD)/cov
-
-$(COV_BUILD)/tb_reduced/Vdtm_tb: $(RTL_SRC) $(TB_SRC)
-	mkdir -p $(COV_BUILD)/tb_reduced
-	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) +define+DTM_TB_REDUCED -f rtl/dtm_full.f -f dv/tb/tb.f \
-	  --top-module dtm_tb -Mdir $(COV_BUILD)/tb_reduced -o Vdtm_tb
-
-$(COV_BUILD)/unit_%/Vtb: $(RTL_SRC) $(TB_SRC)
-	mkdir -p $(COV_BUILD)/unit_$*
-	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
-	  -Mdir $(COV_BUILD)/unit_$* -o Vtb
-
-cov_sim: $(COV_BUILD)/tb_reduced/Vdtm_tb $(foreach unit,$(UNITS),$(COV_BUILD)/unit_$(unit)/Vtb)
-
-coverage: cov_sim
-	dv/coverage/run_coverage.sh dv/tests.list $(COV_BUILD) $(JOBS)
+coverage: test
+	dv/coverage/run_coverage.sh dv/tests.list $(BUILD)
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each run on a copy against its tests

@@ -5,13 +5,16 @@
 # Usage: run_tests.sh LIST BUILD_DIR JOBS
 # A list line is: <name> <binary under BUILD_DIR> +test=<test> [plusargs...]
 # A run passes when it exits 0 and prints "TEST <test> PASS". Runs named in
-# dv/known_failures.list are run and reported, but do not fail the run.
+# dv/known_failures.list are run and reported, but do not fail the run. A
+# testbench built with coverage writes its data to BUILD_DIR/coverage/NAME.dat.
 set -u
 list=$1
 build=$2
 jobs=${3:-4}
 logs=$build/logs
-mkdir -p "$logs"
+coverage=$build/coverage
+rm -rf "$coverage"
+mkdir -p "$logs" "$coverage"
 
 run_one() {
   local name=$1 binary=$2
@@ -20,7 +23,8 @@ run_one() {
   local start=$SECONDS
   local test
   test=$(printf '%s\n' "$@" | sed -n 's/^+test=//p')
-  timeout 1500 "$build/$binary" "$@" +verilator+rand+reset+2 >"$log" 2>&1
+  timeout 1500 "$build/$binary" "$@" +verilator+rand+reset+2 \
+    "+verilator+coverage+file+$coverage/$name.dat" >"$log" 2>&1
   local code=$?
   if [ $code -eq 0 ] && grep -q "^TEST ${test:-$name} PASS" "$log"; then
     echo "pass $name $((SECONDS - start))s"
@@ -29,7 +33,7 @@ run_one() {
   fi
 }
 export -f run_one
-export logs build
+export logs build coverage
 
 results=$(grep -v '^\s*#' "$list" | grep -v '^\s*$' |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _)

@@ -1,41 +1,37 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run_coverage.sh : run the coverage builds and check the figures
+# run_coverage.sh : merge the coverage of a test run and check the figures
 # =============================================================================
-# Usage: run_coverage.sh LIST COV_BUILD JOBS
+# Usage: run_coverage.sh LIST BUILD_DIR
+# Every entry of the unit and reduced-build testbenches must have written its
+# data file during make test.
 set -u
 list=$1
 build=$2
-jobs=${3:-4}
-data=$build/data
+data=$build/coverage
 here=$(dirname "$0")
 
-rm -rf "$data"
-mkdir -p "$data"
-
-# Entries of the unit and reduced-build binaries, each with its own data file
-grep -v '^\s*#' "$list" | grep -v '^\s*$' |
-  awk -v data="$data" '$2 ~ /^(unit_[a-z_]+\/Vtb|tb_reduced\/Vdtm_tb)$/ {
-    print $0, "+verilator+coverage+file+" data "/" $1 ".dat" }' >"$build/tests.list"
-
-if [ ! -s "$build/tests.list" ]; then
+mapfile -t names < <(grep -v '^\s*#' "$list" | grep -v '^\s*$' |
+  awk '$2 ~ /^(unit_[a-z_]+\/Vtb|tb_reduced\/Vdtm_tb)$/ { print $1 }')
+if [ ${#names[@]} -eq 0 ]; then
   echo "coverage: no test list entries for the coverage builds"
   exit 1
 fi
 
-start=$SECONDS
-"$here/../run_tests.sh" "$build/tests.list" "$build" "$jobs"
-tests_ok=$?
-echo "coverage runs took $((SECONDS - start))s"
+missing=0
+for name in "${names[@]}"; do
+  if [ ! -s "$data/$name.dat" ]; then
+    echo "coverage: no data from $name"
+    missing=$((missing + 1))
+  fi
+done
+[ "$missing" -eq 0 ] || exit 1
 
-runs=$(wc -l <"$build/tests.list")
-files=$(find "$data" -name '*.dat' | wc -l)
-if [ "$files" -ne "$runs" ]; then
-  echo "coverage: $runs runs wrote $files data files"
-  exit 1
-fi
-
-verilator_coverage --write "$build/merged.dat" "$data"/*.dat || exit 1
+files=()
+for name in "${names[@]}"; do
+  files+=("$data/$name.dat")
+done
+verilator_coverage --write "$build/merged.dat" "${files[@]}" || exit 1
 verilator_coverage --write-info "$build/merged.info" "$build/merged.dat" || exit 1
 
 python3 "$here/coverage_report.py" \
@@ -44,6 +40,4 @@ python3 "$here/coverage_report.py" \
   --exclusions "$here/exclusions.list" \
   --cover-points "$here/cover_points.list" \
   --limit 90 | tee "$build/report.txt"
-report_ok=${PIPESTATUS[0]}
-
-[ "$tests_ok" -eq 0 ] && [ "$report_ok" -eq 0 ]
+exit "${PIPESTATUS[0]}"

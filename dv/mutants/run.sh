@@ -6,9 +6,9 @@
 # A mutant is killed when its test fails, its cycle watchdog included. A build
 # error or a wall-clock time-out is not a kill.
 #
-# Mutant testbenches are compiled without C++ optimization and through ccache.
-# An unmutated copy is built first, so each mutant recompiles only the few
-# generated files that its changed line touches.
+# Mutant testbenches are compiled without coverage or C++ optimization and
+# through ccache. An unmutated copy is built first, so each mutant recompiles
+# only the few generated files that its changed line touches.
 set -u
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -56,7 +56,7 @@ fresh_copy() {
 
 build_copy() {
   # shellcheck disable=SC2086
-  make -C "$1" BUILD=build JOBS="${MUTANT_BUILD_JOBS:-2}" CXX_OPT=-O0 $2 >"$1/build.log" 2>&1
+  make -C "$1" BUILD=build JOBS="${MUTANT_BUILD_JOBS:-2}" CXX_OPT=-O0 COV= $2 >"$1/build.log" 2>&1
 }
 
 run_mutant() {
