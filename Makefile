@@ -100,7 +100,7 @@ SYN_CELLS := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_2111
 
 .PHONY: synth syn-units
 synth:
-	$(MAKE) -j$(SYN_JOBS) syn-units
+	$(MAKE) -k -j$(SYN_JOBS) syn-units
 	syn/summary.py $(SYN) syn/units.txt | tee $(SYN)/summary.txt
 
 syn-units: $(SYN)/timing.done
