@@ -32,9 +32,12 @@ def read_area(path):
     if not path.is_file():
         fail(f"missing {path}")
     text = path.read_text()
+    # A unit without submodules has no hierarchy section, only its own
     start = text.find("=== design hierarchy ===")
     if start < 0:
-        fail(f"{path}: no design hierarchy section")
+        start = text.find("=== dtm_")
+    if start < 0:
+        fail(f"{path}: no unit section")
     cells = flops = macros = 0
     area = None
     cell_row = re.compile(r"^\s+(\d+)\s+(\S+)\s+(\S+)$")
@@ -44,7 +47,7 @@ def read_area(path):
             cells = int(line.split()[0])
             in_types = True
             continue
-        match = re.match(r"^\s+Chip area for top module '.*': ([0-9.]+)$", line)
+        match = re.match(r"^\s+Chip area for (?:top )?module '.*': ([0-9.]+)$", line)
         if match:
             area = float(match.group(1))
             continue
