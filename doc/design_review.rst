@@ -55,10 +55,8 @@ ID      Failing case                                        Fix or reason for no
 ======  ==================================================  ==================================================  ==========================================
 DR-11   The free walker followed one chain at a time and    The walker keeps 32 chains in four lanes (see       Superseded by DR-16: the walker now keeps
         freed 0.14 cells per cycle.                         DR-16).                                             32 chains. ``unit_free_walker_rate``.
-DR-12   Group-table reads have no margin at the AXI burst   Accepted. A start-of-packet pair in one cycle       ``top_mc_line_rate``. A group frame of one
-        rate (8 per cycle against 8).                       costs one cycle of the 8-cycle admission budget.    beat directly followed by another group
-                                                                                                                frame of the same port pair finds no table
-                                                                                                                slot (known issue).
+DR-12   Group-table reads have no margin at the AXI burst   Superseded by DR-20: every port has its own         ``top_mc_line_rate``,
+        rate (8 per cycle against 8).                       replica, so reads have 16 slots against 8 needed.   ``top_mc_group_b2b``.
 ======  ==================================================  ==================================================  ==========================================
 
 2 Second review
@@ -96,8 +94,8 @@ DR-18   A multicast frame written into one bank gives each  The banks holding a 
 3 Later findings
 ================
 
-Two more faults were found when the landed design was read against the plan.
-Both are of high severity and are listed below.
+Four more faults were found when the landed design was read against the plan.
+All are of high severity and are listed below.
 
 =========  ==================================================  ==================================================  ==========================================
 ID         Failing case                                        Fix                                                 Covered by
@@ -109,4 +107,12 @@ budget     both ports of one slice with both paused. About     a reserve of 9,82
 DR-19      A port alone on its link has nothing to take a      A port below its minimum rate has its reads marked  ``top_shaper_min``
            minimum rate from, so the port minimum shaper       urgent in the read scheduler, where ports share
            had no meaning.                                     the bank read ports.
+DR-20      A one-beat group frame followed directly by         One group-table replica per port, so every header   ``top_mc_group_b2b``,
+           another group frame on the other port of its pair   is read two cycles after it arrives. An assertion   ``top_r_mc_group_b2b``.
+           finds no read slot in the pair's shared replica,    checks that no header is resolved without its
+           is resolved to no targets and is lost.              table read.
+DR-21      A backlogged class's deficit is cleared in every    The slice shows a backlog flag per queue, and a     ``top_dwrr_weights``,
+           cycle in which its next head is not shown yet, so   deficit is cleared only when its queue is empty.    ``top_strict_priority``,
+           the port is shared by frames, not bytes.            Quanta below 64 bytes count as 64, so a port keeps  ``top_dwrr_jumbo_quantum``.
+                                                               line rate at the smallest quantum.
 =========  ==================================================  ==================================================  ==========================================
