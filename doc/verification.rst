@@ -832,6 +832,15 @@ had not finished when the table was taken. The failures and their reasons
 are in the known-issues list of the README, and those tests are listed in
 ``dv/known_failures.list``. All 52 unit tests pass.
 
+The performance tests and ``lossy_incast_partner`` were run again after the
+model's corrections of Section 2.4. On the full build these were the uniform
+random tests, ``perf_incast`` and ``lossy_incast_partner`` (seeds 1, 2 and 3,
+which give the same traffic because its streams draw nothing at random). On
+the reduced build they ran with its reset values of Interface Specification
+Section 10.4, together with ``pfc_incast_jumbo``. The permutation tests of the
+full build were not run again after their rename, and their figures are
+those of the first run.
+
 ========================  ==========  =======  =======  =======
 Test                      Full        Figure   Reduced  Figure
 ========================  ==========  =======  =======  =======
@@ -847,11 +856,13 @@ Test                      Full        Figure   Reduced  Figure
 ``pause``                 PASS                 PASS
 ``pause_worst``           PASS                 PASS
 ``regs``                  PASS                 PASS
-``perf_uniform_64``       PASS        100.00%  PASS     100.00%
-``perf_mixed``            PASS        100.00%  FAIL     74.83%
-``perf_one_class``        PASS        100.00%  PASS     100.00%
-``perf_jumbo``            PASS        100.00%  FAIL     50.02%
-``perf_incast``           no verdict           PASS     100.00%
+``perf_random_64``        PASS        99.98%   FAIL     99.15%
+``perf_random_mixed``     PASS        99.98%   FAIL     91.25%
+``perf_perm_64``          PASS        100.00%  PASS     100.00%
+``perf_perm_mixed``       PASS        100.00%  PASS     100.00%
+``perf_perm_one_class``   PASS        100.00%  PASS     100.00%
+``perf_perm_jumbo``       PASS        100.00%  PASS     100.00%
+``perf_incast``           PASS        99.99%   PASS     100.00%
 ``mc_groups``             PASS                 PASS
 ``mc_pause``              PASS                 PASS
 ``mc_err``                FAIL                 PASS
@@ -874,7 +885,7 @@ Test                      Full        Figure   Reduced  Figure
 ``pfc_slice_incast``      PASS                 PASS
 ``pfc_hysteresis``        PASS                 PASS
 ``pfc_mixed``             PASS                 PASS
-``lossy_incast_partner``  no verdict           PASS
+``lossy_incast_partner``  PASS                 PASS
 ``lossless_drop``         PASS                 PASS
 ``wred_ecn``              PASS                 PASS
 ``shaper_max``            PASS                 PASS
