@@ -1180,3 +1180,141 @@ Group table               9          4,096 x 16       0.59 Mbit
 Doubling the descriptor pools to 2,048 per lane added 4.7 Mbit. A 48-bit
 sequence number per descriptor would have added another 6.3 Mbit, which is
 why cut-through identifies a packet by its packet ID (Section 6.1).
+
+8 Layout
+========
+
+The reduced build is placed and routed on the ASAP7 PDK with the OpenROAD
+flow by ``make pnr``, which is not part of the per-landing CI. Every block
+uses the same flow configuration and the same SDC. The build is placed unit
+by unit rather than whole, because one cell bank alone synthesizes to about
+26,400 cells and a flow run on the project's machine takes about 30,000
+cells in an hour. A unit whose ports use the build's types is wrapped by a
+block (``dtm_pnr_read_sched``) that takes those types from ``dtm_pnr_pkg``,
+the reduced configuration's copy of ``dtm_types.svh``. The cell bank has only
+integer parameters and is placed directly with 256 rows.
+
+8.1 RAM macros
+--------------
+
+The flow refuses an array of more than 4,096 bits. With ``DTM_RAM_MACROS``
+defined, ``dtm_ram_1r1w`` builds such a RAM from the PDK's register-file
+macros in ``dtm_ram_tiles``. These have one read and one write port, like the
+wrapper, and a write mask that is tied high. The macro is chosen by the depth
+of the RAM: ``fakeregfile_32x46`` up to 32 words, ``fakeregfile_64x64`` up to
+64 and ``fakeregfile_128x64`` above. The RAM is tiled in rows of macros, each
+row enabled by its part of the address, and a row select registered with the
+read picks the read data. Simulation and every other build keep the
+behavioral array.
+
+The RAMs of the reduced build that are mapped are listed below. Every other
+RAM holds 4,096 bits or fewer and stays in flops.
+
+================  =========  ============  ======================  ==============
+RAM               Instances  Words x bits  Macro                   Macros per RAM
+================  =========  ============  ======================  ==============
+Cell bank         4          256 x 1,162   ``fakeregfile_128x64``  2 x 19 = 38
+Egress cell RAM   4          8 x 1,024     ``fakeregfile_32x46``   1 x 23 = 23
+================  =========  ============  ======================  ==============
+
+The macro simulation models are written for the project. Like the wrapper,
+a read of the word being written returns the old word. An unknown write
+enable writes X to the addressed word, and an unknown read enable or address
+reads X, so a netlist that leaves an enable undecided shows X in gate-level
+runs. Macros are placed by the floorplan script in
+columns along the left edge of the core, mirrored so that their pins face
+the standard cells, with an 8 um routing channel between columns and a halo
+of 2 um.
+
+8.2 Constraints
+---------------
+
+The SDC values are listed below. Both corners use the same SDC. The slow
+corner (WC) is the PDK's SS library at 0.63 V and 100 C, the fast corner (BC)
+the FF library at 0.77 V and 25 C. The macros have one timing view, which is
+used at both.
+
+======================  ==========================================
+Item                    Value
+======================  ==========================================
+Clock ``clk``           1,876 ps
+Input delay             469 ps maximum, 50 ps minimum
+Output delay            750 ps maximum, 0 ps minimum
+Input drive             ``BUFx2_ASAP7_75t_R``
+Output load             2 fF
+======================  ==========================================
+
+Port delays are measured from the clock at one flop of the unit
+(``-reference_pin``). The flops of the neighbouring units sit on the same clock
+tree, so after clock tree synthesis their launch and capture move with its
+insertion delay. Unit inputs come from flops of the neighbouring unit (read
+requests are registered at the egress and the walker, bank writes and reads
+at the buffer crossbars), so their budget is a quarter of the cycle.
+
+The only exception is ``rst_n``, which is a false path until clock tree
+synthesis. Before placement the asynchronous reset is one unbuffered net to
+every flop, so only data pins are timed there. The exception is removed before
+clock tree synthesis, and recovery and removal from ``rst_n`` are timed from
+then on.
+
+8.3 Results
+-----------
+
+The runs with the present configuration and SDC are listed below (``make
+pnr``). Slack is the worst over all paths at the corner, from the routed
+database with extracted parasitics.
+
+==================  ===========  ==============  ===============  ===============
+Measurement         Target       Read scheduler  Cell bank        Make target
+==================  ===========  ==============  ===============  ===============
+Cells (synthesis)                1,999           26,401           ``make pnr``
+Macros                           0               38               ``make pnr``
+Area                             266 um2 (47%)   15,637 um2 (27%  ``make pnr``
+                                                 after clock
+                                                 tree synthesis)
+Unrouted nets       0            0 of 2,624      not routed       ``make pnr``
+Router DRC          0            0               not routed       ``make pnr``
+Setup slack, WC     0 or more    49.5 ps         407 ps after     ``make pnr``
+                                                 clock tree
+                                                 synthesis
+Hold slack, WC      0 or more    46.0 ps         0 ps after       ``make pnr``
+                                                 clock tree
+                                                 synthesis, both
+                                                 corners
+Setup slack, BC     0 or more    377.8 ps        not routed       ``make pnr``
+Hold slack, BC      0 or more    46.7 ps         as WC            ``make pnr``
+Flow run time                    16 min          stopped after    ``make pnr``
+                                                 36 min, in
+                                                 global routing
+==================  ===========  ==============  ===============  ===============
+
+The cell bank needed 4,019 hold buffers after clock tree synthesis. Its
+worst hold paths end at macro write pins, and the clock tree of the macros is
+built apart from that of the flops. Its global routing was still removing
+overflow when it was stopped, and the cause was not analyzed. The other units
+of the reduced build have not been placed.
+
+8.4 Gate-level checks
+---------------------
+
+The synthesized netlists of the placed units are checked by ``make gate``.
+The whole reduced build is not synthesized as one netlist, so no top-level
+test runs at gate level. The checks are listed below.
+
+=================================================  ===============  =====================
+Check                                              Unit             Result
+=================================================  ===============  =====================
+From X through reset, every valid and grant known  Cell bank        pass
+in the 32 cycles after reset, PDK cell models in
+Icarus
+The same                                           Read scheduler   pass
+Netlist beside its RTL, 20,000 cycles of random    Cell bank        pass, 9,570 reads
+writes and reads, seed 1, Verilator                                 compared
+=================================================  ===============  =====================
+
+The reset is pulsed with the clock stopped, so only the asynchronous reset
+can clear the checked state. Without the reset both netlists show X on their
+valid outputs, and a single inverted output bit of the cell bank netlist
+makes the comparison fail on almost every read. For Verilator the netlist is
+first rewritten with the function of every cell from its Liberty view,
+because the PDK's Verilog models use primitives that Verilator cannot read.
