@@ -740,6 +740,7 @@ module dtm_tb
     forever @(posedge clk);
   endtask
 
+  `include "dtm_tb_tests_mutant.svh"
   `include "dtm_tb_tests_qos.svh"
   `include "dtm_tb_tests.svh"
 

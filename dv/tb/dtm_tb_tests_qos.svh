@@ -2259,6 +2259,6 @@ task automatic run_test_qos(string name, output bit found);
     "mc_group_b2b":        test_mc_group_b2b();
     "ecc":                 test_ecc();
     "counters":            test_counters();
-    default:               found = 1'b0;
+    default:               run_test_mutant(name, found);
   endcase
 endtask
