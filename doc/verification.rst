@@ -347,6 +347,12 @@ Test                   Stimulus and checks                                      
                        holding ``tready`` low, then the class paused and
                        ``tready`` released, in the rounds of Section 3.1
 ``regs``               Register walk of Section 10.2 and the header table         10
+``counter_carry``      The low half of ``RX_PKTS[0]`` is preloaded one short of   10.2
+                       its wrap before each frame, and 64-bit reads run back
+                       to back from a random phase until four low-word reads
+                       fall in the cycle of the carry. Every read must return
+                       the count before or after the frame. The counter
+                       comparison is skipped
 =====================  =========================================================  ===========================
 
 The multicast, cut-through and speed tests are listed in the table below.
