@@ -229,9 +229,11 @@ Good, cut through, source stalled        Sent intact, or ended by an underrun wi
                                          error flag (``TX_UNDERRUN``, ``TX_ERR``)
 =======================================  ==================================================
 
-An underrun may end a copy before the frame's last beat has arrived, so the
-model also looks for a flagged copy among the cut-through frames still
-arriving. For throughput the model also runs the ideal switch itself. Its
+An underrun may end a copy before the frame's last beat has arrived, and so
+may a frame longer than ``len``, whose copies end at ``len`` once the ingress
+has stopped writing it. The model therefore also looks for a flagged copy
+among the cut-through frames still arriving, at the lengths of interface
+specification Section 4.4. For throughput the model also runs the ideal switch itself. Its
 buffer is unbounded, so it drops nothing: every copy of a good frame, refused
 by the block or not, starts on its egress wire at its last beat, or when the
 previous frame on that port has finished, and takes its bytes plus 20 at the
@@ -270,7 +272,9 @@ Register                    Expected
 ``TX_UNDERRUN[p]``          Flagged frames that can only be underruns, up to every
                             flagged cut-through frame
 ``TX_DISCARD[p]``           Errored cut-through copies never seen
-``Q_DEPTH[q]``              0 at the end, the model queue cells while queues are paused
+``Q_DEPTH[q]``              0 at the end. While queues are paused, the model queue
+                            cells less its charged either-way copies, up to the model
+                            queue cells plus the either-way copies it left out
 ``Q_ENQ_PKTS[q]``,          Copies delivered, and the errored cut-through copies
 ``Q_DEQ_PKTS[q]``           as a range
 ``Q_ENQ_BYTES[q]``,         ``len`` of those copies
@@ -279,7 +283,8 @@ Register                    Expected
 ``Q_ECN_MARKED[q]``         Copies seen with the ECN mark
 ``PG_LOSSLESS_DROP[p][g]``  Lossless frames refused at the headroom
 ``FREE_CELLS``              Banks times rows at the end, less the held cells while
-                            paused
+                            paused, widened by the group charges of open either-way
+                            frames
 ``ECC_SBE_COUNT``,          0
 ``ECC_DBE_COUNT``
 ==========================  ============================================================
@@ -367,7 +372,7 @@ Test                    Stimulus and checks                                     
                         cycles, then the paused port drains. Three rounds
 ``mc_err``              Errored, short and long multicast frames to lossy         3.3, 4.4, DR-10
                         queues, stored, then all cut through. After each phase
-                        ``Q_DEPTH`` and ``FREE_CELLS`` are compared exactly, and
+                        ``Q_DEPTH`` and ``FREE_CELLS`` are compared, and
                         ``PORT_DESC_LIMIT`` 4 with ``PG_MIN`` 0 must admit
                         exactly 4 of 5 probe frames per port
 ``mc_reset``            Paused queues full of multicast copies, reset, and a      9, 11

@@ -663,13 +663,14 @@ module dtm_tb
     end
   endtask
 
-  // Queue depths and free cells while the model knows them exactly
+  // Queue depths and free cells of a quiet buffer. Each may differ from the
+  // model's by the either-way copies and group charges it took or left out.
   task automatic check_occupancy();
     for (int q = 0; q < Q; q++) begin
-      expect_reg(reg_queue(q, OFS_Q_DEPTH), sb.queue_cells[q], sb.queue_cells[q], $sformatf(
-                 "Q_DEPTH[%0d]", q));
+      expect_reg(reg_queue(q, OFS_Q_DEPTH), sb.queue_cells[q] - sb.either_queue_cells[q],
+                 sb.queue_cells[q] + sb.loose_queue_cells[q], $sformatf("Q_DEPTH[%0d]", q));
     end
-    expect_reg(REG_FREE_CELLS, sb.free_cells_expected(), sb.free_cells_expected(), "FREE_CELLS");
+    expect_reg(REG_FREE_CELLS, sb.free_cells_low(), sb.free_cells_high(), "FREE_CELLS");
   endtask
 
   int unsigned drain_limit = 60000;

@@ -388,6 +388,7 @@ package dtm_tb_pkg;
     int                     shared_total;
     int                     queue_cells         [ MAX_QUEUES];
     int                     queue_peak          [ MAX_QUEUES];
+    int                     either_queue_cells  [ MAX_QUEUES];
     int                     slice_descs         [MAX_PORTS/2];
     int                     port_descs          [  MAX_PORTS];
     int                     held_cells;
@@ -448,6 +449,9 @@ package dtm_tb_pkg;
     int unsigned            copies_made;
     int unsigned            ct_copies;
     logic            [63:0] seen_sigs[logic                    [63:0]];
+    int unsigned            refused_sigs[logic                 [63:0]];
+    string                  refused_why [int unsigned];
+    int unsigned            refused_bad [  MAX_PORTS]          [$];
     int unsigned            sig_where[logic                    [63:0]] [        $];
 
     // Knobs set by tests
@@ -564,6 +568,7 @@ package dtm_tb_pkg;
       for (int q = 0; q < MAX_QUEUES; q++) begin
         queue_cells[q]  = 0;
         queue_peak[q]   = 0;
+        either_queue_cells[q] = 0;
         q_drop_total[q] = '{0, 0};
         q_enq_pkts[q]   = '{0, 0};
         q_enq_bytes[q]  = '{0, 0};
@@ -592,6 +597,9 @@ package dtm_tb_pkg;
       for (int q = 0; q < MAX_QUEUES; q++) loose_queue_cells[q] = 0;
       for (int s = 0; s < MAX_PORTS / 2; s++) loose_slice_descs[s] = 0;
       sig_where.delete();
+      refused_sigs.delete();
+      refused_why.delete();
+      for (int p = 0; p < MAX_PORTS; p++) refused_bad[p].delete();
       group_used.delete();
       group_entry.delete();
       reset_config();
@@ -827,6 +835,7 @@ package dtm_tb_pkg;
       int unsigned q;
       q = CLASSES * copy.port + copy.frame.tc;
       queue_cells[q] += cells_of(copy.frame.len);
+      if (copy.verdict == VERDICT_EITHER) either_queue_cells[q] += cells_of(copy.frame.len);
       if (queue_cells[q] + int'(CONCURRENT_CYCLES) > queue_peak[q]) begin
         queue_peak[q] = queue_cells[q] + int'(CONCURRENT_CYCLES);
       end
@@ -836,6 +845,9 @@ package dtm_tb_pkg;
 
     function void release_copy(expect_t copy);
       queue_cells[CLASSES*copy.port+copy.frame.tc] -= cells_of(copy.frame.len);
+      if (copy.verdict == VERDICT_EITHER) begin
+        either_queue_cells[CLASSES*copy.port+copy.frame.tc] -= cells_of(copy.frame.len);
+      end
       slice_descs[copy.port/2] -= 1;
       port_descs[copy.port] -= 1;
     endfunction
@@ -1031,6 +1043,16 @@ package dtm_tb_pkg;
         if (!nominal_view.admitted[p]) copy.reasons |= 1 << nominal_view.reason[p];
         if (!lenient_view.admitted[p]) copy.reasons |= 1 << lenient_view.reason[p];
         if (copy.reasons == 0) copy.reasons = 1 << strict_view.reason[p];
+        if (copy.verdict == VERDICT_DROP && !refused_why.exists(frame.id)) begin
+          refused_why[frame.id] = $sformatf(
+              {"first beat at cycle %0d, %0d cells, group %0d min %0d shared %0d headroom %0d, ",
+               "shared total %0d of %0d, queue %0d cells, port %0d descriptors, band %0d cells ",
+               "and %0d descriptors, %0d unsure cells, reasons %b"},
+              tb_cycle, rec.cells, frame.pg, min_used[frame.src][frame.pg],
+              shared_used[frame.src][frame.pg], headroom_used[frame.src][frame.pg], shared_total,
+              act.shared_size, queue_cells[q], port_descs[p], band, desc_band, unsure_cells,
+              copy.reasons);
+        end
         copy.charged = nominal_view.admitted[p];
         copy.loose   = copy.verdict == VERDICT_EITHER && !copy.charged;
         add_loose(copy);
@@ -1095,6 +1117,7 @@ package dtm_tb_pkg;
           count_refused(rec.copies[k], 1'b1);
           if (!bad) ideal_add(rec.copies[k].port, frame.len, tb_cycle);
         end
+        if (!bad) refused_sigs[sig] = frame.id;
         count_drop(frame.src);
         if (rec.group_charged) begin
           release_group(frame.src, frame.pg, rec.cells);
@@ -1119,6 +1142,7 @@ package dtm_tb_pkg;
         ideal_add(copy.port, frame.len, tb_cycle);
         if (copy.verdict == VERDICT_DROP) begin
           count_refused(copy, 1'b1);
+          refused_sigs[sig] = frame.id;
           continue;
         end
         rec.open_copies++;
@@ -1163,6 +1187,8 @@ package dtm_tb_pkg;
         copy.loose = 1'b0;
         if (copy.verdict == VERDICT_DROP) begin
           count_refused(copy, 1'b1);
+          if (copy.ct) refused_bad[copy.port].push_back(frame.id);
+          if (refused_bad[copy.port].size() > 16) void'(refused_bad[copy.port].pop_front());
           continue;
         end
         if (copy.verdict == VERDICT_EITHER) count_refused(copy, 1'b0);
@@ -1375,9 +1401,11 @@ package dtm_tb_pkg;
         end
       end
 
-      // A cut-through copy still arriving, ended early by an underrun
+      // A cut-through copy still arriving, ended early by an underrun, or
+      // ended at len because its ingress already ran past len
       foreach (frames[id]) begin
-        if (frames[id].copies.size() == 0 || !frames[id].gappy) continue;
+        if (frames[id].copies.size() == 0) continue;
+        if (!frames[id].gappy && frames[id].frame.bytes <= frames[id].frame.len) continue;
         foreach (frames[id].copies[k]) begin
           expect_t copy;
           copy = frames[id].copies[k];
@@ -1392,8 +1420,15 @@ package dtm_tb_pkg;
       end
 
       if (best_src == -1) begin
-        fail($sformatf("port %0d sent a frame of %0d bytes with the error flag, and no copy may end so",
-                       port, bytes));
+        string refused;
+        refused = "";
+        foreach (refused_bad[port][k]) begin
+          int unsigned id;
+          id = refused_bad[port][k];
+          if (refused_why.exists(id)) refused = {refused, $sformatf("; frame %0d refused, %s", id, refused_why[id])};
+        end
+        fail($sformatf("port %0d sent a frame of %0d bytes with the error flag, and no copy may end so%s",
+                       port, bytes, refused));
       end
 
       flagged++;
@@ -1412,8 +1447,12 @@ package dtm_tb_pkg;
         frames[id].copies.delete(k);
         frames[id].delivered++;
         mark_admitted(id);
-        tx_underrun[port].lo++;
-        tx_underrun[port].hi++;
+        if (copy.frame.bytes > copy.frame.len && bytes == copy.frame.len) begin
+          tx_underrun[port].hi++;
+        end else begin
+          tx_underrun[port].lo++;
+          tx_underrun[port].hi++;
+        end
         tx_pkts[port]++;
         delivered++;
         underrun_copy(id, copy);
@@ -1463,10 +1502,10 @@ package dtm_tb_pkg;
       q = CLASSES * copy.port + copy.frame.tc;
       q_enq_pkts[q].lo++;
       q_enq_pkts[q].hi++;
-      q_enq_bytes[q].hi += copy.frame.len;
+      q_enq_bytes[q].hi += (copy.frame.bytes > copy.frame.len) ? copy.frame.bytes : copy.frame.len;
       q_deq_pkts[q].lo++;
       q_deq_pkts[q].hi++;
-      q_deq_bytes[q].hi += copy.frame.len;
+      q_deq_bytes[q].hi += (copy.frame.bytes > copy.frame.len) ? copy.frame.bytes : copy.frame.len;
       if (copy.charged) release_copy(copy);
       drop_loose(copy);
       walker.push_back('{tb_cycle, cells_of(copy.frame.len), 1});
@@ -1527,6 +1566,11 @@ package dtm_tb_pkg;
             end
           end
         end
+      end
+      if (refused_sigs.exists(sig)) begin
+        return $sformatf("port %0d delivered frame %0d (%0d bytes), which the model refused with certainty (%s)",
+                         port, refused_sigs[sig], bytes,
+                         refused_why.exists(refused_sigs[sig]) ? refused_why[refused_sigs[sig]] : "");
       end
       if (sig_where.exists(sig)) begin
         return $sformatf("a frame of %0d bytes delivered on port %0d, which is not its target",
@@ -1682,8 +1726,19 @@ package dtm_tb_pkg;
       end
     endfunction
 
-    function int unsigned free_cells_expected();
-      return banks * rows - held_cells;
+    // Open frames the design may have charged to their group and the model
+    // did not, or the reverse
+    function int unsigned free_cells_low();
+      int cells;
+      cells = 0;
+      foreach (frames[id]) begin
+        if (frames[id].loose_group && !frames[id].group_charged) cells += int'(frames[id].cells);
+      end
+      return banks * rows - held_cells - cells;
+    endfunction
+
+    function int unsigned free_cells_high();
+      return banks * rows - held_cells + unsure_cells;
     endfunction
 
   endclass
