@@ -386,9 +386,11 @@ function automatic void admission_event(tracked_t entry);
   free_cells = int'(watch_size) - watch_total;
   if (watch_min[i][g] + n <= int'(watch_pg_min[g])) begin
     watch_min[i][g] += n;
-  end else if (watch_shared[i][g] + n <= (free_cells >>> watch_pg_dt[g]) || !watch_lossless[g]) begin
+  end else if (watch_shared[i][g] + n <= (free_cells >>> watch_pg_dt[g])) begin
     watch_shared[i][g] += n;
     watch_total += n;
+  end else if (!watch_lossless[g]) begin
+    return;
   end else begin
     watch_headroom[i][g] += n;
     watch_headroom_frames++;
@@ -532,7 +534,7 @@ endtask
 // XOFF through the reserve alone and never reach headroom.
 task automatic test_pfc_incast(int unsigned len);
   localparam int unsigned TC = 3;
-  localparam int unsigned PG_MIN = 16;
+  localparam int unsigned PG_MIN = RESET_VALUES.pg_min;
   int unsigned     run_cycles;
   int unsigned     headroom;
   int unsigned     xoff_point;
@@ -564,7 +566,11 @@ task automatic test_pfc_incast(int unsigned len);
 `endif
   set_pg(TC, PG_MIN, dt_shift);
   set_pg_xoff(TC, xoff_point);
-  shared_size = TOTAL_CELLS - (P - 1) * headroom - 16 * P - 2 * MAX_CELLS;
+
+  // The lossy stream of port 0 keeps the full build's minimum, so its frames
+  // stay admitted while the incast holds the shared pool
+  set_pg(0, FULL_RESET.pg_min, RESET_VALUES.pg_dt);
+  shared_size = TOTAL_CELLS - (P - 1) * headroom - P * PG_MIN - 2 * MAX_CELLS;
   desc_room   = slice_descs(CFG) - sb.default_desc_reserve();
   fitted      = ((1 << dt_shift) + P - 1) *
                 (cells_of(len) * desc_room / (2 * (P - 1)) - PG_MIN);
