@@ -1168,7 +1168,7 @@ a write grant and freed by a read grant with ``free`` set, never twice. The
 distributor asserts that free rows plus allocated rows equal banks times rows.
 
 6 Cut-through, flow control and multicast
-========================================
+=========================================
 
 The rules below were settled before these features were designed, and the
 units follow them.

@@ -677,9 +677,9 @@ Name                        Address              Access  Reset                  
 ``Q_DROP_WRED[q]``          0x2034 + 0x40 q      RO      0                                     Refused by WRED
 ``Q_DROP_LOSSLESS[q]``      0x2038 + 0x40 q      RO      0                                     Lossless, headroom full
 ``Q_ECN_MARKED[q]``         0x203C + 0x40 q      RO      0                                     Admitted with the ECN mark
-``PG_WATERMARK[p][g]``      0x4000 + 0x20 p + 4g RO, WM  0                                     Highest minimum, shared and headroom use
-``PG_HR_WATERMARK[p][g]``   0x4200 + 0x20 p + 4g RO, WM  0                                     Highest headroom use
-``PG_LOSSLESS_DROP[p][g]``  0x4400 + 0x20 p + 4g RO      0                                     Lossless frames dropped
+``PG_WATERMARK[p][g]``      0x4000 + 0x20p + 4g  RO, WM  0                                     Highest minimum, shared and headroom use
+``PG_HR_WATERMARK[p][g]``   0x4200 + 0x20p + 4g  RO, WM  0                                     Highest headroom use
+``PG_LOSSLESS_DROP[p][g]``  0x4400 + 0x20p + 4g  RO      0                                     Lossless frames dropped
 ``MC_GROUP[m]``             0x8000 + 4 m         RW      not reset                             P-1:0 target ports
 ``CLASS_MAX_RATE[p][c]``    0xC000 + 0x100 p     RW, S   0                                     31:0 bytes per cycle x 2**20, 0 off
                             + 0x10 c

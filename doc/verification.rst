@@ -814,17 +814,17 @@ The phases are listed in the table below. Every held cell carries one error,
 so the counts are exact.
 
 ===================  ================================================  ============================================
-Phase                Frames                                             Checks
+Phase                Frames                                            Checks
 ===================  ================================================  ============================================
-Single errors        6 frames of 256 bytes (12 cells)                   Data intact, ``ECC_SBE_COUNT`` 12, 12 log
-                                                                        entries with bank, word and syndrome, bit 0
-                                                                        and ``irq``
-Log overflow         10 frames of 256 bytes (20 cells)                  16 entries and 4 lost, the lost count cleared
-                                                                        by the first pop, bit 4
-Double errors        4 frames of 384 bytes (12 cells)                   4 frames flagged, ``TX_ERR`` 4,
-                                                                        ``ECC_DBE_COUNT`` 12, bit 1
-Multicast            One 128-byte frame to ``P-1`` ports                 Every copy flagged, one count and one log
-                                                                        entry per copy, ``FREE_CELLS`` full after
+Single errors        6 frames of 256 bytes (12 cells)                  Data intact, ``ECC_SBE_COUNT`` 12, 12 log
+                                                                       entries with bank, word and syndrome, bit 0
+                                                                       and ``irq``
+Log overflow         10 frames of 256 bytes (20 cells)                 16 entries and 4 lost, the lost count cleared
+                                                                       by the first pop, bit 4
+Double errors        4 frames of 384 bytes (12 cells)                  4 frames flagged, ``TX_ERR`` 4,
+                                                                       ``ECC_DBE_COUNT`` 12, bit 1
+Multicast            One 128-byte frame to ``P-1`` ports               Every copy flagged, one count and one log
+                                                                       entry per copy, ``FREE_CELLS`` full after
 ===================  ================================================  ============================================
 
 Interrupts are checked with ``INT_ENABLE`` clear (``irq`` low), then set for the
