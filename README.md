@@ -39,54 +39,64 @@ The design is hand-written SystemVerilog for one 533 MHz clock on ASAP7.
   over banks;
 - SECDED (72,64) on every buffer word and on the cell tag, with a 16-entry
   error log;
-- multicast by descriptor through a 4,096-entry group table, with reference
-  counts per packet and a 32-chain free walker;
+- multicast by descriptor through a 4,096-entry group table with one replica
+  per ingress port, reference counts per packet and a 32-chain free walker;
 - shared-pool admission with per-group minimums, dynamic shared and queue
   thresholds, descriptor limits per slice and per port, lossless headroom
   with XOFF and XON for priority flow control, WRED and ECN marking;
 - 128 queues kept as 8 lane lists each, accepting 8 enqueues per slice and
   cycle and one dequeue per queue every 2 cycles;
 - per-port scheduling with minimum shapers first, strict priority and
-  deficit weighted round robin, class and port maximum shapers, and pause
-  honoring;
+  deficit weighted round robin by bytes, class and port maximum shapers, and
+  pause honoring;
 - conflict-free bank reads with urgent priority for low FIFOs and for ports
   below their minimum rate;
 - AXI4-Lite registers with shadow copies and a commit, 64-bit counters read
-  atomically, per-queue counters, watermarks and an interrupt, with a C
-  register header in `sw/dtm_regs.h`.
+  atomically, per-queue counters held in a RAM, watermarks and an interrupt,
+  with a C register header in `sw/dtm_regs.h`.
 
 ## Repository
 
 | Path | Contents |
 |---|---|
 | `rtl/` | RTL, `dtm_full.f` and `dtm_reduced.f` file lists, lint waivers |
-| `dv/tb/` | Top-level testbench, bus-functional models, reference model |
+| `dv/tb/` | Top-level testbench, bus-functional models, reference model, scheduling model |
 | `dv/unit/` | Unit testbenches of the distributor, admission, queue manager slice, read scheduler, free walker and reference counts |
+| `dv/formal/` | Formal harnesses and SymbiYosys scripts |
+| `dv/coverage/` | Coverage limits, exclusions and cover points |
+| `dv/gate/` | Gate-level testbenches of the unit netlists |
 | `dv/mutants/` | Mutant table and scripts |
 | `doc/` | Interface specification, architecture, design review, verification plan |
-| `syn/` | Elaboration checks, synthesis and timing scripts |
+| `syn/` | Elaboration checks, unit synthesis and timing, place-and-route flow (`syn/pnr/`) |
 | `sw/` | C register header |
 
 ## Building and testing
 
 The test command is `make ci`. It builds the lint, elaboration and every
-testbench side by side, then runs `make test mutants`. `.ci/run` checks the
-tools and calls it. The tools are Verilator 5.052, slang 11 and Yosys 0.69
-with its slang frontend, and OpenSTA with the ASAP7 libraries of
-OpenROAD-flow-scripts for `make synth`.
+testbench side by side, then runs `make coverage` (which runs `make test`),
+`make formal` and `make mutants`. `.ci/run` installs ccache where it is
+missing, checks the tools and calls it. The tools are Verilator 5.052, slang
+11, Yosys 0.69 with its slang frontend, SymbiYosys with Yices, Python 3, and,
+outside CI, OpenSTA, Icarus Verilog 13 and OpenROAD-flow-scripts with the
+ASAP7 platform.
 
 | Target | What it does | In CI |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build | yes |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, a multiply driven or an undriven net | yes |
-| `make test` | Builds the full-build and reduced-build top-level testbenches and the six unit testbenches, and runs every entry of `dv/tests.list`, eight at a time | yes |
-| `make mutants` | Applies each mutant marked for CI to a copy of the RTL and runs its tests | yes |
-| `make synth` | Synthesizes the full build on ASAP7 at the slow corner and times it with OpenSTA at 1,876 ps | no |
+| `make test` | Builds the full-build and reduced-build top-level testbenches and the six unit testbenches, and runs every entry of `dv/tests.list` | yes |
+| `make coverage` | Merges the line, branch and cover-point data that the unit and reduced-build runs of `make test` write, and fails below 90% or on a cover point never hit | yes |
+| `make formal` | SymbiYosys proofs of the distributor, queue-manager slice, reference counts, read scheduler and egress scheduler at small sizes | yes |
+| `make mutants` | Applies each of the 30 mutants to a copy of the RTL and runs its tests on the reduced build | yes |
+| `make synth` | Synthesizes every unit of the full build on its own on ASAP7 and times it with OpenSTA at 1,876 ps, slow corner | no |
+| `make pnr` | Places and routes the reduced build's read scheduler and cell bank one unit at a time with the OpenROAD flow on ASAP7 at both corners, then runs `make gate` | no |
+| `make gate` | Starts the synthesized unit netlists from X through reset in Icarus and runs the cell-bank netlist beside its RTL in Verilator | no |
 
 The top-level tests run on both builds, full (`top_*`) and reduced (`top_r_*`,
-4 ports, 4 banks of 256 rows). A test listed in `dv/known_failures.list` runs
-and is reported, but does not fail CI. Each such test has a line and a
-reason under Known issues.
+4 ports, 4 banks of 256 rows). The unit and reduced-build testbenches are
+built with coverage, so one run serves `make test` and `make coverage`. A
+test listed in `dv/known_failures.list` runs and is reported, but does not
+fail CI. Each such test has a line and a reason under Known issues.
 
 ## Measured results
 
@@ -96,96 +106,175 @@ cycle at 100 Gb/s and 533 MHz, 20 bytes of preamble and gap per frame) and
 measure a window of 200,000 cycles against the ideal output-queued switch of
 the reference model. A figure counts as met at 99.5% or more, a tolerance
 the verification plan (Section 4) derives from the block's latency and one
-frame at each end of the window.
+frame at each end of the window. In the uniform random tests every port
+draws each frame's destination and length independently. In the permutation
+tests every port sends to a different output in each round.
 
 | Measurement | Target | Full build | Reduced build | Make target |
 |---|---|---|---|---|
-| Uniform random unicast, 64-byte frames, no drops | 100% | 100.00% | 100.00% | `make test` (`perf_uniform_64`) |
-| Uniform random unicast, mixed sizes, no drops | 100% | 100.00% | 74.83%, fails | `make test` (`perf_mixed`) |
-| The same, each port's traffic in one class | 100% | 100.00% | 100.00% | `make test` (`perf_one_class`) |
-| The same, 9,216-byte frames | 100% | 100.00% | 50.02%, fails | `make test` (`perf_jumbo`) |
+| Uniform random unicast, 64-byte frames, no drops | 100% | 99.99% | 99.15%, fails | `make test` (`perf_random_64`) |
+| Uniform random unicast, mixed sizes, no drops | 100% | 99.98% | 90.93%, fails | `make test` (`perf_random_mixed`) |
+| Permutation rounds, 64-byte frames | 100% | 100.00% | 100.00% | `make test` (`perf_perm_64`) |
+| Permutation rounds, mixed sizes | 100% | 99.99% | 100.00% | `make test` (`perf_perm_mixed`) |
+| Permutation rounds, each port's traffic in one class | 100% | 100.00% | 100.00% | `make test` (`perf_perm_one_class`) |
+| Permutation rounds, 9,216-byte frames | 100% | 100.00% | 100.00% | `make test` (`perf_perm_jumbo`) |
 | Worst-case write rate, 129-byte frames, store-and-forward | 100% | 100.00% | 100.00% | `make test` (`perf_write_sf`) |
 | The same, cut-through | 100% | 100.00% | 100.00% | `make test` (`perf_write_ct`) |
-| 15-to-1 lossy incast of 64-byte frames | 100% | 99.99% before the last model corrections, rerun not finished | 100.00% | `make test` (`perf_incast`) |
+| 15-to-1 lossy incast of 64-byte frames | 100% | 99.99% | 100.00% | `make test` (`perf_incast`) |
 | Line-rate multicast, 129-byte frames at 50% load to two ports | 100% | 100.00% | 100.00% | `make test` (`mc_line_rate`) |
-| Cut-through first-beat latency, maximum over 1,000 probes at 90% load | 48 cycles | 38 | 37 | `make test` (`ct_latency`) |
-| Its spread | 4 cycles | 2 | 1 | `make test` (`ct_latency`) |
-| Lossless incast, XOFF delay after a threshold crossing | 16 cycles | 0 | 0 | `make test` (`pfc_incast_64`, `pfc_incast_129`) |
-| Lossless incast, lossless drops | 0 | 0 | 0 | `make test` (`pfc_incast_64`, `pfc_incast_129`) |
-| Shaper rates over 100,000 cycles, worst of 12 shapers | 0.1% | 0.010% | | `make test` (`shaper_max`) |
-| Frames of a paused class starting after the pause rises | at most 6 | 6 | | `make test` (`pause_worst`) |
-| Top-level tests | | 43 of 48 pass | 44 of 48 pass | `make test` |
+| Cut-through first-beat latency, maximum over 1,000 probes at 90% load | 48 cycles | 37 | 37 | `make test` (`ct_latency`) |
+| Its spread | 4 cycles | 2 | 2 | `make test` (`ct_latency`) |
+| Lossless incast, XOFF delay after a threshold crossing | 16 cycles | 0 | fails, see Known issues | `make test` (`pfc_incast_64`, `pfc_incast_129`) |
+| Lossless incast, lossless drops | 0 | 0 | fails, see Known issues | `make test` (`pfc_incast_64`, `pfc_incast_129`, `pfc_incast_jumbo`) |
+| Lossless incast, headroom peak of 420 cells, 64, 129 and 9,216-byte frames | 420 | 270, 278, 216 | | `make test` (`pfc_incast_*`) |
+| Shaper rates over 100,000 cycles, worst of 12 shapers | 0.1% | 0.010% | 0.000% | `make test` (`shaper_max`) |
+| Frames of a paused class starting after the pause rises | at most 6 | 6 | 6 | `make test` (`pause_worst`) |
+| DWRR byte shares, quanta 1:2:4:8, 64 to 9,216 bytes, worst deviation from the quantum share | 1 point | 0.247 | 0.285 | `make test` (`dwrr_weights`) |
+| Strict classes ahead, remainder shared 3:1, worst deviation | 1 point | 0.090 | 0.048 | `make test` (`strict_priority`) |
+| Line rate at the smallest quantum (64 bytes), 9,216-byte frames | 100% | 99.999% | 100.000% | `make test` (`dwrr_jumbo_quantum`) |
+| Top-level tests | | 53 of 55 pass | 47 of 55 pass | `make test` |
 | Unit tests (six units) | | 52 of 52 pass | | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
-| Mutants killed, deliberate one-line faults | 30 | 9 of 9 run, 21 not run | | `make mutants` |
-| Clock and area | 533 MHz on ASAP7 | not measured | | `make synth` |
+| Formal proofs, five units at small sizes | all pass | 8 of 8 pass | | `make formal` |
+| RTL line and branch coverage, unit and reduced-build tests | 90% | | CI_COVERAGE | `make coverage` |
+| Cover points of the verification plan | all hit | | CI_COVERPOINTS | `make coverage` |
+| Mutants killed, deliberate one-line faults | 30 | CI_MUTANTS | | `make mutants` |
+| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | fails, see Synthesis | | `make synth` |
+| Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 49.5 and 46.0 ps, 377.8 and 46.7 ps | `make pnr` |
+| Cell bank placed and routed (26,401 cells, 38 macros) | routed, slack 0 or more | | not routed, see Known issues | `make pnr` |
+| Gate-level checks of unit netlists from X and against RTL | pass | | 3 of 3 pass | `make gate` |
+| Continuous integration, `.ci/run` from a clean clone, 8 cores | 30 min | CI_TIME | | `.ci/run` |
+
+## Synthesis
+
+`make synth` cuts every unit from the full-build elaboration and synthesizes
+it alone with Yosys on ASAP7 RVT cells, hierarchy kept, and times it with
+OpenSTA at 1,876 ps at the slow corner with 50 ps of clock uncertainty. RAMs
+over 4,096 bits are black boxes with 218 ps clock-to-output and 50 ps setup,
+the figures of the ASAP7 fakeram libraries, which have one corner only. The
+architecture (Section 3.1) gives the port delays: an input starts at the
+measured arrival of the output that drives it plus 50 ps. The figures below
+are from a run in which every input started at 150 ps and every output was
+due at 938 ps, on the design before the restructured distributor match,
+read-scheduler grant and per-queue counters of the architecture (Sections
+4.4, 4.9 and 4.11). The top is the sum of its units.
+
+| Unit | Instances | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Worst path |
+|---|---|---|---|---|---|---|---|
+| buffer | 1 | 1,039,840 | 89,136 | 16 | 133,361 | +783.0 | flop to `ecc_report` |
+| distributor | 1 | 37,845 | 3,969 | 16 | 5,057 | -238.3 | `wr_req` to the prefetch count of a bank |
+| admission | 1 | 645,459 | 31,492 | 0 | 78,455 | +8.6 | `charge_ret` to the counters |
+| qm_slice | 8 | 74,591 | 7,064 | 24 | 9,113 | -831.8 | enqueue arbiter pointer through the enqueue choice to a lane's ready count |
+| link_memory | 1 | 260,032 | 36,868 | 16 | 34,194 | +272.1 | free walker flop to free walker flop |
+| mc_refcount | 1 | 43,161 | 4,336 | 16 | 5,306 | +38.3 | input FIFO through a bank arbiter to a count |
+| egress | 16 | 7,643 | 1,149 | 1 | 1,010 | +723.2 | output stage to `m_axis_tvalid` |
+| ingress | 16 | 49,973 | 9,558 | 0 | 7,234 | +26.9 | decision flop to the cell queue |
+| egress_sched | 16 | 16,634 | 1,686 | 0 | 2,246 | +414.7 | `cfg` to a scheduler flop |
+| replicator | 1 | 40,356 | 8,168 | 9 | 5,793 | +716.3 | stream flop to `enq_ready` |
+| read_sched | 1 | 22,288 | 672 | 0 | 2,559 | -511.2 | `rd_req` to `rd_gnt` |
+| control | 1 | | | | | | not finished |
+| top, 11 units | | 3,873,709 | 429,441 | 281 | 505,473 | -831.8 | qm_slice |
+
+After the changes, runs of the distributor and the read scheduler alone with
+the same libraries and port delays, outside `make synth`, gave +51.6 ps and
+-69.2 ps.
+
+## Layout
+
+`make pnr` places and routes the reduced build unit by unit with one
+configuration and one SDC for the OpenROAD flow on ASAP7 (`syn/pnr/`),
+because one cell bank of the reduced build alone synthesizes to 26,401
+cells. The RAM wrapper builds RAMs over 4,096 bits from the platform's
+register-file macros there (`DTM_RAM_MACROS`), and the project's own models
+of those macros serve the gate-level runs. The SDC has the 1,876 ps clock,
+input delays of 469 ps maximum and 50 ps minimum and output delays of 750 ps
+maximum and 0 ps minimum, measured from a flop's clock pin. The reset is a
+false path until clock tree synthesis, because it is unbuffered before then.
+The read scheduler and the cell bank are set up. The architecture (Section
+8) describes the flow.
 
 ## Known issues
 
 Each line gives an open item and its reason. The tests named in
-`dv/known_failures.list` run in CI without failing it.
+`dv/known_failures.list` run in CI without failing it. This is not a
+release: items 1 and 4 may hide data faults, and the clock and layout
+are not closed.
 
-1. `top_r_perf_jumbo` and `top_r_perf_mixed` fail on the reduced build with
-   frames dropped (50.02% and 74.83%). Every delivered frame is intact. The
-   reduced build's default `SHARED_SIZE` of 224 cells holds at most two
-   9,216-byte frames at a time for four senders, so the store-and-forward
-   tests need their own reduced-build settings, which are not written yet.
-2. `shaper_min` fails on both builds: a class with a minimum rate ran well
-   above it. Under its stimulus the other class is not backlogged, so Section
-   5.1 of the interface specification lets the class take the leftover
-   bandwidth and the expectation is wrong. A second run with the other class
-   backlogged also split the port evenly, which points at the egress
-   scheduler clearing a deficit whenever the queue shows no head, not only
-   when it is empty. Neither is settled.
-3. `top_r_pfc_incast_jumbo` fails on the reduced build: the test cannot show a
-   crossing of its threshold with the margin it requires, because the reduced
-   headroom of 200 cells holds only two 9,216-byte frames.
-4. `top_mc_err` fails on the full build: a copy of an errored cut-through
-   multicast frame ended with the error flag at a length the reference
-   model does not allow for it (768 bytes on port 15). The same test passes
-   on the reduced build. Whether the model's rule for the length of a flagged
-   copy or the egress is wrong was not settled.
-5. `top_commit_line_rate` fails on the full build: a class 6 frame started
-   on port 4 right after a commit made class 5 strict. The test passes on the
-   reduced build after its stimulus was corrected, and the full-build failure
-   was not analyzed.
-6. `top_lossy_incast_partner` delivered a frame out of order on port 0 in a
-   full-build run before the last model corrections. Its rerun on the present
-   tree had not finished when this was written, so it stays listed.
-   `top_perf_incast` passed at 99.99% before those corrections and passes on
-   the reduced build, but its full-build rerun had run for over 12 minutes
-   without a verdict, against about 4 minutes for the other performance
-   tests. The likely cause is the model's newest rule, which looks at every
-   open frame for each decision and is slow in an incast with thousands of
-   frames in flight. It may pass the test runner's limit of 25 minutes, so it
-   is listed too.
-7. A multicast group frame of one beat (32 bytes or less) followed directly by
-   another group frame of the same port pair finds no group-table slot and is
-   dropped as an empty target set, which Section 3.3 of the interface
-   specification does not allow. One table replica per port would remove it.
-   No test sends such frames.
-8. `make synth` is set up but no run finished in this round. The first run,
-   on the design as it stood before this work, was ended by the machine
-   running out of memory. The second, on the present design, was still in
-   coarse synthesis after 90 minutes and was stopped to free the machine. 533 MHz is not shown, and no per-unit
-   slack or area is recorded. The deepest paths found earlier by logic-level
-   estimates are the distributor match (44 gate levels) and the read
-   scheduler (50), and the new admission, per-queue counter adder trees and
-   shaper paths are not estimated. `make pnr` is not set up.
-9. Of the 30 mutants, the 9 caught by unit tests run in CI and are all
-   killed. The other 21 need the top-level testbench, whose build takes about
-   11 minutes, once per mutant, which does not fit CI's time, so they were
-   not run in this round.
-10. Coverage and formal targets are not set up.
-11. On the reduced build the distributor keeps a multicast packet's last
-   `min(7, Banks/2)` = 2 cells out of its grants rather than 7, because four
-   banks cannot hold seven distinct cells.
-12. A multicast frame discarded at its last beat has its reference count set
-   at its first cell and never decremented, because its cells go through the
-   ingress discard job. The rule that every reference count reaches zero
-   exactly once applies to enqueued packets.
-13. CI builds eight testbenches and runs about 150 simulations. A full run
-    of `.ci/run` was not timed in this round. The builds take about 20
-    minutes, the full-build testbench being the longest, and the simulations
-    about 15 minutes on 8 cores, against an aim of 10 minutes in all.
+1. `top_mc_err` (full build) and `top_r_mc_err` (reduced build) fail. A
+   flagged copy of an errored cut-through multicast frame ends at a length
+   the reference model does not expect (8,188 bytes on port 15, 1,152 bytes
+   on port 2). The interface specification (Sections 4.4 and 8) now gives
+   the length of every flagged copy, and the egress ends the full-build copy
+   at `len` as it requires, but the model holds no pending entry for that
+   copy. Other seeds have shown a frame delivered twice. The cause is not
+   settled.
+2. `top_commit_line_rate` fails on the full build: port 4 started a class 6
+   frame 7 frames after a commit made class 5 strict. The rule for a commit
+   against a choice already taken is now in the interface specification
+   (Section 10.3), and the test passes on the reduced build. The full-build
+   failure is not analyzed.
+3. `top_r_perf_random_64` and `top_r_perf_random_mixed` fail on the reduced
+   build (99.15% and 90.93%). The ideal output-queued switch itself holds 341
+   frames for one port, against a reduced `PORT_DESC_LIMIT` of 48, and 4,660
+   cells, against a buffer of 1,024. This is a limit of the reduced build
+   (verification plan, Section 5.8).
+4. `top_r_pfc_mixed` fails on the reduced build: a lossy frame was delivered
+   on port 0 while the model counted 55 descriptors queued for the port,
+   against a `PORT_DESC_LIMIT` of 48 and an allowance of 5 for counter lag.
+   The design returns a descriptor at dequeue, and whether the model keeps it
+   until delivery is not settled. The case became reachable when the reduced
+   `PG_MIN` fell to 2 cells, because frames inside the minimum skip the
+   descriptor check.
+5. `top_r_pfc_incast_jumbo` fails on the reduced build (port 1 at 97.86% of
+   its offered load). Three jumbo lossless senders need 432 cells of
+   headroom in a buffer of 1,024 cells (interface specification, Section
+   6.5). The reduced `pfc_incast` tests give the lossy stream's group a
+   16-cell minimum, because at the reduced reset of 2 cells that stream is
+   starved by the lossless traffic.
+6. Timing is not closed after the second attempt. The queue-manager slice's
+   enqueue choice fails by 831.8 ps in `make synth`, and the read scheduler
+   by 69.2 ps in a run of the unit alone after its restructuring. The
+   distributor's figure in `make synth` (-238.3 ps) predates its
+   restructuring. Control was not synthesized, the port-delay iteration of
+   `make synth` has not run end to end, and `make synth` takes over an hour
+   on 8 cores, most of it in ABC on the admission unit (645,459 cells, with
+   its per-queue WRED multipliers and state in flops) and on the enqueue
+   arbiter. The link memory builds its 16 last-cell flag RAMs of 2,048 bits
+   from 32,768 flops. The port counters in control stay in flops.
+7. `make pnr` routed only the reduced build's read scheduler. The cell bank
+   stopped in global routing with overflow after 36 minutes, needing 4,019
+   hold buffers because the macros' clock tree arrives late. The other units
+   are not set up, and no top-level test runs on a gate-level netlist,
+   because the tests read RAM contents by hierarchical name.
+8. Mutant M44 (the discard-job queue room in the ingress) is waived. On the
+   reduced build each walker lane serves one port and takes a job every
+   cycle, and no test filled a discard queue. A full-build test with one-beat
+   errored frames on every port could replace the waiver.
+9. `make formal` proves the read and egress scheduler properties unbounded,
+   and the distributor, reference counts and queue-manager slice only to
+   depths 18, 11 and 12, where abc pdr did not close in 10 minutes. The
+   second read request of an egress port has no wait bound: a proof found it
+   waiting over 40 cycles at 4 ports.
+10. No test makes the egress scheduler choose a class by its minimum rate
+    ahead of strict and round-robin classes (interface specification, Section
+    5.1), and `EGR_START` or `PORT_CT_START` of 0 is never written.
+11. `dwrr_weights` also passes on the design before the deficit fix, because
+    its traffic moved the shares by at most 0.9 points under that fault. A
+    phase of short frames would show it.
+12. The model counts frames near a saturated threshold as loose charges,
+    which weakens its admission check while a queue is saturated, and keeps
+    a short note for every copy it refuses with certainty until reset.
+13. The per-queue counters are flushed at least every 256 cycles only while
+    control reads never come in consecutive cycles. This is asserted, not
+    enforced.
+14. A chosen class that is backlogged but whose head is not shown yet holds
+    the scheduler's choice for up to 16 cycles. The port urgency of the read
+    scheduler is still computed from the head-ready flags.
+15. On the reduced build the distributor keeps a multicast packet's last
+    `min(7, Banks/2)` = 2 cells out of its grants rather than 7, because four
+    banks cannot hold seven distinct cells.
+16. A multicast frame discarded at its last beat has its reference count set
+    at its first cell and never decremented, because its cells go through the
+    ingress discard job. The rule that every reference count reaches zero
+    exactly once applies to enqueued packets.
