@@ -174,6 +174,17 @@ time into paused queues:
 * the cells and descriptors of errored cut-through copies not yet flagged or
   discarded at their egress.
 
+In the lowered view every egress port that holds unpaused traffic counts 10
+descriptors in place of 4. ``port_descs`` counts the descriptors queued for a
+port (Interface Specification, Section 6.1), and a packet leaves its queue
+when the scheduler chooses it. The block therefore returns the descriptor at
+that choice, while the model returns it when the sink has taken the last
+beat. A port holds up to 6 chosen packets that have not started besides the
+frame in progress (Interface Specification, Section 5.3). The block decides
+a frame 6 or 7 cycles after its first beat (Debrecen-TM Architecture,
+Section 3), and in that time the port can choose 3 more packets, one every
+two cycles, whose descriptors the decision already sees returned.
+
 The model's own counters follow its nominal view, but the design's follow
 the decisions it took, and Interface Specification Section 6.2 lets every
 decision near a threshold go either way. The two views are therefore widened

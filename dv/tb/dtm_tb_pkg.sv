@@ -34,6 +34,13 @@ package dtm_tb_pkg;
   // already in progress at the rise is not counted.
   localparam int unsigned PAUSE_LATE_STARTS = 6;
 
+  // Descriptors a busy egress port may have returned for frames the sink has
+  // not yet seen end, because the design returns a descriptor when its packet
+  // is chosen. They are the chosen packets not yet started, the frame in
+  // progress, and the three packets the port can choose between a first beat
+  // and its decision six or seven cycles later.
+  localparam int unsigned EGRESS_HELD_DESCS = PAUSE_LATE_STARTS + 1 + 3;
+
   // Group-table writes answered this soon after a first beat may be seen
   localparam int unsigned GROUP_WINDOW = 8;
 
@@ -733,7 +740,7 @@ package dtm_tb_pkg;
     // pass. The three views alone would miss a check that fails only in
     // between, such as the queue threshold just after the group test passes.
     function void possible_reasons(frame_t frame, logic [15:0] targets, int band, int desc_band,
-                                   output int unsigned reasons[MAX_PORTS]);
+                                   int low_desc_band, output int unsigned reasons[MAX_PORTS]);
       int          n;
       int unsigned i;
       int unsigned g;
@@ -789,8 +796,8 @@ package dtm_tb_pkg;
         begin
           reasons[p] |= 1 << REASON_DESC;
         end
-        if (clip(slice_descs[p/2] - desc_band) + 1 > int'(act.slice_desc_limit) ||
-            clip(port_descs[p] - desc_band) + 1 > int'(act.port_desc_limit)) begin
+        if (clip(slice_descs[p/2] - low_desc_band) + 1 > int'(act.slice_desc_limit) ||
+            clip(port_descs[p] - low_desc_band) + 1 > int'(act.port_desc_limit)) begin
           continue;
         end
         if (act.ecn[c] ? queue_peak[q] >= int'(act.wred_max[c]) && act.wred_max[c] != 0 :
@@ -965,6 +972,7 @@ package dtm_tb_pkg;
       int unsigned reasons      [MAX_PORTS];
       int          band;
       int          desc_band;
+      int          low_desc_band;
       int unsigned active;
       bit          ct;
 
@@ -1001,15 +1009,16 @@ package dtm_tb_pkg;
         desc_band += int'(recent[k].descs);
       end
       foreach (walker[k]) band += int'(walker[k].cells);
+      low_desc_band = desc_band + int'(active * (EGRESS_HELD_DESCS - EGRESS_AHEAD_DESCS));
 
       strict_view  = evaluate(frame, targets, band, desc_band, 1'b1);
       nominal_view = evaluate(frame, targets, 0, 0, 1'b0);
 
       // Frames with no certain copy may have been refused by the design, which
       // then holds none of their charges, so the lenient view leaves them out.
-      lenient_view = evaluate(frame, targets, -band - unsure_cells, -desc_band - unsure_descs,
+      lenient_view = evaluate(frame, targets, -band - unsure_cells, -low_desc_band - unsure_descs,
                               1'b0);
-      possible_reasons(frame, targets, band, desc_band, reasons);
+      possible_reasons(frame, targets, band, desc_band, low_desc_band, reasons);
       ct = cut_through(frame.src, targets);
 
       for (int p = 0; p < ports; p++) begin
