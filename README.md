@@ -198,7 +198,7 @@ The read scheduler and the cell bank are set up. The architecture (Section
 
 Each line gives an open item and its reason. The tests named in
 `dv/known_failures.list` run in CI without failing it. This is not a
-release: items 1 and 4 may hide data faults, and the clock and layout
+release: item 1 may hide a data fault, and the clock and layout
 are not closed.
 
 1. `top_mc_err` (full build) and `top_r_mc_err` (reduced build) fail. A
@@ -219,20 +219,13 @@ are not closed.
    frames for one port, against a reduced `PORT_DESC_LIMIT` of 48, and 4,660
    cells, against a buffer of 1,024. This is a limit of the reduced build
    (verification plan, Section 5.8).
-4. `top_r_pfc_mixed` fails on the reduced build: a lossy frame was delivered
-   on port 0 while the model counted 55 descriptors queued for the port,
-   against a `PORT_DESC_LIMIT` of 48 and an allowance of 5 for counter lag.
-   The design returns a descriptor at dequeue, and whether the model keeps it
-   until delivery is not settled. The case became reachable when the reduced
-   `PG_MIN` fell to 2 cells, because frames inside the minimum skip the
-   descriptor check.
-5. `top_r_pfc_incast_jumbo` fails on the reduced build (port 1 at 97.86% of
+4. `top_r_pfc_incast_jumbo` fails on the reduced build (port 1 at 97.86% of
    its offered load). Three jumbo lossless senders need 432 cells of
    headroom in a buffer of 1,024 cells (interface specification, Section
    6.5). The reduced `pfc_incast` tests give the lossy stream's group a
    16-cell minimum, because at the reduced reset of 2 cells that stream is
    starved by the lossless traffic.
-6. Timing is not closed after the second attempt. The queue-manager slice's
+5. Timing is not closed after the second attempt. The queue-manager slice's
    enqueue choice fails by 831.8 ps in `make synth`, and the read scheduler
    by 69.2 ps in a run of the unit alone after its restructuring. The
    distributor's figure in `make synth` (-238.3 ps) predates its
@@ -242,39 +235,39 @@ are not closed.
    its per-queue WRED multipliers and state in flops) and on the enqueue
    arbiter. The link memory builds its 16 last-cell flag RAMs of 2,048 bits
    from 32,768 flops. The port counters in control stay in flops.
-7. `make pnr` routed only the reduced build's read scheduler. The cell bank
+6. `make pnr` routed only the reduced build's read scheduler. The cell bank
    stopped in global routing with overflow after 36 minutes, needing 4,019
    hold buffers because the macros' clock tree arrives late. The other units
    are not set up, and no top-level test runs on a gate-level netlist,
    because the tests read RAM contents by hierarchical name.
-8. Mutant M44 (the discard-job queue room in the ingress) is waived. On the
+7. Mutant M44 (the discard-job queue room in the ingress) is waived. On the
    reduced build each walker lane serves one port and takes a job every
    cycle, and no test filled a discard queue. A full-build test with one-beat
    errored frames on every port could replace the waiver.
-9. `make formal` proves the read and egress scheduler properties unbounded,
+8. `make formal` proves the read and egress scheduler properties unbounded,
    and the distributor, reference counts and queue-manager slice only to
    depths 18, 11 and 12, where abc pdr did not close in 10 minutes. The
    second read request of an egress port has no wait bound: a proof found it
    waiting over 40 cycles at 4 ports.
-10. No test makes the egress scheduler choose a class by its minimum rate
+9. No test makes the egress scheduler choose a class by its minimum rate
     ahead of strict and round-robin classes (interface specification, Section
     5.1), and `EGR_START` or `PORT_CT_START` of 0 is never written.
-11. `dwrr_weights` also passes on the design before the deficit fix, because
+10. `dwrr_weights` also passes on the design before the deficit fix, because
     its traffic moved the shares by at most 0.9 points under that fault. A
     phase of short frames would show it.
-12. The model counts frames near a saturated threshold as loose charges,
+11. The model counts frames near a saturated threshold as loose charges,
     which weakens its admission check while a queue is saturated, and keeps
     a short note for every copy it refuses with certainty until reset.
-13. The per-queue counters are flushed at least every 256 cycles only while
+12. The per-queue counters are flushed at least every 256 cycles only while
     control reads never come in consecutive cycles. This is asserted, not
     enforced.
-14. A chosen class that is backlogged but whose head is not shown yet holds
+13. A chosen class that is backlogged but whose head is not shown yet holds
     the scheduler's choice for up to 16 cycles. The port urgency of the read
     scheduler is still computed from the head-ready flags.
-15. On the reduced build the distributor keeps a multicast packet's last
+14. On the reduced build the distributor keeps a multicast packet's last
     `min(7, Banks/2)` = 2 cells out of its grants rather than 7, because four
     banks cannot hold seven distinct cells.
-16. A multicast frame discarded at its last beat has its reference count set
+15. A multicast frame discarded at its last beat has its reference count set
     at its first cell and never decremented, because its cells go through the
     ingress discard job. The rule that every reference count reaches zero
     exactly once applies to enqueued packets.
