@@ -250,9 +250,13 @@ delivered frame is looked up by its signature and must be found on its own
 egress port. Only either-way copies and errored cut-through copies may be
 skipped ahead of it, and a skipped copy is counted as refused or discarded. A
 frame that matches nothing is reported as delivered twice, delivered on the
-wrong port, delivered out of order or corrupted. After traffic has drained, a
-copy that had to be admitted and was not delivered fails the test. A good
-frame none of whose copies was delivered counts as dropped at the first beat.
+wrong port, delivered out of order or corrupted. A flagged frame has no
+signature and is matched by its byte count, which copies of several queues can
+share. It is taken as the fitting copy with the fewest copies ahead of it in
+its FIFO, and the oldest of those on a tie, because every skipped copy must
+have been discarded. After traffic has drained, a copy that had to be admitted
+and was not delivered fails the test. A good frame none of whose copies was
+delivered counts as dropped at the first beat.
 
 At the end of every functional test the counters below are read over
 AXI4-Lite and compared with the model. Each either-way copy widens the

@@ -1368,16 +1368,21 @@ package dtm_tb_pkg;
 
     // A frame with the error flag on its last beat. It must be a cut-through
     // copy that ended errored at its ingress, or one whose ingress stalled
-    // (underrun), or any copy while ECC errors are injected.
+    // (underrun), or any copy while ECC errors are injected. It is matched by
+    // its length alone, so copies of several queues can fit. The copy with
+    // the fewest copies ahead of it in its FIFO is taken, because every copy
+    // skipped must have been discarded, and the oldest of those on a tie.
     function void delivered_flagged(int unsigned port, int unsigned bytes, bit ecn,
                                     longint unsigned first_beat_cycle,
                                     longint unsigned present_cycle);
       int              best_src;
       int              best_tc;
       int              best_index;
+      int              best_skips;
       longint unsigned best_cycle;
       bit              underrun;
-      best_src = -1;
+      best_src   = -1;
+      best_skips = 2 ** 30;
       best_cycle = '1;
 
       // Copies whose last beat has been received
@@ -1390,10 +1395,12 @@ package dtm_tb_pkg;
             fits  = (entry.bad || (entry.ct && frames.exists(entry.frame.id) &&
                                    frames[entry.frame.id].gappy) || ecc_flags_allowed) &&
                     flagged_bytes_fit(entry.frame, bytes);
-            if (fits && entry.first_cycle < best_cycle) begin
+            if (fits && (k < best_skips || (k == best_skips && entry.first_cycle < best_cycle)))
+            begin
               best_src   = i;
               best_tc    = c;
               best_index = k;
+              best_skips = k;
               best_cycle = entry.first_cycle;
             end
             if (fits || (entry.verdict == VERDICT_ADMIT && !entry.bad)) break;
@@ -1408,12 +1415,17 @@ package dtm_tb_pkg;
         if (!frames[id].gappy && frames[id].frame.bytes <= frames[id].frame.len) continue;
         foreach (frames[id].copies[k]) begin
           expect_t copy;
+          int      ahead;
           copy = frames[id].copies[k];
           if (copy.port != port || !copy.ct || copy.verdict == VERDICT_DROP) continue;
           if (!flagged_bytes_fit(copy.frame, bytes)) continue;
-          if (copy.first_cycle < best_cycle && frames[id].first_cycle < best_cycle) begin
+          ahead = expected[copy.frame.src][port][copy.frame.tc].size();
+          if (ahead < best_skips ||
+              (ahead == best_skips && copy.first_cycle < best_cycle &&
+               frames[id].first_cycle < best_cycle)) begin
             best_src   = -2 - int'(k);
             best_tc    = int'(id);
+            best_skips = ahead;
             best_cycle = copy.first_cycle;
           end
         end
