@@ -198,17 +198,20 @@ The read scheduler and the cell bank are set up. The architecture (Section
 
 Each line gives an open item and its reason. The tests named in
 `dv/known_failures.list` run in CI without failing it. This is not a
-release: item 1 may hide a data fault, and the clock and layout
+release: item 1 is not settled on the full build, and the clock and layout
 are not closed.
 
-1. `top_mc_err` (full build) and `top_r_mc_err` (reduced build) fail. A
-   flagged copy of an errored cut-through multicast frame ends at a length
-   the reference model does not expect (8,188 bytes on port 15, 1,152 bytes
-   on port 2). The interface specification (Sections 4.4 and 8) now gives
-   the length of every flagged copy, and the egress ends the full-build copy
-   at `len` as it requires, but the model holds no pending entry for that
-   copy. Other seeds have shown a frame delivered twice. The cause is not
-   settled.
+1. `top_mc_err` (full build) and `top_r_mc_err` (reduced build) fail on the
+   reference model's matching of flagged frames. A flagged copy of an errored
+   cut-through frame carries no signature, so the model matches it by length
+   among the copies that may end so. It now takes the copy with the fewest
+   copies ahead of it in its FIFO (verification plan, Section 2.5), but two
+   fitting copies at the heads of their queues still tie, and the model's
+   choice can differ from the frame the design sent (1,152 bytes on port 2 of
+   the reduced build). The reduced-build trace showed every copy sent once at
+   a length that the interface specification (Sections 4.4 and 8) allows. The
+   full-build failure (8,188 bytes on port 15) and the frames reported as
+   delivered twice on other seeds are likely the same mismatch, not traced.
 2. `top_commit_line_rate` fails on the full build: port 4 started a class 6
    frame 7 frames after a commit made class 5 strict. The rule for a commit
    against a choice already taken is now in the interface specification
@@ -257,7 +260,9 @@ are not closed.
     phase of short frames would show it.
 11. The model counts frames near a saturated threshold as loose charges,
     which weakens its admission check while a queue is saturated, and keeps
-    a short note for every copy it refuses with certainty until reset.
+    a short note for every copy it refuses with certainty until reset. Its
+    check that a copy must be refused allows 10 descriptors per egress port
+    for packets chosen but not yet sent.
 12. The per-queue counters are flushed at least every 256 cycles only while
     control reads never come in consecutive cycles. This is asserted, not
     enforced.
