@@ -1317,6 +1317,11 @@ endtask
 // a half-applied configuration. Every frame is copied to its own port and the
 // next, so each egress is offered twice its line rate and the windows, not
 // the egress, hold the queues.
+//
+// Lengths alternate between even and odd ports, so every egress takes one
+// short and one long source and each window stays split evenly between its
+// two ports. With lengths repeating every three ports, the windows collect at
+// the slower neighbours and the strict class of some ports runs empty.
 task automatic test_commit_line_rate();
   localparam int unsigned COMMITS = 24;
   longint unsigned commit_cycle[$];
@@ -1343,8 +1348,8 @@ task automatic test_commit_line_rate();
   for (int p = 0; p < P; p++) begin
     logic [15:0] pair;
     pair = 16'(1 << p) | 16'(1 << ((p + 1) % P));
-    set_stream(p, 0, 5, 64 + 64 * (p % 3), pair, 100, 64);
-    set_stream(p, 1, 6, 64 + 64 * (p % 3), pair, 100, 64);
+    set_stream(p, 0, 5, 64 + 128 * (p % 2), pair, 100, 64);
+    set_stream(p, 1, 6, 64 + 128 * (p % 2), pair, 100, 64);
     set_stream(p, 2, 7, 64, pair, 100, 8);
   end
   feeder_on = 1'b1;
