@@ -212,23 +212,18 @@ are not closed.
    a length that the interface specification (Sections 4.4 and 8) allows. The
    full-build failure (8,188 bytes on port 15) and the frames reported as
    delivered twice on other seeds are likely the same mismatch, not traced.
-2. `top_commit_line_rate` fails on the full build: port 4 started a class 6
-   frame 7 frames after a commit made class 5 strict. The rule for a commit
-   against a choice already taken is now in the interface specification
-   (Section 10.3), and the test passes on the reduced build. The full-build
-   failure is not analyzed.
-3. `top_r_perf_random_64` and `top_r_perf_random_mixed` fail on the reduced
+2. `top_r_perf_random_64` and `top_r_perf_random_mixed` fail on the reduced
    build (99.15% and 90.93%). The ideal output-queued switch itself holds 341
    frames for one port, against a reduced `PORT_DESC_LIMIT` of 48, and 4,660
    cells, against a buffer of 1,024. This is a limit of the reduced build
    (verification plan, Section 5.8).
-4. `top_r_pfc_incast_jumbo` fails on the reduced build (port 1 at 97.86% of
+3. `top_r_pfc_incast_jumbo` fails on the reduced build (port 1 at 97.86% of
    its offered load). Three jumbo lossless senders need 432 cells of
    headroom in a buffer of 1,024 cells (interface specification, Section
    6.5). The reduced `pfc_incast` tests give the lossy stream's group a
    16-cell minimum, because at the reduced reset of 2 cells that stream is
    starved by the lossless traffic.
-5. Timing is not closed after the second attempt. The queue-manager slice's
+4. Timing is not closed after the second attempt. The queue-manager slice's
    enqueue choice fails by 831.8 ps in `make synth`, and the read scheduler
    by 69.2 ps in a run of the unit alone after its restructuring. The
    distributor's figure in `make synth` (-238.3 ps) predates its
@@ -238,41 +233,41 @@ are not closed.
    its per-queue WRED multipliers and state in flops) and on the enqueue
    arbiter. The link memory builds its 16 last-cell flag RAMs of 2,048 bits
    from 32,768 flops. The port counters in control stay in flops.
-6. `make pnr` routed only the reduced build's read scheduler. The cell bank
+5. `make pnr` routed only the reduced build's read scheduler. The cell bank
    stopped in global routing with overflow after 36 minutes, needing 4,019
    hold buffers because the macros' clock tree arrives late. The other units
    are not set up, and no top-level test runs on a gate-level netlist,
    because the tests read RAM contents by hierarchical name.
-7. Mutant M44 (the discard-job queue room in the ingress) is waived. On the
+6. Mutant M44 (the discard-job queue room in the ingress) is waived. On the
    reduced build each walker lane serves one port and takes a job every
    cycle, and no test filled a discard queue. A full-build test with one-beat
    errored frames on every port could replace the waiver.
-8. `make formal` proves the read and egress scheduler properties unbounded,
+7. `make formal` proves the read and egress scheduler properties unbounded,
    and the distributor, reference counts and queue-manager slice only to
    depths 18, 11 and 12, where abc pdr did not close in 10 minutes. The
    second read request of an egress port has no wait bound: a proof found it
    waiting over 40 cycles at 4 ports.
-9. No test makes the egress scheduler choose a class by its minimum rate
+8. No test makes the egress scheduler choose a class by its minimum rate
     ahead of strict and round-robin classes (interface specification, Section
     5.1), and `EGR_START` or `PORT_CT_START` of 0 is never written.
-10. `dwrr_weights` also passes on the design before the deficit fix, because
+9. `dwrr_weights` also passes on the design before the deficit fix, because
     its traffic moved the shares by at most 0.9 points under that fault. A
     phase of short frames would show it.
-11. The model counts frames near a saturated threshold as loose charges,
+10. The model counts frames near a saturated threshold as loose charges,
     which weakens its admission check while a queue is saturated, and keeps
     a short note for every copy it refuses with certainty until reset. Its
     check that a copy must be refused allows 10 descriptors per egress port
     for packets chosen but not yet sent.
-12. The per-queue counters are flushed at least every 256 cycles only while
+11. The per-queue counters are flushed at least every 256 cycles only while
     control reads never come in consecutive cycles. This is asserted, not
     enforced.
-13. A chosen class that is backlogged but whose head is not shown yet holds
+12. A chosen class that is backlogged but whose head is not shown yet holds
     the scheduler's choice for up to 16 cycles. The port urgency of the read
     scheduler is still computed from the head-ready flags.
-14. On the reduced build the distributor keeps a multicast packet's last
+13. On the reduced build the distributor keeps a multicast packet's last
     `min(7, Banks/2)` = 2 cells out of its grants rather than 7, because four
     banks cannot hold seven distinct cells.
-15. A multicast frame discarded at its last beat has its reference count set
+14. A multicast frame discarded at its last beat has its reference count set
     at its first cell and never decremented, because its cells go through the
     ingress discard job. The rule that every reference count reaches zero
     exactly once applies to enqueued packets.
