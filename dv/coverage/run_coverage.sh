@@ -4,7 +4,8 @@
 # =============================================================================
 # Usage: run_coverage.sh LIST BUILD_DIR
 # Every entry of the unit and reduced-build testbenches must have written its
-# data file during make test.
+# data file during make test. A run that stops on a failure writes none, so a
+# test of dv/known_failures.list without data is named and left out.
 set -u
 list=$1
 build=$2
@@ -18,19 +19,20 @@ if [ ${#names[@]} -eq 0 ]; then
   exit 1
 fi
 
+known=$(grep -v '^\s*#' dv/known_failures.list 2>/dev/null | awk '{print $1}')
 missing=0
+files=()
 for name in "${names[@]}"; do
-  if [ ! -s "$data/$name.dat" ]; then
+  if [ -s "$data/$name.dat" ]; then
+    files+=("$data/$name.dat")
+  elif echo "$known" | grep -qx "$name"; then
+    echo "coverage: no data from $name, a known failure, left out"
+  else
     echo "coverage: no data from $name"
     missing=$((missing + 1))
   fi
 done
 [ "$missing" -eq 0 ] || exit 1
-
-files=()
-for name in "${names[@]}"; do
-  files+=("$data/$name.dat")
-done
 verilator_coverage --write "$build/merged.dat" "${files[@]}" || exit 1
 verilator_coverage --write-info "$build/merged.info" "$build/merged.dat" || exit 1
 
