@@ -140,7 +140,7 @@ tests every port sends to a different output in each round.
 | RTL line and branch coverage, unit and reduced-build tests | 90% | | CI_COVERAGE | `make coverage` |
 | Cover points of the verification plan | all hit | | CI_COVERPOINTS | `make coverage` |
 | Mutants killed, deliberate one-line faults | 30 | CI_MUTANTS | | `make mutants` |
-| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | fails, see Synthesis | | `make synth` |
+| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | 8 of 12 units meet it, worst -1,213.3 ps | | `make synth` |
 | Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 49.5 and 46.0 ps, 377.8 and 46.7 ps | `make pnr` |
 | Cell bank placed and routed (26,401 cells, 38 macros) | routed, slack 0 or more | | not routed, see Known issues | `make pnr` |
 | Gate-level checks of unit netlists from X and against RTL | pass | | 3 of 3 pass | `make gate` |
@@ -152,33 +152,27 @@ tests every port sends to a different output in each round.
 it alone with Yosys on ASAP7 RVT cells, hierarchy kept, and times it with
 OpenSTA at 1,876 ps at the slow corner with 50 ps of clock uncertainty. RAMs
 over 4,096 bits are black boxes with 218 ps clock-to-output and 50 ps setup,
-the figures of the ASAP7 fakeram libraries, which have one corner only. The
-architecture (Section 3.1) gives the port delays: an input starts at the
-measured arrival of the output that drives it plus 50 ps. The figures below
-are from a run in which every input started at 150 ps and every output was
-due at 938 ps, on the design before the restructured distributor match,
-read-scheduler grant and per-queue counters of the architecture (Sections
-4.4, 4.9 and 4.11). The top is the sum of its units.
+the figures of the ASAP7 fakeram libraries, which have one corner only. An
+input starts at the measured arrival of the unit output that drives it plus
+50 ps, iterated until the arrivals settle (architecture, Section 3.1). Chip
+inputs start at 150 ps and chip outputs are due at 938 ps. The top is the sum
+of its units. The run took 71 minutes on 8 cores shared with other builds.
 
-| Unit | Instances | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Worst path |
-|---|---|---|---|---|---|---|---|
-| buffer | 1 | 1,039,840 | 89,136 | 16 | 133,361 | +783.0 | flop to `ecc_report` |
-| distributor | 1 | 37,845 | 3,969 | 16 | 5,057 | -238.3 | `wr_req` to the prefetch count of a bank |
-| admission | 1 | 645,459 | 31,492 | 0 | 78,455 | +8.6 | `charge_ret` to the counters |
-| qm_slice | 8 | 74,591 | 7,064 | 24 | 9,113 | -831.8 | enqueue arbiter pointer through the enqueue choice to a lane's ready count |
-| link_memory | 1 | 260,032 | 36,868 | 16 | 34,194 | +272.1 | free walker flop to free walker flop |
-| mc_refcount | 1 | 43,161 | 4,336 | 16 | 5,306 | +38.3 | input FIFO through a bank arbiter to a count |
-| egress | 16 | 7,643 | 1,149 | 1 | 1,010 | +723.2 | output stage to `m_axis_tvalid` |
-| ingress | 16 | 49,973 | 9,558 | 0 | 7,234 | +26.9 | decision flop to the cell queue |
-| egress_sched | 16 | 16,634 | 1,686 | 0 | 2,246 | +414.7 | `cfg` to a scheduler flop |
-| replicator | 1 | 40,356 | 8,168 | 9 | 5,793 | +716.3 | stream flop to `enq_ready` |
-| read_sched | 1 | 22,288 | 672 | 0 | 2,559 | -511.2 | `rd_req` to `rd_gnt` |
-| control | 1 | | | | | | not finished |
-| top, 11 units | | 3,873,709 | 429,441 | 281 | 505,473 | -831.8 | qm_slice |
-
-After the changes, runs of the distributor and the read scheduler alone with
-the same libraries and port delays, outside `make synth`, gave +51.6 ps and
--69.2 ps.
+| Unit | Instances | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Failing endpoints | Worst path |
+|---|---|---|---|---|---|---|---|---|
+| buffer | 1 | 1,039,914 | 89,136 | 16 | 133,354 | +796.3 | 0 | bank read data to a bank flop |
+| distributor | 1 | 48,374 | 3,969 | 16 | 6,121 | +51.2 | 0 | `wr_req` to a bank's prefetch FIFO |
+| admission | 1 | 645,138 | 31,494 | 0 | 78,420 | -51.8 | 198 | counter flop to counter flop |
+| qm_slice | 8 | 74,106 | 7,064 | 24 | 9,069 | -860.9 | 262 | enqueue arbiter to a lane's ready FIFO |
+| link_memory | 1 | 260,228 | 36,868 | 16 | 34,207 | +248.7 | 0 | free walker flop to free walker flop |
+| mc_refcount | 1 | 43,045 | 4,336 | 16 | 5,296 | +121.8 | 0 | input FIFO to a count |
+| egress | 16 | 7,652 | 1,149 | 1 | 1,010 | +551.1 | 0 | `rd_gnt` to the read engine |
+| ingress | 16 | 50,708 | 9,558 | 0 | 7,310 | -332.6 | 3,271 | `walk_ready` to the cell queue |
+| egress_sched | 16 | 16,619 | 1,686 | 0 | 2,245 | +377.2 | 0 | `cfg` to a scheduler flop |
+| replicator | 1 | 35,171 | 7,248 | 17 | 5,062 | +1,097.5 | 0 | `stream_ack` to a stream flop |
+| read_sched | 1 | 32,814 | 672 | 0 | 3,497 | +571.9 | 0 | `rd_req` to a grant flop |
+| control | 1 | 716,037 | 86,276 | 1 | 99,445 | -1,213.3 | 2,391 | per-queue counter flush, flop to flop |
+| top | | 4,613,233 | 514,799 | 290 | 606,993 | -1,213.3 | | control |
 
 ## Layout
 
@@ -223,16 +217,15 @@ are not closed.
    6.5). The reduced `pfc_incast` tests give the lossy stream's group a
    16-cell minimum, because at the reduced reset of 2 cells that stream is
    starved by the lossless traffic.
-4. Timing is not closed after the second attempt. The queue-manager slice's
-   enqueue choice fails by 831.8 ps in `make synth`, and the read scheduler
-   by 69.2 ps in a run of the unit alone after its restructuring. The
-   distributor's figure in `make synth` (-238.3 ps) predates its
-   restructuring. Control was not synthesized, the port-delay iteration of
-   `make synth` has not run end to end, and `make synth` takes over an hour
-   on 8 cores, most of it in ABC on the admission unit (645,459 cells, with
-   its per-queue WRED multipliers and state in flops) and on the enqueue
-   arbiter. The link memory builds its 16 last-cell flag RAMs of 2,048 bits
-   from 32,768 flops. The port counters in control stay in flops.
+4. Timing is not closed after the second attempt (`make synth`). Control
+   fails by 1,213.3 ps in the flush of its per-queue counters, the
+   queue-manager slice by 860.9 ps in its enqueue choice, the ingress by
+   332.6 ps from `walk_ready` of the free walker into its cell queue, and
+   admission by 51.8 ps between its counters. Admission (645,138 cells, with
+   its per-queue WRED multipliers and state in flops) and control (716,037
+   cells, with the port counters and per-queue accumulators in flops) are out
+   of proportion, and `make synth` takes over an hour. The link memory builds
+   its 16 last-cell flag RAMs of 2,048 bits from 32,768 flops.
 5. `make pnr` routed only the reduced build's read scheduler. The cell bank
    stopped in global routing with overflow after 36 minutes, needing 4,019
    hold buffers because the macros' clock tree arrives late. The other units
