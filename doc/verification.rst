@@ -1179,74 +1179,74 @@ time, and the 44 tests of five unit testbenches 534 s, two at a time.
 8 Results
 =========
 
-The top-level tests were run once on the landed design with seed 1, eight
-simulations at a time, on both builds. The results are listed in the table
-below with the figure of every performance test. A test marked "no verdict"
-had not finished when the table was taken. The failures and their reasons
-are in the known-issues list of the README, and those tests are listed in
-``dv/known_failures.list``. All 52 unit tests pass.
+Every entry of the test list was run once on the final design with seed 1,
+from random flop and RAM values. The unit tests ran in a clean clone and the
+top-level tests on the final tree, the reduced build with coverage. All 52
+unit tests pass. The results of
+the top-level tests are listed in the table below, with the figure of every
+test that measures one: throughput in percent of the ideal output-queued
+switch, the cut-through latency and its spread in cycles, the XOFF delay and
+the headroom peak of the lossless incasts, and the worst share deviation in
+points for the scheduling tests. The failures are listed with their reasons
+in the known-issues list of the README and in ``dv/known_failures.list``.
 
-The performance tests and ``lossy_incast_partner`` were run again after the
-model's corrections of Section 2.4. On the full build these were the uniform
-random tests, ``perf_incast`` and ``lossy_incast_partner`` (seeds 1, 2 and 3,
-which give the same traffic because its streams draw nothing at random). On
-the reduced build they ran with its reset values of Interface Specification
-Section 10.4, together with ``pfc_incast_jumbo``. The permutation tests of the
-full build were not run again after their rename, and their figures are
-those of the first run.
-
-========================  ==========  =======  =======  =======
-Test                      Full        Figure   Reduced  Figure
-========================  ==========  =======  =======  =======
-``sf_directed``           PASS                 PASS
-``uc_random``             PASS                 PASS
-``mac_backpressure``      PASS                 PASS
-``err_frames``            PASS                 PASS
-``len_mismatch``          PASS                 PASS
-``adm_drop``              PASS                 PASS
-``reset_traffic``         PASS                 PASS
-``reset_full``            PASS                 PASS
-``reset_first_cycle``     PASS                 PASS
-``pause``                 PASS                 PASS
-``pause_worst``           PASS                 PASS
-``regs``                  PASS                 PASS
-``perf_random_64``        PASS        99.98%   FAIL     99.15%
-``perf_random_mixed``     PASS        99.98%   FAIL     91.25%
-``perf_perm_64``          PASS        100.00%  PASS     100.00%
-``perf_perm_mixed``       PASS        100.00%  PASS     100.00%
-``perf_perm_one_class``   PASS        100.00%  PASS     100.00%
-``perf_perm_jumbo``       PASS        100.00%  PASS     100.00%
-``perf_incast``           PASS        99.99%   PASS     100.00%
-``mc_groups``             PASS                 PASS
-``mc_pause``              PASS                 PASS
-``mc_err``                FAIL                 PASS
-``mc_reset``              PASS                 PASS
-``mc_line_rate``          PASS        100.00%  PASS     100.00%
-``mc_jumbo``              PASS                 PASS
-``ct_latency``            PASS        38, 2    PASS     37, 1
-``ct_link_conflict``      PASS                 PASS
-``ct_speed_up``           PASS                 PASS
-``ct_short``              PASS                 PASS
-``ct_seq_wrap``           PASS                 PASS
-``ct_underrun``           PASS                 PASS
-``ct_mixed``              PASS                 PASS
-``speeds``                PASS                 PASS
-``perf_write_sf``         PASS        100.00%  PASS     100.00%
-``perf_write_ct``         PASS        100.00%  PASS     100.00%
-``pfc_incast_64``         PASS        0        PASS     0
-``pfc_incast_129``        PASS        0        PASS     0
-``pfc_incast_jumbo``      PASS        0        FAIL
-``pfc_slice_incast``      PASS                 PASS
-``pfc_hysteresis``        PASS                 PASS
-``pfc_mixed``             PASS                 PASS
-``lossy_incast_partner``  PASS                 PASS
-``lossless_drop``         PASS                 PASS
-``wred_ecn``              PASS                 PASS
-``shaper_max``            PASS                 PASS
-``shaper_min``            FAIL                 FAIL
-``shaper_change``         PASS                 PASS
-``commit_line_rate``      FAIL                 PASS
-``ecc``                   PASS                 PASS
-``counters``              PASS                 PASS
-========================  ==========  =======  =======  =======
-
+=========================  ====  =======  =======  =======
+Test                       Full  Figure   Reduced  Figure
+=========================  ====  =======  =======  =======
+``sf_directed``            PASS           PASS
+``uc_random``              PASS           PASS
+``mac_backpressure``       PASS           PASS
+``err_frames``             PASS           PASS
+``len_mismatch``           PASS           PASS
+``adm_drop``               PASS           PASS
+``reset_traffic``          PASS           PASS
+``reset_full``             PASS           PASS
+``reset_first_cycle``      PASS           PASS
+``pause``                  PASS           PASS
+``pause_worst``            PASS           PASS
+``regs``                   PASS           PASS
+``perf_random_64``         PASS  99.99%   FAIL     99.30%
+``perf_random_mixed``      PASS  99.98%   FAIL     91.53%
+``perf_perm_64``           PASS  100.00%  PASS     100.00%
+``perf_perm_mixed``        PASS  99.99%   PASS     99.99%
+``perf_perm_one_class``    PASS  100.00%  PASS     100.00%
+``perf_perm_jumbo``        PASS  100.00%  PASS     100.00%
+``perf_incast``            PASS  99.99%   PASS     99.99%
+``mc_groups``              PASS           PASS
+``mc_pause``               PASS           PASS
+``mc_err``                 FAIL           FAIL
+``mc_reset``               PASS           PASS
+``mc_line_rate``           PASS  100.00%  PASS     100.00%
+``mc_jumbo``               PASS           PASS
+``mc_group_b2b``           PASS           PASS
+``ct_latency``             PASS  37, 2    PASS     37, 2
+``ct_link_conflict``       PASS           PASS
+``ct_speed_up``            PASS           PASS
+``ct_short``               PASS           PASS
+``ct_seq_wrap``            PASS           PASS
+``ct_underrun``            PASS           PASS
+``ct_mixed``               PASS           PASS
+``speeds``                 PASS           PASS
+``perf_write_sf``          PASS  100.00%  PASS     100.00%
+``perf_write_ct``          PASS  100.00%  PASS     100.00%
+``pfc_incast_64``          PASS  0, 270   PASS     0, 50
+``pfc_incast_129``         PASS  0, 278   PASS     0, 51
+``pfc_incast_jumbo``       PASS  0, 216   FAIL
+``pfc_slice_incast``       PASS           PASS
+``pfc_hysteresis``         PASS           PASS
+``pfc_mixed``              PASS           PASS
+``lossy_incast_partner``   PASS           PASS
+``lossless_drop``          PASS           PASS
+``wred_ecn``               PASS           PASS
+``shaper_max``             PASS           PASS
+``shaper_min``             PASS           PASS
+``shaper_change``          PASS           PASS
+``shaper_min_backlogged``  PASS           PASS
+``dwrr_weights``           PASS  0.414    PASS     0.655
+``strict_priority``        PASS  0.127    PASS     0.070
+``dwrr_jumbo_quantum``     PASS  99.999   PASS     100.000
+``commit_line_rate``       PASS           PASS
+``ecc``                    PASS           PASS
+``counters``               PASS           PASS
+``counter_carry``          PASS           PASS
+=========================  ====  =======  =======  =======

@@ -112,39 +112,39 @@ tests every port sends to a different output in each round.
 
 | Measurement | Target | Full build | Reduced build | Make target |
 |---|---|---|---|---|
-| Uniform random unicast, 64-byte frames, no drops | 100% | 99.99% | 99.15%, fails | `make test` (`perf_random_64`) |
-| Uniform random unicast, mixed sizes, no drops | 100% | 99.98% | 90.93%, fails | `make test` (`perf_random_mixed`) |
+| Uniform random unicast, 64-byte frames, no drops | 100% | 99.99% | 99.30%, fails | `make test` (`perf_random_64`) |
+| Uniform random unicast, mixed sizes, no drops | 100% | 99.98% | 91.53%, fails | `make test` (`perf_random_mixed`) |
 | Permutation rounds, 64-byte frames | 100% | 100.00% | 100.00% | `make test` (`perf_perm_64`) |
-| Permutation rounds, mixed sizes | 100% | 99.99% | 100.00% | `make test` (`perf_perm_mixed`) |
+| Permutation rounds, mixed sizes | 100% | 99.99% | 99.99% | `make test` (`perf_perm_mixed`) |
 | Permutation rounds, each port's traffic in one class | 100% | 100.00% | 100.00% | `make test` (`perf_perm_one_class`) |
 | Permutation rounds, 9,216-byte frames | 100% | 100.00% | 100.00% | `make test` (`perf_perm_jumbo`) |
 | Worst-case write rate, 129-byte frames, store-and-forward | 100% | 100.00% | 100.00% | `make test` (`perf_write_sf`) |
 | The same, cut-through | 100% | 100.00% | 100.00% | `make test` (`perf_write_ct`) |
-| 15-to-1 lossy incast of 64-byte frames | 100% | 99.99% | 100.00% | `make test` (`perf_incast`) |
+| 15-to-1 lossy incast of 64-byte frames | 100% | 99.99% | 99.99% | `make test` (`perf_incast`) |
 | Line-rate multicast, 129-byte frames at 50% load to two ports | 100% | 100.00% | 100.00% | `make test` (`mc_line_rate`) |
 | Cut-through first-beat latency, maximum over 1,000 probes at 90% load | 48 cycles | 37 | 37 | `make test` (`ct_latency`) |
 | Its spread | 4 cycles | 2 | 2 | `make test` (`ct_latency`) |
-| Lossless incast, XOFF delay after a threshold crossing | 16 cycles | 0 | fails, see Known issues | `make test` (`pfc_incast_64`, `pfc_incast_129`) |
-| Lossless incast, lossless drops | 0 | 0 | fails, see Known issues | `make test` (`pfc_incast_64`, `pfc_incast_129`, `pfc_incast_jumbo`) |
-| Lossless incast, headroom peak of 420 cells, 64, 129 and 9,216-byte frames | 420 | 270, 278, 216 | | `make test` (`pfc_incast_*`) |
-| Shaper rates over 100,000 cycles, worst of 12 shapers | 0.1% | 0.010% | 0.000% | `make test` (`shaper_max`) |
+| Lossless incast, XOFF delay after a threshold crossing | 16 cycles | 0 | 0 | `make test` (`pfc_incast_64`, `pfc_incast_129`) |
+| Lossless incast, lossless drops | 0 | 0 | 0, the 9,216-byte test fails | `make test` (`pfc_incast_64`, `pfc_incast_129`, `pfc_incast_jumbo`) |
+| Lossless incast, headroom peak, 64, 129 and 9,216-byte frames | headroom set, 420 cells (150 reduced) | 270, 278, 216 | 50, 51 | `make test` (`pfc_incast_*`) |
+| Shaper rates over 100,000 cycles, worst shaper | 0.1% | 0.010% | 0.000% | `make test` (`shaper_max`) |
 | Frames of a paused class starting after the pause rises | at most 6 | 6 | 6 | `make test` (`pause_worst`) |
-| DWRR byte shares, quanta 1:2:4:8, 64 to 9,216 bytes, worst deviation from the quantum share | 1 point | 0.247 | 0.285 | `make test` (`dwrr_weights`) |
-| Strict classes ahead, remainder shared 3:1, worst deviation | 1 point | 0.090 | 0.048 | `make test` (`strict_priority`) |
+| DWRR byte shares, quanta 1:2:4:8, 64 to 9,216 bytes, worst deviation | 1 point | 0.414 | 0.655 | `make test` (`dwrr_weights`) |
+| Strict classes ahead, remainder shared 3:1, worst deviation | 1 point | 0.127 | 0.070 | `make test` (`strict_priority`) |
 | Line rate at the smallest quantum (64 bytes), 9,216-byte frames | 100% | 99.999% | 100.000% | `make test` (`dwrr_jumbo_quantum`) |
-| Top-level tests | | 53 of 55 pass | 47 of 55 pass | `make test` |
+| Top-level tests | | 55 of 56 pass | 52 of 56 pass | `make test` |
 | Unit tests (six units) | | 52 of 52 pass | | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
 | Formal proofs, five units at small sizes | all pass | 8 of 8 pass | | `make formal` |
-| RTL line and branch coverage, unit and reduced-build tests | 90% | | CI_COVERAGE | `make coverage` |
-| Cover points of the verification plan | all hit | | CI_COVERPOINTS | `make coverage` |
+| RTL line and branch coverage, unit and reduced-build tests | 90% | | 99.22% of lines, 99.28% of branches | `make coverage` |
+| Cover points of the verification plan | all hit | | 5 of 5 hit | `make coverage` |
 | Mutants killed, deliberate one-line faults | 30 | CI_MUTANTS | | `make mutants` |
 | Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | 8 of 12 units meet it, worst -1,213.3 ps | | `make synth` |
 | Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 49.5 and 46.0 ps, 377.8 and 46.7 ps | `make pnr` |
 | Cell bank placed and routed (26,401 cells, 38 macros) | routed, slack 0 or more | | not routed, see Known issues | `make pnr` |
 | Gate-level checks of unit netlists from X and against RTL | pass | | 3 of 3 pass | `make gate` |
-| Continuous integration, `.ci/run` from a clean clone, 8 cores | 30 min | CI_TIME | | `.ci/run` |
+| Continuous integration, `.ci/run` from a clean clone with an empty HOME, 8 cores | 30 min | 64 min: builds 17, tests and coverage 31, proofs 1, mutants 16 | | `.ci/run` |
 
 ## Synthesis
 
@@ -207,7 +207,7 @@ are not closed.
    full-build failure (8,188 bytes on port 15) and the frames reported as
    delivered twice on other seeds are likely the same mismatch, not traced.
 2. `top_r_perf_random_64` and `top_r_perf_random_mixed` fail on the reduced
-   build (99.15% and 90.93%). The ideal output-queued switch itself holds 341
+   build (99.30% and 91.53%). The ideal output-queued switch itself holds 341
    frames for one port, against a reduced `PORT_DESC_LIMIT` of 48, and 4,660
    cells, against a buffer of 1,024. This is a limit of the reduced build
    (verification plan, Section 5.8).
@@ -264,3 +264,9 @@ are not closed.
     at its first cell and never decremented, because its cells go through the
     ingress discard job. The rule that every reference count reaches zero
     exactly once applies to enqueued packets.
+15. `.ci/run` took 64 minutes from a clean clone with an empty HOME on 8
+    cores, against an aim of 30, while a synthesis run and two testbench
+    builds shared the machine. The builds took 17 minutes, the tests with
+    coverage 31 (the full-build performance tests run 3 to 8 minutes each)
+    and the proofs and mutants 18. It was not run on 2 cores, where it would
+    take several times as long and could pass the limit of two hours.
