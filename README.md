@@ -139,7 +139,7 @@ tests every port sends to a different output in each round.
 | Formal proofs, five units at small sizes | all pass | 8 of 8 pass | | `make formal` |
 | RTL line and branch coverage, unit and reduced-build tests | 90% | | 99.22% of lines, 99.28% of branches | `make coverage` |
 | Cover points of the verification plan | all hit | | 5 of 5 hit | `make coverage` |
-| Mutants killed, deliberate one-line faults | 30 | CI_MUTANTS | | `make mutants` |
+| Mutants killed, deliberate one-line faults | 30 | 29 of 29 run, 1 waived (M44) | | `make mutants` |
 | Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | 8 of 12 units meet it, worst -1,213.3 ps | | `make synth` |
 | Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 49.5 and 46.0 ps, 377.8 and 46.7 ps | `make pnr` |
 | Cell bank placed and routed (26,401 cells, 38 macros) | routed, slack 0 or more | | not routed, see Known issues | `make pnr` |
