@@ -30,12 +30,15 @@ if [ ${#ids[@]} -eq 0 ]; then
   mapfile -t ids < <(awk -F'\t' '$1 ~ /^M/ && $9 == "ci" { print $1 }' "$table")
 fi
 
-# List entries named by a row's test column, with commas and shell patterns
+# List entries named by a row's test column, with commas and shell patterns.
+# A test of dv/known_failures.list fails without any mutant, so it is left
+# out and cannot count as a kill.
 test_names() {
   local pattern name
   for pattern in ${1//,/ }; do
     while read -r name _; do
-      [[ "$name" == $pattern ]] && echo "$name"
+      [[ "$name" == $pattern ]] || continue
+      grep -qx "$name" <(grep -v '^\s*#' "$root/dv/known_failures.list") || echo "$name"
     done < <(grep -v '^\s*#' "$root/dv/tests.list" | grep -v '^\s*$')
   done
 }
