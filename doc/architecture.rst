@@ -1156,8 +1156,8 @@ and the replicator must answer them in request order.
 
 The reset values that depend on the build follow the formulas of Section
 10.4 of the interface specification, with ``DESC_RESERVE`` =
-``min(614 P, L (D - 16) / 2)``, which is 8,128 in the full build (``D`` =
-2,048).
+``min(614 P, 3 L (D - 16) / 4)``, which is 9,824 in the full build (``D`` =
+2,048) and 288 in the reduced build (``D`` = 64).
 
 5 Accounting invariants
 =======================
