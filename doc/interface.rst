@@ -25,7 +25,9 @@ asynchronous active-low reset, ``rst_n``. All ports are synchronous to ``clk``.
 -------------
 
 The ports of ``dtm_top`` are listed in the table below. Arrays are indexed by
-port number ``p`` from 0 to ``P-1``.
+port number ``p`` from 0 to ``P-1``. The top level of the reduced build,
+``dtm_top_reduced``, has the same ports with ``CFG`` fixed to the reduced
+configuration.
 
 =====================  =====  ==================  ==========================================
 Port                   Dir    Width               Description
@@ -715,8 +717,9 @@ Register               Reset value                                 Full build  R
 ``PORT_DESC_LIMIT``    ``SLICE_DESC_LIMIT / 2``                    3,216       48
 =====================  ==========================================  ==========  =============
 
-The registers at 0x1000 and up exist for the ports, queues and group-table
-entries of the build only, and the rest of that range is unmapped.
+The port registers at 0x0400 and the registers at 0x1000 and up exist for
+the ports, queues and group-table entries of the build only, and the rest of
+those ranges is unmapped.
 ``TX_BYTES`` counts the set ``tkeep`` bits of the beats transferred on
 ``m_axis``, so a frame sent with the error flag adds the bytes it was sent
 with, the 32 bytes of an underrun's extra beat included. A
