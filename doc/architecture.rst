@@ -1254,6 +1254,8 @@ Free-row FIFO             16         2,048 x 11       0.36 Mbit
 Descriptor lanes          64         2,048 x 71       9.3 Mbit
 Reference counts          16         2,048 x 5        0.16 Mbit
 Group table               17         4,096 x 16       1.11 Mbit
+Egress cell FIFO          16         8 x 1,024        0.13 Mbit
+Queue counters            1          128 x 452        0.06 Mbit
 ========================  =========  ===============  =========
 
 Doubling the descriptor pools to 2,048 per lane added 4.7 Mbit. A 48-bit
