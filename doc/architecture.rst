@@ -1296,6 +1296,7 @@ RAM               Instances  Words x bits  Macro                   Macros per RA
 ================  =========  ============  ======================  ==============
 Cell bank         4          256 x 1,162   ``fakeregfile_128x64``  2 x 19 = 38
 Egress cell RAM   4          8 x 1,024     ``fakeregfile_32x46``   1 x 23 = 23
+Queue counters    1          32 x 452      ``fakeregfile_32x46``   1 x 10 = 10
 ================  =========  ============  ======================  ==============
 
 The macro simulation models are written for the project. Like the wrapper,
