@@ -33,6 +33,7 @@ File                          Contents
 ``dtm_tb_tests_qos.svh``      Flow-control, shaper, register, counter and ECC
                               tests
 ``dtm_tb_tests_sched.svh``    Class scheduling and minimum shaper tests
+``dtm_tb_tests_mutant.svh``   Counter carry test
 ``dtm_sched_model.svh``       Deficit round robin reference of one port
 ``dtm_regs_dpi.c``            Register table of ``sw/dtm_regs.h`` through DPI-C
 ``tb.f``                      File list, paths relative to the repository root
@@ -50,10 +51,10 @@ run from the build folder:
 ``make test`` builds the top-level and unit testbenches and runs every line of
 ``dv/tests.list`` through ``dv/run_tests.sh``, which prints the result and wall
 time of each run. A run named in ``dv/known_failures.list`` is reported but does
-not fail the suite. The four-port build is compiled by hand with
-``+define+DTM_TB_REDUCED`` and ``-f rtl/dtm_reduced.f`` in place of
-``rtl/dtm_full.f``. Every test runs on both builds and scales its traffic to
-the number of ports and the buffer size.
+not fail the suite. The four-port build (``<build>/tb_reduced/Vdtm_tb``) is
+the same testbench compiled with ``+define+DTM_TB_REDUCED`` and with
+coverage. Every test runs on both builds and scales its traffic to the number
+of ports and the buffer size.
 
 2 Models
 ========
