@@ -1156,8 +1156,8 @@ and the replicator must answer them in request order.
 
 The reset values that depend on the build follow the formulas of Section
 10.4 of the interface specification, with ``DESC_RESERVE`` =
-``min(614 P, L (D - 16) / 2)``, which is 8,128 in the full build (``D`` =
-2,048).
+``min(614 P, 3 L (D - 16) / 4)``, which is 9,824 in the full build (``D`` =
+2,048) and 288 in the reduced build (``D`` = 64).
 
 5 Accounting invariants
 =======================
@@ -1254,6 +1254,8 @@ Free-row FIFO             16         2,048 x 11       0.36 Mbit
 Descriptor lanes          64         2,048 x 71       9.3 Mbit
 Reference counts          16         2,048 x 5        0.16 Mbit
 Group table               17         4,096 x 16       1.11 Mbit
+Egress cell FIFO          16         8 x 1,024        0.13 Mbit
+Queue counters            1          128 x 452        0.06 Mbit
 ========================  =========  ===============  =========
 
 Doubling the descriptor pools to 2,048 per lane added 4.7 Mbit. A 48-bit
@@ -1294,6 +1296,7 @@ RAM               Instances  Words x bits  Macro                   Macros per RA
 ================  =========  ============  ======================  ==============
 Cell bank         4          256 x 1,162   ``fakeregfile_128x64``  2 x 19 = 38
 Egress cell RAM   4          8 x 1,024     ``fakeregfile_32x46``   1 x 23 = 23
+Queue counters    1          32 x 452      ``fakeregfile_32x46``   1 x 10 = 10
 ================  =========  ============  ======================  ==============
 
 The macro simulation models are written for the project. Like the wrapper,
