@@ -72,6 +72,47 @@ module dtm_tb
   // Design and models
   // ---------------------------------------------------------------------------
 
+  // The gate-level build has the reduced build's netlist in place of the RTL
+`ifdef DTM_TB_GATE
+  dtm_gate_top_reduced u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tkeep  (s_axis_tkeep),
+      .s_axis_tlast  (s_axis_tlast),
+      .s_axis_tuser  (s_axis_tuser),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tkeep  (m_axis_tkeep),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tuser  (m_axis_tuser),
+      .pause_rx      (pause_rx),
+      .xoff_tx       (xoff_tx),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .irq           (irq)
+  );
+`else
   dtm_top #(
       .CFG(CFG)
   ) u_dut (
@@ -112,6 +153,7 @@ module dtm_tb
       .s_axil_rresp  (s_axil_rresp),
       .irq           (irq)
   );
+`endif
 
   for (genvar p = 0; p < P; p++) begin : g_port
     dtm_src_bfm #(

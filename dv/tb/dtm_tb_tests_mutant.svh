@@ -9,6 +9,10 @@
 longint unsigned carry_reads;
 logic            carry_pending;
 
+// The carry is seen and preset inside the control unit, so this test is left
+// out of the gate-level build.
+`ifndef DTM_TB_GATE
+
 // A low-word answer whose counter value was read while its carry was pending
 always @(negedge clk) begin
   if (rst_n && carry_pending && u_dut.u_control.stage_answer &&
@@ -61,6 +65,8 @@ task automatic test_counter_carry();
   $finish;
 endtask
 
+`endif
+
 // =============================================================================
 // Dispatch
 // =============================================================================
@@ -68,7 +74,9 @@ endtask
 task automatic run_test_mutant(string name, output bit found);
   found = 1'b1;
   case (name)
+`ifndef DTM_TB_GATE
     "counter_carry": test_counter_carry();
+`endif
     default:         found = 1'b0;
   endcase
 endtask

@@ -1416,6 +1416,9 @@ int unsigned ecc_word[64];
 int          ecc_bit_a[64];
 int          ecc_bit_b[64];
 
+// The netlist has no RAM model to reach, so the flips and the test that
+// needs them are left out of the gate-level build.
+`ifndef DTM_TB_GATE
 for (genvar b = 0; b < CFG.banks; b++) begin : g_ecc_bank
   always @(negedge clk) begin
     if (ecc_request != ecc_applied[b]) begin
@@ -1431,6 +1434,7 @@ for (genvar b = 0; b < CFG.banks; b++) begin : g_ecc_bank
     end
   end
 end
+`endif
 
 task automatic flip_every_row(bit double);
   for (int b = 0; b < CFG.banks; b++) begin
@@ -1543,6 +1547,9 @@ task automatic test_ecc();
   logic     [15:0] group;
   longint unsigned flagged_before;
   longint unsigned flagged_mc[MAX_PORTS];
+`ifdef DTM_TB_GATE
+  fail("ecc flips RAM bits by name and cannot run on a netlist");
+`endif
   watchdog_limit = 2000000;
   clear_tracking();
   egress_logging = 1'b1;
