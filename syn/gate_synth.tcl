@@ -19,17 +19,24 @@ foreach lib [lsort [glob [file normalize $::env(GATE_LIB)]/*.lib]] {
 # -----------------------------------------------------------------------------
 # Design with register-file macros as black boxes
 # -----------------------------------------------------------------------------
+# The flat netlist of over a million cells is more than Verilator can compile
+# in the memory of a shared machine. The hierarchy is kept instead, and the
+# identical instances share one module, so each is mapped and compiled once.
 
 yosys read_verilog -lib {*}$models
-yosys read_slang --unroll-limit=100000 -DSYNTHESIS -DDTM_RAM_MACROS \
+yosys read_slang --best-effort-hierarchy --unroll-limit=100000 -DSYNTHESIS -DDTM_RAM_MACROS \
   -f rtl/dtm_reduced.f rtl/dtm_ram_tiles.sv --top $top
+yosys write_rtlil $build/instances.il
+exec syn/share_modules.py $build/instances.il $build/design.il
+file delete $build/instances.il
+
+yosys design -reset
+yosys read_rtlil $build/design.il
 yosys hierarchy -check -top $top
 
 # -----------------------------------------------------------------------------
 # Generic synthesis and mapping
 # -----------------------------------------------------------------------------
-# Every module is mapped on its own, so the shared instances are mapped once,
-# and the hierarchy is flattened only at the end.
 
 yosys synth -top $top -noabc
 foreach lib [lsort [glob [file normalize $::env(GATE_LIB)]/*.lib]] {
@@ -39,7 +46,6 @@ yosys dfflibmap {*}$lib_args {*}$dont_use
 yosys abc {*}$comb_args {*}$dont_use
 yosys setundef -zero
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
-yosys flatten
 yosys opt_clean -purge
 
 # A generic cell left over would have no PDK model
@@ -51,3 +57,19 @@ yosys select -assert-none {t:$*}
 
 yosys tee -o $build/area.rpt stat -top $top {*}$lib_args
 yosys write_verilog -noattr -noexpr $build/netlist.v
+
+# -----------------------------------------------------------------------------
+# Plain netlist for Verilator
+# -----------------------------------------------------------------------------
+# The PDK's cell models are built from primitives that Verilator cannot read,
+# so every cell is replaced by the function of its Liberty view. The cells are
+# flattened into the units, and the units keep their hierarchy.
+
+foreach lib [lsort [glob [file normalize $::env(GATE_LIB)]/*.lib]] {
+  yosys read_liberty -overwrite -ignore_miss_func $lib
+}
+yosys setattr -mod -set keep_hierarchy 1 dtm_*
+yosys flatten
+yosys opt_clean
+yosys select -assert-none t:*_ASAP7_75t_*
+yosys write_verilog -noattr $build/plain.v
