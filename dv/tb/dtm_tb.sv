@@ -74,7 +74,7 @@ module dtm_tb
 
   // The gate-level build has the reduced build's netlist in place of the RTL
 `ifdef DTM_TB_GATE
-  dtm_gate_top_reduced u_dut (
+  dtm_top_reduced u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
       .s_axis_tvalid (s_axis_tvalid),
