@@ -236,10 +236,65 @@ gate-compare-%:
 	  | tee $(BUILD)/gate/compare_$*.log
 	grep -q "^TEST gate_$* PASS" $(BUILD)/gate/compare_$*.log
 
+# -----------------------------------------------------------------------------
+# Gate level: the whole reduced build as one netlist
+# -----------------------------------------------------------------------------
+
+GATE_TOP       := $(BUILD)/gate/top
+GATE_TESTS     ?= sf_directed mc_groups
+GATE_TB_FLAGS  := +define+DTM_TB_REDUCED +define+DTM_TB_GATE
+
+.PHONY: gate-top-reset gate-top-test
+
+$(GATE_TOP)/netlist.v: $(RTL_SRC) $(PNR_MODELS) $(SYN)/lib/.done syn/gate_synth.tcl
+	mkdir -p $(GATE_TOP)
+	tmp=$$(mktemp -d /tmp/dtmgate.XXXXXX) && \
+	GATE_BUILD=$(GATE_TOP) GATE_LIB=$(SYN)/lib TMPDIR=$$tmp \
+	  /usr/bin/time -f "%e s %M KB" -o $(GATE_TOP)/usage.txt \
+	  $(YOSYS) -q -l $(GATE_TOP)/synth.log -c syn/gate_synth.tcl; \
+	status=$$?; rm -rf $$tmp; exit $$status
+	grep -E "^ +[0-9]+ +[0-9.E+-]+ +dtm_top_reduced$$" $(GATE_TOP)/area.rpt
+
+$(GATE_TOP)/plain.v: $(GATE_TOP)/netlist.v
+
+$(GATE_TOP)/tb/Vdtm_tb: $(GATE_TOP)/plain.v $(PNR_MODELS) $(TB_SRC) rtl/dtm_pkg.sv \
+                        dv/gate/hier_blocks.vlt
+	mkdir -p $(GATE_TOP)/tb
+	$(VERILATOR) $(SIM_FLAGS) $(GATE_TB_FLAGS) --hierarchical dv/gate/hier_blocks.vlt \
+	  rtl/dtm_pkg.sv $(GATE_TOP)/plain.v $(PNR_MODELS) -f dv/tb/tb.f --top-module dtm_tb \
+	  -Mdir $(GATE_TOP)/tb -o Vdtm_tb
+
+# The top-level tests of the reduced build, checked against the reference model
+gate-top-test: $(GATE_TOP)/tb/Vdtm_tb
+	status=0; \
+	for test in $(GATE_TESTS); do \
+	  start=$$(date +%s); \
+	  timeout 7200 $(GATE_TOP)/tb/Vdtm_tb +test=$$test +verilator+rand+reset+2 \
+	    > $(GATE_TOP)/$$test.log 2>&1; \
+	  code=$$?; \
+	  if [ $$code -eq 0 ] && grep -q "^TEST $$test PASS" $(GATE_TOP)/$$test.log; then \
+	    echo "pass gate_$$test $$(( $$(date +%s) - start ))s"; \
+	  else \
+	    echo "FAIL gate_$$test $$(( $$(date +%s) - start ))s (exit $$code)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+# Icarus runs the PDK's cell models, so every flop of the netlist starts at X
+gate-top-reset: $(GATE_TOP)/netlist.v
+	$(IVERILOG) -g2012 -o $(GATE_TOP)/reset.vvp -s tb_gate_top_reset \
+	  dv/gate/tb_gate_top_reset.v $(GATE_TOP)/netlist.v $(ASAP7_CELLS)/*RVT*.v \
+	  $(ASAP7_CELLS)/empty.v $(PNR_MODELS) 2> $(GATE_TOP)/reset.compile.log
+	! grep -i "port.*expects" $(GATE_TOP)/reset.compile.log
+	$(VVP) -n $(GATE_TOP)/reset.vvp | tee $(GATE_TOP)/reset.log
+	grep -q "^TEST gate_top_reset PASS" $(GATE_TOP)/reset.log
+
 gate:
 	status=0; \
 	for unit in $(GATE_UNITS); do \
 	  $(MAKE) gate-reset-$$unit || status=1; \
 	  if [ -f dv/gate/tb_gate_$$unit.sv ]; then $(MAKE) gate-compare-$$unit || status=1; fi; \
 	done; \
+	$(MAKE) gate-top-reset || status=1; \
+	$(MAKE) gate-top-test || status=1; \
 	exit $$status
