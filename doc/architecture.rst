@@ -1377,8 +1377,8 @@ of the reduced build have not been placed.
 ---------------------
 
 The synthesized netlists of the placed units are checked by ``make gate``.
-The whole reduced build is not synthesized as one netlist, so no top-level
-test runs at gate level. The checks are listed below.
+The whole reduced build is synthesized as one netlist for the top-level
+runs of the verification plan, Section 9. The unit checks are listed below.
 
 =================================================  ===============  =====================
 Check                                              Unit             Result

@@ -1250,3 +1250,99 @@ Test                       Full  Figure   Reduced  Figure
 ``counters``               PASS           PASS
 ``counter_carry``          PASS           PASS
 =========================  ====  =======  =======  =======
+
+9 Gate-level simulation
+=======================
+
+``make gate`` runs the synthesized netlists. The whole reduced build is
+synthesized as one netlist, which runs top-level tests in the testbench of
+Section 1 and is taken from X through reset in Icarus. The units placed by
+``make pnr`` keep their own checks (Debrecen-TM Architecture, Section 8.4).
+
+9.1 Netlist
+-----------
+
+``syn/gate_synth.tcl`` reads ``dtm_top_reduced`` with ``DTM_RAM_MACROS``, so
+every RAM over 4,096 bits is built from the register-file macros, which stay
+black boxes. Identical instances share one module. Yosys maps the flops to
+ASAP7 RVT cells with ``dfflibmap`` and the logic with ``abc`` from the slow
+corner Liberty files, and writes two netlists. The first is of ASAP7 cells
+for Icarus. In the second every cell is replaced by the function of its
+Liberty view, because the PDK's Verilog models use primitives that Verilator
+cannot read. The hierarchy of the units is kept in both, because the
+flattened design took three times as long to synthesize and its plain form
+could not be written in the memory left on a shared machine. In simulation
+the macros are the project's own models, which read and write X on an
+unknown enable or address.
+
+9.2 Top-level tests on the netlist
+----------------------------------
+
+The testbench is built with ``DTM_TB_REDUCED`` and ``DTM_TB_GATE``, which puts
+the plain netlist in place of ``dtm_top``. The large units are compiled as
+Verilator hierarchical blocks (``dv/gate/hier_blocks.vlt``). The ports,
+bus-functional models, reference model, scoreboard and port rules of Section
+2 are those of the RTL runs. Two tests reach inside the design and are left
+out of this build, where they fail at once:
+
+* ``ecc`` flips bits of the cell RAM model by name;
+* ``counter_carry`` presets a port counter and watches its carry inside the
+  control unit.
+
+No other check is dropped. The tests run are named by ``GATE_TESTS``, by
+default ``sf_directed`` (frames of every length from every port, unicast) and
+``mc_groups`` (multicast groups and first-beat drops).
+
+9.3 Reset from X
+----------------
+
+``dv/gate/tb_gate_top_reset.v`` runs the ASAP7 netlist in Icarus with the
+PDK's cell models, so every flop starts at X, and every macro word starts at X
+in its model. ``rst_n`` is asserted at time zero with the clock stopped and
+released after 10 half periods, and the clock then starts, so only the
+asynchronous resets can clear the control state. The traffic inputs are idle
+and every ``m_axis_tready`` is high. At the end of reset and at every falling
+edge of the 64 cycles that follow, ``s_axis_tready``, ``m_axis_tvalid``,
+``xoff_tx``, the AXI4-Lite ready and response valid signals and ``irq`` must
+each be 0 or 1. Three register reads follow (``ID``, ``INT_STATUS`` and
+``FREE_CELLS``). Each must be answered within 64 cycles with ``OKAY`` and
+known data, ``ID`` must read 0x44544D02, and the control outputs are checked
+again for 8 cycles.
+
+9.4 Results
+-----------
+
+The netlist figures of ``make gate`` are given in the table below. The
+synthesis ran on a shared machine, so its times are wall-clock times under
+load.
+
+=====================================  ======================================
+Figure                                 Value
+=====================================  ======================================
+Cells, hierarchy counted in full       1,070,944, of which 254 macros
+Cells, flattened before mapping        1,021,284
+Flops                                  192,642
+Cell area without macros               1.6E+05 square microns
+Synthesis, hierarchy kept              360 s, 1.2 GB (1,101 s and 3.4 GB with
+                                       the plain netlist, under load)
+Synthesis, flattened                   944 s, 3.7 GB
+=====================================  ======================================
+
+The results of the gate-level runs are given in the table below.
+
+=====================================  ======================================
+Run                                    Result
+=====================================  ======================================
+``sf_directed`` on the netlist         Not run
+``mc_groups`` on the netlist           Not run
+Reset from X, Icarus                   Not run
+=====================================  ======================================
+
+Neither simulator could compile the whole netlist in the memory left on the
+shared machine, where about 5 GB was free. Verilator was stopped by the
+system at 6.8 GB with the netlist of ASAP7 cells and at 5.7 GB with the plain
+netlist, both while still growing. The hierarchical build passed its first
+run at 6.2 GB and was stopped in its block runs, which take about 4 GB each
+because every run reads the whole netlist. Icarus was stopped at 5.7 GB while
+still compiling. The runs need a machine with more free memory, or a split of
+the plain netlist into one file for each block.
