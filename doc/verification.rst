@@ -1320,8 +1320,8 @@ load.
 Figure                                 Value
 =====================================  ======================================
 Cells, hierarchy counted in full       1,070,944, of which 254 macros
-Cells, flattened before mapping        1,021,284
-Flops                                  192,642
+Cells, flattened netlist               1,021,284
+Flops, flattened netlist               192,642
 Cell area without macros               1.6E+05 square microns
 Synthesis, hierarchy kept              360 s, 1.2 GB (1,101 s and 3.4 GB with
                                        the plain netlist, under load)
@@ -1333,16 +1333,17 @@ The results of the gate-level runs are given in the table below.
 =====================================  ======================================
 Run                                    Result
 =====================================  ======================================
+Reset from X, Icarus                   PASS, 407 s with compilation, 11.6 GB
 ``sf_directed`` on the netlist         Not run
 ``mc_groups`` on the netlist           Not run
-Reset from X, Icarus                   Not run
 =====================================  ======================================
 
-Neither simulator could compile the whole netlist in the memory left on the
-shared machine, where about 5 GB was free. Verilator was stopped by the
-system at 6.8 GB with the netlist of ASAP7 cells and at 5.7 GB with the plain
+Verilator could not compile the netlist in the memory left on the shared
+machine, where about 5 GB was free while it ran. It was stopped by the system
+at 6.8 GB with the netlist of ASAP7 cells and at 5.7 GB with the plain
 netlist, both while still growing. The hierarchical build passed its first
 run at 6.2 GB and was stopped in its block runs, which take about 4 GB each
-because every run reads the whole netlist. Icarus was stopped at 5.7 GB while
-still compiling. The runs need a machine with more free memory, or a split of
-the plain netlist into one file for each block.
+because every run reads the whole netlist. The top-level runs need a machine
+with more free memory, or a split of the plain netlist into one file for each
+block, and they are listed as known failures until then. Icarus compiled the
+ASAP7 netlist to a 1.1 GB image at a peak of 11.6 GB.
