@@ -1346,4 +1346,6 @@ run at 6.2 GB and was stopped in its block runs, which take about 4 GB each
 because every run reads the whole netlist. The top-level runs need a machine
 with more free memory, or a split of the plain netlist into one file for each
 block, and they are listed as known failures until then. Icarus compiled the
-ASAP7 netlist to a 1.1 GB image at a peak of 11.6 GB.
+ASAP7 netlist to a 1.1 GB image at a peak of 11.6 GB. With ``rst_n`` held
+high in a copy of the reset testbench, every checked output of the netlist
+stayed X through the idle cycles, so the check fails without the reset.
