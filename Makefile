@@ -246,7 +246,8 @@ GATE_TB_FLAGS  := +define+DTM_TB_REDUCED +define+DTM_TB_GATE
 
 .PHONY: gate-top-reset gate-top-test
 
-$(GATE_TOP)/netlist.v: $(RTL_SRC) $(PNR_MODELS) $(SYN)/lib/.done syn/gate_synth.tcl
+$(GATE_TOP)/netlist.v $(GATE_TOP)/plain.v &: $(RTL_SRC) $(PNR_MODELS) $(SYN)/lib/.done \
+                                             syn/gate_synth.tcl
 	mkdir -p $(GATE_TOP)
 	tmp=$$(mktemp -d /tmp/dtmgate.XXXXXX) && \
 	GATE_BUILD=$(GATE_TOP) GATE_LIB=$(SYN)/lib TMPDIR=$$tmp \
@@ -254,8 +255,6 @@ $(GATE_TOP)/netlist.v: $(RTL_SRC) $(PNR_MODELS) $(SYN)/lib/.done syn/gate_synth.
 	  $(YOSYS) -q -l $(GATE_TOP)/synth.log -c syn/gate_synth.tcl; \
 	status=$$?; rm -rf $$tmp; exit $$status
 	grep -E "^ +[0-9]+ +[0-9.E+-]+ +dtm_top_reduced$$" $(GATE_TOP)/area.rpt
-
-$(GATE_TOP)/plain.v: $(GATE_TOP)/netlist.v
 
 $(GATE_TOP)/tb/Vdtm_tb: $(GATE_TOP)/plain.v $(PNR_MODELS) $(TB_SRC) rtl/dtm_pkg.sv \
                         dv/gate/hier_blocks.vlt
