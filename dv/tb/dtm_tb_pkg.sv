@@ -309,6 +309,7 @@ package dtm_tb_pkg;
     int              decided_port_descs;
     int              decided_band;
     int              decided_desc_band;
+    longint unsigned seq;
   } expect_t;
 
   // Per-frame record, alive until its last copy is resolved
@@ -329,6 +330,18 @@ package dtm_tb_pkg;
     longint unsigned first_cycle;
     expect_t         copies[$];
   } frame_rec_t;
+
+  // A flagged frame seen on the wire and the copies it may be
+  typedef struct {
+    int unsigned     port;
+    int unsigned     bytes;
+    longint unsigned order;
+    longint unsigned first_beat_cycle;
+    longint unsigned present_cycle;
+    expect_t         options[$];
+  } flag_rec_t;
+
+  localparam int unsigned FLAG_SEARCH_LIMIT = 1000000;
 
   localparam int unsigned RULE_NONE = 0;
   localparam int unsigned RULE_MIN = 1;
@@ -410,6 +423,16 @@ package dtm_tb_pkg;
     frame_rec_t             frames              [int unsigned];
     int                     unsure_cells;
     int                     unsure_descs;
+
+    // Flagged frames not yet tied to one copy, and the copies they skipped
+    flag_rec_t              open_flags          [          $];
+    expect_t                parked              [          $];
+    bit                     loose_fate          [longint unsigned];
+    longint unsigned        copy_seq;
+    longint unsigned        flag_order;
+    int                     solution_first      [          $];
+    bit                     option_ok           [int unsigned];
+    int unsigned            copy_uses           [longint unsigned];
 
     // Charges the design may hold and the model does not: either-way
     // decisions the nominal view refused
@@ -607,6 +630,9 @@ package dtm_tb_pkg;
       refused_sigs.delete();
       refused_why.delete();
       for (int p = 0; p < MAX_PORTS; p++) refused_bad[p].delete();
+      open_flags.delete();
+      parked.delete();
+      loose_fate.delete();
       group_used.delete();
       group_entry.delete();
       reset_config();
@@ -1155,6 +1181,7 @@ package dtm_tb_pkg;
           continue;
         end
         rec.open_copies++;
+        copy.seq = copy_seq++;
         expected[frame.src][copy.port][frame.tc].push_back(copy);
         sig_where[sig].push_back(location(copy));
         pending[copy.port][frame.tc]++;
@@ -1206,6 +1233,7 @@ package dtm_tb_pkg;
         if (copy.ct) begin
           copy.bad = 1'b1;
           copy.last_cycle = tb_cycle;
+          copy.seq = copy_seq++;
           expected[frame.src][copy.port][frame.tc].push_back(copy);
           pending[copy.port][frame.tc]++;
           either_pending++;
@@ -1261,7 +1289,7 @@ package dtm_tb_pkg;
       if (entry.bad) begin
         // A cut-through copy discarded at the egress, or refused at admission
         tx_discard[dst].hi++;
-        if (entry.verdict == VERDICT_ADMIT) tx_discard[dst].lo++;
+        if (entry.verdict == VERDICT_ADMIT && !loose_fate.exists(entry.seq)) tx_discard[dst].lo++;
         limbo_cells -= cells_of(entry.frame.len);
         limbo_descs -= 1;
         walker.push_back('{tb_cycle, cells_of(entry.frame.len), 1});
@@ -1311,19 +1339,24 @@ package dtm_tb_pkg;
       if (found_src < 0) fail(explain_unmatched(port, sig, bytes));
 
       for (int k = 0; k < found_index; k++) begin
-        resolve_missing(expected[found_src][port][found_tc].pop_front());
+        skip_entry(expected[found_src][port][found_tc].pop_front());
       end
       entry = expected[found_src][port][found_tc].pop_front();
       tx_bytes[port].lo += bytes;
       tx_bytes[port].hi += bytes;
-      take(entry, port, bytes, first_beat_cycle, present_cycle);
+      tx_pkts[port]++;
+      delivered++;
+      take(entry, port, bytes, first_beat_cycle, present_cycle, 1'b1);
       check_ecn(entry, ecn);
       seen_sigs[sig] = sig;
+      passed(found_src, port, found_tc, entry.seq);
+      settle_flags(port, 1'b0);
     endfunction
 
     // Bookkeeping of a copy taken off its FIFO and seen on the wire
     function void take(expect_t entry, int unsigned port, int unsigned bytes,
-                       longint unsigned first_beat_cycle, longint unsigned present_cycle);
+                       longint unsigned first_beat_cycle, longint unsigned present_cycle,
+                       bit paired);
       int unsigned q;
       q = CLASSES * port + entry.frame.tc;
       unindex(entry);
@@ -1345,8 +1378,7 @@ package dtm_tb_pkg;
         q_deq_bytes[q].hi += entry.frame.len;
         copy_closed(entry.frame.id, entry, 1'b1);
       end
-      tx_pkts[port]++;
-      delivered++;
+      if (!paired) return;
       note_start(port, entry.frame.tc, first_beat_cycle);
       if (record_latency && entry.ct) begin
         latencies.push_back('{entry.first_cycle, present_cycle, port, entry.frame.src,
@@ -1378,9 +1410,10 @@ package dtm_tb_pkg;
     // A frame with the error flag on its last beat. It must be a cut-through
     // copy that ended errored at its ingress, or one whose ingress stalled
     // (underrun), or any copy while ECC errors are injected. It is matched by
-    // its length alone, so copies of several queues can fit. The copy with
-    // the fewest copies ahead of it in its FIFO is taken, because every copy
-    // skipped must have been discarded, and the oldest of those on a tie.
+    // its length alone, so copies of several queues can fit. When only errored
+    // copies in their FIFOs fit and more than one does, the choice is left
+    // open and settled by later deliveries (settle_flags). Otherwise the copy
+    // with the fewest copies ahead of it is taken at once.
     function void delivered_flagged(int unsigned port, int unsigned bytes, bit ecn,
                                     longint unsigned first_beat_cycle,
                                     longint unsigned present_cycle);
@@ -1389,14 +1422,18 @@ package dtm_tb_pkg;
       int              best_index;
       int              best_skips;
       longint unsigned best_cycle;
-      bit              underrun;
-      best_src   = -1;
-      best_skips = 2 ** 30;
-      best_cycle = '1;
+      bit              errored_only;
+      expect_t         options[$];
+      best_src     = -1;
+      best_skips   = 2 ** 30;
+      best_cycle   = '1;
+      errored_only = !ecc_flags_allowed;
 
       // Copies whose last beat has been received
       for (int i = 0; i < ports; i++) begin
         for (int c = 0; c < CLASSES; c++) begin
+          bit first_fit;
+          first_fit = 1'b1;
           foreach (expected[i][port][c][k]) begin
             expect_t entry;
             bit      fits;
@@ -1404,15 +1441,20 @@ package dtm_tb_pkg;
             fits  = (entry.bad || (entry.ct && frames.exists(entry.frame.id) &&
                                    frames[entry.frame.id].gappy) || ecc_flags_allowed) &&
                     flagged_bytes_fit(entry.frame, bytes);
-            if (fits && (k < best_skips || (k == best_skips && entry.first_cycle < best_cycle)))
-            begin
+            if (fits && first_fit &&
+                (k < best_skips || (k == best_skips && entry.first_cycle < best_cycle))) begin
               best_src   = i;
               best_tc    = c;
               best_index = k;
               best_skips = k;
               best_cycle = entry.first_cycle;
             end
-            if (fits || (entry.verdict == VERDICT_ADMIT && !entry.bad)) break;
+            if (fits) begin
+              first_fit = 1'b0;
+              options.push_back(entry);
+              if (!entry.bad) errored_only = 1'b0;
+            end
+            if (entry.verdict == VERDICT_ADMIT && !entry.bad) break;
           end
         end
       end
@@ -1428,6 +1470,7 @@ package dtm_tb_pkg;
           copy = frames[id].copies[k];
           if (copy.port != port || !copy.ct || copy.verdict == VERDICT_DROP) continue;
           if (!flagged_bytes_fit(copy.frame, bytes)) continue;
+          errored_only = 1'b0;
           ahead = expected[copy.frame.src][port][copy.frame.tc].size();
           if (ahead < best_skips ||
               (ahead == best_skips && copy.first_cycle < best_cycle &&
@@ -1456,6 +1499,22 @@ package dtm_tb_pkg;
       tx_err[port]++;
       tx_bytes[port].hi += bytes;
       tx_bytes[port].lo += (bytes > BEAT_BYTES) ? bytes - BEAT_BYTES : 0;
+      tx_pkts[port]++;
+      delivered++;
+
+      // Several errored copies fit: keep them all open
+      if (errored_only && options.size() > 1) begin
+        flag_rec_t rec;
+        rec.port             = port;
+        rec.bytes            = bytes;
+        rec.order            = flag_order++;
+        rec.first_beat_cycle = first_beat_cycle;
+        rec.present_cycle    = present_cycle;
+        rec.options          = options;
+        open_flags.push_back(rec);
+        settle_flags(port, 1'b0);
+        return;
+      end
 
       if (best_src <= -2) begin
         // Taken from the frame record: its copy is not expected any more
@@ -1474,35 +1533,291 @@ package dtm_tb_pkg;
           tx_underrun[port].lo++;
           tx_underrun[port].hi++;
         end
-        tx_pkts[port]++;
-        delivered++;
         underrun_copy(id, copy);
         return;
       end
 
       for (int k = 0; k < best_index; k++) begin
-        resolve_missing(expected[best_src][port][best_tc].pop_front());
+        skip_entry(expected[best_src][port][best_tc].pop_front());
       end
       begin
         expect_t entry;
         entry = expected[best_src][port][best_tc].pop_front();
-        underrun = !entry.bad && !ecc_flags_allowed;
-        if (entry.bad) begin
-          int unsigned q;
-          q = CLASSES * port + entry.frame.tc;
-          limbo_cells -= cells_of(entry.frame.len);
-          limbo_descs -= 1;
-          walker.push_back('{tb_cycle, cells_of(entry.frame.len), 1});
-          tx_underrun[port].hi++;
-          q_deq_pkts[q].lo++;
-          if (entry.verdict != VERDICT_ADMIT) q_enq_pkts[q].lo++;
-        end else if (underrun) begin
-          tx_underrun[port].lo++;
-          tx_underrun[port].hi++;
-        end else begin
-          tx_underrun[port].hi++;
+        take_flagged(entry, port, bytes, first_beat_cycle, present_cycle, 1'b1);
+        passed(best_src, port, best_tc, entry.seq);
+      end
+      settle_flags(port, 1'b0);
+    endfunction
+
+    // Bookkeeping of a copy sent with the error flag
+    function void take_flagged(expect_t entry, int unsigned port, int unsigned bytes,
+                               longint unsigned first_beat_cycle,
+                               longint unsigned present_cycle, bit paired);
+      bit underrun;
+      bit loose;
+      underrun = !entry.bad && !ecc_flags_allowed;
+      loose    = loose_fate.exists(entry.seq);
+      if (entry.bad) begin
+        int unsigned q;
+        q = CLASSES * port + entry.frame.tc;
+        limbo_cells -= cells_of(entry.frame.len);
+        limbo_descs -= 1;
+        walker.push_back('{tb_cycle, cells_of(entry.frame.len), 1});
+        tx_underrun[port].hi++;
+        if (!loose) q_deq_pkts[q].lo++;
+        if (entry.verdict != VERDICT_ADMIT && !loose) q_enq_pkts[q].lo++;
+      end else if (underrun) begin
+        tx_underrun[port].lo++;
+        tx_underrun[port].hi++;
+      end else begin
+        tx_underrun[port].hi++;
+      end
+      take(entry, port, bytes, first_beat_cycle, present_cycle, paired);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Open flagged frames
+    // -------------------------------------------------------------------------
+
+    function bit claimed(longint unsigned seq);
+      foreach (open_flags[r]) begin
+        foreach (open_flags[r].options[o]) begin
+          if (open_flags[r].options[o].seq == seq) return 1'b1;
         end
-        take(entry, port, bytes, first_beat_cycle, present_cycle);
+      end
+      return 1'b0;
+    endfunction
+
+    // A copy passed over in its FIFO. It was discarded unless an open flagged
+    // frame may still be it.
+    function void skip_entry(expect_t entry);
+      if (claimed(entry.seq)) parked.push_back(entry);
+      else resolve_missing(entry);
+    endfunction
+
+    function void release_parked(longint unsigned seq);
+      if (claimed(seq)) return;
+      foreach (parked[k]) begin
+        if (parked[k].seq == seq) begin
+          expect_t entry;
+          entry = parked[k];
+          parked.delete(k);
+          resolve_missing(entry);
+          return;
+        end
+      end
+    endfunction
+
+    function void drop_option(int unsigned r, int unsigned o);
+      longint unsigned seq;
+      seq = open_flags[r].options[o].seq;
+      open_flags[r].options.delete(o);
+      release_parked(seq);
+    endfunction
+
+    // A copy of a FIFO left the block after every open flagged frame was
+    // seen, so none of them is that copy or one behind it
+    function void passed(int unsigned src, int unsigned port, int unsigned tc,
+                         longint unsigned seq);
+      foreach (open_flags[r]) begin
+        if (open_flags[r].port != port) continue;
+        for (int o = open_flags[r].options.size() - 1; o >= 0; o--) begin
+          expect_t option;
+          option = open_flags[r].options[o];
+          if (option.frame.src == src && option.frame.tc == tc && option.seq >= seq) begin
+            drop_option(r, o);
+          end
+        end
+      end
+    endfunction
+
+    // Two open flagged frames may share a FIFO only in its order
+    function bit in_order(int unsigned ids[$], int choice[$], int level);
+      expect_t option;
+      option = open_flags[ids[level]].options[choice[level]];
+      for (int j = 0; j < level; j++) begin
+        expect_t other;
+        other = open_flags[ids[j]].options[choice[j]];
+        if (other.seq == option.seq) return 1'b0;
+        if (other.frame.src == option.frame.src && other.frame.tc == option.frame.tc &&
+            other.seq > option.seq) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // Every assignment of the open flagged frames of a port to distinct
+    // copies in FIFO order. Marks the options that occur in one, counts the
+    // uses of each copy and keeps the first assignment.
+    function int unsigned solve_flags(int unsigned ids[$]);
+      int              choice   [$];
+      int              level;
+      int unsigned     solutions;
+      longint unsigned nodes;
+      solution_first.delete();
+      option_ok.delete();
+      copy_uses.delete();
+      foreach (ids[j]) choice.push_back(-1);
+      solutions = 0;
+      nodes     = 0;
+      level     = 0;
+      while (level >= 0) begin
+        nodes++;
+        if (nodes > FLAG_SEARCH_LIMIT) begin
+          fail($sformatf("port %0d has %0d flagged frames open, too many ways to match them",
+                         open_flags[ids[0]].port, ids.size()));
+        end
+        choice[level]++;
+        if (choice[level] >= open_flags[ids[level]].options.size()) begin
+          choice[level] = -1;
+          level--;
+          continue;
+        end
+        if (!in_order(ids, choice, level)) continue;
+        if (level < ids.size() - 1) begin
+          level++;
+          continue;
+        end
+        solutions++;
+        if (solutions == 1) solution_first = choice;
+        foreach (ids[j]) begin
+          longint unsigned seq;
+          seq = open_flags[ids[j]].options[choice[j]].seq;
+          option_ok[(j << 16) | choice[j]] = 1'b1;
+          if (copy_uses.exists(seq)) copy_uses[seq]++;
+          else copy_uses[seq] = 1;
+        end
+      end
+      return solutions;
+    endfunction
+
+    // Ties an open flagged frame to one of its copies. The copies ahead of it
+    // in its FIFO are passed over, and the other open frames keep FIFO order
+    // with it.
+    function void commit_flag(int unsigned r, int unsigned o, bit paired);
+      flag_rec_t   rec;
+      expect_t     choice;
+      expect_t     entry;
+      bit          found;
+      int unsigned port;
+      int unsigned src;
+      int unsigned tc;
+      rec    = open_flags[r];
+      choice = rec.options[o];
+      port   = rec.port;
+      src    = choice.frame.src;
+      tc     = choice.frame.tc;
+
+      // Take the copy out first, so that releasing the other options cannot
+      // count it as discarded
+      found = 1'b0;
+      foreach (parked[k]) begin
+        if (parked[k].seq == choice.seq) begin
+          entry = parked[k];
+          parked.delete(k);
+          found = 1'b1;
+          break;
+        end
+      end
+      if (!found) begin
+        while (expected[src][port][tc].size() != 0 && expected[src][port][tc][0].seq != choice.seq)
+        begin
+          skip_entry(expected[src][port][tc].pop_front());
+        end
+        if (expected[src][port][tc].size() == 0) begin
+          fail($sformatf("flagged frame of %0d bytes on port %0d lost its copy of frame %0d",
+                         rec.bytes, port, choice.frame.id));
+        end
+        entry = expected[src][port][tc].pop_front();
+      end
+
+      open_flags.delete(r);
+      foreach (rec.options[k]) begin
+        if (k != o) release_parked(rec.options[k].seq);
+      end
+
+      foreach (open_flags[r2]) begin
+        if (open_flags[r2].port != port) continue;
+        for (int k = open_flags[r2].options.size() - 1; k >= 0; k--) begin
+          expect_t option;
+          bit      earlier;
+          option  = open_flags[r2].options[k];
+          earlier = open_flags[r2].order < rec.order;
+          if (option.seq == choice.seq ||
+              (option.frame.src == src && option.frame.tc == tc &&
+               (earlier ? option.seq > choice.seq : option.seq < choice.seq))) begin
+            drop_option(r2, k);
+          end
+        end
+      end
+      take_flagged(entry, port, rec.bytes, rec.first_beat_cycle, rec.present_cycle, paired);
+    endfunction
+
+    // Settles the open flagged frames of a port as far as the deliveries so
+    // far allow. A frame with one possible copy is tied to it. When every
+    // assignment uses the same copies, the first one is taken, because the
+    // counters then agree whatever the pairing. At the end of traffic the
+    // first assignment is taken in any case, and the counters of copies whose
+    // fate differs between assignments are left as ranges.
+    function void settle_flags(int unsigned port, bit final_pass);
+      forever begin
+        int unsigned ids[$];
+        int unsigned solutions;
+        bit          uncertain;
+        bit          committed;
+        foreach (open_flags[r]) begin
+          if (open_flags[r].port == port) ids.push_back(r);
+        end
+        if (ids.size() == 0) return;
+
+        solutions = solve_flags(ids);
+        if (solutions == 0) begin
+          string seen;
+          seen = "";
+          foreach (ids[j]) begin
+            seen = {seen, $sformatf(" %0d", open_flags[ids[j]].bytes)};
+            foreach (open_flags[ids[j]].options[o]) begin
+              seen = {seen, $sformatf("%s%0d", (o == 0) ? " (frames " : " ",
+                                      open_flags[ids[j]].options[o].frame.id)};
+            end
+            seen = {seen, (open_flags[ids[j]].options.size() == 0) ? " (no copy left)" : ")"};
+          end
+          fail($sformatf({"port %0d sent frames with the error flag that no copies in FIFO ",
+                          "order can match, bytes and remaining candidates:%s"}, port, seen));
+        end
+
+        uncertain = 1'b0;
+        foreach (copy_uses[seq]) begin
+          if (copy_uses[seq] != solutions) begin
+            uncertain = 1'b1;
+            if (final_pass) loose_fate[seq] = 1'b1;
+          end
+        end
+
+        // Options that occur in no assignment
+        for (int j = ids.size() - 1; j >= 0; j--) begin
+          for (int o = open_flags[ids[j]].options.size() - 1; o >= 0; o--) begin
+            if (!option_ok.exists((j << 16) | o)) begin
+              drop_option(ids[j], o);
+              if (o < solution_first[j]) solution_first[j]--;
+            end
+          end
+        end
+
+        committed = 1'b0;
+        foreach (ids[j]) begin
+          if (open_flags[ids[j]].options.size() == 1) begin
+            commit_flag(ids[j], 0, 1'b1);
+            committed = 1'b1;
+            break;
+          end
+        end
+        if (!committed && (final_pass || !uncertain)) begin
+          commit_flag(ids[0], solution_first[0], open_flags[ids[0]].options.size() == 1);
+          committed = 1'b1;
+        end
+        if (!committed) return;
       end
     endfunction
 
@@ -1727,6 +2042,11 @@ package dtm_tb_pkg;
     // -------------------------------------------------------------------------
 
     function void resolve_remaining();
+      for (int p = 0; p < ports; p++) settle_flags(p, 1'b1);
+      if (parked.size() != 0) begin
+        fail($sformatf("%0d passed-over copies left after the flagged frames were settled",
+                       parked.size()));
+      end
       for (int i = 0; i < ports; i++) begin
         for (int e = 0; e < ports; e++) begin
           for (int c = 0; c < CLASSES; c++) begin
