@@ -261,13 +261,41 @@ delivered frame is looked up by its signature and must be found on its own
 egress port. Only either-way copies and errored cut-through copies may be
 skipped ahead of it, and a skipped copy is counted as refused or discarded. A
 frame that matches nothing is reported as delivered twice, delivered on the
-wrong port, delivered out of order or corrupted. A flagged frame has no
-signature and is matched by its byte count, which copies of several queues can
-share. It is taken as the fitting copy with the fewest copies ahead of it in
-its FIFO, and the oldest of those on a tie, because every skipped copy must
-have been discarded. After traffic has drained, a copy that had to be admitted
-and was not delivered fails the test. A good frame none of whose copies was
-delivered counts as dropped at the first beat.
+wrong port, delivered out of order or corrupted. After traffic has drained, a
+copy that had to be admitted and was not delivered fails the test. A good
+frame none of whose copies was delivered counts as dropped at the first beat.
+
+A flagged frame has no signature and is matched by its byte count, which
+copies of several queues can share. Copies of errored cut-through frames
+fit when their length is one that Interface Specification Section 4.4
+allows. A copy fits in its FIFO only when every copy ahead of it may be
+skipped. When only such copies fit and more than one does, the choice is
+left open, and the flagged frame keeps every fitting copy as a candidate.
+Later deliveries settle it. A frame delivered from a FIFO rules out the
+candidates behind it, and passes over those ahead of it, which stay
+candidates. Each flagged frame needs a copy of its own.
+
+The open flagged frames of a port must at every delivery have at least one
+assignment to distinct candidates in which two frames taken from one FIFO
+keep its order, or the test fails. A length that no copy allows, more
+flagged frames than fitting copies, or an order that no FIFO allows therefore
+still fails. A candidate
+that is in no assignment is dropped, and a passed-over copy that is no
+frame's candidate any more counts as discarded. A frame left with one
+candidate is tied to it, and the copies ahead of it count as discarded. When
+every assignment uses the same copies, the first one is taken, because the
+counters then agree whatever the pairing. After traffic has drained, the
+first assignment is taken in any case. A copy that is sent in one assignment
+and discarded in another then raises only the upper bounds of
+``TX_DISCARD``, ``Q_ENQ_PKTS`` and ``Q_DEQ_PKTS`` in the table below.
+
+When a copy of a good frame whose ingress stalled fits, or a copy still
+arriving, or any copy while ECC errors are injected, the flagged frame is
+tied at once to the fitting copy with the fewest copies ahead of it in its
+FIFO, and the oldest of those on a tie. Every skipped copy must then have
+been discarded. The pause bound of Section 3.1 counts a flagged frame once it
+is tied to a copy, in that copy's class. It is not applied to a frame tied by
+the first assignment while another pairing remained.
 
 At the end of every functional test the counters below are read over
 AXI4-Lite and compared with the model. Each either-way copy widens the
