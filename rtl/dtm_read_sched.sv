@@ -57,6 +57,27 @@ module dtm_read_sched #(
   end
 
   // ---------------------------------------------------------------------------
+  // Request turns
+  // ---------------------------------------------------------------------------
+  // A port whose request 0 is granted while its request 1 waits gives request 1
+  // the next turn. Without it request 1 can lose every pick of its bank to a
+  // grant of request 0 on another bank, and wait without bound.
+
+  logic second_turn[Ports];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < Ports; p++) begin
+        second_turn[p] <= 1'b0;
+      end
+    end else begin
+      for (int p = 0; p < Ports; p++) begin
+        second_turn[p] <= rd_req_valid[p][1] && !rd_gnt[p][1] && (second_turn[p] || rd_gnt[p][0]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Bank pickers
   // ---------------------------------------------------------------------------
   // Port requests come in two levels, urgent and plain. An aged walker request
@@ -64,9 +85,11 @@ module dtm_read_sched #(
   // one request per bank.
   //
   // The grant is on the path from the egress request flops back into the
-  // egress, so each bank picks among the 2P requests as one vector, request 0
-  // of a port ahead of its request 1, and picks both levels side by side. The
-  // grant of a request is then an OR over banks.
+  // egress, so each bank picks among the 2P requests as one vector and picks
+  // both levels side by side. The grant of a request is then an OR over banks.
+  // Request 0 of a port goes ahead of its request 1 unless request 1 has the
+  // turn, in which case request 0 is hidden from a bank that request 1 also
+  // asks for, at the same level.
 
   localparam int unsigned Slots = 2 * Ports;
 
@@ -94,6 +117,8 @@ module dtm_read_sched #(
   endfunction
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
+    logic [Slots-1:0] slot_hit;
+    logic [Slots-1:0] slot_hit_urgent;
     logic [Slots-1:0] slot_req;
     logic [Slots-1:0] slot_urgent;
     logic [Slots-1:0] pick_urgent;
@@ -108,9 +133,19 @@ module dtm_read_sched #(
     always_comb begin
       for (int p = 0; p < Ports; p++) begin
         for (int r = 0; r < 2; r++) begin
-          slot_req[2*p+r]    = rd_req_valid[p][r] && (rd_req[p][r].addr.bank == BankW'(b));
-          slot_urgent[2*p+r] = slot_req[2*p+r] && rd_req[p][r].urgent;
+          slot_hit[2*p+r]        = rd_req_valid[p][r] && (rd_req[p][r].addr.bank == BankW'(b));
+          slot_hit_urgent[2*p+r] = slot_hit[2*p+r] && rd_req[p][r].urgent;
         end
+      end
+    end
+
+    // Turn order within a port
+    always_comb begin
+      for (int p = 0; p < Ports; p++) begin
+        slot_req[2*p]      = slot_hit[2*p] && !(second_turn[p] && slot_hit[2*p+1]);
+        slot_req[2*p+1]    = slot_hit[2*p+1];
+        slot_urgent[2*p]   = slot_hit_urgent[2*p] && !(second_turn[p] && slot_hit_urgent[2*p+1]);
+        slot_urgent[2*p+1] = slot_hit_urgent[2*p+1];
       end
     end
 
@@ -167,11 +202,12 @@ module dtm_read_sched #(
     assert property (@(posedge clk) disable iff (!rst_n)
         port_valid[b] && any_urgent |-> (slot_pick[b] & ~slot_urgent) == '0)
     else $error("plain request picked over an urgent one");
-    a_first_ahead :
+    a_turn_order :
     assert property (@(posedge clk) disable iff (!rst_n)
-        port_valid[b] && port_second[b] |->
-        !(any_urgent ? slot_urgent[2*port_idx[b]] : slot_req[2*port_idx[b]]))
-    else $error("request 1 picked over request 0 of the same port");
+        port_valid[b] && (port_second[b] != second_turn[port_idx[b]]) |->
+        !(any_urgent ? slot_hit_urgent[2*port_idx[b]+!port_second[b]]
+                     : slot_hit[2*port_idx[b]+!port_second[b]]))
+    else $error("request of a port picked out of its turn");
     a_walk_yields :
     assert property (@(posedge clk) disable iff (!rst_n)
         walk_valid[b] && any_port |-> !any_urgent && walk_old[b])
@@ -182,11 +218,11 @@ module dtm_read_sched #(
   // ---------------------------------------------------------------------------
   // One grant per port
   // ---------------------------------------------------------------------------
-  // A port picked by two banks keeps its request 0. The bank that picked its
-  // request 1 stays idle for the cycle.
+  // A port picked by two banks keeps the request whose turn it is. The bank
+  // that picked the other one stays idle for the cycle.
 
   logic [Slots-1:0] picked;
-  logic [Ports-1:0] picked_first;
+  logic [Slots-1:0] granted;
   logic             bank_port_win[Banks];
 
   always_comb begin
@@ -195,18 +231,19 @@ module dtm_read_sched #(
       picked |= slot_pick[b];
     end
     for (int p = 0; p < Ports; p++) begin
-      picked_first[p] = picked[2*p];
+      granted[2*p]   = picked[2*p] && !(picked[2*p+1] && second_turn[p]);
+      granted[2*p+1] = picked[2*p+1] && !(picked[2*p] && !second_turn[p]);
     end
   end
 
   always_comb begin
     for (int p = 0; p < Ports; p++) begin
-      rd_gnt[p][0] = picked[2*p];
-      rd_gnt[p][1] = picked[2*p+1] && !picked[2*p];
+      rd_gnt[p][0] = granted[2*p];
+      rd_gnt[p][1] = granted[2*p+1];
     end
     for (int b = 0; b < Banks; b++) begin
       wk_gnt[b]        = walk_valid[b];
-      bank_port_win[b] = port_valid[b] && (!port_second[b] || !picked_first[port_idx[b]]);
+      bank_port_win[b] = (slot_pick[b] & granted) != '0;
     end
   end
 
@@ -345,14 +382,16 @@ module dtm_read_sched #(
   // Waiting bounds
   // ---------------------------------------------------------------------------
   // Counted only while no port request is urgent, because an urgent request
-  // starves plain ones by design. Request 1 has no bound, since its port may
-  // win request 0 on another bank in every cycle its bank picks it.
+  // starves plain ones by design. A port request sees every other port twice
+  // and loses one pick to the other request of its port. Aged walker reads
+  // are at least 17 cycles apart, so they add one cycle per 16 of the window.
 
-  localparam int unsigned FirstWaitBound = Ports;
+  localparam int unsigned PortWaitBound = 2 * Ports - 1 +
+      (2 * Ports + WalkerPatience - 1) / WalkerPatience;
   localparam int unsigned WalkerWaitBound = WalkerPatience;
 
   logic        any_urgent_req;
-  int unsigned first_wait     [Ports];
+  int unsigned port_wait      [Ports] [2];
   int unsigned walker_wait    [Banks];
 
   always_comb begin
@@ -367,17 +406,20 @@ module dtm_read_sched #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < Ports; p++) begin
-        first_wait[p] <= 0;
+        port_wait[p][0] <= 0;
+        port_wait[p][1] <= 0;
       end
       for (int b = 0; b < Banks; b++) begin
         walker_wait[b] <= 0;
       end
     end else begin
       for (int p = 0; p < Ports; p++) begin
-        if (!rd_req_valid[p][0] || rd_gnt[p][0] || any_urgent_req) begin
-          first_wait[p] <= 0;
-        end else begin
-          first_wait[p] <= first_wait[p] + 1;
+        for (int r = 0; r < 2; r++) begin
+          if (!rd_req_valid[p][r] || rd_gnt[p][r] || any_urgent_req) begin
+            port_wait[p][r] <= 0;
+          end else begin
+            port_wait[p][r] <= port_wait[p][r] + 1;
+          end
         end
       end
       for (int b = 0; b < Banks; b++) begin
@@ -390,10 +432,13 @@ module dtm_read_sched #(
     end
   end
 
-  for (genvar p = 0; p < Ports; p++) begin : g_first_wait
+  for (genvar p = 0; p < Ports; p++) begin : g_port_wait
     a_first_wait :
-    assert property (@(posedge clk) disable iff (!rst_n) first_wait[p] <= FirstWaitBound)
-    else $error("port %0d request 0 waited %0d cycles", p, first_wait[p]);
+    assert property (@(posedge clk) disable iff (!rst_n) port_wait[p][0] <= PortWaitBound)
+    else $error("port %0d request 0 waited %0d cycles", p, port_wait[p][0]);
+    a_second_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) port_wait[p][1] <= PortWaitBound)
+    else $error("port %0d request 1 waited %0d cycles", p, port_wait[p][1]);
   end
 
   for (genvar b = 0; b < Banks; b++) begin : g_walker_wait
