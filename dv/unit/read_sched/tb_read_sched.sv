@@ -11,6 +11,10 @@ module tb_read_sched;
   localparam int unsigned WalkerAge = 16;
   localparam int unsigned PortWaitLimit = 4 * Ports;
 
+  // Two rounds of the other ports, one pick lost to the other request of the
+  // port, and an aged walker read for every 16 cycles of that window
+  localparam int unsigned RequestWaitLimit = 2 * Ports - 1 + (2 * Ports + WalkerAge - 1) / WalkerAge;
+
   // ---------------------------------------------------------------------------
   // Clock, reset and unit
   // ---------------------------------------------------------------------------
@@ -66,6 +70,11 @@ module tb_read_sched;
   int unsigned walker_age       [Banks];
   int unsigned port_wait        [Ports];
   bit          check_port_wait;
+
+  // Turn of each port and calm waiting of each request
+  bit          second_turn      [Ports];
+  int unsigned request_wait     [Ports] [2];
+  int unsigned turn_contests;
 
   // Grants seen in the current cycle
   bit          granted_port     [Ports] [2];
@@ -330,6 +339,47 @@ module tb_read_sched;
       expect_rd[b].valid = 1'b1;
     end
 
+    // Both requests of a port on one bank at one level: the bank serves the
+    // one whose turn it is
+    for (int p = 0; p < Ports; p++) begin
+      if (port_valid[p][0] && port_valid[p][1] &&
+          port_req[p][0].addr.bank == port_req[p][1].addr.bank &&
+          port_req[p][0].urgent == port_req[p][1].urgent && port_got[p]) begin
+        turn_contests++;
+        if (!granted_port[p][int'(second_turn[p])]) begin
+          fail($sformatf("port %0d served request %0d out of turn", p, int'(!second_turn[p])));
+        end
+      end
+    end
+
+    // Waiting time per request while no port request is urgent
+    for (int p = 0; p < Ports; p++) begin
+      for (int r = 0; r < 2; r++) begin
+        bit calm;
+        calm = 1'b1;
+        for (int q = 0; q < Ports; q++) begin
+          for (int s = 0; s < 2; s++) begin
+            if (port_valid[q][s] && port_req[q][s].urgent) calm = 1'b0;
+          end
+        end
+        if (port_valid[p][r] && !granted_port[p][r] && calm) begin
+          request_wait[p][r]++;
+          if (request_wait[p][r] > RequestWaitLimit) begin
+            fail($sformatf(
+                 "port %0d request %0d waited more than %0d cycles", p, r, RequestWaitLimit));
+          end
+        end else begin
+          request_wait[p][r] = 0;
+        end
+      end
+    end
+
+    // Next turns
+    for (int p = 0; p < Ports; p++) begin
+      second_turn[p] = port_valid[p][1] && !granted_port[p][1] &&
+                       (second_turn[p] || granted_port[p][0]);
+    end
+
     // Waiting time per port
     for (int p = 0; p < Ports; p++) begin
       if ((port_valid[p][0] || port_valid[p][1]) && !port_got[p]) begin
@@ -359,8 +409,12 @@ module tb_read_sched;
         expect_valid[b] = 1'b0;
       end
       for (int p = 0; p < Ports; p++) begin
-        for (int r = 0; r < 2; r++) granted_port[p][r] = 1'b0;
-        port_wait[p] = 0;
+        for (int r = 0; r < 2; r++) begin
+          granted_port[p][r] = 1'b0;
+          request_wait[p][r] = 0;
+        end
+        port_wait[p]   = 0;
+        second_turn[p] = 1'b0;
       end
       for (int b = 0; b < Banks; b++) granted_walker[b] = 1'b0;
     end else begin
@@ -625,6 +679,41 @@ module tb_read_sched;
     end
   endtask
 
+  // Request 0 of port 0 is granted as soon as it is presented, on another bank
+  // or on the bank of request 1, while the other ports crowd that bank.
+  // Request 1 must still be served within the bound.
+  task automatic test_second_wait();
+    int unsigned second_grants;
+    check_port_wait = 1'b0;
+    second_grants   = 0;
+    for (int round = 0; round < 40; round++) begin
+      int crowded;
+      int other;
+      crowded = $urandom_range(Banks - 1);
+      other = (round % 2 == 0) ? (crowded + 1 + $urandom_range(Banks - 2)) % Banks : crowded;
+      port_valid[0][1] = 1'b1;
+      port_req[0][1] = random_req(1'b0, crowded);
+      while (port_valid[0][1]) begin
+        if (!port_valid[0][0]) begin
+          port_valid[0][0] = 1'b1;
+          port_req[0][0]   = random_req(1'b0, other);
+        end
+        for (int p = 1; p < Ports; p++) begin
+          if (!port_valid[p][0]) begin
+            port_valid[p][0] = 1'b1;
+            port_req[p][0]   = random_req(1'b0, crowded);
+          end
+        end
+        step();
+        if (granted_port[0][1]) second_grants++;
+      end
+      clear_requests();
+      idle(2);
+    end
+    if (second_grants != 40) fail("request 1 of port 0 not served in every round");
+    if (turn_contests == 0) fail("no bank held both requests of a port");
+  endtask
+
   task automatic test_random();
     check_port_wait = 1'b0;
     for (int c = 0; c < 20000; c++) begin
@@ -661,6 +750,7 @@ module tb_read_sched;
     walker_grants    = 0;
     aged_walker_wins = 0;
     urgent_contests  = 0;
+    turn_contests    = 0;
     check_port_wait  = 1'b0;
     apply_reset(4);
     case (name)
@@ -671,6 +761,7 @@ module tb_read_sched;
       "walker_idle":   test_walker_idle();
       "walker_age":    test_walker_age();
       "fairness":      test_fairness();
+      "second_wait":   test_second_wait();
       "random":        test_random();
       "reset":         test_reset();
       default:         fail("unknown test");
@@ -691,6 +782,7 @@ module tb_read_sched;
         "walker_idle",
         "walker_age",
         "fairness",
+        "second_wait",
         "random",
         "reset"
     };
