@@ -18,9 +18,10 @@ module fv_read_sched (
   import dtm_pkg::*;
   `include "dtm_types.svh"
 
-  // Most cycles a request 0 or a walker request waits with no urgent port.
-  // A request 0 sees the other ports once each and one aged walker read.
-  localparam int unsigned FirstBound = Ports;
+  // Most cycles a port or walker request waits with no urgent port. A port
+  // request sees the other ports twice each, loses one pick to the other
+  // request of its port and sees one aged walker read.
+  localparam int unsigned PortBound = 2 * (Ports - 1) + 2;
   localparam int unsigned WalkerBound = 16;
   localparam int unsigned WaitW = 6;
 
@@ -205,7 +206,7 @@ module fv_read_sched (
   // Counted while no port request is urgent. An urgent request starves plain
   // ones by design, so the bounds hold for one level of urgency.
 
-  logic [WaitW-1:0] first_wait [Ports];
+  logic [WaitW-1:0] port_wait  [Ports] [2];
   logic [WaitW-1:0] walker_wait[Banks];
   logic             calm;
 
@@ -213,10 +214,12 @@ module fv_read_sched (
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < Ports; p++) begin
-      if (!rst_n || !rd_req_valid[p][0] || rd_gnt[p][0] || !calm) begin
-        first_wait[p] <= '0;
-      end else if (first_wait[p] != '1) begin
-        first_wait[p] <= first_wait[p] + 1'b1;
+      for (int r = 0; r < 2; r++) begin
+        if (!rst_n || !rd_req_valid[p][r] || rd_gnt[p][r] || !calm) begin
+          port_wait[p][r] <= '0;
+        end else if (port_wait[p][r] != '1) begin
+          port_wait[p][r] <= port_wait[p][r] + 1'b1;
+        end
       end
     end
     for (int b = 0; b < Banks; b++) begin
@@ -231,7 +234,8 @@ module fv_read_sched (
   always_comb begin
     if (rst_n) begin
       for (int p = 0; p < Ports; p++) begin
-        assert (first_wait[p] <= WaitW'(FirstBound));
+        assert (port_wait[p][0] <= WaitW'(PortBound));
+        assert (port_wait[p][1] <= WaitW'(PortBound));
       end
       for (int b = 0; b < Banks; b++) begin
         assert (walker_wait[b] <= WaitW'(WalkerBound));
