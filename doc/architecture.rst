@@ -890,17 +890,26 @@ Port                           Dir   Type              Function
 =============================  ====  ================  ==================================================
 
 Urgent requests win over others. Among requests of equal urgency ports are
-served round robin, request 0 of a port ahead of its request 1. The walker
-gets a bank that no port requests, and a walker request that has waited 16
-cycles wins its bank over non-urgent ports.
+served round robin. The two requests of a port take turns. Request 0 goes
+first, but when it is granted while request 1 waits, request 1 has the turn
+until it is granted. The walker gets a bank that no port requests, and a
+walker request that has waited 16 cycles wins its bank over non-urgent
+ports.
 
-Each bank picks from the ``2P`` requests as one vector, request 0 of a port
-ahead of its request 1, with the urgent and the plain level picked side by
-side, so the grant of a request is an OR over the banks' picks. The grant
-is on a same-cycle path from the egress request flops back into the egress.
-Each bank has its own round-robin pointer, which moves past every port it
-picks. When two banks pick the same port in one cycle, the port keeps its
-request 0 and the other bank stays idle for that cycle. For a walker grant,
+The turns are needed because the egress engines take packets in turn, so
+either request can carry the next cell of the frame being sent. A request
+that lost every pick of its bank to the other request of its port would
+leave that frame to underrun.
+
+Each bank picks from the ``2P`` requests as one vector, with the urgent and
+the plain level picked side by side, so the grant of a request is an OR over
+the banks' picks. A request is left out of a bank's pick when the other
+request of its port has the turn and asks for the same bank at the same
+level. The grant is on a same-cycle path from the egress request flops back
+into the egress. Each bank has its own round-robin pointer, which moves past
+every port it picks. When two banks pick the same port in one cycle, the
+port keeps the request that has the turn and the other bank stays idle for
+that cycle. For a walker grant,
 ``bank_rd.walker`` is set, ``bank_rd.tag`` carries the chain index from the
 request, and ``bank_rd.port`` and ``release_cell.dst`` are 0.
 

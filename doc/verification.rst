@@ -1008,8 +1008,9 @@ Read scheduler    At most one read per bank per cycle, and ``bank_rd`` follows  
                   the grants of the previous cycle                               ``a_bank_rd_follows``
                   At most one grant per port, only to a valid request            ``a_one_per_port``,
                                                                                  ``a_grant_valid``
-                  While no port request is urgent, request 0 of a port waits     ``a_first_wait``,
-                  at most ``P`` cycles and a walker request at most 16           ``a_walker_wait``
+                  While no port request is urgent, each request of a port        ``a_first_wait``,
+                  waits at most ``2P - 1 + ceil(2P / 16)`` cycles (8 at 4        ``a_second_wait``,
+                  ports, 33 at 16) and a walker request at most 16               ``a_walker_wait``
 Egress scheduler  A class whose ``pause`` is high in cycle ``t`` is not           ``a_pause_bound``
                   dequeued in cycle ``t+2``
                   Dequeues at least 2 cycles apart, each of a class that had a   ``a_spacing``,
@@ -1030,9 +1031,9 @@ slice             A marked packet leaves its own queue once and after its       
                   later cycle, leaves after A
 ================  =============================================================  ==========================
 
-Request 1 of a port has no bound. Its bank drops it whenever its port is
-granted request 0 on another bank in the same cycle, and PDR finds a trace in
-which request 1 waits more than 40 cycles at 4 ports. ``a_head_shown`` (a
+The port bound counts two picks of every other port, one pick lost to the
+other request of the port and one aged walker read for every 16 cycles. It is
+exact at 4 ports, where PDR finds a trace of 8 cycles. ``a_head_shown`` (a
 queue holding packets shows a head within 16 cycles) is checked in simulation
 only, because the bounded run cannot reach 16 cycles after an
 acknowledgement. ``a_copies_expected`` checks in simulation what the
