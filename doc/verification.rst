@@ -1060,14 +1060,16 @@ slice             acknowledged to one queue in one cycle
 -----------
 
 The results of ``make formal``, run with 4 jobs on a shared machine, are given
-in the table below. Every run passed, and the target took 220 seconds. PDR
-was also run on the distributor and reference-count harnesses and had closed
-neither after 600 seconds. The queue manager harness was run bounded only.
+in the table below. Every run passed, and the target took 220 seconds. The
+read scheduler proof was run again alone after the request turns were added,
+on a heavily loaded machine, and its row gives that run. PDR was also run on
+the distributor and reference-count harnesses and had closed neither after
+600 seconds. The queue manager harness was run bounded only.
 
 ================  ======================  =========  ========
 Unit              Proof                   Depth      Time (s)
 ================  ======================  =========  ========
-Read scheduler    Unbounded (PDR)                    83
+Read scheduler    Unbounded (PDR)                    236
 Egress scheduler  Unbounded (PDR)                    77
 Distributor       Bounded (``bmc3``)      18         177
                   Cover                   18         120
