@@ -77,7 +77,10 @@ Module                 Function
                        address written in the same cycle returns the old word.
                        No reset, random contents in simulation.
 ``dtm_fifo``           First-word-fall-through FIFO in flops, payload type
-                       ``T``.
+                       ``T``. With ``EARLY_WRITE`` the free entry at the
+                       write pointer takes ``push_data`` in every cycle and
+                       ``push`` moves only the pointer. A push is then allowed
+                       only when the FIFO is not full.
 ``dtm_skid``           Valid and ready register slice with one skid entry.
 ``dtm_rr_arb``         Round-robin arbiter, one-hot grant, pointer advanced by
                        ``advance``.
@@ -217,6 +220,13 @@ A cell is built in the cycle its final beat leaves staging, so its tag holds
 everything known at that beat. The error flag and byte count of a frame's last
 beat therefore always reach the tag of the last cell, also when that beat is
 the one that completes the cell.
+
+A finished cell goes straight to the write request when the cell queue is
+empty and the request is free. Otherwise it enters the queue, which it can do
+only when an entry is free at the start of the cycle, because the grant and
+the room of the enqueue and walk FIFOs arrive too late to decide the drain of
+staging. Grants are at least 2 cycles apart, so the queue refills between
+them.
 
 The write request carries the fields below. The distributor copies
 ``first``, ``last``, ``mcast`` and ``copies`` into ``bank_wr`` with the grant.

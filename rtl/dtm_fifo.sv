@@ -3,10 +3,11 @@
 // =============================================================================
 
 module dtm_fifo #(
-    parameter  type         T      = logic,
-    parameter  int unsigned DEPTH  = 4,
-    localparam int unsigned PtrW   = (DEPTH <= 2) ? 1 : $clog2(DEPTH),
-    localparam int unsigned CountW = $clog2(DEPTH + 1)
+    parameter  type         T           = logic,
+    parameter  int unsigned DEPTH       = 4,
+    parameter  bit          EARLY_WRITE = 1'b0,
+    localparam int unsigned PtrW        = (DEPTH <= 2) ? 1 : $clog2(DEPTH),
+    localparam int unsigned CountW      = $clog2(DEPTH + 1)
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -51,8 +52,11 @@ module dtm_fifo #(
   // Storage
   // ---------------------------------------------------------------------------
 
+  // With EARLY_WRITE the free slot at the write pointer takes push_data in
+  // every cycle, so a late push moves only the pointer and the count. A push
+  // into a full FIFO is then not allowed, also with a pop.
   always_ff @(posedge clk) begin
-    if (push) begin
+    if (EARLY_WRITE ? !full : push) begin
       store[wr_ptr] <= push_data;
     end
   end
@@ -72,6 +76,9 @@ module dtm_fifo #(
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty)
   else $error("pop from empty FIFO");
+  a_early_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n) EARLY_WRITE && push |-> !full)
+  else $error("push into full FIFO with early write");
 `endif
 
 endmodule

@@ -369,13 +369,17 @@ module dtm_ingress_cells #(
   assign head_from_drain = head_open && queue_empty && cell_push && push_room(
       new_entry, enq_room, walk_room
   );
-  assign cell_ready = !queue_full || head_from_queue;
+  // A finished cell waits for a free queue entry even when the head frees one
+  // in the same cycle, so the grant and the room checks stay out of the drain.
+  // Grants are at least 2 cycles apart, so the queue refills between them.
+  assign cell_ready = !queue_full;
   assign queue_pop = head_from_queue;
   assign queue_push = cell_push && !head_from_drain;
 
   dtm_fifo #(
-      .T    (cell_entry_t),
-      .DEPTH(CellQueueDepth)
+      .T          (cell_entry_t),
+      .DEPTH      (CellQueueDepth),
+      .EARLY_WRITE(1'b1)
   ) u_cell_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -404,13 +408,15 @@ module dtm_ingress_cells #(
   cell_entry_t head_next;
 
   assign prev_cell = wr_gnt_valid ? wr_gnt_cell : last_granted;
-  assign head_next = head_from_queue ? queue_head : new_entry;
+  assign head_next = queue_empty ? new_entry : queue_head;
 
+  // The head is loaded whenever it is open, and head_valid alone tells
+  // whether a cell was taken. The wide enable then skips the room checks.
   always_ff @(posedge clk) begin
     if (wr_gnt_valid) begin
       last_granted <= wr_gnt_cell;
     end
-    if (head_from_queue || head_from_drain) begin
+    if (head_open) begin
       head_entry        <= head_next;
       wr_req.prev_valid <= !head_next.meta.first;
       wr_req.prev       <= prev_cell;
