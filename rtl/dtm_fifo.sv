@@ -44,7 +44,11 @@ module dtm_fifo #(
       if (pop) begin
         rd_ptr <= ptr_inc(rd_ptr);
       end
-      count <= count + CountW'(push) - CountW'(pop);
+      if (push && !pop) begin
+        count <= count + 1'b1;
+      end else if (pop && !push) begin
+        count <= count - 1'b1;
+      end
     end
   end
 
@@ -76,9 +80,12 @@ module dtm_fifo #(
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty)
   else $error("pop from empty FIFO");
-  a_early_write_room :
-  assert property (@(posedge clk) disable iff (!rst_n) EARLY_WRITE && push |-> !full)
-  else $error("push into full FIFO with early write");
+
+  if (EARLY_WRITE) begin : g_early_write_checks
+    a_early_write_room :
+    assert property (@(posedge clk) disable iff (!rst_n) push |-> !full)
+    else $error("push into full FIFO with early write");
+  end
 `endif
 
 endmodule
