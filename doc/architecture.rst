@@ -1098,13 +1098,16 @@ with ``cfg_commit`` high in that cycle, 2 cycles after the write fires.
 ``cfg`` changes at no other time. Reads of shadowed registers return the
 shadow copy.
 
-A read passes through four stages after the address is accepted: decode,
+A read passes through five stages after the address is accepted: decode,
 sample (local registers and the first stage of the counter read ports),
-combine (the high half of a 64-bit counter gains its pending carry) and
-answer, so R is valid 5 cycles after AR is accepted. A read of a 64-bit counter's low
-word also loads the high half into a capture register, which answers reads
-of any high word. Counters lag their events by 2 to 3 cycles, and a read
-samples them 2 cycles after AR, well within the 4 cycles allowed.
+combine, add (the queue counters' sum, and the high half of a 64-bit counter
+gains its pending carry) and answer, so R is valid 6 cycles after AR is
+accepted. A queue counter read that the queue counters refuse waits one cycle
+in decode, and R is then valid after 7 cycles. A read of a 64-bit counter's
+low word also loads the high half into a capture register, which answers
+reads of any high word. Counters lag their events by 2 to 3 cycles, and a
+read samples them 2 cycles after AR, or 3 after a refusal, within the 4
+cycles allowed.
 
 Each queue sums its enqueue events over all ``P`` streams in one cycle (a
 compressor tree and one 18-bit carry chain for the bytes, a population count
@@ -1112,9 +1115,11 @@ for the copies) and registers the sum. The drop and ECN counters sum the
 ``adm_event`` of all ingress ports the same way, by reason. The sums go into
 a short accumulator per queue and counter, and the counters themselves are
 kept in one ``dtm_ram_1r1w`` word per queue (452 bits). A sweep flushes one
-queue per cycle in three stages: the RAM is read, the accumulator is added
-to the word and restarted from the increments of that cycle, and the word is
-written back. The two writes behind the adding stage are forwarded to it,
+queue per cycle in four stages. The RAM is read in stage 0. In stage 1 the
+accumulator is taken through an AND-OR tree under a registered one-hot queue
+select and restarts from the increments of that cycle, and the source of the
+old word is chosen. Stage 2 adds the accumulator to the word, and stage 3
+writes it back. The three writes behind the adding stage are forwarded to it,
 and a word not written since reset reads as zero, so the RAM needs no
 clearing. A 64-bit counter is stored with the carry out of its low half
 still pending, so a flush adds the accumulator into the low half and the
@@ -1123,8 +1128,11 @@ pending carry into the high half in parallel.
 A read of a queue register flushes that queue in place of the sweep, with
 the RAM read in the cycle the address is decoded, and answers with the sum
 of the adding stage, so a 64-bit counter is read whole and no event is
-lost. Reads come at least 6 cycles apart, so every queue is flushed at least
-once every ``2 Queues`` cycles. The accumulators are sized for the largest
+lost. The queue counters refuse a read in the cycle after a read, through
+``rd_ready``, so the sweep keeps at least every other slot and every queue
+is flushed at least once every ``2 Queues`` cycles, whatever the reads. The
+read channel issues reads at least 7 cycles apart, so the refusal does not
+occur in normal operation. The accumulators are sized for the largest
 increments over that gap, 148 bits per queue in the full build (26 for
 enqueued bytes, 22 for dequeued bytes, 13 for copies and for each drop
 counter, 9 for dequeued copies), against the 452 bits of the counters.

@@ -342,7 +342,9 @@ module dtm_control #(
   logic                   read_start;
   logic                   stage_sample;
   logic                   stage_combine;
+  logic                   stage_add;
   logic                   stage_answer;
+  logic                   queue_ready;
   logic                   group_wait;
   logic       [DataW-1:0] local_word;
   logic       [DataW-1:0] answer_word;
@@ -376,6 +378,7 @@ module dtm_control #(
       .tx_event     (tx_event),
       .adm_event    (adm_event),
       .ecc_report   (ecc_report),
+      .rd_sample    (stage_sample),
       .rd_port      (PortW'(stage_sel.group == REG_LOSSLESS_DROP ? stage_sel.index[IndexW-1:3]
                                                                   : stage_sel.index)),
       .rd_pg        (stage_sel.index[dtm_pkg::PG_W-1:0]),
@@ -405,6 +408,7 @@ module dtm_control #(
       .deq_desc      (deq_desc),
       .adm_event     (adm_event),
       .rd_start      (read_start && read_sel.group == REG_QUEUE),
+      .rd_ready      (queue_ready),
       .rd_queue      (QueueW'(read_sel.index)),
       .rd_counter    (queue_counter),
       .rd_value      (queue_value)
@@ -500,12 +504,14 @@ module dtm_control #(
   // ---------------------------------------------------------------------------
 
   // Stages after the address: decode, sample (local registers and the first
-  // stage of the counter read ports), counter combine, answer. A group table
-  // read waits for the replicator instead.
+  // stage of the counter read ports), counter combine, counter add, answer. A
+  // group table read waits for the replicator instead.
 
-  assign s_axil_arready = rst_n && !ar_held && !stage_sample && !stage_combine && !stage_answer
-                        && !group_wait && !s_axil_rvalid;
-  assign read_start     = ar_held;
+  // A queue counter read waits in decode while the queue counters refuse it,
+  // to keep their sweep slot.
+  assign s_axil_arready = rst_n && !ar_held && !stage_sample && !stage_combine && !stage_add
+                        && !stage_answer && !group_wait && !s_axil_rvalid;
+  assign read_start     = ar_held && (read_sel.group != REG_QUEUE || queue_ready);
   assign read_sel       = decode(ar_addr);
 
   always_ff @(posedge clk) begin
@@ -519,6 +525,7 @@ module dtm_control #(
       ar_held       <= 1'b0;
       stage_sample  <= 1'b0;
       stage_combine <= 1'b0;
+      stage_add     <= 1'b0;
       stage_answer  <= 1'b0;
       group_wait    <= 1'b0;
       stage_sel     <= '{group: REG_NONE, index: '0, word: '0};
@@ -527,15 +534,16 @@ module dtm_control #(
       if (s_axil_arvalid && s_axil_arready) begin
         ar_held <= 1'b1;
       end
-      if (ar_held) begin
+      if (read_start) begin
         ar_held    <= 1'b0;
         stage_sel  <= read_sel;
         stage_addr <= ar_addr[AddrW-1:2];
       end
-      stage_sample  <= ar_held && read_sel.group != REG_GROUP;
+      stage_sample  <= read_start && read_sel.group != REG_GROUP;
       stage_combine <= stage_sample;
-      stage_answer  <= stage_combine;
-      if (ar_held && read_sel.group == REG_GROUP) begin
+      stage_add     <= stage_combine;
+      stage_answer  <= stage_add;
+      if (read_start && read_sel.group == REG_GROUP) begin
         group_wait <= 1'b1;
       end else if (group_rd_done) begin
         group_wait <= 1'b0;
@@ -647,7 +655,7 @@ module dtm_control #(
 
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {ar_held, stage_sample, stage_combine, stage_answer, group_wait, s_axil_rvalid}
+      {ar_held, stage_sample, stage_combine, stage_add, stage_answer, group_wait, s_axil_rvalid}
   ))
   else $error("second read accepted before the response");
 

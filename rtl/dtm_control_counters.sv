@@ -17,6 +17,7 @@ module dtm_control_counters #(
     input  port_event_t                   tx_event     [Ports],
     input  adm_event_t                    adm_event    [Ports],
     input  ecc_report_t                   ecc_report   [Banks],
+    input  logic                          rd_sample,
     input  logic        [      PortW-1:0] rd_port,
     input  logic        [dtm_pkg::PG_W-1:0] rd_pg,
     input  logic        [            3:0] rd_counter,
@@ -155,6 +156,9 @@ module dtm_control_counters #(
   // ---------------------------------------------------------------------------
   // Read port
   // ---------------------------------------------------------------------------
+  // The counter is sampled once, in the sample stage of the read, and held
+  // until the answer, so the sampling cycle does not move with the read
+  // latency.
 
   logic [31:0] read_low;
   logic [31:0] read_high;
@@ -167,18 +171,20 @@ module dtm_control_counters #(
       read_carry <= 1'b0;
       rd_value   <= '0;
     end else begin
-      read_high  <= '0;
-      read_carry <= 1'b0;
-      if (32'(rd_counter) < WideCounters) begin
-        read_low   <= wide_low[rd_port][rd_counter[2:0]];
-        read_high  <= wide_high[rd_port][rd_counter[2:0]];
-        read_carry <= wide_carry[rd_port][rd_counter[2:0]];
-      end else if (32'(rd_counter) == LosslessDrop) begin
-        read_low <= pg_drop[rd_port][rd_pg];
-      end else if (32'(rd_counter) < LosslessDrop) begin
-        read_low <= narrow[rd_port][32'(rd_counter)-WideCounters];
-      end else begin
-        read_low <= '0;
+      if (rd_sample) begin
+        read_high  <= '0;
+        read_carry <= 1'b0;
+        if (32'(rd_counter) < WideCounters) begin
+          read_low   <= wide_low[rd_port][rd_counter[2:0]];
+          read_high  <= wide_high[rd_port][rd_counter[2:0]];
+          read_carry <= wide_carry[rd_port][rd_counter[2:0]];
+        end else if (32'(rd_counter) == LosslessDrop) begin
+          read_low <= pg_drop[rd_port][rd_pg];
+        end else if (32'(rd_counter) < LosslessDrop) begin
+          read_low <= narrow[rd_port][32'(rd_counter)-WideCounters];
+        end else begin
+          read_low <= '0;
+        end
       end
       rd_value <= {read_high + 32'(read_carry), read_low};
     end

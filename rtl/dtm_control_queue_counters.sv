@@ -21,6 +21,7 @@ module dtm_control_queue_counters #(
     input  desc_t                   deq_desc      [Ports],
     input  adm_event_t              adm_event     [Ports],
     input  logic                    rd_start,
+    output logic                    rd_ready,
     input  logic       [QueueW-1:0] rd_queue,
     input  logic       [       3:0] rd_counter,
     output logic       [      63:0] rd_value
@@ -47,8 +48,8 @@ module dtm_control_queue_counters #(
   localparam int unsigned NarrowCounters = 6;
 
   // A queue is flushed at least once every FlushGap cycles, because a register
-  // read takes the sweep's slot at most every other cycle. The accumulators
-  // are sized for the largest increments over that gap.
+  // read never takes the sweep's slot twice in a row. The accumulators are
+  // sized for the largest increments over that gap.
   localparam int unsigned FlushGap = 2 * Queues;
   localparam int unsigned GapW = $clog2(FlushGap);
   localparam int unsigned NarrowAccW = HitW + GapW;
@@ -221,19 +222,42 @@ module dtm_control_queue_counters #(
   // ===========================================================================
   // The counters live in one RAM word per queue. Each queue gathers its
   // events in a short accumulator, and a sweep adds one accumulator per cycle
-  // into its RAM word: read in flush stage 0, add in stage 1, write in stage
-  // 2. A register read flushes its queue in the sweep's place and answers
-  // with the sum of stage 1.
+  // into its RAM word: read in flush stage 0, accumulator taken in stage 1,
+  // add in stage 2, write in stage 3. A register read flushes its queue in the
+  // sweep's place and answers with the sum of stage 2.
 
-  logic                    flush_valid   [     3];
-  logic   [    QueueW-1:0] flush_queue   [     3];
-  logic                    flush_read    [     3];
-  entry_t                  write_entry;
+  localparam int unsigned Stages = 4;
+  localparam int unsigned Behind = 3;
+
+  typedef struct packed {
+    logic [WideCounters-1:0][WideAccW-1:0]     wide;
+    logic [NarrowCounters-1:0][NarrowAccW-1:0] narrow;
+  } acc_t;
+
+  // Source of the old word in stage 2, one-hot
+  typedef struct packed {
+    logic [Behind-1:0] written;
+    logic              ram;
+  } source_t;
+
+  logic                    flush_valid   [Stages];
+  logic   [    QueueW-1:0] flush_queue   [Stages];
+  logic                    flush_read    [Stages];
+  logic   [    Queues-1:0] flush_hot;
   logic   [    QueueW-1:0] sweep_queue;
   logic   [    Queues-1:0] entry_written;
   entry_t                  ram_entry;
+  entry_t                  ram_held;
+  acc_t                    acc_taken;
+  acc_t                    acc_flushed;
+  source_t                 source;
+  source_t                 source_next;
   entry_t                  old_entry;
   entry_t                  new_entry;
+  entry_t                  write_entry;
+  logic                    last_valid;
+  logic   [    QueueW-1:0] last_queue;
+  entry_t                  last_entry    [Behind-1];
 
   logic   [  WideAccW-1:0] wide_acc      [Queues] [  WideCounters];
   logic   [NarrowAccW-1:0] narrow_acc    [Queues] [NarrowCounters];
@@ -250,7 +274,12 @@ module dtm_control_queue_counters #(
     return WideAccW'((33'd1 << width) - 33'd1);
   endfunction
 
+  // ---------------------------------------------------------------------------
   // Stage 0, queue choice
+  // ---------------------------------------------------------------------------
+  // A read is refused in the cycle after a read, so the sweep keeps at least
+  // every other slot and reaches every queue within FlushGap cycles.
+
   assign flush_valid[0] = 1'b1;
   assign flush_read[0]  = rd_start;
   assign flush_queue[0] = rd_start ? rd_queue : sweep_queue;
@@ -258,10 +287,12 @@ module dtm_control_queue_counters #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_queue <= '0;
+      rd_ready    <= 1'b1;
     end else begin
       if (!rd_start) begin
         sweep_queue <= (sweep_queue == QueueW'(Queues - 1)) ? '0 : sweep_queue + 1'b1;
       end
+      rd_ready <= !rd_start;
     end
   end
 
@@ -270,84 +301,126 @@ module dtm_control_queue_counters #(
       .WIDTH($bits(entry_t))
   ) u_ram (
       .clk    (clk),
-      .wr_en  (flush_valid[2]),
-      .wr_addr(flush_queue[2]),
+      .wr_en  (flush_valid[3]),
+      .wr_addr(flush_queue[3]),
       .wr_data(write_entry),
       .rd_en  (flush_valid[0]),
       .rd_addr(flush_queue[0]),
       .rd_data(ram_entry)
   );
 
-  // Stage 1, old value
+  // ---------------------------------------------------------------------------
+  // Stage 1, accumulator and old word source
+  // ---------------------------------------------------------------------------
+  // The queue is held one-hot, so the accumulator is taken by an AND-OR tree.
   // The RAM returns the old word for a write in the cycle of the read, so the
-  // two writes behind stage 1 are forwarded. A word never written since reset
-  // reads as zero.
-  logic                written_last;
-  logic   [QueueW-1:0] written_last_queue;
-  entry_t              written_last_entry;
+  // three writes behind stage 2 are forwarded to it, the latest first. A word
+  // never written since reset reads as zero.
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      written_last <= 1'b0;
-    end else begin
-      written_last <= flush_valid[2];
+  always_comb begin
+    acc_flushed = '0;
+    for (int q = 0; q < Queues; q++) begin
+      for (int k = 0; k < WideCounters; k++) begin
+        acc_flushed.wide[k] = acc_flushed.wide[k] | (flush_hot[q] ? wide_acc[q][k] : '0);
+      end
+      for (int k = 0; k < NarrowCounters; k++) begin
+        acc_flushed.narrow[k] = acc_flushed.narrow[k] | (flush_hot[q] ? narrow_acc[q][k] : '0);
+      end
     end
-  end
-
-  always_ff @(posedge clk) begin
-    written_last_queue <= flush_queue[2];
-    written_last_entry <= write_entry;
   end
 
   always_comb begin
-    if (flush_valid[2] && flush_queue[2] == flush_queue[1]) begin
-      old_entry = write_entry;
-    end else if (written_last && written_last_queue == flush_queue[1]) begin
-      old_entry = written_last_entry;
-    end else if (entry_written[flush_queue[1]]) begin
-      old_entry = ram_entry;
-    end else begin
-      old_entry = '0;
+    logic [Behind-1:0] hit;
+    logic              found;
+    hit[0] = flush_valid[2] && flush_queue[2] == flush_queue[1];
+    hit[1] = flush_valid[3] && flush_queue[3] == flush_queue[1];
+    hit[2] = last_valid && last_queue == flush_queue[1];
+    source_next = '0;
+    found       = 1'b0;
+    for (int d = 0; d < Behind; d++) begin
+      if (hit[d] && !found) begin
+        source_next.written[d] = 1'b1;
+        found                  = 1'b1;
+      end
     end
-  end
-
-  // Stage 1, sums
-  always_comb begin
-    new_entry = old_entry;
-    for (int k = 0; k < WideCounters; k++) begin
-      logic [32:0] low_sum;
-      low_sum                 = {1'b0, old_entry.wide[k].low} + 33'(wide_acc[flush_queue[1]][k]);
-      new_entry.wide[k].low   = low_sum[31:0];
-      new_entry.wide[k].carry = low_sum[32];
-      new_entry.wide[k].high  = old_entry.wide[k].high + 32'(old_entry.wide[k].carry);
-    end
-    for (int k = 0; k < NarrowCounters; k++) begin
-      new_entry.narrow[k] = old_entry.narrow[k] + 32'(narrow_acc[flush_queue[1]][k]);
-    end
+    source_next.ram = !found && (entry_written & flush_hot) != '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flush_valid[1] <= 1'b0;
-      flush_valid[2] <= 1'b0;
-      flush_read[1]  <= 1'b0;
-      flush_read[2]  <= 1'b0;
-      entry_written  <= '0;
+      flush_hot     <= '0;
+      source        <= '0;
+      entry_written <= '0;
     end else begin
-      flush_valid[1] <= flush_valid[0];
-      flush_valid[2] <= flush_valid[1];
-      flush_read[1]  <= flush_read[0];
-      flush_read[2]  <= flush_read[1];
+      flush_hot <= Queues'(1) << flush_queue[0];
+      source    <= source_next;
       if (flush_valid[1]) begin
-        entry_written[flush_queue[1]] <= 1'b1;
+        entry_written <= entry_written | flush_hot;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    flush_queue[1] <= flush_queue[0];
-    flush_queue[2] <= flush_queue[1];
-    write_entry    <= new_entry;
+    acc_taken <= acc_flushed;
+    ram_held  <= ram_entry;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2, sums
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    old_entry = source.ram ? ram_held : '0;
+    old_entry = old_entry | (source.written[0] ? write_entry : '0);
+    for (int d = 1; d < Behind; d++) begin
+      old_entry = old_entry | (source.written[d] ? last_entry[d-1] : '0);
+    end
+  end
+
+  always_comb begin
+    new_entry = old_entry;
+    for (int k = 0; k < WideCounters; k++) begin
+      logic [32:0] low_sum;
+      low_sum                 = {1'b0, old_entry.wide[k].low} + 33'(acc_taken.wide[k]);
+      new_entry.wide[k].low   = low_sum[31:0];
+      new_entry.wide[k].carry = low_sum[32];
+      new_entry.wide[k].high  = old_entry.wide[k].high + 32'(old_entry.wide[k].carry);
+    end
+    for (int k = 0; k < NarrowCounters; k++) begin
+      new_entry.narrow[k] = old_entry.narrow[k] + 32'(acc_taken.narrow[k]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3, write and the words written behind it
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 1; s < Stages; s++) begin
+        flush_valid[s] <= 1'b0;
+        flush_read[s]  <= 1'b0;
+      end
+      last_valid <= 1'b0;
+    end else begin
+      for (int s = 1; s < Stages; s++) begin
+        flush_valid[s] <= flush_valid[s-1];
+        flush_read[s]  <= flush_read[s-1];
+      end
+      last_valid <= flush_valid[Stages-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 1; s < Stages; s++) begin
+      flush_queue[s] <= flush_queue[s-1];
+    end
+    write_entry   <= new_entry;
+    last_queue    <= flush_queue[Stages-1];
+    last_entry[0] <= write_entry;
+    for (int d = 1; d < Behind - 1; d++) begin
+      last_entry[d] <= last_entry[d-1];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -369,7 +442,7 @@ module dtm_control_queue_counters #(
     end else begin
       for (int q = 0; q < Queues; q++) begin
         logic flushed;
-        flushed = flush_valid[1] && flush_queue[1] == QueueW'(q);
+        flushed = flush_valid[1] && flush_hot[q];
         for (int k = 0; k < WideCounters; k++) begin
           wide_acc[q][k] <= ((flushed ? '0 : wide_acc[q][k]) + WideAccW'(wide_inc[q][k])) &
                             wide_acc_mask(k);
@@ -388,7 +461,7 @@ module dtm_control_queue_counters #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_value <= '0;
-    end else if (flush_read[2]) begin
+    end else if (flush_read[Stages-1]) begin
       if (32'(rd_counter) < WideCounters) begin
         rd_value <= {
           write_entry.wide[rd_counter[1:0]].high + 32'(write_entry.wide[rd_counter[1:0]].carry),
@@ -466,7 +539,7 @@ module dtm_control_queue_counters #(
       end
     end else begin
       for (int q = 0; q < Queues; q++) begin
-        acc_age[q] <= (flush_valid[1] && flush_queue[1] == QueueW'(q)) ? 1 : acc_age[q] + 1;
+        acc_age[q] <= (flush_valid[1] && flush_hot[q]) ? 1 : acc_age[q] + 1;
         for (int k = 0; k < WideCounters; k++) begin
           ref_wide[q][k] <= ref_wide[q][k] + 64'(wide_inc[q][k]);
         end
@@ -477,32 +550,53 @@ module dtm_control_queue_counters #(
     end
   end
 
-  logic flush_matches;
+  // Events counted up to the handover in stage 1, compared in stage 2
+  logic [63:0] ref_taken_wide  [WideCounters];
+  logic [31:0] ref_taken_narrow[NarrowCounters];
+  logic        flush_matches;
+
+  always_ff @(posedge clk) begin
+    ref_taken_wide   <= ref_wide[flush_queue[1]];
+    ref_taken_narrow <= ref_narrow[flush_queue[1]];
+  end
 
   always_comb begin
     flush_matches = 1'b1;
     for (int k = 0; k < WideCounters; k++) begin
       if ({new_entry.wide[k].high, 32'd0} + {31'd0, new_entry.wide[k].carry, new_entry.wide[k].low}
-          != ref_wide[flush_queue[1]][k]) begin
+          != ref_taken_wide[k]) begin
         flush_matches = 1'b0;
       end
     end
     for (int k = 0; k < NarrowCounters; k++) begin
-      if (new_entry.narrow[k] != ref_narrow[flush_queue[1]][k]) begin
+      if (new_entry.narrow[k] != ref_taken_narrow[k]) begin
         flush_matches = 1'b0;
       end
     end
   end
 
   a_flush_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_valid[1] |-> flush_matches)
-  else $error("queue %0d: flushed counters differ from their events", flush_queue[1]);
+  assert property (@(posedge clk) disable iff (!rst_n) flush_valid[2] |-> flush_matches)
+  else $error("queue %0d: flushed counters differ from their events", flush_queue[2]);
+
+  a_flush_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_valid[1] |-> flush_hot == Queues'(1) << flush_queue[1])
+  else $error("flush queue and its one-hot select differ");
+
+  a_source_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(source))
+  else $error("old counter word taken from more than one source");
 
   for (genvar q = 0; q < Queues; q++) begin : g_age_check
     a_flush_gap :
     assert property (@(posedge clk) disable iff (!rst_n) acc_age[q] <= FlushGap)
     else $error("queue %0d not flushed for %0d cycles", q, acc_age[q]);
   end
+
+  a_read_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_start |-> rd_ready)
+  else $error("queue counter read started while refused");
 
   a_read_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) rd_start |=> !rd_start)
