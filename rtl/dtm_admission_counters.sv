@@ -193,7 +193,18 @@ module dtm_admission_counters #(
   // after the admits of the same cycle. The three candidates are summed in
   // parallel and picked by the signs of the first two, so the stage holds one
   // carry chain.
+  //
+  // Each candidate is written as its own sum of the registered terms, in an
+  // order that shares no partial sum with another, because a shared partial
+  // sum is merged into one adder and adds a second carry chain to the path.
   always_comb begin
+    logic signed [WideW-1:0] min_term;
+    logic signed [WideW-1:0] min_charge;
+    logic signed [WideW-1:0] shared_term;
+    logic signed [WideW-1:0] shared_charge;
+    logic signed [WideW-1:0] headroom_term;
+    logic signed [WideW-1:0] headroom_charge;
+    logic signed [WideW-1:0] returned;
     logic signed [WideW-1:0] headroom_left;
     logic signed [WideW-1:0] shared_left;
     logic signed [WideW-1:0] min_left;
@@ -202,13 +213,20 @@ module dtm_admission_counters #(
 
     for (int port = 0; port < Ports; port++) begin
       for (int pg = 0; pg < PGS; pg++) begin
-        headroom_left = $signed(WideW'(headroom_used[port][pg])) +
-            $signed(WideW'(headroom_add[port][pg])) - $signed(WideW'(group_ret[port][pg]));
-        shared_kept = $signed(WideW'(shared_used[port][pg])) +
-            $signed(WideW'(shared_add[port][pg]));
-        min_kept = $signed(WideW'(min_used[port][pg])) + $signed(WideW'(min_add[port][pg]));
-        shared_left = shared_kept + headroom_left;
-        min_left = min_kept + shared_kept + headroom_left;
+        min_term        = $signed(WideW'(min_used[port][pg]));
+        min_charge      = $signed(WideW'(min_add[port][pg]));
+        shared_term     = $signed(WideW'(shared_used[port][pg]));
+        shared_charge   = $signed(WideW'(shared_add[port][pg]));
+        headroom_term   = $signed(WideW'(headroom_used[port][pg]));
+        headroom_charge = $signed(WideW'(headroom_add[port][pg]));
+        returned        = $signed(WideW'(group_ret[port][pg]));
+
+        headroom_left = headroom_term - returned + headroom_charge;
+        shared_left   = headroom_charge + shared_term + headroom_term + shared_charge - returned;
+        min_left      = min_charge + headroom_term + shared_term + min_term + shared_charge
+                      + headroom_charge - returned;
+        shared_kept   = shared_term + shared_charge;
+        min_kept      = min_term + min_charge;
 
         if (!headroom_left[WideW-1]) begin
           headroom_next[port][pg] = headroom_left;
