@@ -163,6 +163,10 @@ module dtm_control_queue_counters #(
   // Every stream may hand a copy to one queue in the same cycle, so each
   // queue sums its hits over all streams. The sums are registered before the
   // accumulators.
+  //
+  // Every term is selected before it is added, because an add held under a
+  // condition leaves a multiplexer between the adders and synthesis then
+  // builds sixteen carry chains in series instead of one carry-save tree.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int q = 0; q < Queues; q++) begin
@@ -185,16 +189,16 @@ module dtm_control_queue_counters #(
           counts[k] = '0;
         end
         for (int s = 0; s < Ports; s++) begin
-          if (enq_hit[s].targets[q/Classes] && enq_hit[s].tc == tc) begin
-            pkts  = pkts + 1'b1;
-            bytes = bytes + SumW'(enq_hit[s].len);
+          logic hit;
+          hit   = enq_hit[s].targets[q/Classes] && enq_hit[s].tc == tc;
+          pkts  = pkts + HitW'(hit);
+          bytes = bytes + (hit ? SumW'(enq_hit[s].len) : '0);
+          for (int k = 0; k < NarrowCounters - 1; k++) begin
+            counts[k] = counts[k]
+                      + HitW'(drop_hit[s].tc == tc && drop_hit[s].refused[k][q/Classes]);
           end
-          if (drop_hit[s].tc == tc) begin
-            for (int k = 0; k < NarrowCounters - 1; k++) begin
-              counts[k] = counts[k] + HitW'(drop_hit[s].refused[k][q/Classes]);
-            end
-            counts[EcnMarked] = counts[EcnMarked] + HitW'(drop_hit[s].marked[q/Classes]);
-          end
+          counts[EcnMarked] = counts[EcnMarked]
+                            + HitW'(drop_hit[s].tc == tc && drop_hit[s].marked[q/Classes]);
         end
         enq_pkts[q]  <= pkts;
         enq_bytes[q] <= bytes;
