@@ -2267,6 +2267,8 @@ task automatic run_test_qos(string name, output bit found);
     "strict_priority":     test_strict_priority();
     "dwrr_jumbo_quantum":  test_dwrr_jumbo_quantum();
     "shaper_min_backlogged": test_shaper_min_backlogged();
+    "shaper_min_strict":   test_shaper_min_strict();
+    "dwrr_weights_short":  test_dwrr_weights_short();
     "mc_group_b2b":        test_mc_group_b2b();
     "ecc":                 test_ecc();
     "counters":            test_counters();

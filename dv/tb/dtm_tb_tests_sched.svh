@@ -18,7 +18,8 @@ typedef enum {
   LENGTH_MIXED,
   LENGTH_STANDARD,
   LENGTH_JUMBO,
-  LENGTH_1500
+  LENGTH_1500,
+  LENGTH_SHORT
 } feed_length_e;
 
 typedef struct {
@@ -47,6 +48,7 @@ function automatic int unsigned feed_length(feed_length_e lengths);
   case (lengths)
     LENGTH_JUMBO: return MAX_FRAME;
     LENGTH_1500: return 1500;
+    LENGTH_SHORT: return 64 + $urandom % 64;
     LENGTH_STANDARD: return 64 + $urandom % 1455;
     default: begin
       if (roll < 40) return 64 + $urandom % 448;
@@ -424,11 +426,10 @@ endfunction
 
 // Four round-robin classes per measured port, each from its own ingress port
 // at line rate, quanta 1:2:4:8 given against the class order
-task automatic test_dwrr_weights();
+task automatic dwrr_weights_run(string what, feed_length_e lengths, int unsigned frame_limit[4],
+                                int unsigned cell_limit[4]);
   int unsigned                   members     [      4];
   int unsigned                   quantum     [CLASSES];
-  int unsigned                   frame_limit [      4];
-  int unsigned                   cell_limit  [      4];
   logic            [CLASSES-1:0] member_mask;
   longint unsigned               from;
   real                           worst;
@@ -443,19 +444,9 @@ task automatic test_dwrr_weights();
   end
   commit();
 
-  // A class is kept backlogged for the time its frames take to arrive, so its
-  // outstanding frames and cells grow with its share. A 9,216-byte frame in
-  // progress at the egress and one arriving at the ingress hold 144 cells.
-`ifdef DTM_TB_REDUCED
-  frame_limit = '{16, 24, 40, 64};
-  cell_limit  = '{96, 128, 192, 320};
-`else
-  frame_limit = '{32, 32, 48, 64};
-  cell_limit  = '{300, 400, 600, 900};
-`endif
   for (int e = 0; e < sched_ports(); e++) begin
     for (int k = 0; k < 4; k++) begin
-      void'(add_feed(4 * e + k, e, members[k], LENGTH_MIXED, frame_limit[k], cell_limit[k]));
+      void'(add_feed(4 * e + k, e, members[k], lengths, frame_limit[k], cell_limit[k]));
     end
   end
   from = tb_cycle + SCHED_WARMUP;
@@ -468,19 +459,48 @@ task automatic test_dwrr_weights();
   for (int e = 0; e < sched_ports(); e++) begin
     real deviation;
     real line;
-    deviation = check_dwrr_shares($sformatf("dwrr_weights port %0d", e), e, member_mask, quantum,
+    deviation = check_dwrr_shares($sformatf("%s port %0d", what, e), e, member_mask, quantum,
                                   from, from + SCHED_WINDOW);
     if (deviation > worst) worst = deviation;
     line = wire_fraction(e, from, from + SCHED_WINDOW);
-    $display("INFO dwrr_weights: port %0d at %.3f%% of its line rate", e, 100.0 * line);
+    $display("INFO %s: port %0d at %.3f%% of its line rate", what, e, 100.0 * line);
     if (line < LINE_RATE_TARGET) begin
       fail($sformatf(
            "port %0d ran at %.3f%% of its line rate with four classes backlogged", e, 100.0 * line
            ));
     end
   end
-  $display("RESULT dwrr_weights %.3f target %.3f", 100.0 * worst, 100.0 * SHARE_TOLERANCE);
+  $display("RESULT %s %.3f target %.3f", what, 100.0 * worst, 100.0 * SHARE_TOLERANCE);
   finish_pass();
+endtask
+
+// A class is kept backlogged for the time its frames take to arrive, so its
+// outstanding frames and cells grow with its share. A 9,216-byte frame in
+// progress at the egress and one arriving at the ingress hold 144 cells.
+task automatic test_dwrr_weights();
+  int unsigned frame_limit[4];
+  int unsigned cell_limit [4];
+`ifdef DTM_TB_REDUCED
+  frame_limit = '{16, 24, 40, 64};
+  cell_limit  = '{96, 128, 192, 320};
+`else
+  frame_limit = '{32, 32, 48, 64};
+  cell_limit  = '{300, 400, 600, 900};
+`endif
+  dwrr_weights_run("dwrr_weights", LENGTH_MIXED, frame_limit, cell_limit);
+endtask
+
+// Frames of one cell, so a class sends many frames in each visit and its
+// next head is fetched between them. A deficit lost while a head is fetched
+// moves the shares toward equal frame counts.
+task automatic test_dwrr_weights_short();
+  int unsigned frame_limit[4];
+`ifdef DTM_TB_REDUCED
+  frame_limit = '{32, 32, 32, 32};
+`else
+  frame_limit = '{48, 48, 48, 48};
+`endif
+  dwrr_weights_run("dwrr_weights_short", LENGTH_SHORT, frame_limit, frame_limit);
 endtask
 
 // Strict classes 6 and 3 and round-robin classes 4 and 1 on each measured
@@ -774,5 +794,147 @@ task automatic test_shaper_min_backlogged();
     end
     wait_feeds_empty();
   end
+  finish_pass();
+endtask
+
+// =============================================================================
+// Minimum shaper ahead of strict and round-robin classes
+// =============================================================================
+
+// Port e has class 2 with a minimum of 15% to 30% of the port and a quantum of
+// 64, strict class 6 and round-robin classes 4 and 1 with quanta of 3,072 and
+// 1,024, each class from its own ingress port. First class 6 is backlogged,
+// so class 2 gets its minimum and class 6 the rest. Then class 6 is offered
+// 20% of the line and classes 4 and 1 share what is left 3:1.
+task automatic test_shaper_min_strict();
+  localparam int unsigned MINIMUM = 2;
+  localparam int unsigned STRICT = 6;
+  localparam int unsigned SHARED_HIGH = 4;
+  localparam int unsigned SHARED_LOW = 1;
+  int unsigned                   quantum     [CLASSES];
+  logic            [CLASSES-1:0] member_mask;
+  real                           minimum     [MAX_PORTS];
+  real                           port_rate;
+  int unsigned                   frame_limit;
+  int unsigned                   cell_limit;
+  longint unsigned               from;
+  real                           worst;
+  sched_setup();
+  port_rate = payload_rate(0, 1500);
+  for (int c = 0; c < CLASSES; c++) quantum[c] = 2048;
+  quantum[MINIMUM]     = 64;
+  quantum[SHARED_HIGH] = 3072;
+  quantum[SHARED_LOW]  = 1024;
+  set_quantum(MINIMUM, quantum[MINIMUM]);
+  set_quantum(SHARED_HIGH, quantum[SHARED_HIGH]);
+  set_quantum(SHARED_LOW, quantum[SHARED_LOW]);
+  set_strict(STRICT, 1'b1);
+  member_mask = '0;
+  member_mask[SHARED_HIGH] = 1'b1;
+  member_mask[SHARED_LOW] = 1'b1;
+  for (int e = 0; e < sched_ports(); e++) begin
+    minimum[e] = real'(rate_code((0.15 + 0.05 * (e % 4)) * port_rate)) / 1048576.0;
+    cfg_write(map_class_shaper(e, MINIMUM, MAP_MIN_RATE), rate_code(minimum[e]));
+  end
+  commit();
+`ifdef DTM_TB_REDUCED
+  frame_limit = 11;
+  cell_limit  = 88;
+`else
+  frame_limit = 24;
+  cell_limit  = 200;
+`endif
+
+  worst = 0.0;
+  for (int phase = 0; phase < 2; phase++) begin
+    string what;
+    what = (phase == 0) ? "shaper_min_strict, strict backlogged" :
+        "shaper_min_strict, strict at 20%";
+    feeds_clear();
+    for (int e = 0; e < sched_ports(); e++) begin
+      void'(add_feed(4 * e, e, MINIMUM, LENGTH_STANDARD, frame_limit, cell_limit));
+      void'(add_feed(4 * e + 1, e, STRICT, LENGTH_STANDARD, frame_limit, cell_limit,
+                     (phase == 0) ? 0 : RATE_100G_MILLI / 5));
+      if (phase == 0) void'(add_feed(4 * e, e, STRICT, LENGTH_STANDARD, frame_limit, cell_limit));
+      void'(add_feed(4 * e + 2, e, SHARED_HIGH, LENGTH_STANDARD, frame_limit, cell_limit));
+      void'(add_feed(4 * e + 3, e, SHARED_LOW, LENGTH_STANDARD, frame_limit, cell_limit));
+    end
+    from = tb_cycle + SCHED_WARMUP;
+    feed_window(SCHED_WARMUP, SCHED_WINDOW);
+    cycles(SCHED_TAIL);
+    feeds_stop();
+    wait_feeds_empty();
+
+    for (int e = 0; e < sched_ports(); e++) begin
+      longint unsigned bytes[CLASSES];
+      longint unsigned total;
+      start_t          starts[$];
+      real             got;
+      real             line;
+      class_bytes(e, from, from + SCHED_WINDOW, bytes);
+      total = 0;
+      for (int c = 0; c < CLASSES; c++) total += bytes[c];
+
+      // Class with a minimum
+      collect_starts(e, MINIMUM, from, from + SCHED_WINDOW, starts);
+      got = measured_rate(starts);
+      $display("INFO %s: port %0d class %0d at %.4f bytes per cycle, minimum %.4f", what, e,
+               MINIMUM, got, minimum[e]);
+      if (got < minimum[e] * 0.999) begin
+        fail($sformatf("%s: port %0d class %0d ran at %.4f bytes per cycle, below its minimum %.4f",
+                       what, e, MINIMUM, got, minimum[e]));
+      end
+      if (got > minimum[e] + 0.05 * port_rate) begin
+        fail($sformatf(
+             "%s: port %0d class %0d ran at %.4f bytes per cycle, far above its minimum %.4f",
+             what,
+             e,
+             MINIMUM,
+             got,
+             minimum[e]
+             ));
+      end
+
+      // Strict class and the round-robin classes
+      if (phase == 0) begin
+        if (bytes[SHARED_HIGH] + bytes[SHARED_LOW] != 0) begin
+          fail($sformatf(
+               "%s: port %0d sent %0d round-robin bytes while class %0d was backlogged, %0d cycles with no class %0d frame waiting",
+               what,
+               e,
+               bytes[SHARED_HIGH] + bytes[SHARED_LOW],
+               STRICT,
+               feed_empty_cycles[e][STRICT],
+               STRICT
+               ));
+        end
+        $display("INFO %s: port %0d class %0d sent %0d of %0d bytes", what, e, STRICT,
+                 bytes[STRICT], total);
+      end else begin
+        longint unsigned offered;
+        real             gap;
+        real             deviation;
+        offered = offered_bytes(e, STRICT, from, from + SCHED_WINDOW);
+        gap     = abs_real(real'(bytes[STRICT]) - real'(offered)) / real'(total);
+        $display("INFO %s: port %0d class %0d offered %0d bytes, sent %0d", what, e, STRICT,
+                 offered, bytes[STRICT]);
+        if (gap > worst) worst = gap;
+        if (gap > SHARE_TOLERANCE) begin
+          fail($sformatf("%s: port %0d sent %0d bytes of strict class %0d against %0d offered",
+                         what, e, bytes[STRICT], STRICT, offered));
+        end
+        deviation = check_dwrr_shares($sformatf("%s, port %0d remainder", what, e), e, member_mask,
+                                      quantum, from, from + SCHED_WINDOW);
+        if (deviation > worst) worst = deviation;
+      end
+
+      line = wire_fraction(e, from, from + SCHED_WINDOW);
+      $display("INFO %s: port %0d at %.3f%% of its line rate", what, e, 100.0 * line);
+      if (line < LINE_RATE_TARGET) begin
+        fail($sformatf("%s: port %0d ran at %.3f%% of its line rate", what, e, 100.0 * line));
+      end
+    end
+  end
+  $display("RESULT shaper_min_strict %.3f target %.3f", 100.0 * worst, 100.0 * SHARE_TOLERANCE);
   finish_pass();
 endtask
