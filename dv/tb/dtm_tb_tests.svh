@@ -1471,6 +1471,229 @@ endtask
 // Dispatch
 // =============================================================================
 
+// =============================================================================
+// Start thresholds of 0
+// =============================================================================
+
+// First beat of a probe at its ingress and its first presentation at the
+// egress, with one probe in the block at a time
+int unsigned     start_probe_src;
+int unsigned     start_probe_dst;
+bit              start_probe_armed = 1'b0;
+longint unsigned start_probe_in;
+longint unsigned start_probe_out;
+longint unsigned start_probe_latency[$];
+
+always @(posedge clk) begin
+  if (rst_n && start_probe_armed) begin
+    if (s_axis_tvalid[start_probe_src] && s_axis_tready[start_probe_src] && start_probe_in == 0) begin
+      start_probe_in = tb_cycle;
+    end
+    if (m_axis_tvalid[start_probe_dst] && start_probe_out == 0) start_probe_out = tb_cycle;
+  end
+end
+
+task automatic set_egr_start(int unsigned cells);
+  cfg_write(REG_EGR_CFG, 32'((cells << 4) | 3));
+  sb.shadow.egr_start = cells;
+endtask
+
+// Probes of the given lengths into an idle block, one at a time, with the
+// first-beat latency of each
+task automatic start_probes(int unsigned src, int unsigned dst, int unsigned lengths[$]);
+  start_probe_latency.delete();
+  start_probe_src = src;
+  start_probe_dst = dst;
+  foreach (lengths[k]) begin
+    wait_port_idle(dst);
+    cycles(20 + $urandom % 20);
+    start_probe_in    = 0;
+    start_probe_out   = 0;
+    start_probe_armed = 1'b1;
+    send(make_frame(src, dst, lengths[k], $urandom % CLASSES, $urandom % PGS));
+    wait_sources_port(src);
+    wait_port_idle(dst);
+    start_probe_armed = 1'b0;
+    if (start_probe_in == 0 || start_probe_out <= start_probe_in) fail("a start probe was not seen");
+    start_probe_latency.push_back(start_probe_out - start_probe_in);
+  end
+endtask
+
+function automatic string latency_range(longint unsigned latency[$]);
+  longint unsigned low;
+  longint unsigned high;
+  low  = '1;
+  high = 0;
+  foreach (latency[k]) begin
+    if (latency[k] < low) low = latency[k];
+    if (latency[k] > high) high = latency[k];
+  end
+  return $sformatf("%0d to %0d cycles", low, high);
+endfunction
+
+// EGR_START and PORT_CT_START of 0 count as 1. Isolated probes, stored and
+// cut through, must start exactly as they do at 1, and later at 2. Then
+// random traffic with both at 0 on every port, half of it cut through, must
+// arrive intact and in order.
+task automatic test_start_zero();
+  localparam int unsigned PROBES = 24;
+  int unsigned     stored_src;
+  int unsigned     stored_dst;
+  int unsigned     ct_src;
+  int unsigned     ct_dst;
+  int unsigned     lengths      [$];
+  longint unsigned latency      [3] [$];
+  int unsigned     settings     [3];
+  string           mode_name    [2];
+  watchdog_limit = 1500000;
+  drain_limit    = 100000;
+  stored_src = 0;
+  stored_dst = 1;
+  ct_src     = P - 1;
+  ct_dst     = P - 2;
+  settings   = '{1, 0, 2};
+  mode_name  = '{"stored", "cut-through"};
+  for (int k = 0; k < PROBES; k++) lengths.push_back(129 + $urandom % 1400);
+  set_cut_through(ct_src, 16'(1) << ct_dst);
+  commit();
+
+  for (int mode = 0; mode < 2; mode++) begin
+    for (int s = 0; s < 3; s++) begin
+      if (mode == 0) set_egr_start(settings[s]);
+      else set_ct_start(ct_src, settings[s]);
+      commit();
+      if (mode == 0) start_probes(stored_src, stored_dst, lengths);
+      else start_probes(ct_src, ct_dst, lengths);
+      latency[s] = start_probe_latency;
+      $display("INFO start_zero: %s, start %0d, latency %s", mode_name[mode], settings[s],
+               latency_range(latency[s]));
+    end
+
+    // A start of 0 counts as 1. The port chooses once every two cycles, so a
+    // probe may start one cycle apart at the two settings.
+    foreach (lengths[k]) begin
+      if (latency[1][k] > latency[0][k] + 1 || latency[0][k] > latency[1][k] + 1) begin
+        fail($sformatf("%s probe of %0d bytes started after %0d cycles with a start of 0, %0d with 1",
+                       mode_name[mode], lengths[k], latency[1][k], latency[0][k]));
+      end
+    end
+
+    // The second cell of a cut-through probe arrives at least 4 beats after
+    // the first, so the start of 2 must show beyond that jitter
+    if (mode == 1) begin
+      foreach (lengths[k]) begin
+        if (latency[2][k] < latency[0][k] + 2) begin
+          fail($sformatf("cut-through probe of %0d bytes started after %0d cycles at a start of 2, %0d at 1",
+                         lengths[k], latency[2][k], latency[0][k]));
+        end
+      end
+    end
+  end
+
+  // Traffic with both starts at 0 on every port
+  set_egr_start(0);
+  for (int p = 0; p < P; p++) begin
+    set_ct_start(p, 0);
+    set_cut_through(p, (p % 2 == 0) ? all_ports() : '0);
+    mac_stall_pct[p] = 20;
+  end
+  commit();
+  for (int n = 0; n < 120; n++) begin
+    for (int p = 0; p < P; p++) begin
+      frame_t frame;
+      frame = random_frame(p, PROFILE_ANY);
+      if (($urandom % 100) < 10) frame.dest = DEST_W'(random_bitmap());
+      send(frame);
+    end
+  end
+  wait_sources(400000);
+  finish_pass();
+endtask
+
+// =============================================================================
+// Discard jobs at line rate
+// =============================================================================
+
+// Every port sends one-beat errored frames back to back, then the same mixed
+// with good frames. A stored errored frame is discarded after its cell is
+// written, so each one becomes a discard job for the free walker. In the full
+// build four ports share a walker lane that takes one job per cycle, so the
+// discard-job queues fill.
+task automatic test_err_discard();
+  localparam int unsigned ERR_FRAMES = 3000;
+  localparam int unsigned MIXED_FRAMES = 1500;
+  longint unsigned stalls;
+  watchdog_limit = 600000;
+  drain_limit    = 200000;
+  for (int n = 0; n < ERR_FRAMES; n++) begin
+    for (int p = 0; p < P; p++) begin
+      frame_t frame;
+      frame     = make_frame(p, $urandom % P, 1 + $urandom % BEAT_BYTES, $urandom % CLASSES,
+                             $urandom % PGS);
+      frame.err = 1'b1;
+      send(frame);
+    end
+  end
+  wait_sources(400000);
+  stalls = 0;
+  for (int p = 0; p < P; p++) stalls += src_stall_cycles[p];
+  $display("INFO err_discard: one-beat errored frames, %0d cycles of s_axis_tready low", stalls);
+
+  for (int n = 0; n < MIXED_FRAMES; n++) begin
+    for (int p = 0; p < P; p++) begin
+      frame_t frame;
+      if (($urandom % 100) < 75) begin
+        frame     = make_frame(p, $urandom % P, 1 + $urandom % BEAT_BYTES, $urandom % CLASSES,
+                               $urandom % PGS);
+        frame.err = 1'b1;
+      end else begin
+        frame     = random_frame(p, PROFILE_ANY);
+        frame.gap = 0;
+      end
+      send(frame);
+    end
+  end
+  wait_sources(400000);
+  stalls = 0;
+  for (int p = 0; p < P; p++) stalls += src_stall_cycles[p];
+  $display("INFO err_discard: after the mixed frames, %0d cycles of s_axis_tready low", stalls);
+  finish_pass();
+endtask
+
+// One-beat frames back to back on every port at line rate, first good, then
+// errored. The load is at most one beat per cycle, so s_axis_tready must stay
+// high in both phases.
+task automatic test_one_beat_ready();
+  localparam int unsigned FRAMES = 2000;
+  longint unsigned stalls[2];
+  string           phase_name[2];
+  watchdog_limit = 400000;
+  drain_limit    = 200000;
+  phase_name = '{"good", "errored"};
+  for (int phase = 0; phase < 2; phase++) begin
+    for (int p = 0; p < P; p++) src_stall_cycles[p] = 0;
+    for (int n = 0; n < FRAMES; n++) begin
+      for (int p = 0; p < P; p++) begin
+        frame_t frame;
+        frame     = make_frame(p, $urandom % P, 1 + $urandom % BEAT_BYTES, $urandom % CLASSES,
+                               $urandom % PGS);
+        frame.err = (phase == 1);
+        send(frame);
+      end
+    end
+    wait_sources(400000);
+    stalls[phase] = 0;
+    for (int p = 0; p < P; p++) stalls[phase] += src_stall_cycles[p];
+    $display("INFO one_beat_ready: %s one-beat frames, %0d cycles of s_axis_tready low",
+             phase_name[phase], stalls[phase]);
+  end
+  if (stalls[0] + stalls[1] != 0) begin
+    fail($sformatf("s_axis_tready held low for %0d cycles with good and %0d with errored one-beat frames at line rate",
+                   stalls[0], stalls[1]));
+  end
+  finish_pass();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "sf_directed":       test_sf_directed();
@@ -1507,6 +1730,9 @@ task automatic run_test(string name);
     "ct_underrun":       test_ct_underrun();
     "ct_mixed":          test_ct_mixed();
     "speeds":            test_speeds();
+    "start_zero":        test_start_zero();
+    "err_discard":       test_err_discard();
+    "one_beat_ready":    test_one_beat_ready();
     default: begin
       bit found;
       run_test_qos(name, found);

@@ -42,13 +42,15 @@ longint      feed_credit          [    FEEDS];
 int unsigned feed_turn            [MAX_PORTS];
 bit          feeds_running = 1'b0;
 
+int unsigned short_max_len = 127;
+
 function automatic int unsigned feed_length(feed_length_e lengths);
   int unsigned roll;
   roll = $urandom % 100;
   case (lengths)
     LENGTH_JUMBO: return MAX_FRAME;
     LENGTH_1500: return 1500;
-    LENGTH_SHORT: return 64 + $urandom % 64;
+    LENGTH_SHORT: return 64 + $urandom % (short_max_len - 63);
     LENGTH_STANDARD: return 64 + $urandom % 1455;
     default: begin
       if (roll < 40) return 64 + $urandom % 448;
@@ -495,11 +497,15 @@ endtask
 // moves the shares toward equal frame counts.
 task automatic test_dwrr_weights_short();
   int unsigned frame_limit[4];
+  int unsigned frames;
 `ifdef DTM_TB_REDUCED
-  frame_limit = '{32, 32, 32, 32};
+  frames = 32;
 `else
-  frame_limit = '{48, 48, 48, 48};
+  frames = 48;
 `endif
+  void'($value$plusargs("feed_frames=%d", frames));
+  void'($value$plusargs("short_max_len=%d", short_max_len));
+  frame_limit = '{frames, frames, frames, frames};
   dwrr_weights_run("dwrr_weights_short", LENGTH_SHORT, frame_limit, frame_limit);
 endtask
 
