@@ -341,6 +341,17 @@ Test                   Stimulus and checks                                      
 ``len_mismatch``       40 frames per port, three quarters shorter or longer       3.3, 8
                        than ``len`` (within and across cell boundaries, and
                        beyond 9,216 bytes), the rest good
+``err_discard``        3,000 one-beat errored frames (1 to 32 bytes) per port     3.3, 8
+                       back to back at line rate, stored, then 1,500 per port
+                       with a quarter good frames of any length among them.
+                       Every errored frame becomes a discard job, and in the
+                       full build four ports feed each walker lane, so the
+                       discard-job queues fill. Checks: no errored frame sent,
+                       every good frame intact and in order, ``RX_ERR`` and
+                       ``FREE_CELLS`` at the end
+``one_beat_ready``     2,000 good one-beat frames (1 to 32 bytes) per port back   3.4
+                       to back at line rate to random ports, then 2,000
+                       errored ones. Checks: ``s_axis_tready`` never low
 ``adm_drop``           Spaced frames into paused queues with lowered thresholds,  6
                        in four phases: queue threshold (``SHARED_SIZE`` 400,
                        ``QUEUE_DT`` 2), group threshold of a lossless class
@@ -436,6 +447,14 @@ Test                    Stimulus and checks                                     
 ``speeds``              Ports at 100, 50, 25 and 10 Gb/s in turn, all pairs       4.4
                         allowed to cut through, random traffic, then four
                         speed changes on ports with traffic paused in them
+``start_zero``          Isolated probes of 129 to 1,528 bytes, stored with        4.3, 4.4, 10.4
+                        ``EGR_START`` 1, 0 and 2, then cut through with
+                        ``PORT_CT_START`` 1, 0 and 2, the same lengths at each
+                        setting. Every probe must start after the same number
+                        of cycles at 0 as at 1, and a cut-through probe later
+                        at 2. Then both at 0 on every port, even ports cut
+                        through to all ports, random traffic with 10% bitmap
+                        multicast and 20% MAC stalls, all intact and in order
 ======================  ========================================================  ===============
 
 3.1 Pause
@@ -681,11 +700,24 @@ Test                         Stimulus and checks                                
                              of 15%. Checks: every class with a minimum within 0.1%
                              below and 5% of the port rate above it, the port at line
                              rate
+``shaper_min_strict``        Class 2 with a minimum of 15% to 30% of the port and a quantum    5.1, 5.2
+                             of 64, strict class 6, round-robin classes 4 and 1 with
+                             quanta of 3,072 and 1,024, each from its own ingress port.
+                             First class 6 is backlogged: class 2 at its minimum, no
+                             round-robin frame. Then class 6 is offered 20% of the line:
+                             class 2 at its minimum, class 6 sends what it is offered
+                             within 1%, classes 4 and 1 share the rest as the reference
+                             model does. The port at line rate in both phases
 ``dwrr_weights``             Round-robin classes 6, 1, 4 and 3 with quanta of 512,             5.1
                              1,024, 2,048 and 4,096 bytes, each sent at line rate by its
                              own ingress port with frames of 64 to 9,216 bytes. Checks:
                              every byte share within 1% of the reference model and of
                              the quantum share, the port at line rate
+``dwrr_weights_short``       As ``dwrr_weights`` with frames of 64 to 127 bytes and feeds      5.1
+                             of 12 frames, so every class sends many frames per visit
+                             while its queue holds only a few and its next head is often
+                             still being fetched. A deficit cleared in that time moves
+                             the shares by several points
 ``strict_priority``          Strict classes 6 and 3 sent at 20% and 15% of the line,           5.1
                              round-robin classes 4 and 1 with quanta of 3,072 and 1,024
                              backlogged. Checks: each strict class sends what it is
@@ -769,7 +801,8 @@ burst plus one frame. Counting a frame whole at its first beat makes this
 check stricter than the wire.
 
 The minimum-rate checks accept from 0.1% below the minimum. Where every other
-class of the port is backlogged (``shaper_min_backlogged``), they also accept
+class of the port is backlogged (``shaper_min_backlogged`` and
+``shaper_min_strict``), they also accept
 no more than 5% of the port rate above it, because the class then earns only a
 small share by its quantum. Elsewhere a class above its minimum may take by
 Interface Specification Section 5.1 whatever the other classes leave, so no
@@ -885,7 +918,10 @@ Test                         Full build                                Reduced b
 ``dwrr_weights``             Four ports measured, feeds of 32 to 64    One port, feeds of 16 to 64 frames and
                              frames and 300 to 900 cells, larger for   96 to 320 cells
                              a larger quantum
+``dwrr_weights_short``       Four ports measured                       One port
 ``strict_priority``          Four ports measured, feeds of 24 frames   One port, feeds of 11 frames and 88 cells
+                             and 200 cells
+``shaper_min_strict``        Four ports measured, feeds of 24 frames   One port, feeds of 11 frames and 88 cells
                              and 200 cells
 ``dwrr_jumbo_quantum``       Four ports measured, feeds of 6 frames    One port, feeds of 3 frames, 2 with four
                                                                        classes
@@ -934,8 +970,9 @@ class never runs empty at either port. In the reduced build it raises
 ``SHARED_SIZE`` to 900, ``SLICE_DESC_LIMIT`` to 320 and ``PORT_DESC_LIMIT`` to
 160 with ``DESC_RESERVE`` 0, because no class of that test is lossless.
 
-The scheduling tests (``dwrr_weights``, ``strict_priority``,
-``dwrr_jumbo_quantum`` and ``shaper_min_backlogged``) keep at most 736 cells
+The scheduling tests (``dwrr_weights``, ``dwrr_weights_short``,
+``strict_priority``, ``dwrr_jumbo_quantum``, ``shaper_min_backlogged`` and
+``shaper_min_strict``) keep at most 736 cells
 outstanding in the reduced build, its 1,024 cells less the guard of ``P``
 maximum frames. The feeds bound the occupancy, so these tests raise
 ``SHARED_SIZE`` to 8,192, ``SLICE_DESC_LIMIT`` to 320 and ``PORT_DESC_LIMIT``
