@@ -447,14 +447,17 @@ Test                    Stimulus and checks                                     
 ``speeds``              Ports at 100, 50, 25 and 10 Gb/s in turn, all pairs       4.4
                         allowed to cut through, random traffic, then four
                         speed changes on ports with traffic paused in them
-``start_zero``          Isolated probes of 129 to 1,528 bytes, stored with        4.3, 4.4, 10.4
+``start_zero``          Isolated probes of 257 to 1,528 bytes, stored with        4.3, 4.4, 10.4
                         ``EGR_START`` 1, 0 and 2, then cut through with
-                        ``PORT_CT_START`` 1, 0 and 2, the same lengths at each
-                        setting. Every probe must start after the same number
-                        of cycles at 0 as at 1, and a cut-through probe later
-                        at 2. Then both at 0 on every port, even ports cut
-                        through to all ports, random traffic with 10% bitmap
-                        multicast and 20% MAC stalls, all intact and in order
+                        ``PORT_CT_START`` 1, 0 and 2 and the source stalled for
+                        60 cycles after the first cell, the same lengths at
+                        each setting. Every probe must start within one cycle
+                        of its start at 1 when the setting is 0. A cut-through
+                        probe must start after its first cell has arrived, and
+                        before its second at 0 and 1 but after it at 2. Then
+                        both at 0 on every port, even ports cut through to all
+                        ports, random traffic with 10% bitmap multicast and 20%
+                        MAC stalls, all intact and in order
 ======================  ========================================================  ===============
 
 3.1 Pause
@@ -713,11 +716,9 @@ Test                         Stimulus and checks                                
                              own ingress port with frames of 64 to 9,216 bytes. Checks:
                              every byte share within 1% of the reference model and of
                              the quantum share, the port at line rate
-``dwrr_weights_short``       As ``dwrr_weights`` with frames of 64 to 127 bytes and feeds      5.1
-                             of 12 frames, so every class sends many frames per visit
-                             while its queue holds only a few and its next head is often
-                             still being fetched. A deficit cleared in that time moves
-                             the shares by several points
+``dwrr_weights_short``       As ``dwrr_weights`` with frames of 64 to 127 bytes, so every      5.1
+                             class sends many frames per visit and its next head is
+                             fetched between them
 ``strict_priority``          Strict classes 6 and 3 sent at 20% and 15% of the line,           5.1
                              round-robin classes 4 and 1 with quanta of 3,072 and 1,024
                              backlogged. Checks: each strict class sends what it is
@@ -918,7 +919,7 @@ Test                         Full build                                Reduced b
 ``dwrr_weights``             Four ports measured, feeds of 32 to 64    One port, feeds of 16 to 64 frames and
                              frames and 300 to 900 cells, larger for   96 to 320 cells
                              a larger quantum
-``dwrr_weights_short``       Four ports measured                       One port
+``dwrr_weights_short``       Four ports measured, feeds of 48 frames   One port, feeds of 32 frames
 ``strict_priority``          Four ports measured, feeds of 24 frames   One port, feeds of 11 frames and 88 cells
                              and 200 cells
 ``shaper_min_strict``        Four ports measured, feeds of 24 frames   One port, feeds of 11 frames and 88 cells

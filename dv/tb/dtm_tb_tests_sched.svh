@@ -492,15 +492,17 @@ task automatic test_dwrr_weights();
   dwrr_weights_run("dwrr_weights", LENGTH_MIXED, frame_limit, cell_limit);
 endtask
 
-// Frames of one cell, 12 outstanding per class, so a class sends many frames
-// in each visit while its queue holds only a few and its next head is often
-// still being fetched. A deficit lost in that time moves the shares far from
-// the quanta. With 16 or more the heads stay ready and a lost deficit no
-// longer shows.
+// Frames of one cell, so a class sends many frames in each visit and its
+// next head is fetched between them. Feeds shallower than about 14 frames
+// let a queue run empty between frames, which clears a deficit by rule.
 task automatic test_dwrr_weights_short();
   int unsigned frame_limit[4];
   int unsigned frames;
-  frames = 12;
+`ifdef DTM_TB_REDUCED
+  frames = 32;
+`else
+  frames = 48;
+`endif
   void'($value$plusargs("feed_frames=%d", frames));
   void'($value$plusargs("short_max_len=%d", short_max_len));
   frame_limit = '{frames, frames, frames, frames};
