@@ -1288,3 +1288,16 @@ Test                       Full  Figure   Reduced  Figure
 ``counters``               PASS           PASS
 ``counter_carry``          PASS           PASS
 =========================  ====  =======  =======  =======
+
+The tests listed below were run on the reduced build only, on seeds 1 to 3,
+and not on the full build. The figure is that of seed 1.
+
+=========================  ================  =======
+Test                       Reduced           Figure
+=========================  ================  =======
+``shaper_min_strict``      PASS on 1, 2, 3   0.024
+``dwrr_weights_short``     PASS on 1, 2, 3   0.105
+``err_discard``            PASS on 1, 2, 3
+``start_zero``             FAIL
+``one_beat_ready``         FAIL on 1, 2, 3
+=========================  ================  =======

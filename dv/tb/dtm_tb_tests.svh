@@ -1482,12 +1482,19 @@ int unsigned     start_probe_dst;
 bit              start_probe_armed = 1'b0;
 longint unsigned start_probe_in;
 longint unsigned start_probe_out;
-longint unsigned start_probe_latency[$];
+longint unsigned start_probe_cell_end [2];
+int unsigned     start_probe_beats;
+longint unsigned start_probe_latency  [$];
+longint unsigned start_probe_cell_one [$];
+longint unsigned start_probe_cell_two [$];
 
 always @(posedge clk) begin
   if (rst_n && start_probe_armed) begin
-    if (s_axis_tvalid[start_probe_src] && s_axis_tready[start_probe_src] && start_probe_in == 0) begin
-      start_probe_in = tb_cycle;
+    if (s_axis_tvalid[start_probe_src] && s_axis_tready[start_probe_src]) begin
+      if (start_probe_beats == 0) start_probe_in = tb_cycle;
+      if (start_probe_beats == CELL_BYTES / BEAT_BYTES - 1) start_probe_cell_end[0] = tb_cycle;
+      if (start_probe_beats == 2 * CELL_BYTES / BEAT_BYTES - 1) start_probe_cell_end[1] = tb_cycle;
+      start_probe_beats++;
     end
     if (m_axis_tvalid[start_probe_dst] && start_probe_out == 0) start_probe_out = tb_cycle;
   end
@@ -1499,23 +1506,35 @@ task automatic set_egr_start(int unsigned cells);
 endtask
 
 // Probes of the given lengths into an idle block, one at a time, with the
-// first-beat latency of each
-task automatic start_probes(int unsigned src, int unsigned dst, int unsigned lengths[$]);
+// first-beat latency of each and the cycles at which its first two cells had
+// arrived. A stall holds the source for a while after the first cell.
+task automatic start_probes(int unsigned src, int unsigned dst, int unsigned lengths[$],
+                            int unsigned stall);
   start_probe_latency.delete();
+  start_probe_cell_one.delete();
+  start_probe_cell_two.delete();
   start_probe_src = src;
   start_probe_dst = dst;
   foreach (lengths[k]) begin
+    frame_t frame;
     wait_port_idle(dst);
     cycles(20 + $urandom % 20);
     start_probe_in    = 0;
     start_probe_out   = 0;
+    start_probe_beats = 0;
+    start_probe_cell_end = '{0, 0};
     start_probe_armed = 1'b1;
-    send(make_frame(src, dst, lengths[k], $urandom % CLASSES, $urandom % PGS));
+    frame = make_frame(src, dst, lengths[k], $urandom % CLASSES, $urandom % PGS);
+    frame.stall_beat   = CELL_BYTES / BEAT_BYTES;
+    frame.stall_cycles = stall;
+    send(frame);
     wait_sources_port(src);
     wait_port_idle(dst);
     start_probe_armed = 1'b0;
     if (start_probe_in == 0 || start_probe_out <= start_probe_in) fail("a start probe was not seen");
     start_probe_latency.push_back(start_probe_out - start_probe_in);
+    start_probe_cell_one.push_back(start_probe_cell_end[0] - start_probe_in);
+    start_probe_cell_two.push_back(start_probe_cell_end[1] - start_probe_in);
   end
 endtask
 
@@ -1531,64 +1550,36 @@ function automatic string latency_range(longint unsigned latency[$]);
   return $sformatf("%0d to %0d cycles", low, high);
 endfunction
 
-// EGR_START and PORT_CT_START of 0 count as 1. Isolated probes, stored and
-// cut through, must start exactly as they do at 1, and later at 2. Then
-// random traffic with both at 0 on every port, half of it cut through, must
-// arrive intact and in order.
+function automatic real latency_mean(longint unsigned latency[$]);
+  real total;
+  total = 0.0;
+  foreach (latency[k]) total += real'(latency[k]);
+  return total / real'(latency.size());
+endfunction
+
+// EGR_START and PORT_CT_START of 0 count as 1. First random traffic with both
+// at 0 on every port, half of it cut through, must arrive intact and in order.
+// Then isolated stored probes must start on average within a cycle of their
+// start at 1. Cut-through probes whose source stalls for 60 cycles after the
+// first cell must do the same, and start after the first cell has arrived,
+// before the second at 0 and 1 and after it at 2.
 task automatic test_start_zero();
   localparam int unsigned PROBES = 24;
+  localparam int unsigned STALL = 60;
   int unsigned     stored_src;
   int unsigned     stored_dst;
   int unsigned     ct_src;
   int unsigned     ct_dst;
-  int unsigned     lengths      [$];
-  longint unsigned latency      [3] [$];
-  int unsigned     settings     [3];
-  string           mode_name    [2];
+  int unsigned     lengths    [$];
+  longint unsigned latency    [3] [$];
+  longint unsigned cell_one   [$];
+  longint unsigned cell_two   [$];
+  int unsigned     settings   [3];
+  string           mode_name  [2];
+  string           problem;
   watchdog_limit = 1500000;
   drain_limit    = 100000;
-  stored_src = 0;
-  stored_dst = 1;
-  ct_src     = P - 1;
-  ct_dst     = P - 2;
-  settings   = '{1, 0, 2};
-  mode_name  = '{"stored", "cut-through"};
-  for (int k = 0; k < PROBES; k++) lengths.push_back(129 + $urandom % 1400);
-  set_cut_through(ct_src, 16'(1) << ct_dst);
-  commit();
-
-  for (int mode = 0; mode < 2; mode++) begin
-    for (int s = 0; s < 3; s++) begin
-      if (mode == 0) set_egr_start(settings[s]);
-      else set_ct_start(ct_src, settings[s]);
-      commit();
-      if (mode == 0) start_probes(stored_src, stored_dst, lengths);
-      else start_probes(ct_src, ct_dst, lengths);
-      latency[s] = start_probe_latency;
-      $display("INFO start_zero: %s, start %0d, latency %s", mode_name[mode], settings[s],
-               latency_range(latency[s]));
-    end
-
-    // A start of 0 counts as 1. The port chooses once every two cycles, so a
-    // probe may start one cycle apart at the two settings.
-    foreach (lengths[k]) begin
-      if (latency[1][k] > latency[0][k] + 1 || latency[0][k] > latency[1][k] + 1) begin
-        fail($sformatf("%s probe of %0d bytes started after %0d cycles with a start of 0, %0d with 1",
-                       mode_name[mode], lengths[k], latency[1][k], latency[0][k]));
-      end
-    end
-
-    // The second cell of a cut-through probe arrives at least 4 beats after
-    // the first, so the start of 2 must show beyond that jitter
-    if (mode == 1) begin
-      foreach (lengths[k]) begin
-        if (latency[2][k] < latency[0][k] + 2) begin
-          fail($sformatf("cut-through probe of %0d bytes started after %0d cycles at a start of 2, %0d at 1",
-                         lengths[k], latency[2][k], latency[0][k]));
-        end
-      end
-    end
-  end
+  problem        = "";
 
   // Traffic with both starts at 0 on every port
   set_egr_start(0);
@@ -1607,6 +1598,67 @@ task automatic test_start_zero();
     end
   end
   wait_sources(400000);
+  drain();
+  for (int p = 0; p < P; p++) begin
+    set_cut_through(p, '0);
+    set_ct_start(p, 2);
+    mac_stall_pct[p] = 0;
+  end
+  set_egr_start(2);
+  commit();
+
+  // Isolated probes
+  stored_src = 0;
+  stored_dst = 1;
+  ct_src     = P - 1;
+  ct_dst     = P - 2;
+  settings   = '{1, 0, 2};
+  mode_name  = '{"stored", "cut-through"};
+  for (int k = 0; k < PROBES; k++) lengths.push_back(257 + $urandom % 1272);
+  set_cut_through(ct_src, 16'(1) << ct_dst);
+  commit();
+  for (int mode = 0; mode < 2; mode++) begin
+    for (int s = 0; s < 3; s++) begin
+      if (mode == 0) set_egr_start(settings[s]);
+      else set_ct_start(ct_src, settings[s]);
+      commit();
+      if (mode == 0) start_probes(stored_src, stored_dst, lengths, 0);
+      else start_probes(ct_src, ct_dst, lengths, STALL);
+      latency[s] = start_probe_latency;
+      cell_one   = start_probe_cell_one;
+      cell_two   = start_probe_cell_two;
+      $display("INFO start_zero: %s, start %0d, latency %s, mean %.2f", mode_name[mode],
+               settings[s], latency_range(latency[s]), latency_mean(latency[s]));
+
+      // Cells held at the first beat of a cut-through probe
+      if (mode == 1) begin
+        foreach (lengths[k]) begin
+          string seen;
+          seen = "";
+          if (latency[s][k] <= cell_one[k]) seen = "before its first cell";
+          else if (settings[s] < 2 && latency[s][k] >= cell_two[k]) seen = "after its second cell";
+          else if (settings[s] == 2 && latency[s][k] <= cell_two[k]) seen = "before its second cell";
+          if (seen != "" && problem == "") begin
+            problem = $sformatf(
+                "cut-through probe of %0d bytes at a start of %0d started %s, at cycle %0d, cells at %0d and %0d",
+                lengths[k], settings[s], seen, latency[s][k], cell_one[k], cell_two[k]);
+            $display("INFO start_zero: %s", problem);
+          end
+        end
+      end
+    end
+
+    // A probe's start varies by a few cycles with the choice and read phase,
+    // so the settings are compared by their mean over the same lengths
+    if (latency_mean(latency[0]) > latency_mean(latency[1]) + 1.0 ||
+        latency_mean(latency[1]) > latency_mean(latency[0]) + 1.0) begin
+      if (problem == "") begin
+        problem = $sformatf("%s probes took %.2f cycles on average with a start of 0, %.2f with 1",
+                            mode_name[mode], latency_mean(latency[1]), latency_mean(latency[0]));
+      end
+    end
+  end
+  if (problem != "") fail(problem);
   finish_pass();
 endtask
 
