@@ -1289,15 +1289,16 @@ Test                       Full  Figure   Reduced  Figure
 ``counter_carry``          PASS           PASS
 =========================  ====  =======  =======  =======
 
-The tests listed below were run on the reduced build only, on seeds 1 to 3,
-and not on the full build. The figure is that of seed 1.
+The tests listed below were run on seeds 1 to 3 where the table says so, and
+not at all where it is empty. The full-build runs used a build without C++
+optimization. The figure is that of seed 1 on the reduced build.
 
-=========================  ================  =======
-Test                       Reduced           Figure
-=========================  ================  =======
-``shaper_min_strict``      PASS on 1, 2, 3   0.024
-``dwrr_weights_short``     PASS on 1, 2, 3   0.105
-``err_discard``            PASS on 1, 2, 3
-``start_zero``             FAIL
-``one_beat_ready``         FAIL on 1, 2, 3
-=========================  ================  =======
+=========================  ================  ================  =======
+Test                       Full              Reduced           Figure
+=========================  ================  ================  =======
+``shaper_min_strict``                        PASS on 1, 2, 3   0.024
+``dwrr_weights_short``                       PASS on 1, 2, 3   0.105
+``err_discard``            PASS on 1, 2, 3   PASS on 1, 2, 3
+``start_zero``                               FAIL on 1, 2, 3
+``one_beat_ready``         FAIL on 1         FAIL on 1, 2, 3
+=========================  ================  ================  =======
