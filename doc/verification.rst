@@ -1296,7 +1296,7 @@ optimization. The figure is that of seed 1 on the reduced build.
 =========================  ================  ================  =======
 Test                       Full              Reduced           Figure
 =========================  ================  ================  =======
-``shaper_min_strict``                        PASS on 1, 2, 3   0.024
+``shaper_min_strict``      PASS on 1         PASS on 1, 2, 3   0.024
 ``dwrr_weights_short``     PASS on 1         PASS on 1, 2, 3   0.105
 ``err_discard``            PASS on 1, 2, 3   PASS on 1, 2, 3
 ``start_zero``                               FAIL on 1, 2, 3
