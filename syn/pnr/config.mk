@@ -17,17 +17,25 @@ PNR_UNIT ?= buffer_bank
 export PLATFORM          = asap7
 export DESIGN_NICKNAME   = dtm_$(PNR_UNIT)
 
+# The bank's macros stand in two rows along the long edges of a flat core,
+# with the encoders, decoders and read select between them.
 ifeq ($(PNR_UNIT),buffer_bank)
 export DESIGN_NAME         = dtm_buffer_bank
 export VERILOG_TOP_PARAMS  = Rows 256 PortW 2
-export CORE_UTILIZATION    = 25
+export CORE_UTILIZATION    = 35
+export CORE_ASPECT_RATIO   = 0.32
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_place.tcl
+else ifeq ($(PNR_UNIT),top_reduced)
+export DESIGN_NAME         = dtm_top_reduced
 else
-export DESIGN_NAME        = dtm_pnr_$(PNR_UNIT)
+export DESIGN_NAME         = dtm_pnr_$(PNR_UNIT)
 endif
 
+# The whole reduced build is only synthesized, to size it
+PNR_TOP_FILE = $(if $(filter top_reduced,$(PNR_UNIT)),,%/dtm_top_reduced.sv)
+
 export VERILOG_FILES        = $(PNR_REPO)/rtl/dtm_pkg.sv \
-                              $(filter-out %/dtm_pkg.sv %/dtm_top_reduced.sv, \
+                              $(filter-out %/dtm_pkg.sv $(PNR_TOP_FILE), \
                                 $(sort $(wildcard $(PNR_REPO)/rtl/dtm_*.sv))) \
                               $(wildcard $(PNR_DIR)/dtm_pnr_pkg.sv) \
                               $(wildcard $(PNR_DIR)/dtm_pnr_$(PNR_UNIT).sv)
@@ -68,7 +76,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 
 export CORE_UTILIZATION ?= 40
-export CORE_ASPECT_RATIO = 1
+export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
