@@ -83,3 +83,16 @@ export PLACE_DENSITY    ?= 0.60
 # Reset timing is released after detailed placement, once the reset net has
 # been buffered.
 export PRE_CTS_TCL = $(PNR_DIR)/reset_timing.tcl
+
+# -----------------------------------------------------------------------------
+# Clock tree
+# -----------------------------------------------------------------------------
+# The macros get their own tree, which is left shorter than the flops' tree
+# instead of being padded with delay buffers. Their clock then arrives early,
+# which covers the macros' 50 ps input hold and costs only setup on the
+# registered write side. Macro clusters stay small to keep the leaves fast.
+
+export CTS_ARGS = -sink_clustering_enable \
+                  -repair_clock_nets \
+                  -delay_buffer_derate 0 \
+                  -macro_clustering_max_diameter 30
