@@ -180,7 +180,7 @@ IVERILOG    ?= iverilog
 VVP         ?= vvp
 ASAP7_CELLS ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 
-.PHONY: pnr pnr-lint pnr-size gate
+.PHONY: pnr pnr-lint gate
 
 pnr-lint:
 	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt syn/pnr/lint_waivers.vlt \
@@ -189,12 +189,6 @@ pnr-lint:
 	for block in $(basename $(notdir $(filter-out %_pkg.sv,$(PNR_BLOCKS)))); do \
 	  $(SLANG) -f rtl/dtm_full.f $(PNR_BLOCKS) --top $$block -q || exit 1; \
 	done
-
-# The flow's own synthesis of the whole reduced build, to size it against one run
-pnr-size:
-	$(PNR_FLOW) PNR_UNIT=top_reduced synth
-	awk '/ cells$$/ { cells = $$1 } END { if (cells == "") exit 1; print "reduced build cells", cells }' \
-	  $(PNR_WORK)/reports/asap7/dtm_top_reduced/base/synth_stat.txt
 
 # Each unit runs through the whole flow, then its routed nets and slack at
 # both corners are read back and checked. A failing unit does not stop the

@@ -25,17 +25,12 @@ export VERILOG_TOP_PARAMS  = Rows 256 PortW 2
 export CORE_UTILIZATION    = 35
 export CORE_ASPECT_RATIO   = 0.32
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_place.tcl
-else ifeq ($(PNR_UNIT),top_reduced)
-export DESIGN_NAME         = dtm_top_reduced
 else
 export DESIGN_NAME         = dtm_pnr_$(PNR_UNIT)
 endif
 
-# The whole reduced build is only synthesized, to size it
-PNR_TOP_FILE = $(if $(filter top_reduced,$(PNR_UNIT)),,%/dtm_top_reduced.sv)
-
 export VERILOG_FILES        = $(PNR_REPO)/rtl/dtm_pkg.sv \
-                              $(filter-out %/dtm_pkg.sv $(PNR_TOP_FILE), \
+                              $(filter-out %/dtm_pkg.sv %/dtm_top_reduced.sv, \
                                 $(sort $(wildcard $(PNR_REPO)/rtl/dtm_*.sv))) \
                               $(wildcard $(PNR_DIR)/dtm_pnr_pkg.sv) \
                               $(wildcard $(PNR_DIR)/dtm_pnr_$(PNR_UNIT).sv)
