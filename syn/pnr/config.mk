@@ -46,6 +46,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     :=
 
+# The cell-path FIFOs are four entries of a whole cell (4,132 bits at most)
+# and are meant to be flops. Any array beyond this bound stops synthesis.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
 # -----------------------------------------------------------------------------
 # Register-file macros
 # -----------------------------------------------------------------------------
