@@ -86,10 +86,11 @@ export PRE_CTS_TCL = $(PNR_DIR)/reset_timing.tcl
 # -----------------------------------------------------------------------------
 # Clock tree
 # -----------------------------------------------------------------------------
-# The macros get their own tree, which is left shorter than the flops' tree
-# instead of being padded with delay buffers. Their clock then arrives early,
-# which covers the macros' 50 ps input hold and costs only setup on the
-# registered write side. Macro clusters stay small to keep the leaves fast.
+# Macro clusters are kept within 30 um, so each leaf buffer drives nearby
+# macros only. The delay-buffer derate of 0 asks CTS not to pad the macro tree
+# to the flops' latency, but this OpenROAD release still inserted two delay
+# buffers in the cell bank. The macros' 50 ps input hold left after that is
+# met by hold buffers.
 
 export CTS_ARGS = -sink_clustering_enable \
                   -repair_clock_nets \
