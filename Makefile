@@ -169,7 +169,7 @@ $(SYN)/timing.done: $(foreach unit,$(SYN_UNITS),$(SYN)/$(unit)/netlist.v) \
 # Place and route: reduced-build units on ASAP7, one flow at a time
 # -----------------------------------------------------------------------------
 
-PNR_UNITS   ?= buffer_bank read_sched
+PNR_UNITS   ?= read_sched egress egress_sched buffer_bank
 PNR_CORES   ?= 3
 PNR_WORK    := $(CURDIR)/$(BUILD)/pnr
 PNR_FLOW     = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
