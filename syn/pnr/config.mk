@@ -29,6 +29,12 @@ else
 export DESIGN_NAME         = dtm_pnr_$(PNR_UNIT)
 endif
 
+# The egress scheduler takes the whole runtime configuration as input, 4,708
+# pins in all, which need a die perimeter of at least 452 um.
+ifeq ($(PNR_UNIT),egress_sched)
+export CORE_UTILIZATION    = 20
+endif
+
 export VERILOG_FILES        = $(PNR_REPO)/rtl/dtm_pkg.sv \
                               $(filter-out %/dtm_pkg.sv %/dtm_top_reduced.sv, \
                                 $(sort $(wildcard $(PNR_REPO)/rtl/dtm_*.sv))) \
