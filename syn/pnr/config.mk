@@ -17,13 +17,22 @@ PNR_UNIT ?= buffer_bank
 export PLATFORM          = asap7
 export DESIGN_NICKNAME   = dtm_$(PNR_UNIT)
 
+# The bank's macros stand in two rows along the long edges of a flat core,
+# with the encoders, decoders and read select between them.
 ifeq ($(PNR_UNIT),buffer_bank)
 export DESIGN_NAME         = dtm_buffer_bank
 export VERILOG_TOP_PARAMS  = Rows 256 PortW 2
-export CORE_UTILIZATION    = 25
+export CORE_UTILIZATION    = 35
+export CORE_ASPECT_RATIO   = 0.32
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_place.tcl
 else
-export DESIGN_NAME        = dtm_pnr_$(PNR_UNIT)
+export DESIGN_NAME         = dtm_pnr_$(PNR_UNIT)
+endif
+
+# The egress scheduler takes the whole runtime configuration as input, 4,708
+# pins in all, which need a die perimeter of at least 452 um.
+ifeq ($(PNR_UNIT),egress_sched)
+export CORE_UTILIZATION    = 20
 endif
 
 export VERILOG_FILES        = $(PNR_REPO)/rtl/dtm_pkg.sv \
@@ -42,6 +51,10 @@ export SDC_FILE             = $(PNR_DIR)/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     :=
+
+# The cell-path FIFOs are four entries of a whole cell (4,132 bits at most)
+# and are meant to be flops. Any array beyond this bound stops synthesis.
+export SYNTH_MEMORY_MAX_BITS = 8192
 
 # -----------------------------------------------------------------------------
 # Register-file macros
@@ -68,10 +81,24 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 
 export CORE_UTILIZATION ?= 40
-export CORE_ASPECT_RATIO = 1
+export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
 # Reset timing is released after detailed placement, once the reset net has
 # been buffered.
 export PRE_CTS_TCL = $(PNR_DIR)/reset_timing.tcl
+
+# -----------------------------------------------------------------------------
+# Clock tree
+# -----------------------------------------------------------------------------
+# Macro clusters are kept within 30 um, so each leaf buffer drives nearby
+# macros only. The delay-buffer derate of 0 asks CTS not to pad the macro tree
+# to the flops' latency, but this OpenROAD release still inserted two delay
+# buffers in the cell bank. The macros' 50 ps input hold left after that is
+# met by hold buffers.
+
+export CTS_ARGS = -sink_clustering_enable \
+                  -repair_clock_nets \
+                  -delay_buffer_derate 0 \
+                  -macro_clustering_max_diameter 30
