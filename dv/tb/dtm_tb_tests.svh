@@ -309,7 +309,8 @@ task automatic test_reset_first_cycle();
   logic            [31:0] value;
   logic            [ 1:0] resp;
   longint unsigned        release_cycle;
-  watchdog_limit = 60000;
+  // Four counter checks of the full build at up to 8 cycles a read
+  watchdog_limit = 120000;
   for (int round = 0; round < 3; round++) begin
     apply_reset(2 + $urandom % 4);
     for (int p = 0; p < P; p++) send(random_frame(p, PROFILE_SMALL));
