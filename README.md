@@ -40,7 +40,8 @@ The design is hand-written SystemVerilog for one 533 MHz clock on ASAP7.
 - SECDED (72,64) on every buffer word and on the cell tag, with a 16-entry
   error log;
 - multicast by descriptor through a 4,096-entry group table with one replica
-  per ingress port, reference counts per packet and a 32-chain free walker;
+  per ingress port and one for register reads, reference counts per packet
+  and a 32-chain free walker;
 - shared-pool admission with per-group minimums, dynamic shared and queue
   thresholds, descriptor limits per slice and per port, lossless headroom
   with XOFF and XON for priority flow control, WRED and ECN marking;
@@ -64,7 +65,7 @@ The design is hand-written SystemVerilog for one 533 MHz clock on ASAP7.
 | `dv/unit/` | Unit testbenches of the distributor, admission, queue manager slice, read scheduler, free walker and reference counts |
 | `dv/formal/` | Formal harnesses and SymbiYosys scripts |
 | `dv/coverage/` | Coverage limits, exclusions and cover points |
-| `dv/gate/` | Gate-level testbenches of the unit netlists |
+| `dv/gate/` | Gate-level testbenches of the unit netlists and of the whole reduced build |
 | `dv/mutants/` | Mutant table and scripts |
 | `doc/` | Interface specification, architecture, design review, verification plan |
 | `syn/` | Elaboration checks, unit synthesis and timing, place-and-route flow (`syn/pnr/`) |
@@ -87,10 +88,10 @@ ASAP7 platform.
 | `make test` | Builds the full-build and reduced-build top-level testbenches and the six unit testbenches, and runs every entry of `dv/tests.list` | yes |
 | `make coverage` | Merges the line, branch and cover-point data that the unit and reduced-build runs of `make test` write, and fails below 90% or on a cover point never hit | yes |
 | `make formal` | SymbiYosys proofs of the distributor, queue-manager slice, reference counts, read scheduler and egress scheduler at small sizes | yes |
-| `make mutants` | Applies each of the 30 mutants to a copy of the RTL and runs its tests on the reduced build | yes |
+| `make mutants` | Applies each of the 30 mutants to a copy of the RTL and runs its tests, on the reduced build except M44, whose test needs the full build | yes |
 | `make synth` | Synthesizes every unit of the full build on its own on ASAP7 and times it with OpenSTA at 1,876 ps, slow corner | no |
-| `make pnr` | Places and routes the reduced build's read scheduler and cell bank one unit at a time with the OpenROAD flow on ASAP7 at both corners, then runs `make gate` | no |
-| `make gate` | Starts the synthesized unit netlists from X through reset in Icarus and runs the cell-bank netlist beside its RTL in Verilator | no |
+| `make pnr` | Places and routes the reduced build's read scheduler, egress, egress scheduler and cell bank one unit at a time with the OpenROAD flow on ASAP7 at both corners, then runs `make gate` | no |
+| `make gate` | Synthesizes the whole reduced build to one ASAP7 netlist, starts it and the unit netlists from X through reset in Icarus, runs the cell-bank netlist beside its RTL, and runs top-level tests on the reduced-build netlist in Verilator | no |
 
 The top-level tests run on both builds, full (`top_*`) and reduced (`top_r_*`,
 4 ports, 4 banks of 256 rows). The unit and reduced-build testbenches are
@@ -156,37 +157,60 @@ the figures of the ASAP7 fakeram libraries, which have one corner only. An
 input starts at the measured arrival of the unit output that drives it plus
 50 ps, iterated until the arrivals settle (architecture, Section 3.1). Chip
 inputs start at 150 ps and chip outputs are due at 938 ps. The top is the sum
-of its units. The run took 71 minutes on 8 cores shared with other builds.
+of its units. The last whole run took 71 minutes on 8 cores shared with
+other builds.
+
+The figures per unit are given in the table below. Rows without a mark are
+from the last whole `make synth`. Rows marked (a) are from the same scripts
+run on the final RTL of that unit only, with the first pass of the port
+delays (inputs from other units at 50 ps, not iterated), because the RTL of
+those units changed after the whole run. The row marked (b) was synthesized
+the same way and timed with every input at 50 ps. The whole run was not
+repeated on the final RTL.
 
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Failing endpoints | Worst path |
 |---|---|---|---|---|---|---|---|---|
 | buffer | 1 | 1,039,914 | 89,136 | 16 | 133,354 | +796.3 | 0 | bank read data to a bank flop |
 | distributor | 1 | 48,374 | 3,969 | 16 | 6,121 | +51.2 | 0 | `wr_req` to a bank's prefetch FIFO |
-| admission | 1 | 645,138 | 31,494 | 0 | 78,420 | -51.8 | 198 | counter flop to counter flop |
-| qm_slice | 8 | 74,106 | 7,064 | 24 | 9,069 | -860.9 | 262 | enqueue arbiter to a lane's ready FIFO |
+| admission (a) | 1 | 684,970 | 31,494 | 0 | 83,162 | -6.4 | 37 | shared-use sum over ports to a class limit |
+| qm_slice (a) | 8 | 80,652 | 7,316 | 24 | 9,946 | -43.9 | 12 | `stream_head` through the enqueue arbiter to a lane's ready FIFO |
 | link_memory | 1 | 260,228 | 36,868 | 16 | 34,207 | +248.7 | 0 | free walker flop to free walker flop |
 | mc_refcount | 1 | 43,045 | 4,336 | 16 | 5,296 | +121.8 | 0 | input FIFO to a count |
 | egress | 16 | 7,652 | 1,149 | 1 | 1,010 | +551.1 | 0 | `rd_gnt` to the read engine |
-| ingress | 16 | 50,708 | 9,558 | 0 | 7,310 | -332.6 | 3,271 | `walk_ready` to the cell queue |
+| ingress (a) | 16 | 47,230 | 9,558 | 0 | 7,049 | +123.3 | 0 | intake flop to the cell queue |
 | egress_sched | 16 | 16,619 | 1,686 | 0 | 2,245 | +377.2 | 0 | `cfg` to a scheduler flop |
 | replicator | 1 | 35,171 | 7,248 | 17 | 5,062 | +1,097.5 | 0 | `stream_ack` to a stream flop |
-| read_sched | 1 | 32,814 | 672 | 0 | 3,497 | +571.9 | 0 | `rd_req` to a grant flop |
-| control | 1 | 716,037 | 86,276 | 1 | 99,445 | -1,213.3 | 2,391 | per-queue counter flush, flop to flop |
-| top | | 4,613,233 | 514,799 | 290 | 606,993 | -1,213.3 | | control |
+| read_sched (b) | 1 | 41,317 | 688 | 0 | 4,298 | +630.9 | 0 | `rd_req` to a grant flop |
+| control (a) | 1 | 652,248 | 87,471 | 1 | 91,422 | -139.7 | 16 | ECC error log count to its lost count |
+| top | | 4,594,499 | 518,026 | 290 | 607,354 | -139.7 | | control |
 
 ## Layout
 
 `make pnr` places and routes the reduced build unit by unit with one
 configuration and one SDC for the OpenROAD flow on ASAP7 (`syn/pnr/`),
-because one cell bank of the reduced build alone synthesizes to 26,401
-cells. The RAM wrapper builds RAMs over 4,096 bits from the platform's
-register-file macros there (`DTM_RAM_MACROS`), and the project's own models
-of those macros serve the gate-level runs. The SDC has the 1,876 ps clock,
-input delays of 469 ps maximum and 50 ps minimum and output delays of 750 ps
-maximum and 0 ps minimum, measured from a flop's clock pin. The reset is a
-false path until clock tree synthesis, because it is unbuffered before then.
-The read scheduler and the cell bank are set up. The architecture (Section
-8) describes the flow.
+because the whole reduced build synthesizes to 1,021,284 cells with 254
+register-file macros (flattened netlist of `make gate`), about 25 times what
+one flow run takes here. `PNR_UNITS` holds the read scheduler, the egress,
+the egress scheduler and the cell bank. The other eight units have their
+wrappers in `syn/pnr/` and pass `make pnr-lint`, but were not run. The RAM
+wrapper builds RAMs over 4,096 bits from the platform's register-file macros
+(`DTM_RAM_MACROS`), and the project's own models of those macros serve the
+gate-level runs. The SDC has the 1,876 ps clock, input delays of 469 ps
+maximum and 50 ps minimum and output delays of 750 ps maximum and 0 ps
+minimum, measured from a flop's clock pin. The reset is a false path until
+clock tree synthesis, because it is unbuffered before then. The cell bank's
+38 macros stand in two facing rows along a flat core with 6.54 um channels
+on their pin sides. The architecture (Section 8) describes the flow.
+
+The results of the last runs of `make pnr` are given in the table below.
+Each unit ran on 3 or 4 cores of a shared machine.
+
+| Unit | Cells | Macros | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Routed, DRC | Result |
+|---|---|---|---|---|---|---|
+| Read scheduler | 2,227 | 0 | 49.8 / 378.4 | 49.6 / 49.3 | yes, 0 | pass, 886 s |
+| Cell bank | 26,401 | 38 | 283.2 after global routing | 6.4 after global routing | global routing without overflow, detailed routing not finished | fail |
+| Egress | 7,057 | 23 | | | | fail in power-grid insertion |
+| Egress scheduler | 19,417 | 0 | 6.9 after clock tree synthesis | 31.6 after clock tree synthesis | not finished | fail, not finished |
 
 ## Known issues
 
