@@ -64,7 +64,6 @@ module dtm_qm_slice #(
   logic [SliceQueueW-1:0] lane_queue    [      Lanes];
   logic [      LaneW-1:0] lane_rank     [      Lanes];
   logic [        LaneW:0] queue_accepted[SliceQueues];
-  logic [      LaneW-1:0] next_lane     [SliceQueues];
 
   dtm_qm_enq_arb #(
       .CFG(CFG)
@@ -80,8 +79,7 @@ module dtm_qm_slice #(
       .lane_stream   (lane_stream),
       .lane_queue    (lane_queue),
       .lane_rank     (lane_rank),
-      .queue_accepted(queue_accepted),
-      .next_lane     (next_lane)
+      .queue_accepted(queue_accepted)
   );
 
   // ---------------------------------------------------------------------------
@@ -120,7 +118,7 @@ module dtm_qm_slice #(
       end
       for (int q = 0; q < SliceQueues; q++) begin
         push_count[q] <= queue_accepted[q];
-        enq_lane[q]   <= next_lane[q];
+        enq_lane[q]   <= enq_lane[q] + queue_accepted[q][LaneW-1:0];
       end
     end
   end
