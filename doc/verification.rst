@@ -1188,37 +1188,37 @@ Egress scheduler      ``c_pause_late_choice``   A class dequeued one cycle into 
 7.1 Results
 -----------
 
-The coverage runs were made on seed 1 with all 52 unit tests and the 48
-reduced-build top-level tests. The unit tests and 44 of the top-level tests
-passed, and the other 4 are known failures (``perf_jumbo``, ``perf_mixed``,
-``pfc_incast_jumbo`` and ``shaper_min``). Every cover point of the plan was
-hit. The figures per unit are given in the table below.
+The coverage runs were made on seed 1 with all 53 unit tests and the 61
+reduced-build top-level tests. The unit tests and 56 of the top-level tests
+passed. The other 5 are known failures (``perf_random_64``,
+``perf_random_mixed``, ``pfc_incast_jumbo``, ``start_zero`` and
+``one_beat_ready``), which stop on their failure, write no data and are left
+out. Every cover point of the plan was hit. The figures per unit are given in
+the table below.
 
 ============================  ================  ======  ================  ======
 Unit                          Lines             %       Branches          %
 ============================  ================  ======  ================  ======
-Ingress                       254 of 254        100.0   303 of 304        99.7
-Replicator                    122 of 122        100.0   107 of 107        100.0
+Ingress                       254 of 254        100.0   262 of 263        99.6
+Replicator                    73 of 73          100.0   57 of 57          100.0
 Reference counts              61 of 61          100.0   72 of 72          100.0
-Admission                     426 of 427        99.8    491 of 493        99.6
-Distributor                   164 of 164        100.0   198 of 198        100.0
-Buffer                        124 of 124        100.0   62 of 62          100.0
+Admission                     439 of 440        99.8    504 of 506        99.6
+Distributor                   187 of 187        100.0   226 of 226        100.0
+Buffer                        118 of 118        100.0   60 of 60          100.0
 Link memory and free walker   124 of 124        100.0   148 of 148        100.0
-Queue manager                 219 of 219        100.0   254 of 254        100.0
-Egress scheduler              96 of 101         95.0    93 of 100         93.0
-Read scheduler                89 of 89          100.0   108 of 108        100.0
-Egress                        308 of 313        98.4    380 of 386        98.4
-Control                       715 of 731        97.8    254 of 263        96.6
-Shared wrappers               41 of 41          100.0   51 of 51          100.0
-All RTL                       2,743 of 2,770    99.0    2,521 of 2,546    99.0
+Queue manager                 244 of 244        100.0   289 of 289        100.0
+Egress scheduler              105 of 105        100.0   104 of 105        99.0
+Read scheduler                110 of 110        100.0   129 of 129        100.0
+Egress                        309 of 313        98.7    382 of 386        99.0
+Control                       804 of 820        98.0    280 of 288        97.2
+Shared wrappers               50 of 50          100.0   57 of 57          100.0
+All RTL                       2,878 of 2,899    99.3    2,570 of 2,586    99.4
 ============================  ================  ======  ================  ======
 
-Three features are never exercised. The choice of a class below its minimum
-rate (Interface Specification Section 5.1) is never taken, because in
-``shaper_min`` the class with a minimum also takes the leftover bandwidth and
-its minimum bucket stays negative. A write of an ``MC_GROUP`` entry with
-partial byte strobes, which merges the old bitmap, is never made. An
-``EGR_START`` or ``PORT_CT_START`` of 0, counted as 1, is never set.
+A write of an ``MC_GROUP`` entry with partial byte strobes, which merges the
+old bitmap, is never made. The choice of a class below its minimum rate is
+taken in ``shaper_min_strict``, and ``start_zero`` sets ``EGR_START`` and
+``PORT_CT_START`` to 0.
 
 7.2 Cost of coverage
 --------------------
@@ -1237,28 +1237,31 @@ Build, reduced-build testbench  1,401 s     1,476 s
 ``uc_random``                   1.8 s       2.2 s
 ``mc_groups``                   2.7 s       2.7 s
 ``ct_mixed``                    12.1 s      14.0 s
-``perf_uniform_64``             79.3 s      87.5 s
+``perf_perm_64``                79.3 s      87.5 s
 ==============================  ==========  ==========
 
 The plain build ran with 2 compile jobs and the coverage build with 3, at a
 load average near 30 on 8 cores. An earlier coverage build with 2 jobs at a
 lighter load took 604 s. Coverage adds up to about a quarter to the run time
-of a test. The 48 reduced-build tests took 1,320 s with coverage, three at a
+of a test. At the time, the 48 reduced-build tests took 1,320 s with coverage, three at a
 time, and the 44 tests of five unit testbenches 534 s, two at a time.
 
 8 Results
 =========
 
 Every entry of the test list was run once on the final design with seed 1,
-from random flop and RAM values. The unit tests ran in a clean clone and the
-top-level tests on the final tree, the reduced build with coverage. All 52
-unit tests pass. The results of
-the top-level tests are listed in the table below, with the figure of every
-test that measures one: throughput in percent of the ideal output-queued
-switch, the cut-through latency and its spread in cycles, the XOFF delay and
-the headroom peak of the lossless incasts, and the worst share deviation in
-points for the scheduling tests. The failures are listed with their reasons
-in the known-issues list of the README and in ``dv/known_failures.list``.
+from random flop and RAM values, by ``.ci/run`` in a clean clone, the
+reduced build with coverage. All 53 unit tests pass. The results of the
+top-level tests are listed in the table below, with the figure of every test
+that measures one: throughput in percent of the ideal output-queued switch,
+the cut-through latency and its spread in cycles, the XOFF delay and the
+headroom peak of the lossless incasts, and the worst share deviation in
+points for the scheduling tests. ``reset_first_cycle`` failed on the full
+build in that run on its own watchdog, because its four counter checks took
+65,565 cycles at the read latency of the final control unit, and passed on
+both builds after its watchdog was raised. The failures are listed with
+their reasons in the known-issues list of the README and in
+``dv/known_failures.list``.
 
 =========================  ====  =======  =======  =======
 Test                       Full  Figure   Reduced  Figure
@@ -1275,7 +1278,7 @@ Test                       Full  Figure   Reduced  Figure
 ``pause``                  PASS           PASS
 ``pause_worst``            PASS           PASS
 ``regs``                   PASS           PASS
-``perf_random_64``         PASS  99.99%   FAIL     99.30%
+``perf_random_64``         PASS  99.98%   FAIL     99.30%
 ``perf_random_mixed``      PASS  99.98%   FAIL     91.53%
 ``perf_perm_64``           PASS  100.00%  PASS     100.00%
 ``perf_perm_mixed``        PASS  99.99%   PASS     99.99%
@@ -1284,7 +1287,7 @@ Test                       Full  Figure   Reduced  Figure
 ``perf_incast``            PASS  99.99%   PASS     99.99%
 ``mc_groups``              PASS           PASS
 ``mc_pause``               PASS           PASS
-``mc_err``                 FAIL           FAIL
+``mc_err``                 PASS           PASS
 ``mc_reset``               PASS           PASS
 ``mc_line_rate``           PASS  100.00%  PASS     100.00%
 ``mc_jumbo``               PASS           PASS
