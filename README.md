@@ -225,11 +225,11 @@ Each unit ran on 3 or 4 cores of a shared machine.
 This is release 1.0 of the RTL and its testbench. Every feature of the
 interface specification is in the RTL and wired to the top level of both
 builds. On the full build 59 of 61 top-level tests and all 53 unit tests
-pass, and the two failures are the specification conflicts of items 1 and
-2. The clock is not closed in three units, and the layout passes for one
-unit of four run (items 6 and 7). Each line below gives an open item and its
-reason. The tests named in `dv/known_failures.list` run in CI without
-failing it.
+pass, and the two failures are items 1 and 2, where the design and the
+interface specification differ. The clock is not closed in three units, and
+the layout passes for one unit of the four run (items 6 and 7). Each line
+below gives an open item and its reason. The tests named in
+`dv/known_failures.list` run in CI without failing it.
 
 1. `top_one_beat_ready` and `top_r_one_beat_ready` fail. With frames of one
    beat (1 to 32 bytes) at the line rate of every port, `s_axis_tready`
