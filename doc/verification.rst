@@ -1206,13 +1206,13 @@ Admission                     439 of 440        99.8    504 of 506        99.6
 Distributor                   187 of 187        100.0   226 of 226        100.0
 Buffer                        118 of 118        100.0   60 of 60          100.0
 Link memory and free walker   124 of 124        100.0   148 of 148        100.0
-Queue manager                 244 of 244        100.0   289 of 289        100.0
+Queue manager                 220 of 220        100.0   255 of 255        100.0
 Egress scheduler              105 of 105        100.0   104 of 105        99.0
 Read scheduler                110 of 110        100.0   129 of 129        100.0
 Egress                        309 of 313        98.7    382 of 386        99.0
 Control                       804 of 820        98.0    280 of 288        97.2
 Shared wrappers               50 of 50          100.0   57 of 57          100.0
-All RTL                       2,878 of 2,899    99.3    2,570 of 2,586    99.4
+All RTL                       2,854 of 2,875    99.3    2,536 of 2,552    99.4
 ============================  ================  ======  ================  ======
 
 A write of an ``MC_GROUP`` entry with partial byte strobes, which merges the
@@ -1334,7 +1334,7 @@ Test                       Full              Reduced           Figure
 ``shaper_min_strict``      PASS on 1         PASS on 1, 2, 3   0.024
 ``dwrr_weights_short``     PASS on 1         PASS on 1, 2, 3   0.105
 ``err_discard``            PASS on 1, 2, 3   PASS on 1, 2, 3
-``start_zero``                               FAIL on 1, 2, 3
+``start_zero``             FAIL on 1         FAIL on 1, 2, 3
 ``one_beat_ready``         FAIL on 1         FAIL on 1, 2, 3
 =========================  ================  ================  =======
 

@@ -143,7 +143,7 @@ tests every port sends to a different output in each round.
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
 | Formal proofs, five units at small sizes | all pass | 8 of 8 pass | | `make formal` |
-| RTL line and branch coverage, unit and reduced-build tests | 90% | | 99.28% of lines, 99.38% of branches | `make coverage` |
+| RTL line and branch coverage, unit and reduced-build tests | 90% | | 99.27% of lines, 99.37% of branches | `make coverage` |
 | Cover points of the verification plan | all hit | | 5 of 5 hit | `make coverage` |
 | Mutants killed, deliberate one-line faults | 30 | 29 of 29 run, 1 waived (M44) | | `make mutants` |
 | Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | 9 of 12 units meet it, worst -860.9 ps (see Synthesis) | | `make synth` |
@@ -251,8 +251,11 @@ below gives an open item and its reason. The tests named in
    only once cell `k+1` is committed, because the pointer of cell `k` is
    written with it). With a start of 0 or 1, a frame whose source stalls
    after its first cell starts after its second cell arrives, as with 2.
-   Traffic with `EGR_START` and `PORT_CT_START` at 0 passes, intact and in
-   order, and stored frames start as with 1.
+   On the reduced build the traffic with `EGR_START` and `PORT_CT_START` at 0
+   passes, intact and in order, and stored frames start as with 1. On the
+   full build that traffic stops on a frame of 160 bytes sent on port 11
+   with the error flag at a length the model allows no copy to end at, which
+   was not traced.
 3. `top_r_perf_random_64` and `top_r_perf_random_mixed` fail on the reduced
    build (99.30% and 91.53%). The ideal output-queued switch itself holds 341
    frames for one port, against a reduced `PORT_DESC_LIMIT` of 48, and 4,660
