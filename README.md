@@ -153,7 +153,7 @@ tests every port sends to a different output in each round.
 | Gate-level checks of unit netlists from X and against RTL | pass | | 3 of 3 pass, not rerun after the last layout changes | `make gate` |
 | Reduced-build netlist (1,070,944 cells) from X through reset in Icarus | pass | | pass | `make gate` |
 | Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | not run, see Known issues | `make gate` |
-| Continuous integration, `.ci/run` from a clean clone with an empty HOME, 8 cores | 30 min | 39 min: builds 6, tests and coverage 14, proofs 3, mutants 16 | | `.ci/run` |
+| Continuous integration, `.ci/run` from a clean clone with an empty HOME, 8 cores | 30 min | 39 min: builds 7, tests and coverage 13, proofs 2, mutants 18 | | `.ci/run` |
 
 ## Synthesis
 
