@@ -1295,11 +1295,14 @@ why cut-through identifies a packet by its packet ID (Section 6.1).
 The reduced build is placed and routed on the ASAP7 PDK with the OpenROAD
 flow by ``make pnr``, which is not part of the per-landing CI. Every block
 uses the same flow configuration and the same SDC. The build is placed unit
-by unit rather than whole, because one cell bank alone synthesizes to about
-26,400 cells and a flow run on the project's machine takes about 30,000
-cells in an hour. A unit whose ports use the build's types is wrapped by a
-block (``dtm_pnr_read_sched``) that takes those types from ``dtm_pnr_pkg``,
-the reduced configuration's copy of ``dtm_types.svh``. The cell bank has only
+by unit rather than whole, because the whole reduced build synthesizes to
+about 1,021,000 cells with 254 macros, one cell bank alone to about 26,400
+cells, and a flow run on the project's machine takes about 30,000 cells in
+an hour. ``PNR_UNITS`` names the units run: the read scheduler, the egress,
+the egress scheduler and the cell bank. A unit whose ports use the build's
+types is wrapped by a block (``dtm_pnr_UNIT``) that takes those types from
+``dtm_pnr_pkg``, the reduced configuration's copy of ``dtm_types.svh``.
+Every other unit of the reduced build has such a block as well. The cell bank has only
 integer parameters and is placed directly with 256 rows.
 
 8.1 RAM macros
@@ -1330,10 +1333,11 @@ The macro simulation models are written for the project. Like the wrapper,
 a read of the word being written returns the old word. An unknown write
 enable writes X to the addressed word, and an unknown read enable or address
 reads X, so a netlist that leaves an enable undecided shows X in gate-level
-runs. Macros are placed by the floorplan script in
-columns along the left edge of the core, mirrored so that their pins face
-the standard cells, with an 8 um routing channel between columns and a halo
-of 2 um.
+runs. The cell bank's macros are placed by the floorplan script in two facing
+rows along a flat core (aspect ratio 0.32), with 6.54 um channels on the pin
+side of each macro and a halo of 2 um. The flow's 4,096-bit check is raised
+to 8,192 bits, because the four-cell FIFOs of the cell path (4,132 bits) are
+kept in flops.
 
 8.2 Constraints
 ---------------
@@ -1369,39 +1373,34 @@ then on.
 8.3 Results
 -----------
 
-The runs with the present configuration and SDC are listed below (``make
-pnr``). Slack is the worst over all paths at the corner, from the routed
-database with extracted parasitics.
+The last runs with the present configuration and SDC are listed below
+(``make pnr``). Slack is the worst over all paths at the corner, from the
+routed database with extracted parasitics where the unit was routed.
 
-==================  ===========  ==============  ===============  ===============
-Measurement         Target       Read scheduler  Cell bank        Make target
-==================  ===========  ==============  ===============  ===============
-Cells (synthesis)                1,999           26,401           ``make pnr``
-Macros                           0               38               ``make pnr``
-Area                             266 um2 (47%)   15,637 um2 (27%  ``make pnr``
-                                                 after clock
-                                                 tree synthesis)
-Unrouted nets       0            0 of 2,624      not routed       ``make pnr``
-Router DRC          0            0               not routed       ``make pnr``
-Setup slack, WC     0 or more    49.5 ps         407 ps after     ``make pnr``
-                                                 clock tree
-                                                 synthesis
-Hold slack, WC      0 or more    46.0 ps         0 ps after       ``make pnr``
-                                                 clock tree
-                                                 synthesis, both
-                                                 corners
-Setup slack, BC     0 or more    377.8 ps        not routed       ``make pnr``
-Hold slack, BC      0 or more    46.7 ps         as WC            ``make pnr``
-Flow run time                    16 min          stopped after    ``make pnr``
-                                                 36 min, in
-                                                 global routing
-==================  ===========  ==============  ===============  ===============
+==================  ===========  ===============  ====================  ======================
+Measurement         Target       Read scheduler   Cell bank             Egress scheduler
+==================  ===========  ===============  ====================  ======================
+Cells (synthesis)                2,227            26,401                19,417
+Macros                           0                38                    0
+Utilization                      46%              37%                   21%
+Routed              all nets     yes              global routing only   not finished
+Router DRC          0            0                not routed            not routed
+Setup slack, WC     0 or more    49.8 ps          283.2 ps after        6.9 ps after clock
+                                                  global routing        tree synthesis
+Setup slack, BC     0 or more    378.4 ps         as WC                 as WC
+Hold slack, WC      0 or more    49.6 ps          6.4 ps after          31.6 ps after clock
+                                                  global routing        tree synthesis
+Hold slack, BC      0 or more    49.3 ps          as WC                 as WC
+Flow run time                    886 s            5,708 s, stopped      not finished
+==================  ===========  ===============  ====================  ======================
 
-The cell bank needed 4,019 hold buffers after clock tree synthesis. Its
-worst hold paths end at macro write pins, and the clock tree of the macros is
-built apart from that of the flops. Its global routing was still removing
-overflow when it was stopped, and the cause was not analyzed. The other units
-of the reduced build have not been placed.
+The cell bank needs 738 hold buffers after clock tree synthesis, and global
+routing ends without overflow. Detailed routing found no path for read-data
+pins of the upper row of macros and grew to 8 GB and, in a second run from
+the global route, 16 GB before the system stopped it. The egress (7,057
+cells, 23 macros) stops in power-grid insertion, which cannot repair the M2
+channels between its placed macros. The egress scheduler's die is set by its
+4,708 configuration pins. The other eight units have not been placed.
 
 8.4 Gate-level checks
 ---------------------
