@@ -1385,12 +1385,14 @@ Macros                           0                38                    0
 Utilization                      46%              37%                   21%
 Routed              all nets     yes              global routing only   not finished
 Router DRC          0            0                not routed            not routed
-Setup slack, WC     0 or more    49.8 ps          283.2 ps after        6.9 ps after clock
+Setup slack, WC     0 or more    49.8 ps          283.2 ps, worse       6.9 ps, worse corner,
+                                                  corner, after         after clock tree
+                                                  global routing        synthesis
+Setup slack, BC     0 or more    378.4 ps         in the row above      in the row above
+Hold slack, WC      0 or more    49.6 ps          6.4 ps, worse         31.6 ps, worse
+                                                  corner, after         corner, after clock
                                                   global routing        tree synthesis
-Setup slack, BC     0 or more    378.4 ps         as WC                 as WC
-Hold slack, WC      0 or more    49.6 ps          6.4 ps after          31.6 ps after clock
-                                                  global routing        tree synthesis
-Hold slack, BC      0 or more    49.3 ps          as WC                 as WC
+Hold slack, BC      0 or more    49.3 ps          in the row above      in the row above
 Flow run time                    886 s            5,708 s, stopped      not finished
 ==================  ===========  ===============  ====================  ======================
 
