@@ -332,6 +332,6 @@ below gives an open item and its reason. The tests named in
     entries (168 pass, 7 listed), coverage and the 8 proofs passed, and 29
     of 30 mutants were killed. It then failed on mutant M05, whose line the
     control read pipeline had changed. M05 left the table, M46 was drawn in
-    its place and killed by `unit_distributor_all_ports` when run alone,
-    and `.ci/run` was not repeated after that. It was not run on 2 cores,
+    its place, and `make mutants` on the final tree in a clean clone killed
+    all 30. `.ci/run` itself was not repeated after that. It was not run on 2 cores,
     where it could pass the limit of two hours.
