@@ -35,6 +35,35 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $out "nets $signal_nets"
 puts $out "unrouted $unrouted"
+
+# -----------------------------------------------------------------------------
+# Area
+# -----------------------------------------------------------------------------
+# Utilization counts standard cells and macros over the core, without fill,
+# tap and other physical-only cells.
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set macros 0
+set cell_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [$master getType] == "BLOCK" } {
+    incr macros
+  } elseif { [$master isFiller] || [$master isEndCap] || [string match *TAPCELL* [$master getName]] } {
+    continue
+  }
+  set cell_area [expr { $cell_area + [$master getWidth] * double([$master getHeight]) }]
+}
+set die [$block getDieArea]
+set core [$block getCoreArea]
+set die_area [expr { [$die dx] * double([$die dy]) / ($dbu * $dbu) }]
+set core_area [expr { [$core dx] * double([$core dy]) / ($dbu * $dbu) }]
+
+puts $out "macros $macros"
+puts $out [format "die area %.1f um2 %.2f x %.2f um" $die_area \
+  [expr { [$die dx] / double($dbu) }] [expr { [$die dy] / double($dbu) }]]
+puts $out [format "utilization %.3f" [expr { $cell_area / ($dbu * $dbu) / $core_area }]]
 close $out
 
 # -----------------------------------------------------------------------------
