@@ -169,8 +169,9 @@ $(SYN)/timing.done: $(foreach unit,$(SYN_UNITS),$(SYN)/$(unit)/netlist.v) \
 # Place and route: reduced-build units on ASAP7, one flow at a time
 # -----------------------------------------------------------------------------
 
-PNR_UNITS   ?= read_sched egress egress_sched buffer_bank
-PNR_CORES   ?= 3
+PNR_UNITS   ?= read_sched distributor mc_refcount link_memory qm_slice replicator \
+               ingress admission control egress egress_sched buffer_bank
+PNR_CORES   ?= 2
 PNR_WORK    := $(CURDIR)/$(BUILD)/pnr
 PNR_FLOW     = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
                WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)

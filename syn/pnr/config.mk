@@ -79,11 +79,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
+# The core starts 2.16 um inside the die, a common multiple of the site width,
+# the row height and the M4 and M5 track pitches, so that the macro script
+# finds origins on all of them. The die grows beyond the utilization's where
+# the ports need a longer perimeter.
 
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
-export CORE_MARGIN       = 2
+export CORE_MARGIN       = 2.16
 export PLACE_DENSITY    ?= 0.60
+export PRE_FLOORPLAN_TCL = $(PNR_DIR)/die_size.tcl
 
 # Reset timing is released after detailed placement, once the reset net has
 # been buffered.
