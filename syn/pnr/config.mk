@@ -22,17 +22,16 @@ export DESIGN_NICKNAME   = dtm_$(PNR_UNIT)
 ifeq ($(PNR_UNIT),buffer_bank)
 export DESIGN_NAME         = dtm_buffer_bank
 export VERILOG_TOP_PARAMS  = Rows 256 PortW 2
-export CORE_UTILIZATION    = 35
-export CORE_ASPECT_RATIO   = 0.32
-export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_place.tcl
+export CORE_UTILIZATION    = 30
+export CORE_ASPECT_RATIO   = 0.3
 else
 export DESIGN_NAME         = dtm_pnr_$(PNR_UNIT)
 endif
 
-# The egress scheduler takes the whole runtime configuration as input, 4,708
-# pins in all, which need a die perimeter of at least 452 um.
-ifeq ($(PNR_UNIT),egress_sched)
-export CORE_UTILIZATION    = 20
+# The egress cell RAM is one row of 23 macros, placed as two rows like the
+# bank's on a flat die.
+ifeq ($(PNR_UNIT),egress)
+export CORE_ASPECT_RATIO   = 0.3
 endif
 
 export VERILOG_FILES        = $(PNR_REPO)/rtl/dtm_pkg.sv \
@@ -65,7 +64,10 @@ PNR_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# Macros are placed by the floorplan script in every unit that has them
+export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_place.tcl
+export MACRO_PLACE_HALO    = 2 2
 
 # -----------------------------------------------------------------------------
 # Corners
