@@ -18,12 +18,17 @@ export PLATFORM          = asap7
 export DESIGN_NICKNAME   = dtm_$(PNR_UNIT)
 
 # The bank's macros stand in two rows along the long edges of a flat core,
-# with the encoders, decoders and read select between them.
+# with the encoders, decoders and read select between them. Its cells are
+# spread by a lower density instead of routability-driven placement, which
+# reverted and inflated 24 times in 78 minutes on this floorplan while the
+# weighted congestion fell only from 1.36 to 1.21.
 ifeq ($(PNR_UNIT),buffer_bank)
 export DESIGN_NAME         = dtm_buffer_bank
 export VERILOG_TOP_PARAMS  = Rows 256 PortW 2
 export CORE_UTILIZATION    = 30
 export CORE_ASPECT_RATIO   = 0.3
+export PLACE_DENSITY       = 0.45
+export GPL_ROUTABILITY_DRIVEN = 0
 else
 export DESIGN_NAME         = dtm_pnr_$(PNR_UNIT)
 endif
