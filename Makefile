@@ -8,16 +8,33 @@ YOSYS     ?= yosys
 STA       ?= sta
 ASAP7_LIB ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 BUILD     ?= build
-JOBS      ?= $(shell nproc)
+CORES     := $(shell nproc)
+JOBS      ?= $(CORES)
 CXX_OPT   ?= -Os
 COV       ?= --coverage-line --coverage-user
+OBJCACHE  ?= $(if $(shell command -v ccache),ccache)
 
 UNITS     := distributor admission qm_slice read_sched free_walker mc_refcount
 
-SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+SIM_BASE  := --timing --assert -Wno-fatal -Wno-lint -Wno-style \
              --unroll-count 8 --unroll-stmts 64 --timescale 1ps/1ps \
-             --x-initial unique --x-assign unique -Irtl -CFLAGS -I$(CURDIR)/sw \
-             --build -j $(JOBS) -MAKEFLAGS OPT_FAST=$(CXX_OPT)
+             --x-initial unique --x-assign unique -Irtl -CFLAGS -I$(CURDIR)/sw
+SIM_FLAGS := --binary $(SIM_BASE) --build -j $(JOBS) -MAKEFLAGS OPT_FAST=$(CXX_OPT)
+
+# Testbenches are verilated first and then compiled by a sub-make. Under a
+# parallel make the sub-make takes its jobs from the caller, so builds side by
+# side share the cores. Otherwise it runs JOBS compile jobs of its own.
+TB_FLAGS  := --main --exe $(SIM_BASE)
+TB_MAKE    = +$(MAKE) -C $(@D) -f $(1).mk $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) \
+             OPT_FAST=$(CXX_OPT) OBJCACHE=$(OBJCACHE)
+
+# One compiler cache for the builds and the mutant copies under the build
+# folder, so a mutant recompiles only what its fault changes
+export CCACHE_DIR       ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR   ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_MAXSIZE   ?= 4G
 
 RTL_SRC   := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
 TB_SRC    := $(wildcard dv/tb/* dv/unit/*/* sw/*.h)
@@ -26,12 +43,13 @@ TB_SRC    := $(wildcard dv/tb/* dv/unit/*/* sw/*.h)
 
 all: lint elab test
 
-# The builds run side by side with three compile jobs each, then the
-# simulations, proofs and mutants use every core
+# Lint, elaboration, the proofs and the builds share the cores first, with
+# the proofs in the gaps that the long compiles leave. The simulations and
+# then the mutants use every core.
 ci:
-	$(MAKE) -j4 JOBS=3 lint elab sim
+	$(MAKE) -j$(CORES) lint elab sim formal FORMAL_JOBS=$(FORMAL_CI_JOBS)
 	$(MAKE) coverage
-	$(MAKE) formal mutants
+	$(MAKE) mutants
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on both builds
@@ -62,18 +80,21 @@ elab:
 
 $(BUILD)/tb/Vdtm_tb: $(RTL_SRC) $(TB_SRC)
 	mkdir -p $(BUILD)/tb
-	$(VERILATOR) $(SIM_FLAGS) -f rtl/dtm_full.f -f dv/tb/tb.f --top-module dtm_tb \
+	$(VERILATOR) $(TB_FLAGS) -f rtl/dtm_full.f -f dv/tb/tb.f --top-module dtm_tb \
 	  -Mdir $(BUILD)/tb -o Vdtm_tb
+	$(call TB_MAKE,Vdtm_tb)
 
 $(BUILD)/tb_reduced/Vdtm_tb: $(RTL_SRC) $(TB_SRC)
 	mkdir -p $(BUILD)/tb_reduced
-	$(VERILATOR) $(SIM_FLAGS) $(COV) +define+DTM_TB_REDUCED -f rtl/dtm_full.f -f dv/tb/tb.f \
+	$(VERILATOR) $(TB_FLAGS) $(COV) +define+DTM_TB_REDUCED -f rtl/dtm_full.f -f dv/tb/tb.f \
 	  --top-module dtm_tb -Mdir $(BUILD)/tb_reduced -o Vdtm_tb
+	$(call TB_MAKE,Vdtm_tb)
 
 $(BUILD)/unit_%/Vtb: $(RTL_SRC) $(TB_SRC)
 	mkdir -p $(BUILD)/unit_$*
-	$(VERILATOR) $(SIM_FLAGS) $(COV) -f dv/unit/$*/files.f --top-module tb_$* \
+	$(VERILATOR) $(TB_FLAGS) $(COV) -f dv/unit/$*/files.f --top-module tb_$* \
 	  -Mdir $(BUILD)/unit_$* -o Vtb
+	$(call TB_MAKE,Vtb_$*)
 
 sim: $(BUILD)/tb/Vdtm_tb $(BUILD)/tb_reduced/Vdtm_tb $(foreach unit,$(UNITS),$(BUILD)/unit_$(unit)/Vtb)
 
@@ -87,7 +108,8 @@ clean:
 # Formal: SymbiYosys proofs of the unit wrappers at small sizes
 # -----------------------------------------------------------------------------
 
-FORMAL_JOBS ?= 4
+FORMAL_JOBS    ?= 4
+FORMAL_CI_JOBS := $(shell echo $$(( $(CORES) > 4 ? 2 : 1 )))
 
 formal:
 	dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_JOBS)
