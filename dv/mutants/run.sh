@@ -6,9 +6,10 @@
 # A mutant is killed when its test fails, its cycle watchdog included. A build
 # error or a wall-clock time-out is not a kill.
 #
-# Mutant testbenches are compiled without coverage or C++ optimization and
-# through ccache. An unmutated copy is built first, so each mutant recompiles
-# only the few generated files that its changed line touches.
+# Mutant testbenches are built with the flags of make sim and through the
+# compiler cache of the build folder, which make sim fills. An unmutated copy
+# is built first for a cache that make sim has not filled, so each mutant
+# recompiles only the generated files that its changed line touches.
 set -u
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -16,8 +17,8 @@ table=dv/mutants/mutants.tsv
 work=$root/build/mutants
 mkdir -p "$work"
 
-export CCACHE_DIR=$work/ccache
-export CCACHE_BASEDIR=$work
+export CCACHE_DIR=$root/build/ccache
+export CCACHE_BASEDIR=$root
 export CCACHE_NOHASHDIR=1
 export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 export CCACHE_MAXSIZE=4G
@@ -59,7 +60,7 @@ fresh_copy() {
 
 build_copy() {
   # shellcheck disable=SC2086
-  make -C "$1" BUILD=build JOBS="${MUTANT_BUILD_JOBS:-2}" CXX_OPT=-O0 COV= $2 >"$1/build.log" 2>&1
+  make -C "$1" BUILD=build JOBS="${MUTANT_BUILD_JOBS:-2}" $2 >"$1/build.log" 2>&1
 }
 
 run_mutant() {
@@ -100,7 +101,8 @@ run_mutant() {
     read -r _ binary plusargs <<<"$entry"
     testarg=$(sed -n 's/.*+test=\([^ ]*\).*/\1/p' <<<"$plusargs")
     # shellcheck disable=SC2086
-    timeout 1200 "$copy/build/$binary" $plusargs +verilator+rand+reset+2 >"$copy/$name.log" 2>&1
+    timeout 1200 "$copy/build/$binary" $plusargs +verilator+rand+reset+2 \
+      "+verilator+coverage+file+$copy/build/$name.dat" >"$copy/$name.log" 2>&1
     code=$?
     if [ $code -eq 124 ]; then
       echo "$id timeout $name"
