@@ -7,6 +7,10 @@
 # A run passes when it exits 0 and prints "TEST <test> PASS". Runs named in
 # dv/known_failures.list are run and reported, but do not fail the run. A
 # testbench built with coverage writes its data to BUILD_DIR/coverage/NAME.dat.
+#
+# Entries start in list order, and the list keeps the longest runs first, so
+# the last runs to finish are short ones. Each result line gives the wall and
+# CPU seconds of its run, and BUILD_DIR/logs/times.txt collects them.
 set -u
 list=$1
 build=$2
@@ -21,15 +25,19 @@ run_one() {
   shift 2
   local log=$logs/$name.log
   local start=$SECONDS
-  local test
+  local test code cpu
   test=$(printf '%s\n' "$@" | sed -n 's/^+test=//p')
-  timeout 1500 "$build/$binary" "$@" +verilator+rand+reset+2 \
-    "+verilator+coverage+file+$coverage/$name.dat" >"$log" 2>&1
-  local code=$?
-  if [ $code -eq 0 ] && grep -q "^TEST ${test:-$name} PASS" "$log"; then
-    echo "pass $name $((SECONDS - start))s"
+  # User plus system time of the run, from the shell's own timer
+  local TIMEFORMAT='%U %S'
+  cpu=$({ time timeout 1500 "$build/$binary" "$@" +verilator+rand+reset+2 \
+    "+verilator+coverage+file+$coverage/$name.dat" >"$log" 2>&1; } 2>&1
+    echo "$?")
+  code=$(tail -n 1 <<<"$cpu")
+  cpu=$(head -n 1 <<<"$cpu" | awk '{ printf "%d", $1 + $2 + 0.5 }')
+  if [ "$code" -eq 0 ] && grep -q "^TEST ${test:-$name} PASS" "$log"; then
+    echo "pass $name $((SECONDS - start))s cpu ${cpu}s"
   else
-    echo "FAIL $name $((SECONDS - start))s (exit $code, log $log)"
+    echo "FAIL $name $((SECONDS - start))s cpu ${cpu}s (exit $code, log $log)"
   fi
 }
 export -f run_one
@@ -38,6 +46,8 @@ export logs build coverage
 results=$(grep -v '^\s*#' "$list" | grep -v '^\s*$' |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _)
 echo "$results" | sort -k2
+awk '{ sub(/s$/, "", $3); sub(/s$/, "", $5); print $2, $3, $5 }' <<<"$results" |
+  sort -k3,3nr >"$logs/times.txt"
 
 known=$(grep -v '^\s*#' dv/known_failures.list 2>/dev/null | awk '{print $1}')
 passed=0
