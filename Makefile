@@ -46,10 +46,12 @@ all: lint elab test
 # Lint, elaboration, the proofs and the builds share the cores first, with
 # the proofs in the gaps that the long compiles leave. The simulations and
 # then the mutants use every core.
+CI_STAGE  := bash -c 'TIMEFORMAT="ci stage $$0: %0R s wall, %0U s user, %0S s system"; time "$$@"'
+
 ci:
-	$(MAKE) -j$(CORES) lint elab sim formal FORMAL_JOBS=$(FORMAL_CI_JOBS)
-	$(MAKE) coverage
-	$(MAKE) mutants
+	$(CI_STAGE) builds $(MAKE) -j$(CORES) lint elab sim formal FORMAL_JOBS=$(FORMAL_CI_JOBS)
+	$(CI_STAGE) tests $(MAKE) coverage
+	$(CI_STAGE) mutants $(MAKE) mutants
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on both builds
