@@ -73,13 +73,39 @@ The design is hand-written SystemVerilog for one 533 MHz clock on ASAP7.
 
 ## Building and testing
 
-The test command is `make ci`. It builds the lint, elaboration and every
-testbench side by side, then runs `make coverage` (which runs `make test`),
-`make formal` and `make mutants`. `.ci/run` installs ccache where it is
+The test command is `make ci`. `.ci/run` installs ccache where it is
 missing, checks the tools and calls it. The tools are Verilator 5.052, slang
 11, Yosys 0.69 with its slang frontend, SymbiYosys with Yices, Python 3, and,
 outside CI, OpenSTA, Icarus Verilog 13 and OpenROAD-flow-scripts with the
 ASAP7 platform.
+
+`make ci` runs three stages and prints the wall and CPU time of each. First
+lint, elaboration, the proofs and the eight testbench builds share one
+parallel make with as many jobs as `nproc` reports. Each testbench is
+verilated and then compiled by a sub-make that takes its jobs from that
+make, so builds side by side never run more compile jobs than there are
+cores. Then `make coverage` runs `make test` on every core, starting the
+entries in the order of `dv/tests.list` (longest first), and merges the
+coverage of those runs. Last, `make mutants` runs each mutant against the
+tests its row names. The builds and the mutant copies compile through one
+ccache in the build folder, which starts empty in every CI run, so a mutant
+copy recompiles only the generated files that its fault changes.
+
+The CPU times below (user plus system) were measured one step at a time on
+the shared 8-core machine at a load average near 50, so their wall times
+mean little. The stage times of `make ci` after these changes were not
+measured, and `.ci/run` was not run on 2 cores, so its total there is
+neither measured nor computed.
+
+| Step | CPU time | Target |
+|---|---|---|
+| Reduced-build testbench with coverage, `-Os` | 13.0 min, 0.4 of it verilation | `make sim` |
+| Its largest compile unit, the test-selection process (10.4 MB of C++) | over 8 min at `-Os` | `make sim` |
+| Distributor unit testbench | 2.4 min | `make sim` |
+| Mutant M12 on a filled cache, copy, build and tests | 0.4 min, 1 of 19 files recompiled | `make mutants` |
+| Reduced-build line-rate tests (six measured) | 0.9 to 1.4 min each | `make test` |
+| Reduced-build `perf_random_mixed`, a known failure, stopped before its end | over 2.4 min | `make test` |
+| Other reduced-build tests (18 measured) | under 8 s each | `make test` |
 
 | Target | What it does | In CI |
 |---|---|---|
