@@ -6,10 +6,11 @@
 # A mutant is killed when its test fails, its cycle watchdog included. A build
 # error or a wall-clock time-out is not a kill.
 #
-# Mutant testbenches are built with the flags of make sim and through the
-# compiler cache of the build folder, which make sim fills. An unmutated copy
-# is built first for a cache that make sim has not filled, so each mutant
-# recompiles only the generated files that its changed line touches.
+# Mutant testbenches are compiled without coverage or C++ optimization and
+# through the compiler cache of the build folder. An unmutated copy is built
+# first, so each mutant recompiles only the generated files that its changed
+# line touches. Without optimization the largest generated file takes 40 s of
+# user time instead of over 8 minutes, and the named tests are short.
 set -u
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -60,7 +61,7 @@ fresh_copy() {
 
 build_copy() {
   # shellcheck disable=SC2086
-  make -C "$1" BUILD=build JOBS="${MUTANT_BUILD_JOBS:-2}" $2 >"$1/build.log" 2>&1
+  make -C "$1" BUILD=build JOBS="${MUTANT_BUILD_JOBS:-2}" CXX_OPT=-O0 COV= $2 >"$1/build.log" 2>&1
 }
 
 run_mutant() {
@@ -101,8 +102,7 @@ run_mutant() {
     read -r _ binary plusargs <<<"$entry"
     testarg=$(sed -n 's/.*+test=\([^ ]*\).*/\1/p' <<<"$plusargs")
     # shellcheck disable=SC2086
-    timeout 1200 "$copy/build/$binary" $plusargs +verilator+rand+reset+2 \
-      "+verilator+coverage+file+$copy/build/$name.dat" >"$copy/$name.log" 2>&1
+    timeout 1200 "$copy/build/$binary" $plusargs +verilator+rand+reset+2 >"$copy/$name.log" 2>&1
     code=$?
     if [ $code -eq 124 ]; then
       echo "$id timeout $name"

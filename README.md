@@ -87,9 +87,11 @@ make, so builds side by side never run more compile jobs than there are
 cores. Then `make coverage` runs `make test` on every core, starting the
 entries in the order of `dv/tests.list` (longest first), and merges the
 coverage of those runs. Last, `make mutants` runs each mutant against the
-tests its row names. The builds and the mutant copies compile through one
-ccache in the build folder, which starts empty in every CI run, so a mutant
-copy recompiles only the generated files that its fault changes.
+tests its row names. Every build compiles through one ccache in the build
+folder, which starts empty in every CI run. The Verilator runtime is then
+compiled once for the unit and reduced-build testbenches, and each mutant
+copy, built without optimization after an unmutated copy, recompiles only the
+generated files that its fault changes.
 
 The CPU times below (user plus system) were measured one step at a time on
 the shared 8-core machine at a load average near 50, so their wall times
@@ -102,7 +104,8 @@ neither measured nor computed.
 | Reduced-build testbench with coverage, `-Os` | 13.0 min, 0.4 of it verilation | `make sim` |
 | Its largest compile unit, the test-selection process (10.4 MB of C++) | over 8 min at `-Os` | `make sim` |
 | Distributor unit testbench | 2.4 min | `make sim` |
-| Mutant M12 on a filled cache, copy, build and tests | 0.4 min, 1 of 19 files recompiled | `make mutants` |
+| Largest compile unit at `-O0`, as built for the mutants | 40 s user, 148 s system | `make mutants` |
+| Mutant M12 on a filled cache, copy, build and tests (built with `-Os` and coverage) | 0.4 min, 1 of 19 files recompiled | `make mutants` |
 | Reduced-build line-rate tests (six measured) | 0.9 to 1.4 min each | `make test` |
 | Reduced-build `perf_random_mixed`, a known failure, stopped before its end | over 2.4 min | `make test` |
 | Other reduced-build tests (18 measured) | under 8 s each | `make test` |
