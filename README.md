@@ -104,11 +104,13 @@ neither measured nor computed.
 | Reduced-build testbench with coverage, `-Os` | 13.0 min, 0.4 of it verilation | `make sim` |
 | Its largest compile unit, the test-selection process (10.4 MB of C++) | over 8 min at `-Os` | `make sim` |
 | Distributor unit testbench | 2.4 min | `make sim` |
-| Largest compile unit at `-O0`, as built for the mutants | 40 s user, 148 s system | `make mutants` |
+| Largest compile unit at `-O0` with coverage, near the mutant builds | 40 s user, 148 s system | `make mutants` |
 | Mutant M12 on a filled cache, copy, build and tests (built with `-Os` and coverage) | 0.4 min, 1 of 19 files recompiled | `make mutants` |
 | Reduced-build line-rate tests (six measured) | 0.9 to 1.4 min each | `make test` |
 | Reduced-build `perf_random_mixed`, a known failure, stopped before its end | over 2.4 min | `make test` |
 | Other reduced-build tests (18 measured) | under 8 s each | `make test` |
+
+The make targets and their place in CI are listed below.
 
 | Target | What it does | In CI |
 |---|---|---|
