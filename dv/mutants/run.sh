@@ -7,8 +7,10 @@
 # error or a wall-clock time-out is not a kill.
 #
 # Mutant testbenches are compiled without coverage or C++ optimization and
-# through ccache. An unmutated copy is built first, so each mutant recompiles
-# only the few generated files that its changed line touches.
+# through the compiler cache of the build folder. An unmutated copy is built
+# first, so each mutant recompiles only the generated files that its changed
+# line touches. Without optimization the largest generated file takes 40 s of
+# user time instead of over 8 minutes, and the named tests are short.
 set -u
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -16,8 +18,8 @@ table=dv/mutants/mutants.tsv
 work=$root/build/mutants
 mkdir -p "$work"
 
-export CCACHE_DIR=$work/ccache
-export CCACHE_BASEDIR=$work
+export CCACHE_DIR=$root/build/ccache
+export CCACHE_BASEDIR=$root
 export CCACHE_NOHASHDIR=1
 export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 export CCACHE_MAXSIZE=4G
