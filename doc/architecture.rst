@@ -831,7 +831,7 @@ Port                           Dir   Type              Function
 ``pause``                      in    ``[8]``           ``pause_rx`` of the port
 ``egr_ready``                  in    logic             The egress can take 2 more descriptors
 ``deq_valid``, ``deq_tc``      out   logic, class      reg. At most one every 2 cycles
-``port_urgent``                out   logic             reg. Port below its minimum rate with a backlog
+``port_urgent``                out   logic             reg. Port below its minimum rate
 ``cfg_commit``                 in    logic             A new active configuration in this cycle
 ``cfg``                        in    ``rt_cfg_t``      Strict mask, quanta, shaper rates and bursts
 =============================  ====  ================  ==================================================
@@ -841,12 +841,25 @@ registered pause bit is clear, its maximum bucket is not negative (or its
 maximum shaper is off) and the port's maximum bucket is not negative (or off).
 Among the eligible classes, those below their minimum are chosen first, then
 strict classes, each highest class first, and then the deficit round robin of
-the remaining non-strict classes. The chosen class, or the class the round
-stands on, may show no head yet because its next packet is still being fetched
-into the prefetch flops. The decision then waits for that head instead of
-passing to a lower class, so a backlogged strict class is never overtaken and
-a round visit is never lost. The pause bits are registered once, so a class
-can still be chosen up to 2 cycles after its pause bit rises. A class's
+the remaining non-strict classes. An eligible class may show no head yet
+because its next packet is still being fetched into the prefetch flops. The
+scheduler waits for that head only where Section 5.1 of the interface
+specification lets no other class go, as listed below. The wait ends when the
+head arrives, which the slice bounds to 16 cycles (Section 4.7).
+
+* The highest class below its minimum, and otherwise the highest strict
+  class, holds the decision, so a backlogged class of either level is never
+  overtaken.
+* The round steps only onto a class that shows a head. A class without one is
+  passed over without a quantum and keeps its deficit, as a paused class is,
+  and is credited when the round next reaches it with a head shown.
+* A class whose head disappears in the middle of its visit holds the
+  decision while its deficit is not zero, because the coming head may be as
+  short as one byte. With a deficit of zero its visit is over and the round
+  moves on.
+
+The pause bits are registered once, so a class can still be chosen up to 2
+cycles after its pause bit rises. A class's
 deficit is cleared only when ``q_backlog`` shows its queue empty. A paused
 class is passed over by the round without a quantum and keeps its deficit,
 which saturates at 18 bits. A quantum below 64 is raised to 64 where it is
@@ -859,8 +872,13 @@ minimum bucket per class and a maximum and a minimum bucket for the port. The
 length of the chosen head is registered with ``deq_tc`` and charged to the
 class's two buckets and the port's two buckets in the cycle of ``deq_valid``,
 so the next choice, 2 cycles after the last, sees the charged levels.
-``port_urgent`` is registered from the port's minimum shaper (on and not
-negative) and ``q_ready`` of any class.
+``port_urgent`` is registered from the port's minimum shaper, on and not
+negative. It only marks the port's read requests, and a port requests reads
+only for a packet in progress, so the requests are urgent exactly while the
+port is below its minimum in the sense of Section 5.2 of the interface
+specification. No queue state enters it. The heads shown by the slice are
+not used, because they drop between a dequeue and the next head and would
+leave the requests made in those cycles plain.
 
 A bucket holds a signed level of whole bytes (26 bits) and a 20-bit fraction.
 The fraction gains the low 20 bits of the rate every cycle and its carry is

@@ -278,6 +278,16 @@ maximum shaper is not negative. Among the eligible classes:
    deficit while it is backlogged, also while it is paused, and has it
    cleared only when its queue becomes empty.
 
+A queued packet can be chosen once the queue manager shows it, at most 16
+cycles after it was queued (Debrecen-TM Architecture, Section 4.7). Until
+then its class keeps its place in the order above. The highest class below
+its minimum, or else the highest strict class, lets no lower class go while
+it waits for its packet, so the port chooses nothing for at most 16 cycles.
+The round passes over a class whose packet is not shown yet without adding
+its quantum, and the class keeps its deficit. A class in the middle of its
+turn whose next packet is not shown yet keeps the turn, for at most 16
+cycles, while its deficit is above zero.
+
 A ``QUANTUM`` below 64 counts as 64. Every step of the round from one class
 to the next costs a decision cycle and credits one quantum, so the round must
 credit at least one minimum frame per step to keep a 100 Gb/s port at line

@@ -46,6 +46,7 @@ module dtm_egress_sched #(
   logic     [Classes-1:0] min_eligible;
   logic     [Classes-1:0] strict_eligible;
   logic     [Classes-1:0] round_eligible;
+  logic     [Classes-1:0] round_shown;
   logic                   decide;
 
   logic                   min_found;
@@ -62,6 +63,7 @@ module dtm_egress_sched #(
   deficit_t               round_deficit;
   logic     [ DeficitW:0] remainder;
   logic                   round_covered;
+  logic                   round_wait;
   logic                   next_found;
   class_t                 next_class;
 
@@ -136,11 +138,14 @@ module dtm_egress_sched #(
   logic unused_commit;
   assign unused_commit = cfg_commit;
 
+  // Port below its minimum. The flag only marks the port's read requests,
+  // which exist only while a packet is in progress, so it needs no queue
+  // state. The heads shown by the slice would drop it after every dequeue.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_urgent <= 1'b0;
     end else begin
-      port_urgent <= port_min_active && port_min_ready && q_ready != '0;
+      port_urgent <= port_min_active && port_min_ready;
     end
   end
 
@@ -162,11 +167,13 @@ module dtm_egress_sched #(
   assign min_eligible    = eligible & class_min_active & class_min_ready;
   assign strict_eligible = eligible & cfg.class_strict;
   assign round_eligible  = eligible & ~cfg.class_strict;
+  assign round_shown     = round_eligible & q_ready;
 
   // The slice shows the new head of a dequeued class one cycle after
   // deq_valid, so no decision is taken while deq_valid is high. A class is
-  // eligible while its queue is not empty, and a chosen class without a head
-  // shown yet holds the decision until the head arrives.
+  // eligible while its queue is not empty. The highest class below its
+  // minimum and the highest strict class hold the decision until their head
+  // arrives, which the slice bounds to 16 cycles.
   assign decide          = egr_ready && !deq_valid;
 
   // ---------------------------------------------------------------------------
@@ -205,14 +212,21 @@ module dtm_egress_sched #(
   assign remainder     = {1'b0, round_deficit} - (DeficitW + 1)'(q_len[round_class]);
   assign round_covered = !remainder[DeficitW];
 
-  // Next eligible class after the current one, wrapping back to itself
+  // A class in the middle of its visit waits for its next head while any
+  // credit is left, because that head may be as short as one byte. Without
+  // credit its visit is over whatever the head turns out to be.
+  assign round_wait    = round_here && !round_head && round_deficit != '0;
+
+  // Next class after the current one that shows a head, wrapping back to
+  // itself. A class still fetching its head is passed over without a
+  // quantum, as a paused one is, and keeps its deficit.
   always_comb begin
     class_t candidate;
     next_found = 1'b0;
     next_class = round_class;
     for (int step = 1; step <= Classes; step++) begin
       candidate = round_class + class_t'(step);
-      if (!next_found && round_eligible[candidate]) begin
+      if (!next_found && round_shown[candidate]) begin
         next_found = 1'b1;
         next_class = candidate;
       end
@@ -248,7 +262,7 @@ module dtm_egress_sched #(
   assign send_round  = decide && !min_found && !strict_found && round_here && round_head
                      && round_covered;
   assign advance     = decide && !min_found && !strict_found && next_found
-                     && !(round_here && (!round_head || round_covered));
+                     && !(round_here && round_head && round_covered) && !round_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -354,9 +368,10 @@ module dtm_egress_sched #(
       $onehot0({send_min, send_strict, send_round, advance}))
   else $error("port %0d: more than one scheduler action", PORT);
 
-  a_urgent_backlog :
-  assert property (@(posedge clk) disable iff (!rst_n) port_urgent |-> $past(q_ready != '0))
-  else $error("port %0d: urgent without backlog", PORT);
+  a_urgent_minimum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_urgent |-> $past(cfg.port_min_rate[PORT] != '0))
+  else $error("port %0d: urgent with its minimum shaper off", PORT);
 
 `endif
 
