@@ -660,19 +660,20 @@ walker read does not read the cell bank.
 -----------------------------------------------------------------------------
 
 The link memory holds the chain of every packet in the buffer. Each bank has a
-next-cell RAM of ``Rows`` pointers and a last-cell RAM of ``Rows`` flags, both
-behind ``dtm_ram_1r1w``. The next-cell RAM is written only through ``link_wr``
-and the flag RAM only through ``bank_wr`` (its ``last`` field, written with the
-data row). Both are read only through ``bank_rd``, so every RAM port sees at
-most one access per cycle. The link memory also contains the free walker. Its
-ports are listed below.
+link RAM of ``Rows`` words behind ``dtm_ram_1r1w``, and a word holds the
+next-cell pointer of its row and the row's last-cell flag. A pointer write
+from ``link_wr`` stores the pointer with the flag cleared, and the commit of a
+last cell (``bank_wr`` with ``last`` set) stores the flag set. Every cell
+needs exactly one of the two, because a last cell never gets a pointer. The
+RAM is read only through ``bank_rd``. The link memory also contains the free
+walker. Its ports are listed below.
 
 =============================  ====  ================  ==================================================
 Port                           Dir   Type              Function
 =============================  ====  ================  ==================================================
 ``link_wr[Banks]``             in    ``link_wr_t``     Next-cell pointer writes
-``bank_wr[Banks]``             in    ``bank_wr_t``     Last-cell flag writes (``valid``, ``row``,
-                                                       ``last``)
+``bank_wr[Banks]``             in    ``bank_wr_t``     Commits, the flag is set for ``last``
+                                                       (``valid``, ``row``, ``last``)
 ``bank_rd[Banks]``             in    ``bank_rd_t``     Pointer and flag reads for egress and walker
                                                        grants
 ``ptr_ret[P]``                 out   ``ptr_ret_t``     reg. 2 cycles after ``bank_rd``, ``tag`` copied,
@@ -688,12 +689,21 @@ Port                           Dir   Type              Function
 ``wk_gnt[Banks]``              in    logic             Grant of the bank's walker request, same cycle
 =============================  ====  ================  ==================================================
 
-A row's flag is written in the cycle of its ``bank_wr``. A read granted 2
-cycles later reads the RAM one cycle after that write (Section 3), so the flag
-RAM needs no bypass. The flag returns on ``ptr_ret`` with the pointer, and the
-egress ends a chain at a row whose flag is set. For a walker read, the pointer
-and the flag return to the chain named by ``bank_rd.tag``, registered per
-chain with the same timing as ``ptr_ret``.
+A pointer write and the commit of a last cell can fall on one bank in one
+cycle, and the RAM has one write port. The pointer is written first, and the
+flag waits in one of ``P`` pending slots of the bank, which drain into the RAM
+in cycles without a pointer write. A read of a row held in a slot returns the
+flag set, and a pointer write to such a row drops the slot, because the row
+was freed and taken by a cell that is not last. ``P`` slots are enough: over
+any stretch in which the write port is busy every cycle, the bank commits at
+most one cell per cycle, each needing one write, and the only writes owed
+from before the stretch are the pointers of the previous cells of the ``P``
+ingress ports. A cell that is not last is read only after its pointer is
+written (Section 6.1), so a flag left from an earlier use of the row is never
+seen. The flag returns on ``ptr_ret`` with the pointer, and the egress ends a
+chain at a row whose flag is set. For a walker read, the pointer and the flag
+return to the chain named by ``bank_rd.tag``, registered per chain with the
+same timing as ``ptr_ret``.
 
 The free walker frees the cells of packets that are never read with
 ``free`` set: store-and-forward frames discarded by their ingress and
@@ -1236,8 +1246,9 @@ sequence number per descriptor, which would have cost about 6 Mbit of
 descriptor RAM.
 
 A cut-through frame may end with fewer cells than its declared length. The
-link memory therefore keeps a last-cell flag per row, in a small RAM per bank
-written with the data row and read with the next-cell pointer. The flag
+link memory therefore keeps a last-cell flag per row, beside the next-cell
+pointer in the link RAM, set by the commit of the last cell and cleared by
+every pointer write. The flag
 returns on the pointer path, and the egress and the free walker end the chain
 there instead of following a pointer that was never written for this packet.
 
@@ -1293,8 +1304,7 @@ and an 11-bit free-list entry per descriptor.
 RAM                       Instances  Words x bits     Total
 ========================  =========  ===============  =========
 Cell bank                 16         2,048 x 1,162    38.1 Mbit
-Next-cell pointers        16         2,048 x 15       0.49 Mbit
-Last-cell flags           16         2,048 x 1        0.03 Mbit
+Links, pointer and flag   16         2,048 x 16       0.52 Mbit
 Free-row FIFO             16         2,048 x 11       0.36 Mbit
 Descriptor lanes          64         2,048 x 71       9.3 Mbit
 Reference counts          16         2,048 x 5        0.16 Mbit

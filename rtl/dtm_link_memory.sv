@@ -38,49 +38,143 @@ module dtm_link_memory #(
   localparam int unsigned TagW = dtm_pkg::TAG_W;
 
   // ---------------------------------------------------------------------------
-  // Next-cell and last-cell RAMs
+  // Link RAMs
   // ---------------------------------------------------------------------------
-  // The flag of a row is written with its data row from bank_wr. A grant two
-  // cycles after the commit reads the RAM one cycle after the flag write, so
-  // the RAM needs no bypass.
+  // A row holds the next-cell pointer and the last-cell flag. The pointer
+  // write of a cell clears the flag, and the commit of a last cell sets it.
+  // Both can fall on one bank in one cycle, so the flag waits in a pending
+  // slot of its bank and a read of a pending row takes the flag from there.
+  // Each cell of a bank needs exactly one row write, and only the previous
+  // cell of each ingress port can owe one from before a busy stretch of the
+  // write port, so Ports slots never overflow.
+
+  localparam int unsigned RowW = dtm_pkg::row_w(CFG);
+  localparam int unsigned Slots = Ports;
+
+  typedef logic [RowW-1:0] row_t;
+
+  typedef struct packed {
+    logic               last;
+    logic [CellIdW-1:0] next;
+  } link_row_t;
 
   typedef struct packed {
     logic             valid;
     logic             walker;
     logic [PortW-1:0] port;
     logic [TagW-1:0]  tag;
+    logic             pending;
   } read_meta_t;
 
-  read_meta_t               read_meta[Banks];
-  logic       [CellIdW-1:0] ram_next [Banks];
-  logic                     ram_last [Banks];
+  read_meta_t               read_meta [Banks];
+  link_row_t                ram_word  [Banks];
+  logic       [CellIdW-1:0] ram_next  [Banks];
+  logic                     ram_last  [Banks];
+  logic       [  Slots-1:0] slot_valid[Banks];
+  row_t                     slot_row  [Banks] [Slots];
+  logic                     read_hit  [Banks];
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
-    dtm_ram_1r1w #(
-        .DEPTH(Rows),
-        .WIDTH(CellIdW)
-    ) u_next_ram (
-        .clk    (clk),
-        .wr_en  (link_wr[b].valid),
-        .wr_addr(link_wr[b].row),
-        .wr_data(link_wr[b].next),
-        .rd_en  (bank_rd[b].valid),
-        .rd_addr(bank_rd[b].row),
-        .rd_data(ram_next[b])
-    );
+    logic      [Slots-1:0] slot_read;
+    logic      [Slots-1:0] slot_link;
+    logic      [Slots-1:0] slot_drain;
+    logic      [Slots-1:0] slot_fill;
+    logic      [Slots-1:0] slot_open;
+    logic                  flag_commit;
+    logic                  link_busy;
+    logic                  drain;
+    logic                  direct;
+    logic                  fill;
+    row_t                  drain_row;
+    logic                  wr_en;
+    row_t                  wr_addr;
+    link_row_t             wr_data;
+
+    assign flag_commit = bank_wr[b].valid && bank_wr[b].last;
+    assign link_busy   = link_wr[b].valid;
+
+    always_comb begin
+      for (int s = 0; s < Slots; s++) begin
+        slot_read[s] = slot_valid[b][s] && slot_row[b][s] == row_t'(bank_rd[b].row);
+        slot_link[s] = slot_valid[b][s] && slot_row[b][s] == row_t'(link_wr[b].row);
+      end
+    end
+
+    // Lowest pending slot drains, lowest open slot fills
+    assign slot_drain = slot_valid[b] & ~(slot_valid[b] - 1'b1);
+    assign slot_open  = ~slot_valid[b] | (drain ? slot_drain : '0);
+    assign slot_fill  = slot_open & ~(slot_open - 1'b1);
+
+    always_comb begin
+      drain_row = '0;
+      for (int s = 0; s < Slots; s++) begin
+        drain_row |= slot_drain[s] ? slot_row[b][s] : '0;
+      end
+    end
+
+    assign drain  = !link_busy && slot_valid[b] != '0;
+    assign direct = !link_busy && slot_valid[b] == '0 && flag_commit;
+    assign fill   = flag_commit && !direct;
+
+    // The pointer write goes first, then a pending flag, then a new one
+    always_comb begin
+      wr_en   = link_busy || drain || direct;
+      wr_addr = row_t'(bank_wr[b].row);
+      wr_data = '{last: 1'b1, next: '0};
+      if (link_busy) begin
+        wr_addr = row_t'(link_wr[b].row);
+        wr_data = '{last: 1'b0, next: link_wr[b].next};
+      end else if (drain) begin
+        wr_addr = drain_row;
+      end
+    end
+
+    // A pointer write to a pending row means the row was freed and taken by
+    // a cell that is not last, so its old flag is dropped.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_valid[b] <= '0;
+      end else begin
+        slot_valid[b] <= (slot_valid[b] & ~(drain ? slot_drain : '0)
+                          & ~(link_busy ? slot_link : '0)) | (fill ? slot_fill : '0);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int s = 0; s < Slots; s++) begin
+        if (fill && slot_fill[s]) begin
+          slot_row[b][s] <= row_t'(bank_wr[b].row);
+        end
+      end
+    end
+
+    assign read_hit[b] = bank_rd[b].valid && slot_read != '0;
 
     dtm_ram_1r1w #(
         .DEPTH(Rows),
-        .WIDTH(1)
-    ) u_last_ram (
+        .WIDTH($bits(link_row_t))
+    ) u_link_ram (
         .clk    (clk),
-        .wr_en  (bank_wr[b].valid),
-        .wr_addr(bank_wr[b].row),
-        .wr_data(bank_wr[b].last),
+        .wr_en  (wr_en),
+        .wr_addr(wr_addr),
+        .wr_data(wr_data),
         .rd_en  (bank_rd[b].valid),
         .rd_addr(bank_rd[b].row),
-        .rd_data(ram_last[b])
+        .rd_data(ram_word[b])
     );
+
+    assign ram_next[b] = ram_word[b].next;
+    assign ram_last[b] = ram_word[b].last || read_meta[b].pending;
+
+`ifndef SYNTHESIS
+    a_slot_free :
+    assert property (@(posedge clk) disable iff (!rst_n) fill |-> slot_fill != '0)
+    else $error("bank %0d: no pending slot for a last-cell flag", b);
+    a_one_source :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        link_busy && flag_commit |-> link_wr[b].row != bank_wr[b].row)
+    else $error("bank %0d: pointer and last-cell flag written to one row", b);
+`endif
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -90,10 +184,11 @@ module dtm_link_memory #(
       end
     end else begin
       for (int b = 0; b < Banks; b++) begin
-        read_meta[b].valid  <= bank_rd[b].valid;
-        read_meta[b].walker <= bank_rd[b].walker;
-        read_meta[b].port   <= bank_rd[b].port;
-        read_meta[b].tag    <= bank_rd[b].tag;
+        read_meta[b].valid   <= bank_rd[b].valid;
+        read_meta[b].walker  <= bank_rd[b].walker;
+        read_meta[b].port    <= bank_rd[b].port;
+        read_meta[b].tag     <= bank_rd[b].tag;
+        read_meta[b].pending <= read_hit[b];
       end
     end
   end

@@ -143,6 +143,30 @@ module tb_free_walker;
   int unsigned  rel_pct;
   int unsigned  port_read_pct;
 
+  // Link word test: one bank, ingress port tails and the rows' last events
+  typedef enum int {
+    LINK_UNSEEN,
+    LINK_TAIL,
+    LINK_FINAL,
+    LINK_LINKED
+  } link_state_e;
+
+  localparam int unsigned LinkPool = 48;
+
+  bit          link_mode;
+  bit          link_burst;
+  int unsigned link_bank;
+  int unsigned link_commit_pct;
+  int unsigned link_final_pct;
+  int unsigned link_other_pct;
+  link_state_e link_state      [LinkPool];
+  cell_id_t    link_next       [LinkPool];
+  int          port_tail       [   Ports];
+  int unsigned link_reads;
+  int unsigned pending_reads;
+  int unsigned pending_drops;
+  int unsigned pending_peak;
+
   // ---------------------------------------------------------------------------
   // Pass and fail
   // ---------------------------------------------------------------------------
@@ -283,6 +307,10 @@ module tb_free_walker;
   // ---------------------------------------------------------------------------
 
   task automatic drive_inputs();
+    if (link_mode) begin
+      drive_links();
+      return;
+    end
     for (int b = 0; b < Banks; b++) begin
       bank_wr[b] = '0;
       link_wr[b] = '0;
@@ -325,6 +353,132 @@ module tb_free_walker;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Link word traffic
+  // ---------------------------------------------------------------------------
+  // Commits and pointer writes on one bank follow the distributor: a port's
+  // commit links its previous cell, and only a port's previous cell is waiting
+  // for its pointer. A read names a row whose pointer or last flag is written
+  // and expects the row's last write, also in the cycles the flag is pending.
+
+  function automatic int pick_new_row();
+    int start;
+    start = $urandom_range(LinkPool - 1);
+    for (int k = 0; k < int'(LinkPool); k++) begin
+      int r;
+      r = (start + k) % LinkPool;
+      if (link_state[r] != LINK_TAIL) return r;
+    end
+    return -1;
+  endfunction
+
+  function automatic int pick_port(input bit with_tail, input int other_than);
+    int start;
+    start = $urandom_range(Ports - 1);
+    for (int k = 0; k < int'(Ports); k++) begin
+      int p;
+      p = (start + k) % Ports;
+      if (p != other_than && (port_tail[p] >= 0) == with_tail) return p;
+    end
+    return -1;
+  endfunction
+
+  task automatic link_write(input int row);
+    link_wr[link_bank].valid = 1'b1;
+    link_wr[link_bank].row   = RowW'(row);
+    link_wr[link_bank].next  = cell_id_t'($urandom);
+    link_state[row]          = LINK_LINKED;
+    link_next[row]           = link_wr[link_bank].next;
+  endtask
+
+  task automatic drive_links();
+    int committer;
+    int row;
+    bit final_cell;
+
+    for (int b = 0; b < Banks; b++) begin
+      bank_wr[b] = '0;
+      link_wr[b] = '0;
+      bank_rd[b] = '0;
+      wk_gnt[b]  = 1'b0;
+    end
+    for (int p = 0; p < Ports; p++) walk_valid[p] = 1'b0;
+    for (int b = 0; b < Banks; b++) rel_valid[b] = 1'b0;
+
+    // The read sees the rows as before this cycle's writes
+    if ($urandom_range(99) < port_read_pct) begin
+      int           start;
+      int           p;
+      port_return_t expect_ret;
+      start = $urandom_range(LinkPool - 1);
+      for (int k = 0; k < int'(LinkPool); k++) begin
+        int r;
+        r = (start + k) % LinkPool;
+        if (link_state[r] != LINK_FINAL && link_state[r] != LINK_LINKED) continue;
+        p                        = $urandom_range(Ports - 1);
+        bank_rd[link_bank].valid = 1'b1;
+        bank_rd[link_bank].port  = PortW'(p);
+        bank_rd[link_bank].tag   = TAG_W'($urandom);
+        bank_rd[link_bank].row   = RowW'(r);
+        expect_ret.due           = cycle + 2;
+        expect_ret.tag           = bank_rd[link_bank].tag;
+        expect_ret.last          = (link_state[r] == LINK_FINAL);
+        expect_ret.next          = link_next[r];
+        port_expect[p].push_back(expect_ret);
+        link_reads++;
+        break;
+      end
+    end
+
+    // A commit on this bank, which links the committer's previous cell. In
+    // a burst every commit is a last cell of a port with a tail here.
+    committer = -1;
+    if ($urandom_range(99) < link_commit_pct) begin
+      committer = link_burst ? pick_port(1'b1, -1) : $urandom_range(Ports - 1);
+    end
+    row = pick_new_row();
+    if (committer >= 0 && row >= 0) begin
+      final_cell = link_burst || ($urandom_range(99) < link_final_pct);
+      if (port_tail[committer] >= 0) begin
+        link_write(port_tail[committer]);
+      end
+      bank_wr[link_bank].valid = 1'b1;
+      bank_wr[link_bank].row   = RowW'(row);
+      bank_wr[link_bank].last  = final_cell;
+      bank_wr[link_bank].port  = PortW'(committer);
+      if (final_cell) begin
+        link_state[row]      = LINK_FINAL;
+        port_tail[committer] = -1;
+      end else begin
+        link_state[row]      = LINK_TAIL;
+        port_tail[committer] = row;
+      end
+    end
+
+    // Another port commits on another bank and links its cell here
+    if (!link_wr[link_bank].valid && $urandom_range(99) < link_other_pct) begin
+      int other;
+      other = pick_port(1'b1, committer);
+      if (other >= 0) begin
+        link_write(port_tail[other]);
+        port_tail[other] = -1;
+      end
+    end
+  endtask
+
+  task automatic sample_links();
+    int unsigned held;
+    if (dut.read_hit[link_bank]) pending_reads++;
+    for (int s = 0; s < int'(Ports); s++) begin
+      if (link_wr[link_bank].valid && dut.slot_valid[link_bank][s] &&
+          dut.slot_row[link_bank][s] == link_wr[link_bank].row) begin
+        pending_drops++;
+      end
+    end
+    held = $countones(dut.slot_valid[link_bank]);
+    if (held > pending_peak) pending_peak = held;
+  endtask
+
   task automatic check_free(input int unsigned b);
     rd_req_t     request;
     int unsigned r;
@@ -345,8 +499,14 @@ module tb_free_walker;
     end
     id = row_job[b][r];
     if (make_cell(b, r) != job_next[id]) begin
-      fail($sformatf("cell %0d/%0d of job %0d freed out of chain order, expected %0d/%0d", b, r, id,
-                     job_next[id].bank, job_next[id].row));
+      fail($sformatf(
+           "cell %0d/%0d of job %0d freed out of chain order, expected %0d/%0d",
+           b,
+           r,
+           id,
+           job_next[id].bank,
+           job_next[id].row
+           ));
     end
     job_next[id] = row_next[b][r];
     if (request.src != job_desc[id].src || request.pg != job_desc[id].pg) begin
@@ -496,7 +656,11 @@ module tb_free_walker;
         walker_wait[b] = 0;
       end
     end
-    issue_port_reads();
+    if (link_mode) begin
+      sample_links();
+    end else begin
+      issue_port_reads();
+    end
     check_port_returns();
 
     // Held jobs whose writes are done go to their source after the hold
@@ -741,6 +905,50 @@ module tb_free_walker;
     drain(4000);
   endtask
 
+  // Last flags and pointers share a RAM word per row. Bursts in which every
+  // port with a cell waiting on the bank ends its frame there fill all
+  // pending slots, and random traffic reads rows while their flag is pending
+  // and takes pending rows back for cells that are not last.
+  task automatic test_link_flags();
+    link_mode     = 1'b1;
+    link_bank     = $urandom_range(Banks - 1);
+    link_reads    = 0;
+    pending_reads = 0;
+    pending_drops = 0;
+    pending_peak  = 0;
+    foreach (link_state[r]) link_state[r] = LINK_UNSEEN;
+    foreach (port_tail[p]) port_tail[p] = -1;
+    for (int round = 0; round < 200; round++) begin
+      // Every port leaves a cell waiting for its pointer on the bank
+      link_burst      = 1'b0;
+      link_commit_pct = 100;
+      link_final_pct  = 0;
+      link_other_pct  = 0;
+      port_read_pct   = 60;
+      while (pick_port(1'b0, -1) >= 0) step();
+      // Each of them ends its frame on the same bank
+      link_burst = 1'b1;
+      while (pick_port(1'b1, -1) >= 0) step();
+      // Random traffic
+      link_burst      = 1'b0;
+      link_commit_pct = $urandom_range(30, 100);
+      link_final_pct  = $urandom_range(20, 80);
+      link_other_pct  = $urandom_range(0, 100);
+      port_read_pct   = $urandom_range(50, 100);
+      repeat (100) step();
+    end
+    link_commit_pct = 0;
+    link_other_pct  = 0;
+    repeat (40) step();
+    $display("%0d reads checked, %0d of a pending flag, %0d pending flags dropped, peak %0d slots",
+             link_reads, pending_reads, pending_drops, pending_peak);
+    if (pending_peak != Ports)
+      fail($sformatf("bursts filled %0d slots, not %0d", pending_peak, Ports));
+    if (pending_reads == 0) fail("no read of a row with its flag pending");
+    if (pending_drops == 0) fail("no pending flag was dropped by a pointer write");
+    link_mode = 1'b0;
+  endtask
+
   task automatic test_reset();
     rel_pct = 60;
     for (int round = 0; round < 4; round++) begin
@@ -784,6 +992,7 @@ module tb_free_walker;
     port_load_pct  = 30;
     port_read_pct  = 30;
     rel_pct        = 50;
+    link_mode      = 1'b0;
     apply_reset(4);
     case (name)
       "directed":    test_directed();
@@ -792,16 +1001,17 @@ module tb_free_walker;
       "rate":        run_rate(50, 6, 400, 20000, 256);
       "peak":        test_peak();
       "reset":       test_reset();
+      "link_flags":  test_link_flags();
       default:       fail("unknown test");
     endcase
-    if (jobs_submitted == 0) fail("no job was submitted");
+    if (jobs_submitted == 0 && name != "link_flags") fail("no job was submitted");
     $display("TEST %s PASS", name);
   endtask
 
   initial begin
     string names[$];
     string name;
-    names = '{"directed", "short_count", "random", "rate", "peak", "reset"};
+    names = '{"directed", "short_count", "random", "rate", "peak", "reset", "link_flags"};
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("test=%s", name)) name = "all";
