@@ -282,7 +282,7 @@ A queued packet can be chosen once the queue manager shows it, at most 16
 cycles after it was queued (Debrecen-TM Architecture, Section 4.7). Until
 then its class keeps its place in the order above. The highest class below
 its minimum, or else the highest strict class, lets no lower class go while
-it waits for its packet, so the port chooses nothing for at most 16 cycles.
+it waits for its packet, which takes at most 16 cycles.
 The round passes over a class whose packet is not shown yet without adding
 its quantum, and the class keeps its deficit. A class in the middle of its
 turn whose next packet is not shown yet keeps the turn, for at most 16
