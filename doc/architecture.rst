@@ -660,19 +660,20 @@ walker read does not read the cell bank.
 -----------------------------------------------------------------------------
 
 The link memory holds the chain of every packet in the buffer. Each bank has a
-next-cell RAM of ``Rows`` pointers and a last-cell RAM of ``Rows`` flags, both
-behind ``dtm_ram_1r1w``. The next-cell RAM is written only through ``link_wr``
-and the flag RAM only through ``bank_wr`` (its ``last`` field, written with the
-data row). Both are read only through ``bank_rd``, so every RAM port sees at
-most one access per cycle. The link memory also contains the free walker. Its
-ports are listed below.
+link RAM of ``Rows`` words behind ``dtm_ram_1r1w``, and a word holds the
+next-cell pointer of its row and the row's last-cell flag. A pointer write
+from ``link_wr`` stores the pointer with the flag cleared, and the commit of a
+last cell (``bank_wr`` with ``last`` set) stores the flag set. Every cell
+needs exactly one of the two, because a last cell never gets a pointer. The
+RAM is read only through ``bank_rd``. The link memory also contains the free
+walker. Its ports are listed below.
 
 =============================  ====  ================  ==================================================
 Port                           Dir   Type              Function
 =============================  ====  ================  ==================================================
 ``link_wr[Banks]``             in    ``link_wr_t``     Next-cell pointer writes
-``bank_wr[Banks]``             in    ``bank_wr_t``     Last-cell flag writes (``valid``, ``row``,
-                                                       ``last``)
+``bank_wr[Banks]``             in    ``bank_wr_t``     Commits, the flag is set for ``last``
+                                                       (``valid``, ``row``, ``last``)
 ``bank_rd[Banks]``             in    ``bank_rd_t``     Pointer and flag reads for egress and walker
                                                        grants
 ``ptr_ret[P]``                 out   ``ptr_ret_t``     reg. 2 cycles after ``bank_rd``, ``tag`` copied,
@@ -688,12 +689,21 @@ Port                           Dir   Type              Function
 ``wk_gnt[Banks]``              in    logic             Grant of the bank's walker request, same cycle
 =============================  ====  ================  ==================================================
 
-A row's flag is written in the cycle of its ``bank_wr``. A read granted 2
-cycles later reads the RAM one cycle after that write (Section 3), so the flag
-RAM needs no bypass. The flag returns on ``ptr_ret`` with the pointer, and the
-egress ends a chain at a row whose flag is set. For a walker read, the pointer
-and the flag return to the chain named by ``bank_rd.tag``, registered per
-chain with the same timing as ``ptr_ret``.
+A pointer write and the commit of a last cell can fall on one bank in one
+cycle, and the RAM has one write port. The pointer is written first, and the
+flag waits in one of ``P`` pending slots of the bank, which drain into the RAM
+in cycles without a pointer write. A read of a row held in a slot returns the
+flag set, and a pointer write to such a row drops the slot, because the row
+was freed and taken by a cell that is not last. ``P`` slots are enough: over
+any stretch in which the write port is busy every cycle, the bank commits at
+most one cell per cycle, each needing one write, and the only writes owed
+from before the stretch are the pointers of the previous cells of the ``P``
+ingress ports. A cell that is not last is read only after its pointer is
+written (Section 6.1), so a flag left from an earlier use of the row is never
+seen. The flag returns on ``ptr_ret`` with the pointer, and the egress ends a
+chain at a row whose flag is set. For a walker read, the pointer and the flag
+return to the chain named by ``bank_rd.tag``, registered per chain with the
+same timing as ``ptr_ret``.
 
 The free walker frees the cells of packets that are never read with
 ``free`` set: store-and-forward frames discarded by their ingress and
@@ -831,7 +841,7 @@ Port                           Dir   Type              Function
 ``pause``                      in    ``[8]``           ``pause_rx`` of the port
 ``egr_ready``                  in    logic             The egress can take 2 more descriptors
 ``deq_valid``, ``deq_tc``      out   logic, class      reg. At most one every 2 cycles
-``port_urgent``                out   logic             reg. Port below its minimum rate with a backlog
+``port_urgent``                out   logic             reg. Port below its minimum rate
 ``cfg_commit``                 in    logic             A new active configuration in this cycle
 ``cfg``                        in    ``rt_cfg_t``      Strict mask, quanta, shaper rates and bursts
 =============================  ====  ================  ==================================================
@@ -841,12 +851,25 @@ registered pause bit is clear, its maximum bucket is not negative (or its
 maximum shaper is off) and the port's maximum bucket is not negative (or off).
 Among the eligible classes, those below their minimum are chosen first, then
 strict classes, each highest class first, and then the deficit round robin of
-the remaining non-strict classes. The chosen class, or the class the round
-stands on, may show no head yet because its next packet is still being fetched
-into the prefetch flops. The decision then waits for that head instead of
-passing to a lower class, so a backlogged strict class is never overtaken and
-a round visit is never lost. The pause bits are registered once, so a class
-can still be chosen up to 2 cycles after its pause bit rises. A class's
+the remaining non-strict classes. An eligible class may show no head yet
+because its next packet is still being fetched into the prefetch flops. The
+scheduler waits for that head only where Section 5.1 of the interface
+specification lets no other class go, as listed below. The wait ends when the
+head arrives, which the slice bounds to 16 cycles (Section 4.7).
+
+* The highest class below its minimum, and otherwise the highest strict
+  class, holds the decision, so a backlogged class of either level is never
+  overtaken.
+* The round steps only onto a class that shows a head. A class without one is
+  passed over without a quantum and keeps its deficit, as a paused class is,
+  and is credited when the round next reaches it with a head shown.
+* A class whose head disappears in the middle of its visit holds the
+  decision while its deficit is not zero, because the coming head may be as
+  short as one byte. With a deficit of zero its visit is over and the round
+  moves on.
+
+The pause bits are registered once, so a class can still be chosen up to 2
+cycles after its pause bit rises. A class's
 deficit is cleared only when ``q_backlog`` shows its queue empty. A paused
 class is passed over by the round without a quantum and keeps its deficit,
 which saturates at 18 bits. A quantum below 64 is raised to 64 where it is
@@ -859,8 +882,13 @@ minimum bucket per class and a maximum and a minimum bucket for the port. The
 length of the chosen head is registered with ``deq_tc`` and charged to the
 class's two buckets and the port's two buckets in the cycle of ``deq_valid``,
 so the next choice, 2 cycles after the last, sees the charged levels.
-``port_urgent`` is registered from the port's minimum shaper (on and not
-negative) and ``q_ready`` of any class.
+``port_urgent`` is registered from the port's minimum shaper, on and not
+negative. It only marks the port's read requests, and a port requests reads
+only for a packet in progress, so the requests are urgent exactly while the
+port is below its minimum in the sense of Section 5.2 of the interface
+specification. No queue state enters it. The heads shown by the slice are
+not used, because they drop between a dequeue and the next head and would
+leave the requests made in those cycles plain.
 
 A bucket holds a signed level of whole bytes (26 bits) and a 20-bit fraction.
 The fraction gains the low 20 bits of the rate every cycle and its carry is
@@ -1218,8 +1246,9 @@ sequence number per descriptor, which would have cost about 6 Mbit of
 descriptor RAM.
 
 A cut-through frame may end with fewer cells than its declared length. The
-link memory therefore keeps a last-cell flag per row, in a small RAM per bank
-written with the data row and read with the next-cell pointer. The flag
+link memory therefore keeps a last-cell flag per row, beside the next-cell
+pointer in the link RAM, set by the commit of the last cell and cleared by
+every pointer write. The flag
 returns on the pointer path, and the egress and the free walker end the chain
 there instead of following a pointer that was never written for this packet.
 
@@ -1275,8 +1304,7 @@ and an 11-bit free-list entry per descriptor.
 RAM                       Instances  Words x bits     Total
 ========================  =========  ===============  =========
 Cell bank                 16         2,048 x 1,162    38.1 Mbit
-Next-cell pointers        16         2,048 x 15       0.49 Mbit
-Last-cell flags           16         2,048 x 1        0.03 Mbit
+Links, pointer and flag   16         2,048 x 16       0.52 Mbit
 Free-row FIFO             16         2,048 x 11       0.36 Mbit
 Descriptor lanes          64         2,048 x 71       9.3 Mbit
 Reference counts          16         2,048 x 5        0.16 Mbit
