@@ -146,10 +146,32 @@ it arrived with.
 
 ``s_axis_tready`` is low while the block is in reset (Section 9). Otherwise it
 is high, except while the port's staging buffer is full or its enqueue stream
-is full. With the default registers and at any load up to one beat per cycle
-on every port, the staging buffer does not fill. The enqueue stream fills only
-while a queue-manager lane has no free descriptor, which admission prevents
-for lossy traffic.
+is full. The enqueue stream fills only while a queue-manager lane has no free
+descriptor, which admission prevents for lossy traffic.
+
+A port writes at most one cell every second cycle, so it takes at most one
+frame every second cycle. With the default registers the staging buffer does
+not fill while every port receives at most one beat per cycle and the first
+beats of its frames are at least 2 cycles apart. Frames of two beats or more
+always meet this rule. A frame of ``B`` bytes lasts ``(B + 20) / R`` cycles on
+the wire, with 20 bytes of preamble and gap and a line rate of ``R`` bytes per
+cycle, so the shortest frame carried at line rate with ``s_axis_tready`` high
+is the smallest ``B`` with ``B + 20 >= 2R``. These lengths are given in the
+table below.
+
+==========  ====================  ============================
+Port speed  ``R`` (bytes/cycle)   Shortest frame at line rate
+==========  ====================  ============================
+100 Gb/s    23.45                 27 bytes
+50 Gb/s     11.73                 4 bytes
+25 Gb/s     5.86                  1 byte
+10 Gb/s     2.35                  1 byte
+==========  ====================  ============================
+
+Shorter frames at line rate arrive more often than every second cycle. The
+port then holds ``s_axis_tready`` low for part of the time and takes one frame
+every second cycle. Such frames are never lost or reordered, and each has the
+outcome of Section 3.3.
 
 4 Egress
 ========
