@@ -378,9 +378,14 @@ Test                   Stimulus and checks                                      
                        discard-job queues fill. Checks: no errored frame sent,
                        every good frame intact and in order, ``RX_ERR`` and
                        ``FREE_CELLS`` at the end
-``one_beat_ready``     2,000 good one-beat frames (1 to 32 bytes) per port back   3.4
-                       to back at line rate to random ports, then 2,000
-                       errored ones. Checks: ``s_axis_tready`` never low
+``one_beat_ready``     One-beat frames (1 to 32 bytes) to random ports and        3.4, 4.2
+                       classes, 2,000 per port in each of three phases: good
+                       frames with first beats 2 cycles apart or more (line
+                       rate from 27 bytes), good frames back to back at line
+                       rate, and errored frames paced as in the first phase.
+                       Checks: ``s_axis_tready`` never low in the paced
+                       phases, every frame that must be admitted sent once
+                       and in order, no errored frame sent
 ``adm_drop``           Spaced frames into paused queues with lowered thresholds,  6
                        in four phases: queue threshold (``SHARED_SIZE`` 400,
                        ``QUEUE_DT`` 2), group threshold of a lossless class

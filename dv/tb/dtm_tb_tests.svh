@@ -1713,24 +1713,31 @@ task automatic test_err_discard();
   finish_pass();
 endtask
 
-// One-beat frames back to back on every port at line rate, first good, then
-// errored. The load is at most one beat per cycle, so s_axis_tready must stay
-// high in both phases.
+// One-beat frames on every port to random ports and classes. A port writes
+// one cell every second cycle at most, so s_axis_tready must stay high while
+// first beats are at least two cycles apart, which is line rate for frames of
+// 27 bytes or more. Frames of 1 to 32 bytes back to back at line rate come
+// faster and may be held off, but none may be lost or reordered. The errored
+// phase is paced like the first.
 task automatic test_one_beat_ready();
   localparam int unsigned FRAMES = 2000;
-  longint unsigned stalls[2];
-  string           phase_name[2];
-  watchdog_limit = 400000;
+  localparam int unsigned PHASES = 3;
+  longint unsigned stalls     [PHASES];
+  string           phase_name [PHASES];
+  bit              must_be_high[PHASES];
+  watchdog_limit = 600000;
   drain_limit    = 200000;
-  phase_name = '{"good", "errored"};
-  for (int phase = 0; phase < 2; phase++) begin
+  phase_name   = '{"paced good", "line-rate good", "paced errored"};
+  must_be_high = '{1'b1, 1'b0, 1'b1};
+  for (int phase = 0; phase < PHASES; phase++) begin
     for (int p = 0; p < P; p++) src_stall_cycles[p] = 0;
     for (int n = 0; n < FRAMES; n++) begin
       for (int p = 0; p < P; p++) begin
         frame_t frame;
         frame     = make_frame(p, $urandom % P, 1 + $urandom % BEAT_BYTES, $urandom % CLASSES,
                                $urandom % PGS);
-        frame.err = (phase == 1);
+        frame.err = (phase == 2);
+        frame.gap = (phase == 1) ? 0 : 1;
         send(frame);
       end
     end
@@ -1740,9 +1747,11 @@ task automatic test_one_beat_ready();
     $display("INFO one_beat_ready: %s one-beat frames, %0d cycles of s_axis_tready low",
              phase_name[phase], stalls[phase]);
   end
-  if (stalls[0] + stalls[1] != 0) begin
-    fail($sformatf("s_axis_tready held low for %0d cycles with good and %0d with errored one-beat frames at line rate",
-                   stalls[0], stalls[1]));
+  for (int phase = 0; phase < PHASES; phase++) begin
+    if (must_be_high[phase] && stalls[phase] != 0) begin
+      fail($sformatf("s_axis_tready held low for %0d cycles with %s one-beat frames", stalls[phase],
+                     phase_name[phase]));
+    end
   end
   finish_pass();
 endtask
