@@ -1333,15 +1333,21 @@ The tests listed below were run on seeds 1 to 3 where the table says so, and
 not at all where it is empty. The full-build runs used a build without C++
 optimization. The figure is that of seed 1 on the reduced build.
 
-=========================  ================  ================  =======
-Test                       Full              Reduced           Figure
-=========================  ================  ================  =======
-``shaper_min_strict``      PASS on 1         PASS on 1, 2, 3   0.024
-``dwrr_weights_short``     PASS on 1         PASS on 1, 2, 3   0.105
+=========================  ================  =======================  =======
+Test                       Full              Reduced                  Figure
+=========================  ================  =======================  =======
+``shaper_min_strict``      PASS on 1         PASS on 1, 2, 3          0.024
+``dwrr_weights_short``     PASS on 1         PASS on 1, 2, 3          0.105
 ``err_discard``            PASS on 1, 2, 3   PASS on 1, 2, 3
 ``start_zero``             FAIL on 1         FAIL on 1, 2, 3
-``one_beat_ready``         FAIL on 1         FAIL on 1, 2, 3
-=========================  ================  ================  =======
+``one_beat_ready``         FAIL on 1, 2, 3   PASS on 1, FAIL on 2, 3
+=========================  ================  =======================  =======
+
+On the full build every ``one_beat_ready`` run stops on a frame that had to
+be admitted and was overtaken by a later frame of its ingress, class and
+port, and seed 3 first held ``s_axis_tready`` low for 1,369 cycles in the
+paced phase. On the reduced build seed 2 stops on a frame whose bytes match
+no frame sent, and seed 3 on ``RX_DROP[0]`` one below the model's range.
 
 9 Gate-level simulation
 =======================
