@@ -567,10 +567,34 @@ each port two figures are taken over the window:
   output-queued switch delivers on that port in the same window.
 
 The test figure is the smallest of these over the measured ports, and the
-target is 100%. It is met at 99.5% or more. The tolerance covers the latency
-of the block against the ideal switch (a fixed latency of ``L`` cycles costs
-``L / 200,000`` of the window, 0.05% at 100 cycles) and one frame at each end
-of the window (0.2% for a 9,216-byte frame against 4.69 MB per port).
+target is 100% with no frame dropped. A correct block falls short of 100%
+only by what the edges of the window explain. The block starts a frame at
+most ``L`` = 48 cycles after the ideal switch would, which is the first-beat
+latency bound of Interface Specification Section 4.4 and covers the 8 cycles
+to the enqueue of a stored frame (Section 12) and its choice and read. At the
+end of the window the block can therefore still hold the bytes of its last
+``L`` cycles. A
+frame in progress at an edge adds at most the wire time of the longest frame
+of the traffic, ``(len_max + 20) / 23.452`` cycles. The pass margin of a test
+is therefore
+
+.. code-block:: text
+
+   margin = (48 + (len_max + 20) / 23.452) / 200,000
+
+and the figure is met at 100% less the margin. The margins of the traffic
+profiles are given in the table below.
+
+===========================================  ===========  =======  =======
+Tests                                        ``len_max``  Margin   Met at
+===========================================  ===========  =======  =======
+``perf_random_64``, ``perf_perm_64``,        64           0.026%   99.974%
+``perf_perm_one_class``, ``perf_incast``
+``perf_write_sf``, ``perf_write_ct``,        129          0.027%   99.973%
+``mc_line_rate``
+``perf_random_mixed``, ``perf_perm_mixed``,  9,216        0.221%   99.779%
+``perf_perm_jumbo``
+===========================================  ===========  =======  =======
 
 In the uniform random tests (``perf_random_*``) every port draws the egress
 port of each frame uniformly from all ``P`` ports and its length from the

@@ -50,6 +50,10 @@ package dtm_tb_pkg;
   // Speed codes of PORT_CFG in bytes per 1,000 cycles
   localparam int unsigned SPEED_MILLI[4] = '{23452, 11726, 5863, 2345};
 
+  // A throughput window lags the ideal switch by at most the first-beat
+  // latency of the block and one frame in progress at its end
+  localparam int unsigned PERF_LATENCY_CYCLES = 48;
+
   // Drop reasons of the Q_DROP_* counters, in register order
   localparam int unsigned REASON_SHARED = 0;
   localparam int unsigned REASON_QUEUE = 1;
@@ -213,6 +217,14 @@ package dtm_tb_pkg;
 
   function automatic int unsigned wire_milli(int unsigned bytes);
     return 1000 * (bytes + WIRE_OVERHEAD);
+  endfunction
+
+  // Pass margin of a throughput figure in percent, for the longest frame of
+  // the traffic and a window of the given cycles at 100 Gb/s
+  function automatic real perf_margin_pct(int unsigned max_len, longint unsigned window);
+    real frame_cycles;
+    frame_cycles = real'(wire_milli(max_len)) / real'(RATE_100G_MILLI);
+    return 100.0 * (real'(PERF_LATENCY_CYCLES) + frame_cycles) / real'(window);
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -556,7 +556,6 @@ endtask
 localparam int unsigned PERF_WARMUP = 5000;
 localparam int unsigned PERF_WINDOW = 200000;
 localparam real PERF_TARGET = 100.0;
-localparam real PERF_TOLERANCE = 0.5;
 
 typedef struct {
   int unsigned len;
@@ -599,13 +598,28 @@ function automatic real perf_figure(bit check_ingress[MAX_PORTS], bit check_egre
   return figure;
 endfunction
 
-task automatic perf_verdict(real figure, string extra_failure);
+// Longest frame of a profile, which sets the pass margin
+function automatic int unsigned profile_max_len(profile_e profile);
+  case (profile)
+    PROFILE_64:       return 64;
+    PROFILE_129:      return 129;
+    PROFILE_SMALL:    return 256;
+    PROFILE_STANDARD: return 1518;
+    default:          return MAX_FRAME;
+  endcase
+endfunction
+
+task automatic perf_verdict(real figure, string extra_failure, int unsigned max_len);
+  real pass_at;
+  pass_at = PERF_TARGET - perf_margin_pct(max_len, PERF_WINDOW);
   $display("RESULT %s %0.2f%% target %0.0f%%", test_name, figure, PERF_TARGET);
+  $display("INFO %s: figure %0.3f%%, met at %0.3f%% with frames up to %0d bytes", test_name,
+           figure, pass_at, max_len);
   drain(150000, 3000);
   check_counters();
   if (extra_failure != "") fail(extra_failure);
-  if (figure < PERF_TARGET - PERF_TOLERANCE) begin
-    fail($sformatf("figure %0.2f%% below %0.2f%%", figure, PERF_TARGET - PERF_TOLERANCE));
+  if (figure < pass_at) begin
+    fail($sformatf("figure %0.3f%% below %0.3f%%", figure, pass_at));
   end
   test_over = 1'b1;
   $display("INFO %s: %0d frames delivered in %0d cycles", test_name, sb.delivered, tb_cycle);
@@ -698,7 +712,7 @@ task automatic test_perf(profile_e profile, bit one_class, bit ct = 1'b0, bit ra
   end
   report_drops();
   if (problem != "") $display("INFO %s", problem);
-  perf_verdict(figure, problem);
+  perf_verdict(figure, problem, profile_max_len(profile));
 endtask
 
 // 15 senders put half their frames on port 0, the rest on ports 2 and up.
@@ -735,7 +749,7 @@ task automatic test_perf_incast();
   end
   $display("INFO incast verdicts: %0d admit, %0d either, %0d drop", sb.verdicts[VERDICT_ADMIT],
            sb.verdicts[VERDICT_EITHER], sb.verdicts[VERDICT_DROP]);
-  perf_verdict(figure, problem);
+  perf_verdict(figure, problem, 64);
 endtask
 
 // =============================================================================
@@ -1081,7 +1095,7 @@ task automatic test_mc_line_rate();
   if (sb.verdicts[VERDICT_DROP] != 0 || sb.either_dropped != 0) begin
     problem = $sformatf("%0d copies dropped", sb.verdicts[VERDICT_DROP] + sb.either_dropped);
   end
-  perf_verdict(figure, problem);
+  perf_verdict(figure, problem, 129);
 endtask
 
 // One 72-cell multicast frame to every port after the banks were filled
