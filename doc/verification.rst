@@ -266,8 +266,22 @@ wrong port, delivered out of order or corrupted. After traffic has drained, a
 copy that had to be admitted and was not delivered fails the test. A good
 frame none of whose copies was delivered counts as dropped at the first beat.
 
-A flagged frame has no signature and is matched by its byte count, which
-copies of several queues can share. Copies of errored cut-through frames
+A flagged frame has no signature, because the bytes of an errored frame are
+not defined (Interface Specification, Section 4.4), but its first cell is
+read from the buffer as the ingress wrote it. The harness therefore takes the
+first word of every egress frame at the falling edge before its first beat
+is transferred. When that word is the head word of a frame whose copies may
+be flagged (a cut-through frame, or any frame while ECC errors are injected)
+and that frame has at least 4 bytes, the flagged frame is that frame's copy
+on its port. Only that copy may fit, and if it is no longer open, or may not
+end at that length, the test fails, so a second flagged copy of one frame or
+a flagged copy out of FIFO order is found whatever other copies share its
+length. A head word that names no such frame, such as one corrupted by a
+double-bit error, leaves the flagged frame to be matched by its byte count
+alone as follows.
+
+A flagged frame matched by its byte count can fit copies of several queues
+that share that count. Copies of errored cut-through frames
 fit when their length is one that Interface Specification Section 4.4
 allows. A copy fits in its FIFO only when every copy ahead of it may be
 skipped. When only such copies fit and more than one does, the choice is

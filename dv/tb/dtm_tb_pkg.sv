@@ -128,6 +128,10 @@ package dtm_tb_pkg;
   longint unsigned window_start;
   longint unsigned window_end;
 
+  // First payload word of the frame on each egress port, set at the falling
+  // edge before its first beat is taken
+  logic [31:0] egress_head_word[MAX_PORTS];
+
   function automatic void fail(string reason);
     if (!test_over) begin
       test_over = 1'b1;
@@ -270,6 +274,11 @@ package dtm_tb_pkg;
   endfunction
 
   localparam logic [63:0] SIG_SEED = 64'hcbf2_9ce4_8422_2325;
+
+  // First word of the first beat, payload_beat(id, 0)[31:0]
+  function automatic logic [31:0] head_word_of(int unsigned id);
+    return mix32(id * 32'h9e3779b1);
+  endfunction
 
   function automatic logic [KEEP_W-1:0] last_keep(int unsigned bytes);
     int unsigned tail;
@@ -445,6 +454,9 @@ package dtm_tb_pkg;
     int                     solution_first      [          $];
     bit                     option_ok           [int unsigned];
     int unsigned            copy_uses           [longint unsigned];
+
+    // Frames whose copies may carry the error flag, by their head word
+    int unsigned            flag_head_id        [logic [31:0]];
 
     // Charges the design may hold and the model does not: either-way
     // decisions the nominal view refused
@@ -1059,6 +1071,11 @@ package dtm_tb_pkg;
       possible_reasons(frame, targets, band, desc_band, low_desc_band, reasons);
       ct = cut_through(frame.src, targets);
 
+      // A flagged copy is known by its head word where the frame has one
+      if ((ct || ecc_flags_allowed) && frame.len >= 4 && frame.bytes >= 4) begin
+        flag_head_id[head_word_of(frame.id)] = frame.id;
+      end
+
       for (int p = 0; p < ports; p++) begin
         expect_t copy;
         int unsigned q;
@@ -1421,8 +1438,10 @@ package dtm_tb_pkg;
 
     // A frame with the error flag on its last beat. It must be a cut-through
     // copy that ended errored at its ingress, or one whose ingress stalled
-    // (underrun), or any copy while ECC errors are injected. It is matched by
-    // its length alone, so copies of several queues can fit. When only errored
+    // (underrun), or any copy while ECC errors are injected. A head word that
+    // names a frame whose copies may be flagged ties it to that frame's copy
+    // on this port, which must still be open. Otherwise it is matched by its
+    // length alone, so copies of several queues can fit. When only errored
     // copies in their FIFOs fit and more than one does, the choice is left
     // open and settled by later deliveries (settle_flags). Otherwise the copy
     // with the fewest copies ahead of it is taken at once.
@@ -1436,6 +1455,8 @@ package dtm_tb_pkg;
       longint unsigned best_cycle;
       bit              errored_only;
       expect_t         options[$];
+      int unsigned     head_id;
+      head_id      = flag_head_id.exists(egress_head_word[port]) ? flag_head_id[egress_head_word[port]] : 0;
       best_src     = -1;
       best_skips   = 2 ** 30;
       best_cycle   = '1;
@@ -1452,7 +1473,8 @@ package dtm_tb_pkg;
             entry = expected[i][port][c][k];
             fits  = (entry.bad || (entry.ct && frames.exists(entry.frame.id) &&
                                    frames[entry.frame.id].gappy) || ecc_flags_allowed) &&
-                    flagged_bytes_fit(entry.frame, bytes);
+                    flagged_bytes_fit(entry.frame, bytes) &&
+                    (head_id == 0 || entry.frame.id == head_id);
             if (fits && first_fit &&
                 (k < best_skips || (k == best_skips && entry.first_cycle < best_cycle))) begin
               best_src   = i;
@@ -1475,6 +1497,7 @@ package dtm_tb_pkg;
       // ended at len because its ingress already ran past len
       foreach (frames[id]) begin
         if (frames[id].copies.size() == 0) continue;
+        if (head_id != 0 && id != head_id) continue;
         if (!frames[id].gappy && frames[id].frame.bytes <= frames[id].frame.len) continue;
         foreach (frames[id].copies[k]) begin
           expect_t copy;
@@ -1495,6 +1518,11 @@ package dtm_tb_pkg;
         end
       end
 
+      if (best_src == -1 && head_id != 0) begin
+        fail($sformatf({"port %0d sent a frame of %0d bytes with the error flag and the head of ",
+                        "frame %0d, which has no open copy there that may end so: a second ",
+                        "copy, a copy out of order or a wrong length"}, port, bytes, head_id));
+      end
       if (best_src == -1) begin
         string refused;
         refused = "";

@@ -205,6 +205,22 @@ always @(posedge clk) begin
   end
 end
 
+// Head word of the frame presented on each egress port for the scoreboard. It
+// is taken at the falling edge, so it is in place when the MAC sink reports
+// the last beat at the next rising edge, also for a frame of one beat.
+bit egress_head_open[MAX_PORTS];
+
+always @(negedge clk) begin
+  for (int p = 0; p < P; p++) begin
+    if (!rst_n) begin
+      egress_head_open[p] = 1'b0;
+    end else if (m_axis_tvalid[p]) begin
+      if (!egress_head_open[p]) egress_head_word[p] = m_axis_tdata[p][31:0];
+      egress_head_open[p] = !(m_axis_tready[p] && m_axis_tlast[p]);
+    end
+  end
+end
+
 // =============================================================================
 // Traffic streams and the upstream MAC
 // =============================================================================
