@@ -798,6 +798,14 @@ Test                         Stimulus and checks                                
                              ports, then four classes, then four classes with
                              ``QUANTUM`` written as 1, which counts as 64. Checks: the
                              port at line rate in every phase
+``class_refill``             Every ingress port sends 300 bursts of 1 to 6 frames of 64        5.1
+                             bytes at line rate to the measured port of its group, each
+                             burst of one class, ingress ``4e + k`` classes ``2k`` and
+                             ``2k + 1``, spaced for 95% load at the egress. Classes 7
+                             and 6 are strict, classes 5 to 0 round robin with quanta of
+                             128, 256 and 384 bytes. Every queue runs empty and refills.
+                             Checks: start lag behind the ideal switch, strict order and
+                             round-robin visits, each within 48 cycles (Section 5.5)
 ``shaper_change``            A backlogged class from 4.0 to 9.5 bytes per cycle by a           5.2, 10.3
                              commit, then its burst cut from 16,384 to 1,000 bytes while
                              it is paused with a full bucket
@@ -899,6 +907,31 @@ Section 5.1 bounds the error by one maximum frame per class, 0.4% of the
 bytes of a window at 100 Gb/s. A measured port must also run at 99.5% of its
 line rate or more, counting 20 bytes of preamble and gap per frame, from its
 first to its last frame start in the window.
+
+In ``class_refill`` every queue runs empty and refills, so the classes are
+not held backlogged and shares over a window are not fixed by Interface
+Specification Section 5.1. The test checks instead what the rules fix for
+each frame, with one tolerance of ``L`` = 48 cycles. A frame is enqueued
+within 8 cycles of its last beat (Section 12). A chosen packet starts behind
+at most 6 packets chosen before it and the frame in progress (Section 5.3),
+7 frames of 3.58 cycles at 64 bytes, plus 10 cycles from its choice to its
+first beat, 35 cycles, and 5 cycles of room for read conflicts, 40 in all.
+A frame whose last beat arrived by ``t - 48`` was therefore eligible when
+the frame starting at ``t`` was chosen. The checks on each measured port
+are:
+
+* the ``k``-th frame start is at most 48 cycles after the ``k``-th start of
+  the ideal output-queued switch, which starts a frame at its last beat or
+  when its wire is free. With frames of one length every work-conserving
+  order gives the same starts, so the bound holds whatever class is chosen;
+* no frame of a lower class, or of a round-robin class, starts while a
+  strict class has had a frame waiting for 48 cycles;
+* while a round-robin class has had a frame waiting for 48 cycles, each other
+  round-robin class starts at most two visits of frames, ``2 QUANTUM / 64``,
+  because the round reaches every class within one round and a class in
+  its visit when the frame arrives finishes that visit first.
+
+The test prints the largest lag behind the ideal switch as its figure.
 
 In ``strict_priority`` the bytes of a strict class that start in the window
 must equal, within 1% of the port's bytes, the bytes of that class whose first

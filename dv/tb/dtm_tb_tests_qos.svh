@@ -2292,6 +2292,7 @@ task automatic run_test_qos(string name, output bit found);
     "shaper_min_backlogged": test_shaper_min_backlogged();
     "shaper_min_strict":   test_shaper_min_strict();
     "dwrr_weights_short":  test_dwrr_weights_short();
+    "class_refill":        test_class_refill();
     "mc_group_b2b":        test_mc_group_b2b();
     "ecc":                 test_ecc();
     "counters":            test_counters();

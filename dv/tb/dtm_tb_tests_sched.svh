@@ -944,3 +944,197 @@ task automatic test_shaper_min_strict();
   $display("RESULT shaper_min_strict %.3f target %.3f", 100.0 * worst, 100.0 * SHARE_TOLERANCE);
   finish_pass();
 endtask
+
+// =============================================================================
+// Queues that run empty and refill
+// =============================================================================
+
+// Every ingress port sends short bursts of 64-byte frames at line rate, each
+// burst of one class, to the measured port of its group. Bursts are spaced for
+// 95% load at the egress, so every queue runs empty and refills many times.
+// Classes 7 and 6 are strict and classes 5 to 0 share the rest by round robin.
+localparam int unsigned REFILL_BURSTS = 300;
+localparam int unsigned REFILL_STREAM = 200;
+localparam int unsigned REFILL_LOAD_PCT = 95;
+
+// A frame is enqueued within 8 cycles of its last beat and starts within 40
+// cycles of its choice: 6 packets chosen ahead and one in progress at 3.58
+// cycles each, 10 cycles from a choice to its first beat, and room for reads.
+localparam int unsigned REFILL_LATENCY = 48;
+
+longint unsigned refill_arrival[int unsigned];
+bit              refill_in_open[MAX_PORTS];
+logic     [31:0] refill_in_key [MAX_PORTS];
+
+// Last beat of every refill frame at its ingress
+always @(posedge clk) begin
+  if (rst_n) begin
+    for (int p = 0; p < P; p++) begin
+      if (s_axis_tvalid[p] && s_axis_tready[p]) begin
+        if (!refill_in_open[p]) refill_in_key[p] = s_axis_tdata[p][31:0];
+        refill_in_open[p] = !s_axis_tlast[p];
+        if (s_axis_tlast[p] && tracked.exists(refill_in_key[p]) &&
+            tracked[refill_in_key[p]].stream == REFILL_STREAM) begin
+          refill_arrival[tracked[refill_in_key[p]].id] = tb_cycle;
+        end
+      end
+    end
+  end else begin
+    for (int p = 0; p < MAX_PORTS; p++) refill_in_open[p] = 1'b0;
+  end
+end
+
+// Ingress k of a group sends classes 2k and 2k+1
+task automatic refill_bursts(int unsigned src, int unsigned dst);
+  real busy;
+  for (int b = 0; b < REFILL_BURSTS; b++) begin
+    int unsigned tc;
+    int unsigned count;
+    int unsigned idle;
+    tc    = 2 * (src % 4) + $urandom % 2;
+    count = 1 + $urandom % 6;
+    busy  = real'(count) * real'(wire_milli(64)) / real'(RATE_100G_MILLI);
+    idle  = int'(busy * (400.0 / real'(REFILL_LOAD_PCT) - 1.0) * (0.5 + real'($urandom % 1000) / 1000.0));
+    for (int n = 0; n < count; n++) begin
+      frame_t frame;
+      frame = make_frame(src, dst, 64, tc, $urandom % PGS);
+      if (n == 0) frame.gap = idle;
+      track(frame, REFILL_STREAM);
+      send(frame);
+    end
+  end
+endtask
+
+typedef struct {
+  int unsigned     id;
+  int unsigned     tc;
+  longint unsigned arrival;
+  longint unsigned start;
+} refill_frame_t;
+
+// Checks one port against the scheduling rules of the specification, and
+// returns the largest lag of a start behind the ideal output-queued switch
+function automatic longint refill_check(int unsigned port, logic [CLASSES-1:0] strict,
+                                        int unsigned quantum[CLASSES], ref string problem);
+  refill_frame_t   by_class [CLASSES][$];
+  refill_frame_t   starts   [$];
+  longint unsigned arrivals [$];
+  int unsigned     next     [CLASSES];
+  int unsigned     overtaken[CLASSES][CLASSES];
+  real             ideal_free;
+  real             frame_cycles;
+  longint          worst;
+
+  // Frames of the port in the order they started, and per class
+  foreach (egress_log[port][k]) begin
+    egress_rec_t   rec;
+    refill_frame_t frame;
+    rec = egress_log[port][k];
+    if (rec.tc < 0 || !refill_arrival.exists(rec.id)) continue;
+    frame = '{rec.id, rec.tc, refill_arrival[rec.id], rec.start};
+    starts.push_back(frame);
+    by_class[rec.tc].push_back(frame);
+    arrivals.push_back(frame.arrival);
+  end
+  arrivals.sort();
+
+  // The k-th start against the k-th start of the ideal switch, which starts
+  // a frame at its last beat or when the wire is free. With frames of one
+  // length every work-conserving order gives the same starts.
+  frame_cycles = real'(wire_milli(64)) / real'(RATE_100G_MILLI);
+  ideal_free   = 0.0;
+  worst        = 0;
+  foreach (arrivals[k]) begin
+    real    ideal;
+    longint lag;
+    ideal      = (real'(arrivals[k]) > ideal_free) ? real'(arrivals[k]) : ideal_free;
+    ideal_free = ideal + frame_cycles;
+    lag        = longint'(starts[k].start) - longint'(ideal);
+    if (lag > worst) worst = lag;
+    if (lag > REFILL_LATENCY && problem == "") begin
+      problem = $sformatf(
+          "port %0d started its frame %0d at cycle %0d, %0d cycles after the ideal switch",
+          port, k, starts[k].start, lag);
+    end
+  end
+
+  // Start order: a frame waiting past the latency in a strict class is never
+  // passed by a lower class, and one in a round-robin class sees at most two
+  // visits of every other round-robin class
+  for (int c = 0; c < CLASSES; c++) begin
+    next[c] = 0;
+    for (int d = 0; d < CLASSES; d++) overtaken[c][d] = 0;
+  end
+  foreach (starts[k]) begin
+    int unsigned tc;
+    tc = starts[k].tc;
+    for (int h = 0; h < CLASSES; h++) begin
+      refill_frame_t waiting;
+      if (h == int'(tc) || next[h] >= by_class[h].size()) continue;
+      waiting = by_class[h][next[h]];
+      if (waiting.arrival + REFILL_LATENCY > starts[k].start) continue;
+      if (strict[h] && (!strict[tc] || h > int'(tc))) begin
+        if (problem == "") begin
+          problem = $sformatf(
+              "port %0d started class %0d at cycle %0d while strict class %0d had a frame waiting since cycle %0d",
+              port, tc, starts[k].start, h, waiting.arrival);
+        end
+      end else if (!strict[h] && !strict[tc]) begin
+        overtaken[h][tc]++;
+        if (overtaken[h][tc] > 2 * quantum[tc] / 64 && problem == "") begin
+          problem = $sformatf(
+              "port %0d started %0d class %0d frames at cycles up to %0d while class %0d had a frame waiting since cycle %0d",
+              port, overtaken[h][tc], tc, starts[k].start, h, waiting.arrival);
+        end
+      end
+    end
+    next[tc]++;
+    for (int d = 0; d < CLASSES; d++) overtaken[tc][d] = 0;
+  end
+  return worst;
+endfunction
+
+task automatic test_class_refill();
+  logic   [CLASSES-1:0] strict;
+  int unsigned          quantum[CLASSES];
+  longint               worst;
+  string                problem;
+  sched_setup();
+  feeds_running = 1'b0;
+  refill_arrival.delete();
+  strict = 8'hc0;
+  for (int c = 0; c < CLASSES; c++) begin
+    quantum[c] = 128 * (1 + c % 3);
+    if (strict[c]) set_strict(c, 1'b1);
+    else set_quantum(c, quantum[c]);
+  end
+  commit();
+
+  for (int e = 0; e < sched_ports(); e++) begin
+    for (int k = 0; k < 4; k++) refill_bursts(4 * e + k, e);
+  end
+  wait_sources(400000);
+  drain();
+
+  worst   = 0;
+  problem = "";
+  for (int e = 0; e < sched_ports(); e++) begin
+    longint      lag;
+    int unsigned sent;
+    int unsigned offered;
+    sent    = 0;
+    offered = 0;
+    foreach (egress_log[e][k]) if (refill_arrival.exists(egress_log[e][k].id)) sent++;
+    foreach (tracked[key]) begin
+      if (tracked[key].stream == REFILL_STREAM && tracked[key].dest[e]) offered++;
+    end
+    if (sent != offered) fail($sformatf("port %0d sent %0d of %0d refill frames", e, sent, offered));
+    lag = refill_check(e, strict, quantum, problem);
+    $display("INFO class_refill: port %0d sent %0d frames, largest lag behind the ideal switch %0d cycles",
+             e, sent, lag);
+    if (lag > worst) worst = lag;
+  end
+  $display("RESULT class_refill %0d target %0d", worst, REFILL_LATENCY);
+  if (problem != "") fail(problem);
+  finish_pass();
+endtask
