@@ -184,19 +184,33 @@ same cycle for one queue may leave in either order.
 A store-and-forward frame is enqueued after its last beat has been received
 and all its cells are written. A cut-through frame is enqueued when its first
 cell is written. The egress starts a frame on ``m_axis`` when it holds the
-number of the frame's cells given below, or all of them.
+number of the frame's cells given below, or all of them. ``S`` is the
+effective start of ``EGR_START`` for a store-and-forward frame and of
+``PORT_CT_START`` of the frame's ingress port for a cut-through frame.
 
 =====================================  ==================================================
 Frame                                  Cells held before the first beat
 =====================================  ==================================================
-Store-and-forward, unicast             ``min(cells, EGR_START)``
-Cut-through, unicast                   ``min(cells, PORT_CT_START[p])``
-Multicast, either mode                 ``min(cells, max(S, 4))``, ``S`` the value above
+Store-and-forward, unicast             ``min(cells, S)``
+Cut-through, unicast                   ``min(cells, S)``
+Multicast, either mode                 ``min(cells, max(S, 4))``
 =====================================  ==================================================
 
-``EGR_START`` and ``PORT_CT_START`` of 0 count as 1, and values above 8 count
-as 8. With these rules no underrun occurs in a stored frame while the MAC
-takes at most one beat per cycle at an average no faster than its line rate.
+Both registers keep the value written and return it when read. The
+effective start is the value written from 1 to 8. A write of 0 gives an
+effective start of 1, and a write above 8 (9 to 15 for ``EGR_START``, 9 to
+127 for ``PORT_CT_START``) gives 8. With these rules no underrun occurs in a
+stored frame while the MAC takes at most one beat per cycle at an average no
+faster than its line rate.
+
+The egress reads cell ``k`` of a cut-through frame that its ingress is still
+writing only once cell ``k+1`` has been written, or once cell ``k`` has been
+written as the last cell, because the pointer to cell ``k+1`` is written
+with it (Debrecen-TM Architecture, Section 6.1). Such a frame therefore
+starts only once one cell more than the table gives has arrived at its
+ingress, or all its cells. At an effective start of 1, which a write of 0 or
+1 gives, a cut-through frame still being written starts once 2 of its cells
+have arrived or the whole frame, and holds 1 cell at its first beat.
 
 4.4 Cut-through
 ---------------

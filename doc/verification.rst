@@ -490,17 +490,19 @@ Test                    Stimulus and checks                                     
 ``speeds``              Ports at 100, 50, 25 and 10 Gb/s in turn, all pairs       4.4
                         allowed to cut through, random traffic, then four
                         speed changes on ports with traffic paused in them
-``start_zero``          Isolated probes of 257 to 1,528 bytes, stored with        4.3, 4.4, 10.4
-                        ``EGR_START`` 1, 0 and 2, then cut through with
-                        ``PORT_CT_START`` 1, 0 and 2 and the source stalled for
-                        60 cycles after the first cell, the same lengths at
-                        each setting. Every probe must start within one cycle
-                        of its start at 1 when the setting is 0. A cut-through
-                        probe must start after its first cell has arrived, and
-                        before its second at 0 and 1 but after it at 2. Then
-                        both at 0 on every port, even ports cut through to all
-                        ports, random traffic with 10% bitmap multicast and 20%
-                        MAC stalls, all intact and in order
+``start_zero``          Both starts at 0 on every port, even ports cut through    4.3, 4.4, 10.4
+                        to all ports, random traffic with 10% bitmap multicast
+                        and 20% MAC stalls, all intact and in order. Then
+                        isolated probes of 257 to 1,528 bytes, stored with
+                        ``EGR_START`` 1, 0, 2, 8 and 9, then cut through with
+                        ``PORT_CT_START`` of the ingress at the same values and
+                        the source stalled for 60 cycles after the first cell,
+                        the same lengths at each setting. Each value must read
+                        back as written. The probes at 0 must start on average
+                        within one cycle of those at 1, and those at 9 within
+                        one cycle of those at 8. A cut-through probe at an
+                        effective start ``S`` must start only once
+                        ``min(cells, S + 1)`` of its cells have arrived
 ======================  ========================================================  ===============
 
 3.1 Pause

@@ -1497,19 +1497,19 @@ int unsigned     start_probe_dst;
 bit              start_probe_armed = 1'b0;
 longint unsigned start_probe_in;
 longint unsigned start_probe_out;
-longint unsigned start_probe_cell_end [2];
+longint unsigned start_probe_cell_end [$];
 int unsigned     start_probe_beats;
 longint unsigned start_probe_latency  [$];
-longint unsigned start_probe_cell_one [$];
-longint unsigned start_probe_cell_two [$];
+int unsigned     start_probe_held     [$];
 
 always @(posedge clk) begin
   if (rst_n && start_probe_armed) begin
     if (s_axis_tvalid[start_probe_src] && s_axis_tready[start_probe_src]) begin
       if (start_probe_beats == 0) start_probe_in = tb_cycle;
-      if (start_probe_beats == CELL_BYTES / BEAT_BYTES - 1) start_probe_cell_end[0] = tb_cycle;
-      if (start_probe_beats == 2 * CELL_BYTES / BEAT_BYTES - 1) start_probe_cell_end[1] = tb_cycle;
       start_probe_beats++;
+      if (start_probe_beats % (CELL_BYTES / BEAT_BYTES) == 0 || s_axis_tlast[start_probe_src]) begin
+        start_probe_cell_end.push_back(tb_cycle);
+      end
     end
     if (m_axis_tvalid[start_probe_dst] && start_probe_out == 0) start_probe_out = tb_cycle;
   end
@@ -1520,24 +1520,32 @@ task automatic set_egr_start(int unsigned cells);
   sb.shadow.egr_start = cells;
 endtask
 
+// Effective start of EGR_START and PORT_CT_START, interface specification,
+// Section 4.3
+function automatic int unsigned effective_start(int unsigned written);
+  if (written == 0) return 1;
+  if (written > 8) return 8;
+  return written;
+endfunction
+
 // Probes of the given lengths into an idle block, one at a time, with the
-// first-beat latency of each and the cycles at which its first two cells had
-// arrived. A stall holds the source for a while after the first cell.
+// first-beat latency of each and the cells that had arrived by its first
+// beat. A stall holds the source for a while after the first cell.
 task automatic start_probes(int unsigned src, int unsigned dst, int unsigned lengths[$],
                             int unsigned stall);
   start_probe_latency.delete();
-  start_probe_cell_one.delete();
-  start_probe_cell_two.delete();
+  start_probe_held.delete();
   start_probe_src = src;
   start_probe_dst = dst;
   foreach (lengths[k]) begin
-    frame_t frame;
+    frame_t      frame;
+    int unsigned held;
     wait_port_idle(dst);
     cycles(20 + $urandom % 20);
     start_probe_in    = 0;
     start_probe_out   = 0;
     start_probe_beats = 0;
-    start_probe_cell_end = '{0, 0};
+    start_probe_cell_end.delete();
     start_probe_armed = 1'b1;
     frame = make_frame(src, dst, lengths[k], $urandom % CLASSES, $urandom % PGS);
     frame.stall_beat   = CELL_BYTES / BEAT_BYTES;
@@ -1547,9 +1555,10 @@ task automatic start_probes(int unsigned src, int unsigned dst, int unsigned len
     wait_port_idle(dst);
     start_probe_armed = 1'b0;
     if (start_probe_in == 0 || start_probe_out <= start_probe_in) fail("a start probe was not seen");
+    held = 0;
+    foreach (start_probe_cell_end[c]) if (start_probe_cell_end[c] < start_probe_out) held++;
     start_probe_latency.push_back(start_probe_out - start_probe_in);
-    start_probe_cell_one.push_back(start_probe_cell_end[0] - start_probe_in);
-    start_probe_cell_two.push_back(start_probe_cell_end[1] - start_probe_in);
+    start_probe_held.push_back(held);
   end
 endtask
 
@@ -1572,27 +1581,31 @@ function automatic real latency_mean(longint unsigned latency[$]);
   return total / real'(latency.size());
 endfunction
 
-// EGR_START and PORT_CT_START of 0 count as 1. First random traffic with both
-// at 0 on every port, half of it cut through, must arrive intact and in order.
-// Then isolated stored probes must start on average within a cycle of their
-// start at 1. Cut-through probes whose source stalls for 60 cycles after the
-// first cell must do the same, and start after the first cell has arrived,
-// before the second at 0 and 1 and after it at 2.
+// EGR_START and PORT_CT_START keep the value written, and a start of 0 counts
+// as 1 and one above 8 as 8. First random traffic with both at 0 on every
+// port, half of it cut through, must arrive intact and in order. Then
+// isolated probes at each setting must start on average within a cycle of
+// their start at the setting they count as. A cut-through probe whose source
+// stalls for 60 cycles after its first cell is still being written, so it
+// may start only once cell k+1 of its start k has arrived, or all its cells,
+// and at a start of 0 or 1 that is its second cell.
 task automatic test_start_zero();
   localparam int unsigned PROBES = 24;
   localparam int unsigned STALL = 60;
+  localparam int unsigned SETTINGS = 5;
   int unsigned     stored_src;
   int unsigned     stored_dst;
   int unsigned     ct_src;
   int unsigned     ct_dst;
   int unsigned     lengths    [$];
-  longint unsigned latency    [3] [$];
-  longint unsigned cell_one   [$];
-  longint unsigned cell_two   [$];
-  int unsigned     settings   [3];
+  longint unsigned latency    [SETTINGS] [$];
+  int unsigned     held       [$];
+  int unsigned     settings   [SETTINGS];
+  int unsigned     same_as    [SETTINGS];
   string           mode_name  [2];
   string           problem;
-  watchdog_limit = 1500000;
+  logic     [31:0] word;
+  watchdog_limit = 2000000;
   drain_limit    = 100000;
   problem        = "";
 
@@ -1622,54 +1635,76 @@ task automatic test_start_zero();
   set_egr_start(2);
   commit();
 
-  // Isolated probes
+  // Isolated probes. Each setting is compared with the one it counts as,
+  // listed before it.
   stored_src = 0;
   stored_dst = 1;
   ct_src     = P - 1;
   ct_dst     = P - 2;
-  settings   = '{1, 0, 2};
+  settings   = '{1, 0, 2, 8, 9};
+  same_as    = '{0, 0, 2, 3, 3};
   mode_name  = '{"stored", "cut-through"};
   for (int k = 0; k < PROBES; k++) lengths.push_back(257 + $urandom % 1272);
   set_cut_through(ct_src, 16'(1) << ct_dst);
   commit();
   for (int mode = 0; mode < 2; mode++) begin
-    for (int s = 0; s < 3; s++) begin
-      if (mode == 0) set_egr_start(settings[s]);
-      else set_ct_start(ct_src, settings[s]);
+    for (int s = 0; s < SETTINGS; s++) begin
+      logic [31:0] expected;
+      if (mode == 0) begin
+        set_egr_start(settings[s]);
+        read_reg(REG_EGR_CFG, word);
+        word     = (word >> 4) & 32'hf;
+        expected = settings[s];
+      end else begin
+        set_ct_start(ct_src, settings[s]);
+        read_reg(reg_port(ct_src, 'h8), word);
+        expected = settings[s];
+      end
+      if (word != expected && problem == "") begin
+        problem = $sformatf("%s start written as %0d reads back as %0d", mode_name[mode],
+                            settings[s], word);
+      end
       commit();
       if (mode == 0) start_probes(stored_src, stored_dst, lengths, 0);
       else start_probes(ct_src, ct_dst, lengths, STALL);
       latency[s] = start_probe_latency;
-      cell_one   = start_probe_cell_one;
-      cell_two   = start_probe_cell_two;
+      held       = start_probe_held;
       $display("INFO start_zero: %s, start %0d, latency %s, mean %.2f", mode_name[mode],
                settings[s], latency_range(latency[s]), latency_mean(latency[s]));
 
-      // Cells held at the first beat of a cut-through probe
+      // Cells arrived at the first beat of a cut-through probe
       if (mode == 1) begin
+        int extra_low;
+        int extra_high;
+        extra_low  = 1000;
+        extra_high = -1000;
         foreach (lengths[k]) begin
-          string seen;
-          seen = "";
-          if (latency[s][k] <= cell_one[k]) seen = "before its first cell";
-          else if (settings[s] < 2 && latency[s][k] >= cell_two[k]) seen = "after its second cell";
-          else if (settings[s] == 2 && latency[s][k] <= cell_two[k]) seen = "before its second cell";
-          if (seen != "" && problem == "") begin
+          int unsigned needed;
+          needed = effective_start(settings[s]) + 1;
+          if (needed > cells_of(lengths[k])) needed = cells_of(lengths[k]);
+          if (int'(held[k]) - int'(needed) < extra_low) extra_low = int'(held[k]) - int'(needed);
+          if (int'(held[k]) - int'(needed) > extra_high) extra_high = int'(held[k]) - int'(needed);
+          if (held[k] < needed && problem == "") begin
             problem = $sformatf(
-                "cut-through probe of %0d bytes at a start of %0d started %s, at cycle %0d, cells at %0d and %0d",
-                lengths[k], settings[s], seen, latency[s][k], cell_one[k], cell_two[k]);
-            $display("INFO start_zero: %s", problem);
+                "cut-through probe of %0d bytes at a start of %0d started with %0d of its cells arrived, %0d needed",
+                lengths[k], settings[s], held[k], needed);
           end
         end
+        $display("INFO start_zero: cut-through, start %0d, cells arrived beyond those needed: %0d to %0d",
+                 settings[s], extra_low, extra_high);
       end
-    end
 
-    // A probe's start varies by a few cycles with the choice and read phase,
-    // so the settings are compared by their mean over the same lengths
-    if (latency_mean(latency[0]) > latency_mean(latency[1]) + 1.0 ||
-        latency_mean(latency[1]) > latency_mean(latency[0]) + 1.0) begin
-      if (problem == "") begin
-        problem = $sformatf("%s probes took %.2f cycles on average with a start of 0, %.2f with 1",
-                            mode_name[mode], latency_mean(latency[1]), latency_mean(latency[0]));
+      // A probe's start varies by a few cycles with the choice and read
+      // phase, so settings are compared by their mean over the same lengths
+      if (same_as[s] != s) begin
+        real mean;
+        real other;
+        mean  = latency_mean(latency[s]);
+        other = latency_mean(latency[same_as[s]]);
+        if ((mean > other + 1.0 || other > mean + 1.0) && problem == "") begin
+          problem = $sformatf("%s probes took %.2f cycles on average with a start of %0d, %.2f with %0d",
+                              mode_name[mode], mean, settings[s], other, settings[same_as[s]]);
+        end
       end
     end
   end
