@@ -186,7 +186,7 @@ and all its cells are written. A cut-through frame is enqueued when its first
 cell is written. The egress starts a frame on ``m_axis`` when it holds the
 number of the frame's cells given below, or all of them. ``S`` is the
 effective start of ``EGR_START`` for a store-and-forward frame and of
-``PORT_CT_START`` of the frame's ingress port for a cut-through frame.
+``PORT_CT_START[p]`` of the egress port ``p`` for a cut-through frame.
 
 =====================================  ==================================================
 Frame                                  Cells held before the first beat

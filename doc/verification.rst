@@ -495,7 +495,7 @@ Test                    Stimulus and checks                                     
                         and 20% MAC stalls, all intact and in order. Then
                         isolated probes of 257 to 1,528 bytes, stored with
                         ``EGR_START`` 1, 0, 2, 8 and 9, then cut through with
-                        ``PORT_CT_START`` of the ingress at the same values and
+                        ``PORT_CT_START`` of the egress at the same values and
                         the source stalled for 60 cycles after the first cell,
                         the same lengths at each setting. Each value must read
                         back as written. The probes at 0 must start on average

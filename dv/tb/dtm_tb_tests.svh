@@ -1656,8 +1656,8 @@ task automatic test_start_zero();
         word     = (word >> 4) & 32'hf;
         expected = settings[s];
       end else begin
-        set_ct_start(ct_src, settings[s]);
-        read_reg(reg_port(ct_src, 'h8), word);
+        set_ct_start(ct_dst, settings[s]);
+        read_reg(reg_port(ct_dst, 'h8), word);
         expected = settings[s];
       end
       if (word != expected && problem == "") begin
