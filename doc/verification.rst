@@ -1408,6 +1408,7 @@ Test                       Full              Reduced           Figure
 ``dwrr_weights_short``     PASS on 1         PASS on 1, 2, 3   0.105
 ``err_discard``            PASS on 1, 2, 3   PASS on 1, 2, 3
 ``start_zero``             FAIL on 1         FAIL on 1, 2, 3
+``class_refill``                             PASS on 1         31
 ``one_beat_ready``         FAIL on 1         FAIL on 1, 2, 3
 =========================  ================  ================  =======
 
