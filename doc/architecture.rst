@@ -523,12 +523,21 @@ samples ``queue_cells`` and the old average, forms
 writes the sum back. Consecutive stages hold different queues, so no bypass
 is needed.
 
-Every queue has its WRED state computed in two stages every cycle. The first
-compares the integer part of the average with ``WRED_MIN`` and ``WRED_MAX`` of
-its class and registers the excess over ``WRED_MIN``. The second multiplies the
-excess by ``WRED_SLOPE`` and saturates the product at 65,535. When both the
-excess and the slope are 256 or more the product saturates anyway, so each
-queue needs only an 8 x 16 multiplier. A class whose ``WRED_MAX`` is 0 passes.
+The band and drop flags of every queue are computed in two stages every
+cycle. The first compares the integer part of the average with ``WRED_MIN``
+and ``WRED_MAX`` of its class, the second registers the result toward the
+deciders. A class whose ``WRED_MAX`` is 0 passes.
+
+The probability is computed in the sweep, because a queue's average changes
+only when the sweep writes it. The new average of the write-back stage is
+registered, the next stage registers its excess over ``WRED_MIN`` (0 below
+it) with the class's ``WRED_SLOPE``, and the last stage multiplies the two,
+saturates the product at 65,535 and writes it into the queue's probability
+register. When both the excess and the slope are 256 or more the product
+saturates anyway, so the one multiplier is 8 x 16. The probability is
+written in the same cycle as the flags of the new average, 2 cycles after
+the average. The probabilities (16 bits per queue, 2,048 bits in the full
+build) are kept in flops, below the 4,096-bit size for a RAM.
 
 Each decider draws its 16-bit number from a 32-bit Galois LFSR (polynomial
 ``x^32 + x^22 + x^2 + x + 1``) that advances 16 steps every cycle from a seed

@@ -446,6 +446,17 @@ queue ``q`` of class ``c``:
   integer part of ``avg`` taken, against a 16-bit pseudo-random number drawn
   per decision.
 
+The sweep visits queue ``k mod 8P`` in cycle ``k`` after reset and writes its
+new average at the end of cycle ``k+2``. The threshold tests and the
+probability of the queue lag that average by 2 cycles, so decisions from cycle
+``k+5`` on use it. The tests against ``WRED_MIN[c]`` and ``WRED_MAX[c]`` are
+repeated every cycle and follow a register change within 2 cycles, as the other
+admission registers do. The probability is computed once per visit, in cycle
+``k+3`` with ``WRED_MIN[c]`` and ``WRED_SLOPE[c]`` of that cycle, and is 0 for
+an average below ``WRED_MIN[c]``. A change of either register therefore
+reaches the probability of a queue at its next visit, 2 to ``8P + 1`` cycles
+after it reaches admission.
+
 When the class has ECN enabled in ``CLASS_CFG``, a target refused between
 the thresholds is admitted and marked instead. A frame marked at any admitted
 target carries the ECN mark on every beat of every copy, and is counted in
