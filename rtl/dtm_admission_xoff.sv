@@ -8,17 +8,17 @@ module dtm_admission_xoff #(
     localparam int unsigned   PGS        = dtm_pkg::PGS,
     localparam int unsigned   CellCountW = dtm_pkg::cell_count_w(CFG)
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic [           PGS-1:0]      headroom_admit[Ports],
-    input  logic [    CellCountW-1:0]      shared_used   [Ports] [PGS],
-    input  logic [    CellCountW-1:0]      headroom_used [Ports] [PGS],
-    input  logic [    CellCountW-1:0]      pg_limit      [  PGS],
-    input  logic                           desc_low,
-    input  logic [dtm_pkg::CLASSES-1:0]    class_lossless,
-    input  logic [           PGS-1:0][15:0] pg_xoff,
-    input  logic [              15:0]      xon_hyst,
-    output logic [           PGS-1:0]      xoff          [Ports]
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic [             PGS-1:0]       headroom_admit[Ports],
+    input  logic [      CellCountW-1:0]       shared_used   [Ports][PGS],
+    input  logic [      CellCountW-1:0]       headroom_used [Ports][PGS],
+    input  logic [      CellCountW-1:0]       pg_limit      [  PGS],
+    input  logic                              desc_low,
+    input  logic [dtm_pkg::CLASSES-1:0]       class_lossless,
+    input  logic [             PGS-1:0][15:0] pg_xoff,
+    input  logic [                15:0]       xon_hyst,
+    output logic [             PGS-1:0]       xoff          [Ports]
 );
 
   localparam int unsigned LevelW = ((CellCountW > 16) ? CellCountW : 16) + 2;
@@ -29,8 +29,8 @@ module dtm_admission_xoff #(
   // Set and clear
   // ===========================================================================
   // The XOFF point is min(PG_XOFF, pg_limit) and the clear level the point
-  // less XON_HYST, so shared use is compared with both terms of the minimum
-  // after adding the hysteresis. The thresholds are read in the same cycle
+  // less XON_HYST. Both are formed once per group and compared with the
+  // shared use of every port. The thresholds are read in the same cycle
   // as the counters, because a registered point would let a return be seen
   // before the admits that lowered the point, and XOFF would drop for a
   // cycle. Headroom in use keeps a group in XOFF, so a group that turns
@@ -39,7 +39,7 @@ module dtm_admission_xoff #(
   // zero for two cycles after reset.
 
   logic [PGS-1:0] raise[Ports];
-  logic [PGS-1:0] calm [Ports];
+  logic [PGS-1:0] calm[Ports];
   logic [PGS-1:0] lossless_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -50,17 +50,31 @@ module dtm_admission_xoff #(
     end
   end
 
+  // Point and clear level per group, shared by the ports
+  level_t xoff_point[PGS];
+  level_t xon_level [PGS];
+  logic   xon_open  [PGS];
+
+  always_comb begin
+    logic [LevelW:0] clear;
+    for (int pg = 0; pg < PGS; pg++) begin
+      xoff_point[pg] = (level_t'(pg_xoff[pg]) < level_t'(pg_limit[pg])) ? level_t'(pg_xoff[pg]) :
+          level_t'(pg_limit[pg]);
+      clear = {1'b0, xoff_point[pg]} - (LevelW + 1)'(xon_hyst);
+      xon_level[pg] = clear[LevelW-1:0];
+      xon_open[pg] = !clear[LevelW];
+    end
+  end
+
   always_comb begin
     level_t used;
-    level_t eased;
     for (int port = 0; port < Ports; port++) begin
       for (int pg = 0; pg < PGS; pg++) begin
-        used  = level_t'(shared_used[port][pg]);
-        eased = used + level_t'(xon_hyst);
+        used = level_t'(shared_used[port][pg]);
         raise[port][pg] = headroom_admit[port][pg] || headroom_used[port][pg] != '0 ||
-            used >= level_t'(pg_xoff[pg]) || used >= level_t'(pg_limit[pg]) || desc_low;
-        calm[port][pg] = headroom_used[port][pg] == '0 && eased < level_t'(pg_xoff[pg]) &&
-            eased < level_t'(pg_limit[pg]) && !desc_low;
+            used >= xoff_point[pg] || desc_low;
+        calm[port][pg] = headroom_used[port][pg] == '0 && xon_open[pg] && used < xon_level[pg] &&
+            !desc_low;
       end
     end
   end
