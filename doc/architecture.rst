@@ -480,15 +480,22 @@ group once, and each admitted target its queue, its slice and its port.
 ~~~~~~~~~~~~~~
 
 The counters are updated in two stages. Stage A forms the sum of every
-event for each counter: a group takes the charge and end-of-packet return of
-its own ingress port and the bank releases that name it, a queue, port or
-slice takes terms from all 16 deciders, all 16 ingress returns and all
-banks. Stage B adds the sums to the counters. For a group, the returns are
-credited to headroom first, then to shared use, then to the minimum, after
-the admits of the same cycle. The three candidate results are summed in
-parallel and one is chosen by the signs of the first two, so stage B holds
-one carry chain. The slice counter is kept as its own register and always
-equals the sum of its two port counters.
+event for each counter: a group takes the end-of-packet return of its own
+ingress port and the bank releases that name it, a queue, port or slice takes
+terms from all 16 deciders and all 16 ingress returns. A port's charge is
+registered once in stage A and split by group in stage B, because a port
+admits one frame per cycle. The read scheduler grants a port at most one
+cell per cycle, so the bank releases of one cycle read at most one cell for
+each port, and a queue takes one read term instead of one per bank. This is
+asserted in the counter block. Stage B adds the sums to the counters.
+
+For a group, the returns are credited to headroom first, then to shared use,
+then to the minimum, after the admits of the same cycle. The returns of one
+cycle are fewer than 2^8 cells, so a pool that they empty held fewer than
+2^8 cells. Whether headroom and shared use are emptied is therefore found
+from the low 8 bits of those counters, and every counter then takes one wide
+add of a narrow signed step. The slice counter is kept as its own register
+and always equals the sum of its two port counters.
 
 The lags seen by a decision are given below.
 
@@ -505,9 +512,12 @@ Register change in cycle ``k``                 ``k+2``, all fields together
 The dynamic thresholds ``free >> PG_DT[g]`` and ``free >> QUEUE_DT[c]`` are
 registered from the pool total, which adds the shared admits of the last two
 cycles to the sum of the group counters, so that admits reach the thresholds
-as early as the counters. The total reported on ``shared_used_total`` is the
-sum of the group counters alone, so admits and returns reach it with the same
-lag of 3 cycles.
+as early as the counters. The shared use of all groups is summed into one
+register, and ``free`` is formed from ``SHARED_SIZE`` less that sum and the two
+admit terms in one adder, so the threshold stage holds one carry chain ahead
+of the shift. The total reported on ``shared_used_total`` is the sum of the
+group counters alone, so admits and returns reach it with the same lag of 3
+cycles.
 
 The admission registers are copied twice in the unit. The counter block
 registers its thresholds from the first copy, and the deciders read the
@@ -556,9 +566,10 @@ its headroom use is not zero, its shared use is at or above the XOFF point
 than ``DESC_RESERVE`` (registered in the counter block). It clears only when
 its headroom use is zero, its shared use plus ``XON_HYST`` is below both terms
 of the XOFF point and no slice is short of the reserve, and at once when the
-class is not lossless. The comparison with the hysteresis added is the same
-as shared use below the point less ``XON_HYST``, with 0 when that is
-negative.
+class is not lossless. The point and the clear level (the point less
+``XON_HYST``, none when that is not above 0) are formed once per priority
+group from the thresholds of the cycle and compared with the shared use of
+every port, so each group needs two comparators.
 
 The thresholds are compared in the cycle they are registered, not through a
 registered XOFF point. With a registered point a return could reach the
@@ -584,7 +595,8 @@ The unit asserts the 4-cycle response latency, one event per response with
 disjoint admitted and refused masks, no mark on a dropped frame, no underflow
 or overflow of any counter, that the group, queue and descriptor counters
 equal the charges less the returns seen two cycles before, that each ingress
-returns only its own charges, that the pool total matches the group counters
+returns only its own charges, that the bank releases read at most one queue
+cell per port and cycle, that the pool total matches the group counters
 and recent admits, and that the XOFF of a lossless group rises within 16
 cycles of a trigger and stays low for a group that is not lossless.
 

@@ -26,9 +26,9 @@ module dtm_admission_counters #(
     input  logic        [                15:0]      slice_desc_limit,
     input  logic        [                15:0]      port_desc_limit,
     input  logic        [                15:0]      desc_reserve,
-    output logic        [      CellCountW-1:0]      min_used        [           Ports] [PGS],
-    output logic        [      CellCountW-1:0]      shared_used     [           Ports] [PGS],
-    output logic        [      CellCountW-1:0]      headroom_used   [           Ports] [PGS],
+    output logic        [      CellCountW-1:0]      min_used        [           Ports][PGS],
+    output logic        [      CellCountW-1:0]      shared_used     [           Ports][PGS],
+    output logic        [      CellCountW-1:0]      headroom_used   [           Ports][PGS],
     output logic        [      CellCountW-1:0]      queue_cells     [          Queues],
     output logic        [      CellCountW-1:0]      slice_descs     [          Slices],
     output logic        [      CellCountW-1:0]      port_descs      [           Ports],
@@ -41,62 +41,74 @@ module dtm_admission_counters #(
 );
 
   localparam int unsigned PortW = dtm_pkg::port_w(CFG);
-  localparam int unsigned SumW = dtm_pkg::CELLS_W + $clog2(2 * Ports + Banks) + 1;
+  localparam int unsigned SumW = dtm_pkg::CELLS_W + $clog2(2 * Ports + 1) + 1;
   localparam int unsigned DeltaW = SumW + 1;
   localparam int unsigned WideW = ((CellCountW > SumW) ? CellCountW : SumW) + 3;
   localparam int unsigned DescSumW = $clog2(4 * Ports + 3) + 1;
   localparam int unsigned DescDeltaW = DescSumW + 1;
   localparam int unsigned DescWideW = CellCountW + 2;
-  localparam int unsigned PortSumW = CellCountW + dtm_pkg::PG_W;
-  localparam int unsigned TotalW = PortSumW + PortW;
+  localparam int unsigned TotalW = CellCountW + dtm_pkg::PG_W + PortW;
   localparam int unsigned LimitW = ((CellCountW > 16) ? CellCountW : 16) + 2;
   localparam int unsigned SliceCapacity = dtm_pkg::slice_descs(CFG);
+  localparam int unsigned CellsW = dtm_pkg::CELLS_W;
+  localparam int unsigned RetW = $clog2((1 << CellsW) + Banks);
+  localparam int unsigned NarrowW = RetW + 3;
 
   typedef logic [CellCountW-1:0] count_t;
+  typedef logic signed [NarrowW-1:0] narrow_t;
 
   // ===========================================================================
   // Stage A: per-counter event sums
   // ===========================================================================
   // Admits and end-of-packet returns of a group come from its own ingress port
-  // only, so a group sums one port's terms and the bank releases.
+  // only, so a group sums one port's terms and the bank releases. A port
+  // admits at most one frame per cycle, so its charge is kept once per port
+  // and taken apart by group in stage B.
 
-  logic        [      SumW-1:0] min_add          [Ports][PGS];
-  logic        [      SumW-1:0] shared_add       [Ports][PGS];
-  logic        [      SumW-1:0] headroom_add     [Ports][PGS];
-  logic        [      SumW-1:0] group_ret        [Ports][PGS];
-  logic signed [    DeltaW-1:0] queue_delta      [Queues];
-  logic signed [DescDeltaW-1:0] port_delta       [Ports];
-  logic signed [DescDeltaW-1:0] slice_delta      [Slices];
+  admit_t                       charge       [ Ports];
+  logic        [      RetW-1:0] group_ret    [ Ports] [PGS];
+  logic signed [    DeltaW-1:0] queue_delta  [Queues];
+  logic signed [DescDeltaW-1:0] port_delta   [ Ports];
+  logic signed [DescDeltaW-1:0] slice_delta  [Slices];
 
-  logic        [      SumW-1:0] min_add_d        [Ports][PGS];
-  logic        [      SumW-1:0] shared_add_d     [Ports][PGS];
-  logic        [      SumW-1:0] headroom_add_d   [Ports][PGS];
-  logic        [      SumW-1:0] group_ret_d      [Ports][PGS];
-  logic signed [    DeltaW-1:0] queue_delta_d    [Queues];
-  logic signed [DescDeltaW-1:0] port_delta_d     [Ports];
-  logic signed [DescDeltaW-1:0] slice_delta_d    [Slices];
+  logic        [      RetW-1:0] group_ret_d  [ Ports] [PGS];
+  logic signed [    DeltaW-1:0] queue_delta_d[Queues];
+  logic signed [DescDeltaW-1:0] port_delta_d [ Ports];
+  logic signed [DescDeltaW-1:0] slice_delta_d[Slices];
 
   // Group sums
   always_comb begin
-    logic [SumW-1:0] cells;
-    logic [SumW-1:0] released;
+    logic [RetW-1:0] released;
 
     for (int port = 0; port < Ports; port++) begin
       for (int pg = 0; pg < PGS; pg++) begin
-        cells = (admit[port].valid && admit[port].pg == dtm_pkg::PG_W'(pg)) ?
-            SumW'(admit[port].cells) : '0;
-        min_add_d[port][pg]      = admit[port].to_min ? cells : '0;
-        headroom_add_d[port][pg] = admit[port].to_headroom ? cells : '0;
-        shared_add_d[port][pg]   = (admit[port].to_min || admit[port].to_headroom) ? '0 : cells;
-
         released = (charge_ret[port].valid && charge_ret[port].pg == dtm_pkg::PG_W'(pg)) ?
-            SumW'(charge_ret[port].buf_cells) : '0;
+            RetW'(charge_ret[port].buf_cells) : '0;
         for (int bank = 0; bank < Banks; bank++) begin
-          released = released + SumW'(release_cell[bank].valid && release_cell[bank].buf_cell &&
+          released = released + RetW'(release_cell[bank].valid && release_cell[bank].buf_cell &&
               release_cell[bank].src == PortW'(port) &&
               release_cell[bank].pg == dtm_pkg::PG_W'(pg));
         end
         group_ret_d[port][pg] = released;
+      end
+    end
+  end
+
+  // Queue cells are read for a port at most once per cycle, because the read
+  // scheduler grants a port once per cycle, so a queue takes one read term.
+  logic                        port_read      [Ports];
+  logic [dtm_pkg::CLASS_W-1:0] port_read_class[Ports];
+
+  always_comb begin
+    for (int dst = 0; dst < Ports; dst++) begin
+      port_read[dst]       = 1'b0;
+      port_read_class[dst] = '0;
+      for (int bank = 0; bank < Banks; bank++) begin
+        if (release_cell[bank].valid && release_cell[bank].queue_cell &&
+            release_cell[bank].dst == PortW'(dst)) begin
+          port_read[dst]       = 1'b1;
+          port_read_class[dst] = port_read_class[dst] | release_cell[bank].tc;
+        end
       end
     end
   end
@@ -111,18 +123,13 @@ module dtm_admission_counters #(
     for (int index = 0; index < Queues; index++) begin
       {dst, tc}  = (PortW + dtm_pkg::CLASS_W)'(index);
       admit_sum  = '0;
-      return_sum = '0;
+      return_sum = SumW'(port_read[dst] && port_read_class[dst] == tc);
 
       for (int port = 0; port < Ports; port++) begin
         admit_sum = admit_sum + ((admit[port].valid && admit[port].targets[dst] &&
             admit[port].tc == tc) ? SumW'(admit[port].cells) : '0);
         return_sum = return_sum + ((charge_ret[port].valid && charge_ret[port].targets[dst] &&
             charge_ret[port].tc == tc) ? SumW'(charge_ret[port].queue_cells) : '0);
-      end
-
-      for (int bank = 0; bank < Banks; bank++) begin
-        return_sum = return_sum + SumW'(release_cell[bank].valid && release_cell[bank].queue_cell &&
-            release_cell[bank].dst == dst && release_cell[bank].tc == tc);
       end
 
       queue_delta_d[index] = $signed({1'b0, admit_sum}) - $signed({1'b0, return_sum});
@@ -153,11 +160,9 @@ module dtm_admission_counters #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int port = 0; port < Ports; port++) begin
+        charge[port] <= '0;
         for (int pg = 0; pg < PGS; pg++) begin
-          min_add[port][pg]      <= '0;
-          shared_add[port][pg]   <= '0;
-          headroom_add[port][pg] <= '0;
-          group_ret[port][pg]    <= '0;
+          group_ret[port][pg] <= '0;
         end
         port_delta[port] <= '0;
       end
@@ -168,13 +173,11 @@ module dtm_admission_counters #(
         slice_delta[slice] <= '0;
       end
     end else begin
-      min_add      <= min_add_d;
-      shared_add   <= shared_add_d;
-      headroom_add <= headroom_add_d;
-      group_ret    <= group_ret_d;
-      queue_delta  <= queue_delta_d;
-      port_delta   <= port_delta_d;
-      slice_delta  <= slice_delta_d;
+      charge      <= admit;
+      group_ret   <= group_ret_d;
+      queue_delta <= queue_delta_d;
+      port_delta  <= port_delta_d;
+      slice_delta <= slice_delta_d;
     end
   end
 
@@ -182,65 +185,64 @@ module dtm_admission_counters #(
   // Stage B: counter update
   // ===========================================================================
 
-  logic signed [    WideW-1:0] min_next     [ Ports][PGS];
-  logic signed [    WideW-1:0] shared_next  [ Ports][PGS];
-  logic signed [    WideW-1:0] headroom_next[ Ports][PGS];
+  logic signed [    WideW-1:0] min_next     [ Ports] [PGS];
+  logic signed [    WideW-1:0] shared_next  [ Ports] [PGS];
+  logic signed [    WideW-1:0] headroom_next[ Ports] [PGS];
   logic signed [    WideW-1:0] queue_next   [Queues];
   logic signed [DescWideW-1:0] port_next    [ Ports];
   logic signed [DescWideW-1:0] slice_next   [Slices];
 
   // Returns are taken from headroom first, then shared use, then the minimum,
-  // after the admits of the same cycle. The three candidates are summed in
-  // parallel and picked by the signs of the first two, so the stage holds one
-  // carry chain.
-  //
-  // Each candidate is written as its own sum of the registered terms, in an
-  // order that shares no partial sum with another, because a shared partial
-  // sum is merged into one adder and adds a second carry chain to the path.
+  // after the admits of the same cycle. A return of one cycle is below
+  // 2^RetW cells, so a pool it can empty holds fewer than 2^RetW cells. The
+  // borrows from headroom and shared use are therefore found from the low
+  // RetW bits of the counters, and each counter takes one wide add of a
+  // narrow signed term.
   always_comb begin
-    logic signed [WideW-1:0] min_term;
-    logic signed [WideW-1:0] min_charge;
-    logic signed [WideW-1:0] shared_term;
-    logic signed [WideW-1:0] shared_charge;
-    logic signed [WideW-1:0] headroom_term;
-    logic signed [WideW-1:0] headroom_charge;
-    logic signed [WideW-1:0] returned;
-    logic signed [WideW-1:0] headroom_left;
-    logic signed [WideW-1:0] shared_left;
-    logic signed [WideW-1:0] min_left;
-    logic signed [WideW-1:0] shared_kept;
-    logic signed [WideW-1:0] min_kept;
+    logic    [CellsW-1:0] cells;
+    logic    [CellsW-1:0] min_charge;
+    logic    [CellsW-1:0] shared_charge;
+    logic    [CellsW-1:0] headroom_charge;
+    narrow_t              returned;
+    narrow_t              headroom_low;
+    narrow_t              shared_low;
+    narrow_t              headroom_short;
+    narrow_t              shared_short;
+    logic                 headroom_empty;
+    logic                 shared_empty;
+    narrow_t              min_step;
+    narrow_t              shared_step;
+    narrow_t              headroom_step;
 
     for (int port = 0; port < Ports; port++) begin
       for (int pg = 0; pg < PGS; pg++) begin
-        min_term        = $signed(WideW'(min_used[port][pg]));
-        min_charge      = $signed(WideW'(min_add[port][pg]));
-        shared_term     = $signed(WideW'(shared_used[port][pg]));
-        shared_charge   = $signed(WideW'(shared_add[port][pg]));
-        headroom_term   = $signed(WideW'(headroom_used[port][pg]));
-        headroom_charge = $signed(WideW'(headroom_add[port][pg]));
-        returned        = $signed(WideW'(group_ret[port][pg]));
+        cells = (charge[port].valid && charge[port].pg == dtm_pkg::PG_W'(pg)) ?
+            charge[port].cells : '0;
+        min_charge = charge[port].to_min ? cells : '0;
+        headroom_charge = charge[port].to_headroom ? cells : '0;
+        shared_charge = (charge[port].to_min || charge[port].to_headroom) ? '0 : cells;
 
-        headroom_left = headroom_term - returned + headroom_charge;
-        shared_left   = headroom_charge + shared_term + headroom_term + shared_charge - returned;
-        min_left      = min_charge + headroom_term + shared_term + min_term + shared_charge
-                      + headroom_charge - returned;
-        shared_kept   = shared_term + shared_charge;
-        min_kept      = min_term + min_charge;
+        returned = narrow_t'(group_ret[port][pg]);
+        headroom_low = narrow_t'(headroom_used[port][pg][RetW-1:0]);
+        shared_low = narrow_t'(shared_used[port][pg][RetW-1:0]);
+        headroom_short = headroom_low + narrow_t'(headroom_charge) - returned;
+        shared_short   = headroom_low + narrow_t'(headroom_charge) + shared_low +
+            narrow_t'(shared_charge) - returned;
+        headroom_empty = headroom_used[port][pg][CellCountW-1:RetW] == '0 &&
+            headroom_short[NarrowW-1];
+        shared_empty = headroom_empty && shared_used[port][pg][CellCountW-1:RetW] == '0 &&
+            shared_short[NarrowW-1];
 
-        if (!headroom_left[WideW-1]) begin
-          headroom_next[port][pg] = headroom_left;
-          shared_next[port][pg]   = shared_kept;
-          min_next[port][pg]      = min_kept;
-        end else if (!shared_left[WideW-1]) begin
-          headroom_next[port][pg] = '0;
-          shared_next[port][pg]   = shared_left;
-          min_next[port][pg]      = min_kept;
-        end else begin
-          headroom_next[port][pg] = '0;
-          shared_next[port][pg]   = '0;
-          min_next[port][pg]      = min_left;
-        end
+        headroom_step = narrow_t'(headroom_charge) - returned;
+        shared_step   = headroom_empty ? (narrow_t'(shared_charge) + headroom_short) :
+            narrow_t'(shared_charge);
+        min_step = shared_empty ? (narrow_t'(min_charge) + shared_short) : narrow_t'(min_charge);
+
+        headroom_next[port][pg] = headroom_empty ? '0 :
+            $signed(WideW'(headroom_used[port][pg])) + WideW'(headroom_step);
+        shared_next[port][pg] = shared_empty ? '0 :
+            $signed(WideW'(shared_used[port][pg])) + WideW'(shared_step);
+        min_next[port][pg] = $signed(WideW'(min_used[port][pg])) + WideW'(min_step);
       end
     end
 
@@ -324,24 +326,26 @@ module dtm_admission_counters #(
   // ===========================================================================
   // Stages C and D: shared pool and dynamic thresholds
   // ===========================================================================
-  // The pool total is summed from the group counters over two stages. Shared
-  // admits of the last two cycles are added from the admit events so that
-  // they reach the thresholds as early as the other counters. Returns reach
-  // them two cycles later, which only makes the pool look fuller.
+  // The group counters are summed into one register. Shared admits of the
+  // last two cycles are added from the admit events so that they reach the
+  // thresholds as early as the other counters. Returns reach them two cycles
+  // later, which only makes the pool look fuller. The free count is one sum
+  // of the size and the negated terms, so it holds a single carry chain
+  // ahead of the shift.
 
-  logic   [PortSumW-1:0] port_shared    [Ports];
-  logic   [PortSumW-1:0] port_shared_d  [Ports];
-  logic   [    SumW-1:0] admit_recent;
-  logic   [    SumW-1:0] admit_recent_d;
-  logic   [    SumW-1:0] admit_older;
-  logic   [  TotalW-1:0] total_d;
-  count_t                free_cells_d;
+  logic   [TotalW-1:0] groups_shared;
+  logic   [TotalW-1:0] groups_shared_d;
+  logic   [  SumW-1:0] admit_recent;
+  logic   [  SumW-1:0] admit_recent_d;
+  logic   [  SumW-1:0] admit_older;
+  logic   [TotalW-1:0] total_d;
+  count_t              free_cells_d;
 
   always_comb begin
+    groups_shared_d = '0;
     for (int port = 0; port < Ports; port++) begin
-      port_shared_d[port] = '0;
       for (int pg = 0; pg < PGS; pg++) begin
-        port_shared_d[port] = port_shared_d[port] + PortSumW'(shared_used[port][pg]);
+        groups_shared_d = groups_shared_d + TotalW'(shared_used[port][pg]);
       end
     end
 
@@ -353,34 +357,23 @@ module dtm_admission_counters #(
     end
   end
 
-  // The reported total is the sum of the group counters alone, so admits and
-  // returns reach it with the same lag.
-  logic [TotalW-1:0] settled_d;
-
   always_comb begin
-    logic [TotalW:0] free_wide;
+    logic [TotalW+1:0] free_wide;
 
-    settled_d = '0;
-    for (int port = 0; port < Ports; port++) begin
-      settled_d = settled_d + TotalW'(port_shared[port]);
-    end
-    total_d = TotalW'(admit_recent) + TotalW'(admit_older);
-    for (int port = 0; port < Ports; port++) begin
-      total_d = total_d + TotalW'(port_shared[port]);
-    end
-
-    free_wide    = (TotalW + 1)'(shared_size) - (TotalW + 1)'(total_d);
-    free_cells_d = free_wide[TotalW] ? '0 : count_t'(free_wide);
+    total_d = groups_shared + TotalW'(admit_recent) + TotalW'(admit_older);
+    free_wide = (TotalW + 2)'(shared_size) - (TotalW + 2)'(groups_shared) -
+        (TotalW + 2)'(admit_recent) - (TotalW + 2)'(admit_older);
+    free_cells_d = free_wide[TotalW+1] ? '0 : count_t'(free_wide);
   end
 
+  // The reported total is the sum of the group counters alone, so admits and
+  // returns reach it with the same lag.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int port = 0; port < Ports; port++) begin
-        port_shared[port] <= '0;
-      end
-      admit_recent <= '0;
-      admit_older  <= '0;
-      shared_total <= '0;
+      groups_shared <= '0;
+      admit_recent  <= '0;
+      admit_older   <= '0;
+      shared_total  <= '0;
       for (int pg = 0; pg < PGS; pg++) begin
         pg_limit[pg] <= '0;
       end
@@ -388,10 +381,10 @@ module dtm_admission_counters #(
         class_limit[tc] <= '0;
       end
     end else begin
-      port_shared  <= port_shared_d;
-      admit_recent <= admit_recent_d;
-      admit_older  <= admit_recent;
-      shared_total <= count_t'(settled_d);
+      groups_shared <= groups_shared_d;
+      admit_recent  <= admit_recent_d;
+      admit_older   <= admit_recent;
+      shared_total  <= count_t'(groups_shared);
       for (int pg = 0; pg < PGS; pg++) begin
         pg_limit[pg] <= free_cells_d >> pg_dt_shift[pg];
       end
@@ -492,6 +485,26 @@ module dtm_admission_counters #(
   a_desc_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !desc_overflow)
   else $error("descriptor counter overflow");
+  logic [Ports-1:0] reads_seen;
+  logic             read_twice;
+
+  always_comb begin
+    reads_seen = '0;
+    read_twice = 1'b0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      if (release_cell[bank].valid && release_cell[bank].queue_cell) begin
+        if (reads_seen[release_cell[bank].dst]) begin
+          read_twice = 1'b1;
+        end
+        reads_seen[release_cell[bank].dst] = 1'b1;
+      end
+    end
+  end
+
+  a_one_read_per_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_twice)
+  else $error("two queue cells of one port released in a cycle");
+
   a_own_return :
   assert property (@(posedge clk) disable iff (!rst_n) !foreign_return)
   else $error("charge return names another ingress port");

@@ -341,12 +341,18 @@ module tb_admission;
     packets.push_back(packet);
   endtask
 
-  // Picks return events for this cycle within the per-bank and per-port limits
+  // Picks return events for this cycle within the per-bank and per-port
+  // limits. A port has at most one cell read per cycle, as the read scheduler
+  // grants it.
   task automatic schedule_returns(input int unsigned intensity);
     bit bank_busy[Banks];
     bit port_ret_busy[Ports];
+    bit port_read_busy[Ports];
     for (int b = 0; b < Banks; b++) bank_busy[b] = 1'b0;
-    for (int p = 0; p < Ports; p++) port_ret_busy[p] = 1'b0;
+    for (int p = 0; p < Ports; p++) begin
+      port_ret_busy[p]  = 1'b0;
+      port_read_busy[p] = 1'b0;
+    end
     for (int k = packets.size() - 1; k >= 0; k--) begin
       int src;
       if (packets[k].hold || packets[k].ready_at > cycle || $urandom_range(99) >= intensity)
@@ -385,6 +391,14 @@ module tb_admission;
         bit unicast;
         b = $urandom_range(Banks - 1);
         if (bank_busy[b]) continue;
+        if (packets[k].read_mask != '0) begin
+          t = lowest(packets[k].read_mask);
+          if (packets[k].reads_left == 0) begin
+            t = lowest(packets[k].read_mask & ~(port_mask_t'(1) << t));
+          end
+          if (t >= 0 && port_read_busy[t]) continue;
+          if (t >= 0) port_read_busy[t] = 1'b1;
+        end
         bank_busy[b] = 1'b1;
         unicast = $countones(packets[k].targets) == 1 && !packets[k].errored;
         rel_drive[b].valid = 1'b1;
