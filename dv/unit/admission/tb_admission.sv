@@ -1445,6 +1445,46 @@ module tb_admission;
     if (marks == 0) fail("no frame marked");
   endtask
 
+  // Two queues of other ports and classes in the WRED band, one with a
+  // saturated probability and one with probability zero, probed in turn. The
+  // probabilities come from the sweep, so a probability kept for the wrong
+  // queue or taken with the wrong class shows here.
+  task automatic test_wred_queues();
+    int          hot;
+    int          cold;
+    int unsigned admits_before;
+    int unsigned hot_admits;
+    config_default();
+    for (int g = 0; g < PGS; g++) cfg.pg_min[g] = 16'd0;
+    for (int c = 0; c < CLASSES; c++) cfg.queue_dt_shift[c] = 3'd0;
+    cfg.wred_weight = 4'd1;
+    cfg.class_ecn   = 8'h00;
+    hot             = 2 * CLASSES + 1;
+    cold            = 3 * CLASSES + 2;
+    repeat (CfgSettle) step();
+
+    wred_depth(hot, 150);
+    wred_depth(cold, 150);
+    for (int c = 1; c <= 2; c++) begin
+      cfg.wred_min[c] = 16'd100;
+      cfg.wred_max[c] = 16'd400;
+    end
+    cfg.wred_slope[1] = 16'hFFFF;
+    cfg.wred_slope[2] = 16'd0;
+    repeat (40 * Queues) step();
+
+    hot_admits = 0;
+    for (int k = 0; k < 100; k++) begin
+      wred_all(cold, 1, 1'b1, 1'b0, "probability zero");
+      admits_before = admits;
+      wred_trials_run(hot, 1, 1'b0, "probability saturated");
+      hot_admits += admits - admits_before;
+    end
+    $display("saturated queue: %0d of 100 admitted", hot_admits);
+    if (hot_admits > 1) fail($sformatf("%0d of 100 admitted at a saturated probability", hot_admits));
+    drain();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1488,6 +1528,7 @@ module tb_admission;
       "mcast_prune":   test_mcast_prune();
       "wred":          test_wred();
       "ecn":           test_ecn();
+      "wred_queues":   test_wred_queues();
       default:         fail("unknown test");
     endcase
     if (decisions == 0 || (name != "reasons" && admits == 0)) fail("no decisions checked");
