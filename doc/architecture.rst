@@ -512,10 +512,10 @@ Register change in cycle ``k``                 ``k+2``, all fields together
 The dynamic thresholds ``free >> PG_DT[g]`` and ``free >> QUEUE_DT[c]`` are
 registered from the pool total, which adds the shared admits of the last two
 cycles to the sum of the group counters, so that admits reach the thresholds
-as early as the counters. The shared use of all groups is summed into one
-register, and ``free`` is formed from ``SHARED_SIZE`` less that sum and the two
-admit terms in one adder, so the threshold stage holds one carry chain ahead
-of the shift. The total reported on ``shared_used_total`` is the sum of the
+as early as the counters. The shared use is summed per port in one stage,
+and ``free`` is formed in the next from ``SHARED_SIZE`` less the port sums and
+the two admit terms in one adder, so the threshold stage holds one carry
+chain ahead of the shift. The total reported on ``shared_used_total`` is the sum of the
 group counters alone, so admits and returns reach it with the same lag of 3
 cycles.
 

@@ -47,7 +47,8 @@ module dtm_admission_counters #(
   localparam int unsigned DescSumW = $clog2(4 * Ports + 3) + 1;
   localparam int unsigned DescDeltaW = DescSumW + 1;
   localparam int unsigned DescWideW = CellCountW + 2;
-  localparam int unsigned TotalW = CellCountW + dtm_pkg::PG_W + PortW;
+  localparam int unsigned PortSumW = CellCountW + dtm_pkg::PG_W;
+  localparam int unsigned TotalW = PortSumW + PortW;
   localparam int unsigned LimitW = ((CellCountW > 16) ? CellCountW : 16) + 2;
   localparam int unsigned SliceCapacity = dtm_pkg::slice_descs(CFG);
   localparam int unsigned CellsW = dtm_pkg::CELLS_W;
@@ -326,26 +327,26 @@ module dtm_admission_counters #(
   // ===========================================================================
   // Stages C and D: shared pool and dynamic thresholds
   // ===========================================================================
-  // The group counters are summed into one register. Shared admits of the
-  // last two cycles are added from the admit events so that they reach the
-  // thresholds as early as the other counters. Returns reach them two cycles
-  // later, which only makes the pool look fuller. The free count is one sum
-  // of the size and the negated terms, so it holds a single carry chain
-  // ahead of the shift.
+  // The pool total is summed from the group counters over two stages. Shared
+  // admits of the last two cycles are added from the admit events so that
+  // they reach the thresholds as early as the other counters. Returns reach
+  // them two cycles later, which only makes the pool look fuller. The free
+  // count is one sum of the size and the negated terms, so the second stage
+  // holds a single carry chain ahead of the shift.
 
-  logic   [TotalW-1:0] groups_shared;
-  logic   [TotalW-1:0] groups_shared_d;
-  logic   [  SumW-1:0] admit_recent;
-  logic   [  SumW-1:0] admit_recent_d;
-  logic   [  SumW-1:0] admit_older;
-  logic   [TotalW-1:0] total_d;
-  count_t              free_cells_d;
+  logic   [PortSumW-1:0] port_shared    [Ports];
+  logic   [PortSumW-1:0] port_shared_d  [Ports];
+  logic   [    SumW-1:0] admit_recent;
+  logic   [    SumW-1:0] admit_recent_d;
+  logic   [    SumW-1:0] admit_older;
+  logic   [  TotalW-1:0] total_d;
+  count_t                free_cells_d;
 
   always_comb begin
-    groups_shared_d = '0;
     for (int port = 0; port < Ports; port++) begin
+      port_shared_d[port] = '0;
       for (int pg = 0; pg < PGS; pg++) begin
-        groups_shared_d = groups_shared_d + TotalW'(shared_used[port][pg]);
+        port_shared_d[port] = port_shared_d[port] + PortSumW'(shared_used[port][pg]);
       end
     end
 
@@ -357,23 +358,35 @@ module dtm_admission_counters #(
     end
   end
 
+  // The reported total is the sum of the group counters alone, so admits and
+  // returns reach it with the same lag.
+  logic [TotalW-1:0] settled_d;
+
   always_comb begin
     logic [TotalW+1:0] free_wide;
 
-    total_d = groups_shared + TotalW'(admit_recent) + TotalW'(admit_older);
-    free_wide = (TotalW + 2)'(shared_size) - (TotalW + 2)'(groups_shared) -
-        (TotalW + 2)'(admit_recent) - (TotalW + 2)'(admit_older);
+    settled_d = '0;
+    for (int port = 0; port < Ports; port++) begin
+      settled_d = settled_d + TotalW'(port_shared[port]);
+    end
+    total_d = settled_d + TotalW'(admit_recent) + TotalW'(admit_older);
+
+    free_wide = (TotalW + 2)'(shared_size) - (TotalW + 2)'(admit_recent) -
+        (TotalW + 2)'(admit_older);
+    for (int port = 0; port < Ports; port++) begin
+      free_wide = free_wide - (TotalW + 2)'(port_shared[port]);
+    end
     free_cells_d = free_wide[TotalW+1] ? '0 : count_t'(free_wide);
   end
 
-  // The reported total is the sum of the group counters alone, so admits and
-  // returns reach it with the same lag.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      groups_shared <= '0;
-      admit_recent  <= '0;
-      admit_older   <= '0;
-      shared_total  <= '0;
+      for (int port = 0; port < Ports; port++) begin
+        port_shared[port] <= '0;
+      end
+      admit_recent <= '0;
+      admit_older  <= '0;
+      shared_total <= '0;
       for (int pg = 0; pg < PGS; pg++) begin
         pg_limit[pg] <= '0;
       end
@@ -381,10 +394,10 @@ module dtm_admission_counters #(
         class_limit[tc] <= '0;
       end
     end else begin
-      groups_shared <= groups_shared_d;
-      admit_recent  <= admit_recent_d;
-      admit_older   <= admit_recent;
-      shared_total  <= count_t'(groups_shared);
+      port_shared  <= port_shared_d;
+      admit_recent <= admit_recent_d;
+      admit_older  <= admit_recent;
+      shared_total <= count_t'(settled_d);
       for (int pg = 0; pg < PGS; pg++) begin
         pg_limit[pg] <= free_cells_d >> pg_dt_shift[pg];
       end
