@@ -42,6 +42,9 @@ module dtm_control_ecc_log #(
   logic  [     PtrW-1:0] tail;
   logic  [   CountW-1:0] count;
   logic  [    LostW-1:0] lost;
+  logic  [     HitW-1:0] lost_add;
+  logic                  lost_clear;
+  logic  [      LostW:0] lost_sum;
   logic                  popped;
 
   // ---------------------------------------------------------------------------
@@ -107,19 +110,38 @@ module dtm_control_ecc_log #(
       head     <= '0;
       tail     <= '0;
       count    <= '0;
-      lost     <= '0;
       overflow <= 1'b0;
     end else begin
       tail     <= tail + PtrW'(taken);
       head     <= head + PtrW'(popped);
       count    <= count + CountW'(taken) - CountW'(popped);
       overflow <= dropped != '0;
-      if (popped && count == CountW'(Entries)) begin
-        lost <= LostW'(dropped);
-      end else if (32'(lost) + 32'(dropped) > 32'({LostW{1'b1}})) begin
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lost count
+  // ---------------------------------------------------------------------------
+
+  // The drops of a cycle are registered before they reach the lost count,
+  // which keeps the room test and the saturating add in separate cycles. The
+  // count therefore follows the log by one cycle.
+  assign lost_sum = {1'b0, lost} + (LostW + 1)'(lost_add);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_add   <= '0;
+      lost_clear <= 1'b0;
+      lost       <= '0;
+    end else begin
+      lost_add   <= dropped;
+      lost_clear <= popped && count == CountW'(Entries);
+      if (lost_clear) begin
+        lost <= LostW'(lost_add);
+      end else if (lost_sum[LostW]) begin
         lost <= '1;
       end else begin
-        lost <= lost + LostW'(dropped);
+        lost <= lost_sum[LostW-1:0];
       end
     end
   end
