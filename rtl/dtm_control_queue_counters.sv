@@ -161,50 +161,41 @@ module dtm_control_queue_counters #(
   // ---------------------------------------------------------------------------
 
   // Every stream may hand a copy to one queue in the same cycle, so each
-  // queue sums its hits over all streams. The sums are registered before the
-  // accumulators.
+  // queue sums its hits over all streams. The sums go straight into the
+  // accumulators, which merges the sum and the accumulation into one
+  // carry-save tree and one carry chain per counter.
   //
   // Every term is selected before it is added, because an add held under a
   // condition leaves a multiplexer between the adders and synthesis then
   // builds sixteen carry chains in series instead of one carry-save tree.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int q = 0; q < Queues; q++) begin
-        enq_pkts[q]  <= '0;
-        enq_bytes[q] <= '0;
-        for (int k = 0; k < NarrowCounters; k++) begin
-          narrow_inc[q][k] <= '0;
-        end
+  always_comb begin
+    for (int q = 0; q < Queues; q++) begin
+      logic [  HitW-1:0] pkts;
+      logic [  SumW-1:0] bytes;
+      logic [  HitW-1:0] counts[NarrowCounters];
+      logic [ClassW-1:0] tc;
+      tc    = ClassW'(q % Classes);
+      pkts  = '0;
+      bytes = '0;
+      for (int k = 0; k < NarrowCounters; k++) begin
+        counts[k] = '0;
       end
-    end else begin
-      for (int q = 0; q < Queues; q++) begin
-        logic [  HitW-1:0] pkts;
-        logic [  SumW-1:0] bytes;
-        logic [  HitW-1:0] counts[NarrowCounters];
-        logic [ClassW-1:0] tc;
-        tc    = ClassW'(q % Classes);
-        pkts  = '0;
-        bytes = '0;
-        for (int k = 0; k < NarrowCounters; k++) begin
-          counts[k] = '0;
+      for (int s = 0; s < Ports; s++) begin
+        logic hit;
+        hit   = enq_hit[s].targets[q/Classes] && enq_hit[s].tc == tc;
+        pkts  = pkts + HitW'(hit);
+        bytes = bytes + (hit ? SumW'(enq_hit[s].len) : '0);
+        for (int k = 0; k < NarrowCounters - 1; k++) begin
+          counts[k] = counts[k]
+                    + HitW'(drop_hit[s].tc == tc && drop_hit[s].refused[k][q/Classes]);
         end
-        for (int s = 0; s < Ports; s++) begin
-          logic hit;
-          hit   = enq_hit[s].targets[q/Classes] && enq_hit[s].tc == tc;
-          pkts  = pkts + HitW'(hit);
-          bytes = bytes + (hit ? SumW'(enq_hit[s].len) : '0);
-          for (int k = 0; k < NarrowCounters - 1; k++) begin
-            counts[k] = counts[k]
-                      + HitW'(drop_hit[s].tc == tc && drop_hit[s].refused[k][q/Classes]);
-          end
-          counts[EcnMarked] = counts[EcnMarked]
-                            + HitW'(drop_hit[s].tc == tc && drop_hit[s].marked[q/Classes]);
-        end
-        enq_pkts[q]  <= pkts;
-        enq_bytes[q] <= bytes;
-        for (int k = 0; k < NarrowCounters; k++) begin
-          narrow_inc[q][k] <= counts[k];
-        end
+        counts[EcnMarked] = counts[EcnMarked]
+                          + HitW'(drop_hit[s].tc == tc && drop_hit[s].marked[q/Classes]);
+      end
+      enq_pkts[q]  = pkts;
+      enq_bytes[q] = bytes;
+      for (int k = 0; k < NarrowCounters; k++) begin
+        narrow_inc[q][k] = counts[k];
       end
     end
   end
@@ -226,42 +217,36 @@ module dtm_control_queue_counters #(
   // ===========================================================================
   // The counters live in one RAM word per queue. Each queue gathers its
   // events in a short accumulator, and a sweep adds one accumulator per cycle
-  // into its RAM word: read in flush stage 0, accumulator taken in stage 1,
-  // add in stage 2, write in stage 3. A register read flushes its queue in the
-  // sweep's place and answers with the sum of stage 2.
+  // into its RAM word: read in flush stage 0, accumulator taken, added and
+  // written back in stage 1. A register read flushes its queue in the sweep's
+  // place and answers with the word written.
 
-  localparam int unsigned Stages = 4;
-  localparam int unsigned Behind = 3;
+  localparam int unsigned Stages = 3;
 
   typedef struct packed {
     logic [WideCounters-1:0][WideAccW-1:0]     wide;
     logic [NarrowCounters-1:0][NarrowAccW-1:0] narrow;
   } acc_t;
 
-  // Source of the old word in stage 2, one-hot
+  // Source of the old word in stage 1, one-hot
   typedef struct packed {
-    logic [Behind-1:0] written;
-    logic              ram;
+    logic written;
+    logic ram;
   } source_t;
 
   logic                    flush_valid   [Stages];
-  logic   [    QueueW-1:0] flush_queue   [Stages];
+  logic   [    QueueW-1:0] flush_queue   [Stages-1];
   logic                    flush_read    [Stages];
   logic   [    Queues-1:0] flush_hot;
+  logic                    flush_again;
   logic   [    QueueW-1:0] sweep_queue;
   logic   [    Queues-1:0] entry_written;
   entry_t                  ram_entry;
-  entry_t                  ram_held;
-  acc_t                    acc_taken;
   acc_t                    acc_flushed;
   source_t                 source;
-  source_t                 source_next;
   entry_t                  old_entry;
   entry_t                  new_entry;
   entry_t                  write_entry;
-  logic                    last_valid;
-  logic   [    QueueW-1:0] last_queue;
-  entry_t                  last_entry    [Behind-1];
 
   logic   [  WideAccW-1:0] wide_acc      [Queues] [  WideCounters];
   logic   [NarrowAccW-1:0] narrow_acc    [Queues] [NarrowCounters];
@@ -279,7 +264,7 @@ module dtm_control_queue_counters #(
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Stage 0, queue choice
+  // Stage 0, queue choice and RAM read
   // ---------------------------------------------------------------------------
   // A read is refused in the cycle after a read, so the sweep keeps at least
   // every other slot and reaches every queue within FlushGap cycles.
@@ -305,21 +290,51 @@ module dtm_control_queue_counters #(
       .WIDTH($bits(entry_t))
   ) u_ram (
       .clk    (clk),
-      .wr_en  (flush_valid[3]),
-      .wr_addr(flush_queue[3]),
-      .wr_data(write_entry),
+      .wr_en  (flush_valid[1]),
+      .wr_addr(flush_queue[1]),
+      .wr_data(new_entry),
       .rd_en  (flush_valid[0]),
       .rd_addr(flush_queue[0]),
       .rd_data(ram_entry)
   );
 
+  // The RAM returns the old word for a read in the cycle of a write to the
+  // same address, so a queue flushed in two consecutive cycles takes the word
+  // written in the first from a register. A word never written since reset
+  // reads as zero.
+  assign flush_again = flush_valid[1] && flush_queue[1] == flush_queue[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 1; s < Stages; s++) begin
+        flush_valid[s] <= 1'b0;
+        flush_read[s]  <= 1'b0;
+      end
+      flush_hot     <= '0;
+      source        <= '0;
+      entry_written <= '0;
+    end else begin
+      for (int s = 1; s < Stages; s++) begin
+        flush_valid[s] <= flush_valid[s-1];
+        flush_read[s]  <= flush_read[s-1];
+      end
+      flush_hot      <= Queues'(1) << flush_queue[0];
+      source.written <= flush_again;
+      source.ram     <= !flush_again && entry_written[flush_queue[0]];
+      if (flush_valid[1]) begin
+        entry_written <= entry_written | flush_hot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flush_queue[1] <= flush_queue[0];
+  end
+
   // ---------------------------------------------------------------------------
-  // Stage 1, accumulator and old word source
+  // Stage 1, accumulator, sum and RAM write
   // ---------------------------------------------------------------------------
   // The queue is held one-hot, so the accumulator is taken by an AND-OR tree.
-  // The RAM returns the old word for a write in the cycle of the read, so the
-  // three writes behind stage 2 are forwarded to it, the latest first. A word
-  // never written since reset reads as zero.
 
   always_comb begin
     acc_flushed = '0;
@@ -334,97 +349,26 @@ module dtm_control_queue_counters #(
   end
 
   always_comb begin
-    logic [Behind-1:0] hit;
-    logic              found;
-    hit[0] = flush_valid[2] && flush_queue[2] == flush_queue[1];
-    hit[1] = flush_valid[3] && flush_queue[3] == flush_queue[1];
-    hit[2] = last_valid && last_queue == flush_queue[1];
-    source_next = '0;
-    found       = 1'b0;
-    for (int d = 0; d < Behind; d++) begin
-      if (hit[d] && !found) begin
-        source_next.written[d] = 1'b1;
-        found                  = 1'b1;
-      end
-    end
-    source_next.ram = !found && (entry_written & flush_hot) != '0;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_hot     <= '0;
-      source        <= '0;
-      entry_written <= '0;
-    end else begin
-      flush_hot <= Queues'(1) << flush_queue[0];
-      source    <= source_next;
-      if (flush_valid[1]) begin
-        entry_written <= entry_written | flush_hot;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    acc_taken <= acc_flushed;
-    ram_held  <= ram_entry;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 2, sums
-  // ---------------------------------------------------------------------------
-
-  always_comb begin
-    old_entry = source.ram ? ram_held : '0;
-    old_entry = old_entry | (source.written[0] ? write_entry : '0);
-    for (int d = 1; d < Behind; d++) begin
-      old_entry = old_entry | (source.written[d] ? last_entry[d-1] : '0);
-    end
+    old_entry = source.ram ? ram_entry : '0;
+    old_entry = old_entry | (source.written ? write_entry : '0);
   end
 
   always_comb begin
     new_entry = old_entry;
     for (int k = 0; k < WideCounters; k++) begin
       logic [32:0] low_sum;
-      low_sum                 = {1'b0, old_entry.wide[k].low} + 33'(acc_taken.wide[k]);
+      low_sum                 = {1'b0, old_entry.wide[k].low} + 33'(acc_flushed.wide[k]);
       new_entry.wide[k].low   = low_sum[31:0];
       new_entry.wide[k].carry = low_sum[32];
       new_entry.wide[k].high  = old_entry.wide[k].high + 32'(old_entry.wide[k].carry);
     end
     for (int k = 0; k < NarrowCounters; k++) begin
-      new_entry.narrow[k] = old_entry.narrow[k] + 32'(acc_taken.narrow[k]);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 3, write and the words written behind it
-  // ---------------------------------------------------------------------------
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 1; s < Stages; s++) begin
-        flush_valid[s] <= 1'b0;
-        flush_read[s]  <= 1'b0;
-      end
-      last_valid <= 1'b0;
-    end else begin
-      for (int s = 1; s < Stages; s++) begin
-        flush_valid[s] <= flush_valid[s-1];
-        flush_read[s]  <= flush_read[s-1];
-      end
-      last_valid <= flush_valid[Stages-1];
+      new_entry.narrow[k] = old_entry.narrow[k] + 32'(acc_flushed.narrow[k]);
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int s = 1; s < Stages; s++) begin
-      flush_queue[s] <= flush_queue[s-1];
-    end
-    write_entry   <= new_entry;
-    last_queue    <= flush_queue[Stages-1];
-    last_entry[0] <= write_entry;
-    for (int d = 1; d < Behind - 1; d++) begin
-      last_entry[d] <= last_entry[d-1];
-    end
+    write_entry <= new_entry;
   end
 
   // ---------------------------------------------------------------------------
@@ -499,7 +443,7 @@ module dtm_control_queue_counters #(
   end
 
   a_enqueues_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n) pkts_total == $past(ack_total))
+  assert property (@(posedge clk) disable iff (!rst_n) pkts_total == ack_total)
   else $error("enqueue events lost between stages");
 
   for (genvar s = 0; s < Ports; s++) begin : g_check
@@ -524,8 +468,8 @@ module dtm_control_queue_counters #(
     else $error("ingress %0d: target both refused and admitted", s);
   end
 
-  // Reference counters, one flop counter per event as before the RAM, and
-  // the age of every accumulator
+  // Reference counters, one flop counter per event, and the age of every
+  // accumulator
   logic [63:0] ref_wide  [Queues][WideCounters];
   logic [31:0] ref_narrow[Queues][NarrowCounters];
   int unsigned acc_age   [Queues];
@@ -554,34 +498,27 @@ module dtm_control_queue_counters #(
     end
   end
 
-  // Events counted up to the handover in stage 1, compared in stage 2
-  logic [63:0] ref_taken_wide  [WideCounters];
-  logic [31:0] ref_taken_narrow[NarrowCounters];
-  logic        flush_matches;
-
-  always_ff @(posedge clk) begin
-    ref_taken_wide   <= ref_wide[flush_queue[1]];
-    ref_taken_narrow <= ref_narrow[flush_queue[1]];
-  end
+  // Events counted up to the cycle before the handover, against the sum
+  logic flush_matches;
 
   always_comb begin
     flush_matches = 1'b1;
     for (int k = 0; k < WideCounters; k++) begin
       if ({new_entry.wide[k].high, 32'd0} + {31'd0, new_entry.wide[k].carry, new_entry.wide[k].low}
-          != ref_taken_wide[k]) begin
+          != ref_wide[flush_queue[1]][k]) begin
         flush_matches = 1'b0;
       end
     end
     for (int k = 0; k < NarrowCounters; k++) begin
-      if (new_entry.narrow[k] != ref_taken_narrow[k]) begin
+      if (new_entry.narrow[k] != ref_narrow[flush_queue[1]][k]) begin
         flush_matches = 1'b0;
       end
     end
   end
 
   a_flush_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_valid[2] |-> flush_matches)
-  else $error("queue %0d: flushed counters differ from their events", flush_queue[2]);
+  assert property (@(posedge clk) disable iff (!rst_n) flush_valid[1] |-> flush_matches)
+  else $error("queue %0d: flushed counters differ from their events", flush_queue[1]);
 
   a_flush_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n)
