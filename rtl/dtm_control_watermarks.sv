@@ -33,38 +33,17 @@ module dtm_control_watermarks #(
 
   typedef logic [CellCountW-1:0] count_t;
 
-  count_t depth        [Queues];
   count_t used         [Groups];
   count_t headroom     [Groups];
-  count_t shared_now;
   count_t queue_mark   [Queues];
   count_t group_mark   [Groups];
   count_t headroom_mark[Groups];
 
-  // ---------------------------------------------------------------------------
-  // Present values
-  // ---------------------------------------------------------------------------
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int q = 0; q < Queues; q++) begin
-        depth[q] <= '0;
-      end
-      for (int n = 0; n < Groups; n++) begin
-        used[n]     <= '0;
-        headroom[n] <= '0;
-      end
-      shared_now <= '0;
-    end else begin
-      for (int q = 0; q < Queues; q++) begin
-        depth[q] <= queue_cells[q];
-      end
-      for (int n = 0; n < Groups; n++) begin
-        used[n]     <= pg_usage[n/Pgs][n%Pgs].used;
-        headroom[n] <= pg_usage[n/Pgs][n%Pgs].headroom;
-      end
-      shared_now <= shared_used;
-    end
+  // The inputs come from admission flops, so they are compared as they
+  // arrive and need no copy here.
+  for (genvar n = 0; n < Groups; n++) begin : g_group
+    assign used[n]     = pg_usage[n/Pgs][n%Pgs].used;
+    assign headroom[n] = pg_usage[n/Pgs][n%Pgs].headroom;
   end
 
   // ---------------------------------------------------------------------------
@@ -87,14 +66,15 @@ module dtm_control_watermarks #(
       shared_mark <= '0;
     end else begin
       for (int q = 0; q < Queues; q++) begin
-        queue_mark[q] <= raise(queue_mark[q], depth[q], reset_queue && reset_index == QueueW'(q));
+        queue_mark[q] <= raise(queue_mark[q], queue_cells[q],
+                               reset_queue && reset_index == QueueW'(q));
       end
       for (int n = 0; n < Groups; n++) begin
         group_mark[n] <= raise(group_mark[n], used[n], reset_group && reset_index == QueueW'(n));
         headroom_mark[n] <= raise(headroom_mark[n], headroom[n],
                                   reset_headroom && reset_index == QueueW'(n));
       end
-      shared_mark <= raise(shared_mark, shared_now, reset_shared);
+      shared_mark <= raise(shared_mark, shared_used, reset_shared);
     end
   end
 
@@ -109,7 +89,7 @@ module dtm_control_watermarks #(
       rd_group_mark    <= '0;
       rd_headroom_mark <= '0;
     end else begin
-      rd_depth         <= depth[rd_index];
+      rd_depth         <= queue_cells[rd_index];
       rd_queue_mark    <= queue_mark[rd_index];
       rd_group_mark    <= group_mark[rd_index];
       rd_headroom_mark <= headroom_mark[rd_index];
@@ -125,7 +105,7 @@ module dtm_control_watermarks #(
     count_t depth_seen;
 
     always_ff @(posedge clk) begin
-      depth_seen <= depth[q];
+      depth_seen <= queue_cells[q];
     end
 
     a_mark_covers_depth :
