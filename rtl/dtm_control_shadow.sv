@@ -265,11 +265,15 @@ module dtm_control_shadow #(
 
   regs_t                   regs;
   shadow_sel_t             write_sel;
-  logic        [DataW-1:0] write_word;
 
-  assign write_sel  = locate(wr_addr);
-  assign write_word = merge_bytes(shadow_word(regs, write_sel), wr_data, wr_strobe);
-  assign rd_word    = shadow_word(regs, locate(rd_addr));
+  assign write_sel = locate(wr_addr);
+  assign rd_word   = shadow_word(regs, locate(rd_addr));
+
+  // Every field merges the written bytes into its own value under its own
+  // select, so a write needs no read of the register it changes.
+  function automatic logic [DataW-1:0] merged(logic [DataW-1:0] old);
+    return merge_bytes(old, wr_data, wr_strobe);
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -283,59 +287,95 @@ module dtm_control_shadow #(
       case (write_sel.group)
         SHADOW_GLOBAL: begin
           case (write_sel.word)
-            4'd0:    regs.shared_size <= SharedW'(write_word);
-            4'd1:    regs.slice_desc_limit <= 16'(write_word);
-            4'd2:    regs.xon_hyst <= 16'(write_word);
-            4'd3:    regs.egr_cfg <= 8'(write_word);
-            4'd4:    regs.wred_weight <= 4'(write_word);
-            4'd5:    regs.desc_reserve <= 16'(write_word);
-            default: regs.port_desc_limit <= 16'(write_word);
+            4'd0:    regs.shared_size <= SharedW'(merged(DataW'(regs.shared_size)));
+            4'd1:    regs.slice_desc_limit <= 16'(merged(DataW'(regs.slice_desc_limit)));
+            4'd2:    regs.xon_hyst <= 16'(merged(DataW'(regs.xon_hyst)));
+            4'd3:    regs.egr_cfg <= 8'(merged(DataW'(regs.egr_cfg)));
+            4'd4:    regs.wred_weight <= 4'(merged(DataW'(regs.wred_weight)));
+            4'd5:    regs.desc_reserve <= 16'(merged(DataW'(regs.desc_reserve)));
+            default: regs.port_desc_limit <= 16'(merged(DataW'(regs.port_desc_limit)));
           endcase
         end
         SHADOW_CLASS: begin
-          case (write_sel.word)
-            4'd0:    regs.class_cfg[entry] <= 3'(write_word);
-            4'd1:    regs.quantum[entry] <= 16'(write_word);
-            default: regs.queue_dt[entry] <= 3'(write_word);
-          endcase
+          for (int c = 0; c < Classes; c++) begin
+            if (entry == 3'(c)) begin
+              case (write_sel.word)
+                4'd0:    regs.class_cfg[c] <= 3'(merged(DataW'(regs.class_cfg[c])));
+                4'd1:    regs.quantum[c] <= 16'(merged(DataW'(regs.quantum[c])));
+                default: regs.queue_dt[c] <= 3'(merged(DataW'(regs.queue_dt[c])));
+              endcase
+            end
+          end
         end
         SHADOW_PG: begin
-          case (write_sel.word)
-            4'd0:    regs.pg_min[entry] <= 16'(write_word);
-            4'd1:    regs.pg_dt[entry] <= 3'(write_word);
-            4'd2:    regs.pg_xoff[entry] <= 16'(write_word);
-            default: regs.pg_headroom[entry] <= 16'(write_word);
-          endcase
+          for (int g = 0; g < Pgs; g++) begin
+            if (entry == 3'(g)) begin
+              case (write_sel.word)
+                4'd0:    regs.pg_min[g] <= 16'(merged(DataW'(regs.pg_min[g])));
+                4'd1:    regs.pg_dt[g] <= 3'(merged(DataW'(regs.pg_dt[g])));
+                4'd2:    regs.pg_xoff[g] <= 16'(merged(DataW'(regs.pg_xoff[g])));
+                default: regs.pg_headroom[g] <= 16'(merged(DataW'(regs.pg_headroom[g])));
+              endcase
+            end
+          end
         end
         SHADOW_PORT: begin
-          case (write_sel.word)
-            4'd0:    regs.port_speed[port] <= 2'(write_word);
-            4'd1:    regs.port_ct[port] <= Ports'(write_word);
-            default: regs.port_ct_start[port] <= 7'(write_word);
-          endcase
+          for (int p = 0; p < Ports; p++) begin
+            if (port == PortW'(p)) begin
+              case (write_sel.word)
+                4'd0:    regs.port_speed[p] <= 2'(merged(DataW'(regs.port_speed[p])));
+                4'd1:    regs.port_ct[p] <= Ports'(merged(DataW'(regs.port_ct[p])));
+                default: regs.port_ct_start[p] <= 7'(merged(DataW'(regs.port_ct_start[p])));
+              endcase
+            end
+          end
         end
         SHADOW_WRED: begin
-          case (write_sel.word)
-            4'd0:    regs.wred_min[entry] <= WredW'(write_word);
-            4'd1:    regs.wred_max[entry] <= WredW'(write_word);
-            default: regs.wred_slope[entry] <= WredW'(write_word);
-          endcase
+          for (int c = 0; c < Classes; c++) begin
+            if (entry == 3'(c)) begin
+              case (write_sel.word)
+                4'd0:    regs.wred_min[c] <= WredW'(merged(DataW'(regs.wred_min[c])));
+                4'd1:    regs.wred_max[c] <= WredW'(merged(DataW'(regs.wred_max[c])));
+                default: regs.wred_slope[c] <= WredW'(merged(DataW'(regs.wred_slope[c])));
+              endcase
+            end
+          end
         end
         SHADOW_CLASS_SHAPER: begin
-          case (write_sel.word)
-            4'd0:    regs.class_max_rate[port][entry] <= RateW'(write_word);
-            4'd1:    regs.class_max_burst[port][entry] <= BurstW'(write_word);
-            4'd2:    regs.class_min_rate[port][entry] <= RateW'(write_word);
-            default: regs.class_min_burst[port][entry] <= BurstW'(write_word);
-          endcase
+          for (int p = 0; p < Ports; p++) begin
+            for (int c = 0; c < Classes; c++) begin
+              if (port == PortW'(p) && entry == 3'(c)) begin
+                case (write_sel.word)
+                  4'd0: begin
+                    regs.class_max_rate[p][c] <= RateW'(merged(DataW'(regs.class_max_rate[p][c])));
+                  end
+                  4'd1: begin
+                    regs.class_max_burst[p][c] <=
+                        BurstW'(merged(DataW'(regs.class_max_burst[p][c])));
+                  end
+                  4'd2: begin
+                    regs.class_min_rate[p][c] <= RateW'(merged(DataW'(regs.class_min_rate[p][c])));
+                  end
+                  default: begin
+                    regs.class_min_burst[p][c] <=
+                        BurstW'(merged(DataW'(regs.class_min_burst[p][c])));
+                  end
+                endcase
+              end
+            end
+          end
         end
         SHADOW_PORT_SHAPER: begin
-          case (write_sel.word)
-            4'd0:    regs.port_max_rate[port] <= RateW'(write_word);
-            4'd1:    regs.port_max_burst[port] <= BurstW'(write_word);
-            4'd2:    regs.port_min_rate[port] <= RateW'(write_word);
-            default: regs.port_min_burst[port] <= BurstW'(write_word);
-          endcase
+          for (int p = 0; p < Ports; p++) begin
+            if (port == PortW'(p)) begin
+              case (write_sel.word)
+                4'd0:    regs.port_max_rate[p] <= RateW'(merged(DataW'(regs.port_max_rate[p])));
+                4'd1:    regs.port_max_burst[p] <= BurstW'(merged(DataW'(regs.port_max_burst[p])));
+                4'd2:    regs.port_min_rate[p] <= RateW'(merged(DataW'(regs.port_min_rate[p])));
+                default: regs.port_min_burst[p] <= BurstW'(merged(DataW'(regs.port_min_burst[p])));
+              endcase
+            end
+          end
         end
         default: ;
       endcase
