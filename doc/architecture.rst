@@ -1124,29 +1124,31 @@ gains its pending carry) and answer, so R is valid 6 cycles after AR is
 accepted. A queue counter read that the queue counters refuse waits one cycle
 in decode, and R is then valid after 7 cycles. A read of a 64-bit counter's
 low word also loads the high half into a capture register, which answers
-reads of any high word. Counters lag their events by 2 to 3 cycles, and a
+reads of any high word. Counters lag their events by 2 cycles, and a
 read samples them 2 cycles after AR, or 3 after a refusal, within the 4
 cycles allowed.
 
-Each queue sums its enqueue events over all ``P`` streams in one cycle (a
-compressor tree and one 18-bit carry chain for the bytes, a population count
-for the copies) and registers the sum. The drop and ECN counters sum the
-``adm_event`` of all ingress ports the same way, by reason. The sums go into
-a short accumulator per queue and counter, and the counters themselves are
-kept in one ``dtm_ram_1r1w`` word per queue (452 bits). A sweep flushes one
-queue per cycle in four stages. The RAM is read in stage 0. In stage 1 the
-accumulator is taken through an AND-OR tree under a registered one-hot queue
-select and restarts from the increments of that cycle, and the source of the
-old word is chosen. Stage 2 adds the accumulator to the word, and stage 3
-writes it back. The three writes behind the adding stage are forwarded to it,
-and a word not written since reset reads as zero, so the RAM needs no
-clearing. A 64-bit counter is stored with the carry out of its low half
-still pending, so a flush adds the accumulator into the low half and the
-pending carry into the high half in parallel.
+Each queue sums its enqueue events over all ``P`` streams in one cycle and
+adds the sum straight into a short accumulator per queue and counter, so the
+population count of the copies and the compressor tree of the bytes end in
+the accumulator's own carry chain. The drop and ECN counters sum the
+``adm_event`` of all ingress ports the same way, by reason. The counters
+themselves are kept in one ``dtm_ram_1r1w`` word per queue (452 bits). A
+sweep flushes one queue per cycle in two stages. The RAM is read in stage 0,
+together with a registered one-hot select of the queue and the source of the
+old word. In stage 1 the accumulator is taken through an AND-OR tree under
+that select and restarts from the increments of that cycle, and the sum is
+formed and written back. A queue flushed in two consecutive cycles takes the
+old word from the register of the previous write, because the RAM returns
+the old word for a read in the cycle of a write. A word not written since
+reset reads as zero, so the RAM needs no clearing. A 64-bit counter is stored
+with the carry out of its low half still pending, so a flush adds the
+accumulator into the low half and the pending carry into the high half in
+parallel.
 
 A read of a queue register flushes that queue in place of the sweep, with
-the RAM read in the cycle the address is decoded, and answers with the sum
-of the adding stage, so a 64-bit counter is read whole and no event is
+the RAM read in the cycle the address is decoded, and answers with the word
+written in stage 1, so a 64-bit counter is read whole and no event is
 lost. The queue counters refuse a read in the cycle after a read, through
 ``rd_ready``, so the sweep keeps at least every other slot and every queue
 is flushed at least once every ``2 Queues`` cycles, whatever the reads. The
@@ -1162,14 +1164,17 @@ fastest, a queue's drop counter, sees at most the 64-byte frame rate of all
 stay in flops, where a 64-bit counter adds into its low half and registers
 the carry, which the high half takes in the next cycle.
 
-The watermarks register the present queue depth, group use, headroom use and
-shared use every cycle and keep the largest value seen. A write sets a
-watermark to the registered present value.
+The watermarks compare the present queue depth, group use, headroom use and
+shared use with their highest values every cycle and keep the largest value
+seen. These inputs come from admission flops and are not registered again. A
+write sets a watermark to the present value.
 
 The ECC log keeps 16 entries in flops. Reports of one cycle are appended in
 bank order, lowest bank first, while the log has room, and the others are
 lost. The lost count saturates at 65,535, clears when an entry is popped from
-a full log, and every loss sets interrupt bit 4. ``ECC_LOG_ENTRY`` reads the
+a full log, and every loss sets interrupt bit 4. The losses of a cycle are
+registered before they are added, so the lost count follows the log by one
+cycle. ``ECC_LOG_ENTRY`` reads the
 oldest entry, or zero when the log is empty.
 
 ``MC_GROUP`` accesses use ``gt_req``. A read issues ``gt_req`` 2 cycles after
