@@ -783,6 +783,7 @@ module dtm_tb
     forever @(posedge clk);
   endtask
 
+  `include "dtm_tb_tests_control.svh"
   `include "dtm_tb_tests_mutant.svh"
   `include "dtm_tb_tests_qos.svh"
   `include "dtm_tb_tests.svh"
