@@ -76,6 +76,7 @@ task automatic run_test_mutant(string name, output bit found);
   case (name)
 `ifndef DTM_TB_GATE
     "counter_carry": test_counter_carry();
+    "counter_flush": test_counter_flush();
 `endif
     default:         found = 1'b0;
   endcase
