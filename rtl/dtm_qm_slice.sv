@@ -46,7 +46,8 @@ module dtm_qm_slice #(
   logic [       1:0] ack_q  [Ports];
 
   // Copies acknowledged this cycle are still shown by the replicator. They are
-  // masked here to avoid taking them twice.
+  // masked here to avoid taking them twice. The match takes two cycles, and a
+  // stream whose copies are in its lane stage is masked by the arbiter.
   always_comb begin
     for (int s = 0; s < Ports; s++) begin
       cand[s][0]    = stream_valid[s] && stream_head[s].targets[2*SLICE] && !ack_q[s][0];
@@ -58,6 +59,7 @@ module dtm_qm_slice #(
 
   logic [      LaneW-1:0] enq_lane      [SliceQueues];
   logic [      Lanes-1:0] lane_open;
+  logic [      Ports-1:0] stream_busy;
   logic [            1:0] accept        [      Ports];
   logic [      Lanes-1:0] lane_valid;
   logic [      PortW-1:0] lane_stream   [      Lanes];
@@ -74,6 +76,7 @@ module dtm_qm_slice #(
       .cand_tc       (cand_tc),
       .enq_lane      (enq_lane),
       .lane_open     (lane_open),
+      .busy          (stream_busy),
       .accept        (accept),
       .lane_valid    (lane_valid),
       .lane_stream   (lane_stream),
