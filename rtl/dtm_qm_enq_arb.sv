@@ -26,6 +26,7 @@ module dtm_qm_enq_arb #(
     output logic [             LaneW:0] queue_accepted[SliceQueues]
 );
 
+  localparam int unsigned Classes = dtm_pkg::CLASSES;
   localparam int unsigned ClassW = dtm_pkg::CLASS_W;
   localparam int unsigned CountW = (PortW > LaneW) ? PortW + 1 : LaneW + 1;
 
@@ -73,8 +74,8 @@ module dtm_qm_enq_arb #(
   // A stream whose copies are in the lane stage offers nothing until its
   // answer has come back
   logic [       1:0] offer      [Ports];
-  logic [Ports-1:0] ahead_rank [Ports];
-  logic [Ports-1:0] queue_ahead[Ports] [2];
+  logic [ Ports-1:0] ahead_rank [Ports];
+  logic [ Ports-1:0] queue_ahead[Ports] [2];
   logic [CountW-1:0] rank_count [Ports] [2];
 
   always_comb begin
@@ -96,22 +97,32 @@ module dtm_qm_enq_arb #(
   // Rank registers
   // ---------------------------------------------------------------------------
 
-  logic [       1:0] ranked    [Ports];
-  logic [ LaneW-1:0] rank      [Ports] [2];
-  logic [ClassW-1:0] rank_tc   [Ports];
-  logic [ PortW-1:0] rank_lead;
+  // Ranks and classes are also kept one-hot, so the lane stage selects with
+  // AND-OR terms instead of multiplexers and adders
+  logic [        1:0] ranked    [Ports];
+  logic [  LaneW-1:0] rank      [Ports] [2];
+  logic [  Lanes-1:0] rank_hot  [Ports] [2];
+  logic [ ClassW-1:0] rank_tc   [Ports];
+  logic [Classes-1:0] tc_hot    [Ports];
+  logic [  PortW-1:0] rank_lead;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy <= '0;
       for (int s = 0; s < Ports; s++) begin
         ranked[s] <= '0;
+        for (int k = 0; k < 2; k++) begin
+          rank_hot[s][k] <= '0;
+        end
       end
     end else begin
       for (int s = 0; s < Ports; s++) begin
         busy[s] <= offer[s] != 2'b00;
         for (int k = 0; k < 2; k++) begin
           ranked[s][k] <= offer[s][k] && rank_count[s][k] < CountW'(Lanes);
+          for (int r = 0; r < Lanes; r++) begin
+            rank_hot[s][k][r] <= offer[s][k] && rank_count[s][k] == CountW'(r);
+          end
         end
       end
     end
@@ -121,8 +132,51 @@ module dtm_qm_enq_arb #(
     rank_lead <= lead;
     for (int s = 0; s < Ports; s++) begin
       rank_tc[s] <= cand_tc[s];
+      for (int c = 0; c < Classes; c++) begin
+        tc_hot[s][c] <= cand_tc[s] == c[ClassW-1:0];
+      end
       for (int k = 0; k < 2; k++) begin
         rank[s][k] <= rank_count[s][k][LaneW-1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Enqueue lanes, one-hot
+  // ---------------------------------------------------------------------------
+
+  // A copy of the slice's enqueue lanes, moved on by the same accepted counts
+  logic [Lanes-1:0] enq_hot     [SliceQueues];
+  logic [Lanes-1:0] prefix      [SliceQueues];
+  logic [  Lanes:0] count_hot   [SliceQueues];
+  logic [Lanes-1:0] enq_hot_next[SliceQueues];
+
+  always_comb begin
+    for (int q = 0; q < SliceQueues; q++) begin
+      count_hot[q][0] = !prefix[q][0];
+      for (int c = 1; c < Lanes; c++) begin
+        count_hot[q][c] = prefix[q][c-1] && !prefix[q][c];
+      end
+      count_hot[q][Lanes] = prefix[q][Lanes-1];
+      enq_hot_next[q] = '0;
+      for (int l = 0; l < Lanes; l++) begin
+        for (int c = 0; c <= Lanes; c++) begin
+          logic [LaneW-1:0] from;
+          from = l[LaneW-1:0] - c[LaneW-1:0];
+          enq_hot_next[q][l] |= count_hot[q][c] && enq_hot[q][from];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < SliceQueues; q++) begin
+        enq_hot[q] <= Lanes'(1);
+      end
+    end else begin
+      for (int q = 0; q < SliceQueues; q++) begin
+        enq_hot[q] <= enq_hot_next[q];
       end
     end
   end
@@ -137,20 +191,27 @@ module dtm_qm_enq_arb #(
 
   // A copy wants the lane that its rank places it in after its queue's
   // enqueue lane
-  logic [SliceQueueW-1:0] queue_of [Ports] [2];
-  logic [      LaneW-1:0] want_idx [Ports] [2];
-  logic [      Lanes-1:0] want     [Ports] [2];
-  logic [      Ports-1:0] ahead    [Ports];
+  logic [SliceQueueW-1:0] queue_of[Ports] [2];
+  logic [      Lanes-1:0] first   [Ports] [2];
+  logic [      Lanes-1:0] want    [Ports] [2];
+  logic [      Ports-1:0] ahead   [Ports];
 
   always_comb begin
     for (int s = 0; s < Ports; s++) begin
       ahead[s] = order_row(rank_lead, s[PortW-1:0]);
       for (int k = 0; k < 2; k++) begin
         queue_of[s][k] = {k[0], rank_tc[s]};
-        want_idx[s][k] = enq_lane[queue_of[s][k]] + rank[s][k];
-        want[s][k]     = '0;
+        first[s][k]    = '0;
+        for (int c = 0; c < Classes; c++) begin
+          first[s][k] |= tc_hot[s][c] ? enq_hot[{k[0], c[ClassW-1:0]}] : '0;
+        end
+        want[s][k] = '0;
         for (int l = 0; l < Lanes; l++) begin
-          want[s][k][l] = ranked[s][k] && want_idx[s][k] == l[LaneW-1:0];
+          for (int r = 0; r < Lanes; r++) begin
+            logic [LaneW-1:0] from;
+            from = l[LaneW-1:0] - r[LaneW-1:0];
+            want[s][k][l] |= rank_hot[s][k][r] && first[s][k][from];
+          end
         end
       end
     end
@@ -188,26 +249,24 @@ module dtm_qm_enq_arb #(
   // A copy is taken only if every copy of its queue ranked before it won its
   // lane too, so the copies of a queue fill consecutive lanes
   logic [Lanes-1:0] won_rank[SliceQueues];
-  logic [Lanes-1:0] prefix  [SliceQueues];
 
   always_comb begin
     for (int q = 0; q < SliceQueues; q++) begin
       won_rank[q] = '0;
       for (int s = 0; s < Ports; s++) begin
-        for (int r = 0; r < Lanes; r++) begin
-          won_rank[q][r] |= won[s][q[ClassW]] && rank_tc[s] == q[ClassW-1:0]
-              && rank[s][q[ClassW]] == r[LaneW-1:0];
-        end
+        won_rank[q] |= (won[s][q[ClassW]] && tc_hot[s][q[ClassW-1:0]]) ? rank_hot[s][q[ClassW]] : '0;
       end
-      prefix[q][0] = won_rank[q][0];
-      for (int r = 1; r < Lanes; r++) begin
-        prefix[q][r] = prefix[q][r-1] && won_rank[q][r];
+      for (int r = 0; r < Lanes; r++) begin
+        prefix[q][r] = (~won_rank[q] & Lanes'((1 << (r + 1)) - 1)) == '0;
       end
       queue_accepted[q] = (LaneW + 1)'($countones(prefix[q]));
     end
     for (int s = 0; s < Ports; s++) begin
       for (int k = 0; k < 2; k++) begin
-        accept[s][k] = ranked[s][k] && prefix[queue_of[s][k]][rank[s][k]];
+        accept[s][k] = 1'b0;
+        for (int c = 0; c < Classes; c++) begin
+          accept[s][k] |= tc_hot[s][c] && (rank_hot[s][k] & prefix[{k[0], c[ClassW-1:0]}]) != '0;
+        end
       end
     end
   end
@@ -216,8 +275,19 @@ module dtm_qm_enq_arb #(
   // Lane outputs
   // ---------------------------------------------------------------------------
 
+  // The accepted ranks of a queue, turned by its enqueue lane, are the lanes
+  // it takes
   always_comb begin
     lane_valid = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      for (int q = 0; q < SliceQueues; q++) begin
+        for (int r = 0; r < Lanes; r++) begin
+          logic [LaneW-1:0] from;
+          from = l[LaneW-1:0] - r[LaneW-1:0];
+          lane_valid[l] |= prefix[q][r] && enq_hot[q][from];
+        end
+      end
+    end
     for (int l = 0; l < Lanes; l++) begin
       lane_stream[l] = '0;
       lane_queue[l]  = '0;
@@ -225,7 +295,6 @@ module dtm_qm_enq_arb #(
       for (int s = 0; s < Ports; s++) begin
         for (int k = 0; k < 2; k++) begin
           if (take[s][k][l]) begin
-            lane_valid[l] |= accept[s][k];
             lane_stream[l] |= s[PortW-1:0];
             lane_queue[l] |= queue_of[s][k];
             lane_rank[l] |= rank[s][k];
@@ -254,6 +323,12 @@ module dtm_qm_enq_arb #(
   a_lane_count :
   assert property (@(posedge clk) disable iff (!rst_n) accepted_total == lanes_taken)
   else $error("accepted copies and lanes taken differ");
+
+  for (genvar q = 0; q < SliceQueues; q++) begin : g_queue_checks
+    a_enq_hot :
+    assert property (@(posedge clk) disable iff (!rst_n) enq_hot[q] == Lanes'(1) << enq_lane[q])
+    else $error("one-hot enqueue lane of queue %0d out of step", q);
+  end
 
   a_lane_open :
   assert property (@(posedge clk) disable iff (!rst_n) (lane_valid & ~lane_open) == '0)
@@ -305,8 +380,7 @@ module dtm_qm_enq_arb #(
     else $error("stream %0d placed before itself", i);
 
     a_order_total :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        $countones(ahead[i]) == int'(place))
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(ahead[i]) == int'(place))
     else $error("stream order is not a rotation at stream %0d", i);
   end
 

@@ -558,6 +558,10 @@ module dtm_qm_slice #(
   end
 
   for (genvar s = 0; s < Ports; s++) begin : g_stream_checks
+    a_busy_unacked :
+    assert property (@(posedge clk) disable iff (!rst_n) stream_busy[s] |-> ack_q[s] == 2'b00)
+    else $error("stream %0d acknowledged while its copies are in the lane stage", s);
+
     a_ack_offered :
     assert property (@(posedge clk) disable iff (!rst_n)
         stream_ack[s] != 2'b00 |-> stream_valid[s]
