@@ -680,8 +680,7 @@ module tb_qm_slice;
       push_request(round % Ports, FirstClass, 2'b01, 1'b0);
       push_request((round + 1) % Ports, SecondClass, 2'b10, 1'b0);
       start = cycle;
-      while (enq_count[FirstClass] == first_in || enq_count[CLASSES+SecondClass] == second_in)
-      begin
+      while (enq_count[FirstClass] == first_in || enq_count[CLASSES+SecondClass] == second_in) begin
         step();
         if (cycle - start > 20) fail("clashing copies not accepted");
       end
@@ -699,8 +698,7 @@ module tb_qm_slice;
       force_on[1]    = 1'b1;
       force_class[1] = SecondClass;
       start          = cycle;
-      while (queue_list[FirstClass].size() > 0 || queue_list[CLASSES+SecondClass].size() > 0)
-      begin
+      while (queue_list[FirstClass].size() > 0 || queue_list[CLASSES+SecondClass].size() > 0) begin
         step();
         if (cycle - start > VisibleBound + 4) fail("clashing copies not delivered");
       end
