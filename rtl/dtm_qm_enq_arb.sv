@@ -13,17 +13,17 @@ module dtm_qm_enq_arb #(
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
-    input  logic [                 1:0] cand          [      Ports],
-    input  logic [dtm_pkg::CLASS_W-1:0] cand_tc       [      Ports],
-    input  logic [           LaneW-1:0] enq_lane      [SliceQueues],
+    input  logic [                 1:0] cand       [      Ports],
+    input  logic [dtm_pkg::CLASS_W-1:0] cand_tc    [      Ports],
+    input  logic [           LaneW-1:0] enq_lane   [SliceQueues],
     input  logic [           Lanes-1:0] lane_open,
     output logic [           Ports-1:0] busy,
-    output logic [                 1:0] accept        [      Ports],
-    output logic [           Lanes-1:0] lane_valid,
-    output logic [           PortW-1:0] lane_stream   [      Lanes],
-    output logic [     SliceQueueW-1:0] lane_queue    [      Lanes],
-    output logic [           LaneW-1:0] lane_rank     [      Lanes],
-    output logic [             LaneW:0] queue_accepted[SliceQueues]
+    output logic [                 1:0] ack        [      Ports],
+    output logic [           Lanes-1:0] push_valid,
+    output logic [           PortW-1:0] push_stream[      Lanes],
+    output logic [     SliceQueueW-1:0] push_queue [      Lanes],
+    output logic [           LaneW-1:0] push_rank  [      Lanes],
+    output logic [             LaneW:0] push_count [SliceQueues]
 );
 
   localparam int unsigned Classes = dtm_pkg::CLASSES;
@@ -248,7 +248,9 @@ module dtm_qm_enq_arb #(
 
   // A copy is taken only if every copy of its queue ranked before it won its
   // lane too, so the copies of a queue fill consecutive lanes
-  logic [Lanes-1:0] won_rank[SliceQueues];
+  logic [Lanes-1:0] won_rank      [SliceQueues];
+  logic [  LaneW:0] queue_accepted[SliceQueues];
+  logic [      1:0] accept        [      Ports];
 
   always_comb begin
     for (int q = 0; q < SliceQueues; q++) begin
@@ -277,6 +279,11 @@ module dtm_qm_enq_arb #(
 
   // The accepted ranks of a queue, turned by its enqueue lane, are the lanes
   // it takes
+  logic [      Lanes-1:0] lane_valid;
+  logic [      PortW-1:0] lane_stream[Lanes];
+  logic [SliceQueueW-1:0] lane_queue [Lanes];
+  logic [      LaneW-1:0] lane_rank  [Lanes];
+
   always_comb begin
     lane_valid = '0;
     for (int l = 0; l < Lanes; l++) begin
@@ -301,6 +308,40 @@ module dtm_qm_enq_arb #(
           end
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Result registers
+  // ---------------------------------------------------------------------------
+
+  // Every output leaves from a flop. The match ends late in the cycle, and the
+  // lane pools take their descriptors one cycle after the match.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_valid <= '0;
+      for (int s = 0; s < Ports; s++) begin
+        ack[s] <= '0;
+      end
+      for (int q = 0; q < SliceQueues; q++) begin
+        push_count[q] <= '0;
+      end
+    end else begin
+      push_valid <= lane_valid;
+      for (int s = 0; s < Ports; s++) begin
+        ack[s] <= accept[s];
+      end
+      for (int q = 0; q < SliceQueues; q++) begin
+        push_count[q] <= queue_accepted[q];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < Lanes; l++) begin
+      push_stream[l] <= lane_stream[l];
+      push_queue[l]  <= lane_queue[l];
+      push_rank[l]   <= lane_rank[l];
     end
   end
 
