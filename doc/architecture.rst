@@ -760,7 +760,8 @@ Port                           Dir   Type              Function
 =============================  ====  ================  ==================================================
 ``alloc_valid``,               out   index             A free descriptor index is offered
 ``alloc_idx``
-``alloc_take``                 in    logic             The offered index is taken
+``alloc_taken``                in    logic             The index offered in the previous cycle was
+                                                       taken
 ``desc_wr_en``,                in    ``desc_t``        Descriptor write
 ``desc_wr_idx``,
 ``desc_wr_data``
@@ -772,6 +773,12 @@ Port                           Dir   Type              Function
 ``free_en``, ``free_idx``      in    index             Return of a descriptor to the free list
 ``free_count``                 out   count             Free descriptors
 =============================  ====  ================  ==================================================
+
+A taken index is popped from the ready FIFO one cycle after it was offered,
+because the take comes from the end of the enqueue match and is registered
+first. The ready FIFO is split into two interleaved halves of 2 entries, so
+the entry behind the one being popped can be offered in that cycle. A lane
+can so take a descriptor in every cycle.
 
 4.7 Queue manager (``dtm_qm_slice``, one per slice)
 ---------------------------------------------------
@@ -817,6 +824,10 @@ Lane        A copy wants lane ``enq_lane + rank`` of its queue. Each lane
             first rank that did not win its lane. The accepted copies are
             registered as ``stream_ack`` and ``enq_lane`` advances by ``n``.
 ==========  ===============================================================
+
+Every result of the lane stage leaves the arbiter from a flop (``stream_ack``,
+the lane pushes and the per-queue push counts). The lane pools take their
+descriptors from these flops, one cycle after the match.
 
 A stream whose copies are in the lane stage offers nothing, and copies shown
 in the cycle of their ``stream_ack`` are masked. A copy that is turned away is
