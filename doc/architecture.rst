@@ -480,15 +480,22 @@ group once, and each admitted target its queue, its slice and its port.
 ~~~~~~~~~~~~~~
 
 The counters are updated in two stages. Stage A forms the sum of every
-event for each counter: a group takes the charge and end-of-packet return of
-its own ingress port and the bank releases that name it, a queue, port or
-slice takes terms from all 16 deciders, all 16 ingress returns and all
-banks. Stage B adds the sums to the counters. For a group, the returns are
-credited to headroom first, then to shared use, then to the minimum, after
-the admits of the same cycle. The three candidate results are summed in
-parallel and one is chosen by the signs of the first two, so stage B holds
-one carry chain. The slice counter is kept as its own register and always
-equals the sum of its two port counters.
+event for each counter: a group takes the end-of-packet return of its own
+ingress port and the bank releases that name it, a queue, port or slice takes
+terms from all 16 deciders and all 16 ingress returns. A port's charge is
+registered once in stage A and split by group in stage B, because a port
+admits one frame per cycle. The read scheduler grants a port at most one
+cell per cycle, so the bank releases of one cycle read at most one cell for
+each port, and a queue takes one read term instead of one per bank. This is
+asserted in the counter block. Stage B adds the sums to the counters.
+
+For a group, the returns are credited to headroom first, then to shared use,
+then to the minimum, after the admits of the same cycle. The returns of one
+cycle are fewer than 2^8 cells, so a pool that they empty held fewer than
+2^8 cells. Whether headroom and shared use are emptied is therefore found
+from the low 8 bits of those counters, and every counter then takes one wide
+add of a narrow signed step. The slice counter is kept as its own register
+and always equals the sum of its two port counters.
 
 The lags seen by a decision are given below.
 
@@ -505,9 +512,12 @@ Register change in cycle ``k``                 ``k+2``, all fields together
 The dynamic thresholds ``free >> PG_DT[g]`` and ``free >> QUEUE_DT[c]`` are
 registered from the pool total, which adds the shared admits of the last two
 cycles to the sum of the group counters, so that admits reach the thresholds
-as early as the counters. The total reported on ``shared_used_total`` is the
-sum of the group counters alone, so admits and returns reach it with the same
-lag of 3 cycles.
+as early as the counters. The shared use is summed per port in one stage,
+and ``free`` is formed in the next from ``SHARED_SIZE`` less the port sums and
+the two admit terms in one adder, so the threshold stage holds one carry
+chain ahead of the shift. The total reported on ``shared_used_total`` is the sum of the
+group counters alone, so admits and returns reach it with the same lag of 3
+cycles.
 
 The admission registers are copied twice in the unit. The counter block
 registers its thresholds from the first copy, and the deciders read the
@@ -523,12 +533,21 @@ samples ``queue_cells`` and the old average, forms
 writes the sum back. Consecutive stages hold different queues, so no bypass
 is needed.
 
-Every queue has its WRED state computed in two stages every cycle. The first
-compares the integer part of the average with ``WRED_MIN`` and ``WRED_MAX`` of
-its class and registers the excess over ``WRED_MIN``. The second multiplies the
-excess by ``WRED_SLOPE`` and saturates the product at 65,535. When both the
-excess and the slope are 256 or more the product saturates anyway, so each
-queue needs only an 8 x 16 multiplier. A class whose ``WRED_MAX`` is 0 passes.
+The band and drop flags of every queue are computed in two stages every
+cycle. The first compares the integer part of the average with ``WRED_MIN``
+and ``WRED_MAX`` of its class, the second registers the result toward the
+deciders. A class whose ``WRED_MAX`` is 0 passes.
+
+The probability is computed in the sweep, because a queue's average changes
+only when the sweep writes it. The new average of the write-back stage is
+registered, the next stage registers its excess over ``WRED_MIN`` (0 below
+it) with the class's ``WRED_SLOPE``, and the last stage multiplies the two,
+saturates the product at 65,535 and writes it into the queue's probability
+register. When both the excess and the slope are 256 or more the product
+saturates anyway, so the one multiplier is 8 x 16. The probability is
+written in the same cycle as the flags of the new average, 2 cycles after
+the average. The probabilities (16 bits per queue, 2,048 bits in the full
+build) are kept in flops, below the 4,096-bit size for a RAM.
 
 Each decider draws its 16-bit number from a 32-bit Galois LFSR (polynomial
 ``x^32 + x^22 + x^2 + x + 1``) that advances 16 steps every cycle from a seed
@@ -547,9 +566,10 @@ its headroom use is not zero, its shared use is at or above the XOFF point
 than ``DESC_RESERVE`` (registered in the counter block). It clears only when
 its headroom use is zero, its shared use plus ``XON_HYST`` is below both terms
 of the XOFF point and no slice is short of the reserve, and at once when the
-class is not lossless. The comparison with the hysteresis added is the same
-as shared use below the point less ``XON_HYST``, with 0 when that is
-negative.
+class is not lossless. The point and the clear level (the point less
+``XON_HYST``, none when that is not above 0) are formed once per priority
+group from the thresholds of the cycle and compared with the shared use of
+every port, so each group needs two comparators.
 
 The thresholds are compared in the cycle they are registered, not through a
 registered XOFF point. With a registered point a return could reach the
@@ -575,7 +595,8 @@ The unit asserts the 4-cycle response latency, one event per response with
 disjoint admitted and refused masks, no mark on a dropped frame, no underflow
 or overflow of any counter, that the group, queue and descriptor counters
 equal the charges less the returns seen two cycles before, that each ingress
-returns only its own charges, that the pool total matches the group counters
+returns only its own charges, that the bank releases read at most one queue
+cell per port and cycle, that the pool total matches the group counters
 and recent admits, and that the XOFF of a lossless group rises within 16
 cycles of a trigger and stays low for a group that is not lossless.
 
@@ -660,19 +681,20 @@ walker read does not read the cell bank.
 -----------------------------------------------------------------------------
 
 The link memory holds the chain of every packet in the buffer. Each bank has a
-next-cell RAM of ``Rows`` pointers and a last-cell RAM of ``Rows`` flags, both
-behind ``dtm_ram_1r1w``. The next-cell RAM is written only through ``link_wr``
-and the flag RAM only through ``bank_wr`` (its ``last`` field, written with the
-data row). Both are read only through ``bank_rd``, so every RAM port sees at
-most one access per cycle. The link memory also contains the free walker. Its
-ports are listed below.
+link RAM of ``Rows`` words behind ``dtm_ram_1r1w``, and a word holds the
+next-cell pointer of its row and the row's last-cell flag. A pointer write
+from ``link_wr`` stores the pointer with the flag cleared, and the commit of a
+last cell (``bank_wr`` with ``last`` set) stores the flag set. Every cell
+needs exactly one of the two, because a last cell never gets a pointer. The
+RAM is read only through ``bank_rd``. The link memory also contains the free
+walker. Its ports are listed below.
 
 =============================  ====  ================  ==================================================
 Port                           Dir   Type              Function
 =============================  ====  ================  ==================================================
 ``link_wr[Banks]``             in    ``link_wr_t``     Next-cell pointer writes
-``bank_wr[Banks]``             in    ``bank_wr_t``     Last-cell flag writes (``valid``, ``row``,
-                                                       ``last``)
+``bank_wr[Banks]``             in    ``bank_wr_t``     Commits, the flag is set for ``last``
+                                                       (``valid``, ``row``, ``last``)
 ``bank_rd[Banks]``             in    ``bank_rd_t``     Pointer and flag reads for egress and walker
                                                        grants
 ``ptr_ret[P]``                 out   ``ptr_ret_t``     reg. 2 cycles after ``bank_rd``, ``tag`` copied,
@@ -688,12 +710,21 @@ Port                           Dir   Type              Function
 ``wk_gnt[Banks]``              in    logic             Grant of the bank's walker request, same cycle
 =============================  ====  ================  ==================================================
 
-A row's flag is written in the cycle of its ``bank_wr``. A read granted 2
-cycles later reads the RAM one cycle after that write (Section 3), so the flag
-RAM needs no bypass. The flag returns on ``ptr_ret`` with the pointer, and the
-egress ends a chain at a row whose flag is set. For a walker read, the pointer
-and the flag return to the chain named by ``bank_rd.tag``, registered per
-chain with the same timing as ``ptr_ret``.
+A pointer write and the commit of a last cell can fall on one bank in one
+cycle, and the RAM has one write port. The pointer is written first, and the
+flag waits in one of ``P`` pending slots of the bank, which drain into the RAM
+in cycles without a pointer write. A read of a row held in a slot returns the
+flag set, and a pointer write to such a row drops the slot, because the row
+was freed and taken by a cell that is not last. ``P`` slots are enough: over
+any stretch in which the write port is busy every cycle, the bank commits at
+most one cell per cycle, each needing one write, and the only writes owed
+from before the stretch are the pointers of the previous cells of the ``P``
+ingress ports. A cell that is not last is read only after its pointer is
+written (Section 6.1), so a flag left from an earlier use of the row is never
+seen. The flag returns on ``ptr_ret`` with the pointer, and the egress ends a
+chain at a row whose flag is set. For a walker read, the pointer and the flag
+return to the chain named by ``bank_rd.tag``, registered per chain with the
+same timing as ``ptr_ret``.
 
 The free walker frees the cells of packets that are never read with
 ``free`` set: store-and-forward frames discarded by their ingress and
@@ -760,7 +791,8 @@ Port                           Dir   Type              Function
 =============================  ====  ================  ==================================================
 ``alloc_valid``,               out   index             A free descriptor index is offered
 ``alloc_idx``
-``alloc_take``                 in    logic             The offered index is taken
+``alloc_taken``                in    logic             The index offered in the previous cycle was
+                                                       taken
 ``desc_wr_en``,                in    ``desc_t``        Descriptor write
 ``desc_wr_idx``,
 ``desc_wr_data``
@@ -773,6 +805,12 @@ Port                           Dir   Type              Function
 ``free_count``                 out   count             Free descriptors
 =============================  ====  ================  ==================================================
 
+A taken index is popped from the ready FIFO one cycle after it was offered,
+because the take comes from the end of the enqueue match and is registered
+first. The ready FIFO is split into two interleaved halves of 2 entries, so
+the entry behind the one being popped can be offered in that cycle. A lane
+can so take a descriptor in every cycle.
+
 4.7 Queue manager (``dtm_qm_slice``, one per slice)
 ---------------------------------------------------
 
@@ -781,9 +819,8 @@ Port                           Dir   Type              Function
 =============================  ====  ================  ==================================================
 ``stream_valid[P]``,           in    ``enq_req_t``     Heads of all enqueue streams
 ``stream_head[P]``
-``stream_ack[P]``              out   ``logic [1:0]``   Copies accepted: bit 0 for port ``2s``, bit 1
-                                                       for ``2s+1``. May depend on the inputs in the
-                                                       same cycle
+``stream_ack[P]``              out   ``logic [1:0]``   reg. Copies accepted: bit 0 for port ``2s``,
+                                                       bit 1 for ``2s+1``. Two cycles after the offer
 ``q_ready[2]``                 out   ``[8]``           reg. Queue of class ``c`` has a head
 ``q_len[2]``                   out   ``[8][LEN_W]``    reg. Its head packet's length
 ``q_backlog[2]``               out   ``[8]``           From flops. Queue of class ``c`` holds at least
@@ -802,10 +839,52 @@ consecutive lanes in stream priority order. One queue can be dequeued every 2
 cycles, which needs the next heads prefetched per queue. A copy waits when its
 lane has no free descriptor.
 
-The choice of copies is registered, so ``stream_ack`` follows one cycle after
-a copy is first offered, and copies being acknowledged are masked out of the
-next choice. A packet passes through its lane RAMs into the prefetch flops (3
-descriptors per queue), so ``q_ready`` of an empty queue rises 4 cycles after
+The enqueue match (``dtm_qm_enq_arb``) is a two-stage pipeline. Its stages are
+listed in the table below.
+
+==========  ===============================================================
+Stage       Function
+==========  ===============================================================
+Rank        Every offered copy counts the copies of its queue offered by
+            streams ahead of it in the stream order. A copy with a count
+            below ``Lanes`` is registered with that count as its rank.
+Lane        A copy wants lane ``enq_lane + rank`` of its queue. Each lane
+            with a free descriptor goes to the first copy in stream order
+            that wants it, copy 0 of a stream before its copy 1. Per queue,
+            the copies of ranks 0 to ``n-1`` are accepted, where ``n`` is the
+            first rank that did not win its lane. The accepted copies are
+            registered as ``stream_ack`` and ``enq_lane`` advances by ``n``.
+==========  ===============================================================
+
+Every result of the lane stage leaves the arbiter from a flop (``stream_ack``,
+the lane pushes and the per-queue push counts). The lane pools take their
+descriptors from these flops, one cycle after the match.
+
+A stream whose copies are in the lane stage offers nothing, and copies shown
+in the cycle of their ``stream_ack`` are masked. A copy that is turned away is
+offered again two cycles after its previous offer. An accepted head leaves the
+replicator at the end of its ``stream_ack`` cycle, so a stream offers its next
+head three cycles after the previous one. One stream so offers at most every
+other cycle and takes one packet every 3 cycles (0.33 per cycle, against 0.28
+for 64-byte frames at 100 Gb/s). Fifteen streams into one queue are accepted at
+5 copies per cycle, within the ``Lanes`` copies a slice takes per cycle.
+
+The leading stream of the order moves on by one every other cycle, and the
+lane stage uses the order with which its copies were ranked. A stream that is
+turned away in every offer so still meets every position of the order, and it
+leads within ``2P`` cycles. A leading copy 0 has rank 0 and wins its lane
+whenever the lane has a free descriptor.
+
+Order holds for three reasons. A stream offers its next head only after every
+copy of the current head has been acknowledged. The copies of one lane-stage
+cycle take consecutive lanes of their queue in rank order, and copies of later
+cycles take the lanes after them, because ``enq_lane`` advances by exactly the
+copies accepted. The lane lists are read in the same lane order. Packets of one
+queue therefore leave in the order of their ``stream_ack`` cycles, and packets
+of one ingress, egress and class in the order of their arrival.
+
+A packet passes through its lane RAMs into the prefetch flops (3 descriptors
+per queue), so ``q_ready`` of an empty queue rises 4 cycles after
 ``stream_ack``. While a queue holds packets, ``q_ready`` is never low for more
 than 16 cycles after the ``stream_ack`` of its oldest packet, because the
 prefetch of a queue can wait for its lane RAM port behind other queues. A
@@ -831,7 +910,7 @@ Port                           Dir   Type              Function
 ``pause``                      in    ``[8]``           ``pause_rx`` of the port
 ``egr_ready``                  in    logic             The egress can take 2 more descriptors
 ``deq_valid``, ``deq_tc``      out   logic, class      reg. At most one every 2 cycles
-``port_urgent``                out   logic             reg. Port below its minimum rate with a backlog
+``port_urgent``                out   logic             reg. Port below its minimum rate
 ``cfg_commit``                 in    logic             A new active configuration in this cycle
 ``cfg``                        in    ``rt_cfg_t``      Strict mask, quanta, shaper rates and bursts
 =============================  ====  ================  ==================================================
@@ -841,12 +920,25 @@ registered pause bit is clear, its maximum bucket is not negative (or its
 maximum shaper is off) and the port's maximum bucket is not negative (or off).
 Among the eligible classes, those below their minimum are chosen first, then
 strict classes, each highest class first, and then the deficit round robin of
-the remaining non-strict classes. The chosen class, or the class the round
-stands on, may show no head yet because its next packet is still being fetched
-into the prefetch flops. The decision then waits for that head instead of
-passing to a lower class, so a backlogged strict class is never overtaken and
-a round visit is never lost. The pause bits are registered once, so a class
-can still be chosen up to 2 cycles after its pause bit rises. A class's
+the remaining non-strict classes. An eligible class may show no head yet
+because its next packet is still being fetched into the prefetch flops. The
+scheduler waits for that head only where Section 5.1 of the interface
+specification lets no other class go, as listed below. The wait ends when the
+head arrives, which the slice bounds to 16 cycles (Section 4.7).
+
+* The highest class below its minimum, and otherwise the highest strict
+  class, holds the decision, so a backlogged class of either level is never
+  overtaken.
+* The round steps only onto a class that shows a head. A class without one is
+  passed over without a quantum and keeps its deficit, as a paused class is,
+  and is credited when the round next reaches it with a head shown.
+* A class whose head disappears in the middle of its visit holds the
+  decision while its deficit is not zero, because the coming head may be as
+  short as one byte. With a deficit of zero its visit is over and the round
+  moves on.
+
+The pause bits are registered once, so a class can still be chosen up to 2
+cycles after its pause bit rises. A class's
 deficit is cleared only when ``q_backlog`` shows its queue empty. A paused
 class is passed over by the round without a quantum and keeps its deficit,
 which saturates at 18 bits. A quantum below 64 is raised to 64 where it is
@@ -859,8 +951,13 @@ minimum bucket per class and a maximum and a minimum bucket for the port. The
 length of the chosen head is registered with ``deq_tc`` and charged to the
 class's two buckets and the port's two buckets in the cycle of ``deq_valid``,
 so the next choice, 2 cycles after the last, sees the charged levels.
-``port_urgent`` is registered from the port's minimum shaper (on and not
-negative) and ``q_ready`` of any class.
+``port_urgent`` is registered from the port's minimum shaper, on and not
+negative. It only marks the port's read requests, and a port requests reads
+only for a packet in progress, so the requests are urgent exactly while the
+port is below its minimum in the sense of Section 5.2 of the interface
+specification. No queue state enters it. The heads shown by the slice are
+not used, because they drop between a dequeue and the next head and would
+leave the requests made in those cycles plain.
 
 A bucket holds a signed level of whole bytes (26 bits) and a 20-bit fraction.
 The fraction gains the low 20 bits of the rate every cycle and its carry is
@@ -1124,29 +1221,31 @@ gains its pending carry) and answer, so R is valid 6 cycles after AR is
 accepted. A queue counter read that the queue counters refuse waits one cycle
 in decode, and R is then valid after 7 cycles. A read of a 64-bit counter's
 low word also loads the high half into a capture register, which answers
-reads of any high word. Counters lag their events by 2 to 3 cycles, and a
+reads of any high word. Counters lag their events by 2 cycles, and a
 read samples them 2 cycles after AR, or 3 after a refusal, within the 4
 cycles allowed.
 
-Each queue sums its enqueue events over all ``P`` streams in one cycle (a
-compressor tree and one 18-bit carry chain for the bytes, a population count
-for the copies) and registers the sum. The drop and ECN counters sum the
-``adm_event`` of all ingress ports the same way, by reason. The sums go into
-a short accumulator per queue and counter, and the counters themselves are
-kept in one ``dtm_ram_1r1w`` word per queue (452 bits). A sweep flushes one
-queue per cycle in four stages. The RAM is read in stage 0. In stage 1 the
-accumulator is taken through an AND-OR tree under a registered one-hot queue
-select and restarts from the increments of that cycle, and the source of the
-old word is chosen. Stage 2 adds the accumulator to the word, and stage 3
-writes it back. The three writes behind the adding stage are forwarded to it,
-and a word not written since reset reads as zero, so the RAM needs no
-clearing. A 64-bit counter is stored with the carry out of its low half
-still pending, so a flush adds the accumulator into the low half and the
-pending carry into the high half in parallel.
+Each queue sums its enqueue events over all ``P`` streams in one cycle and
+adds the sum straight into a short accumulator per queue and counter, so the
+population count of the copies and the compressor tree of the bytes end in
+the accumulator's own carry chain. The drop and ECN counters sum the
+``adm_event`` of all ingress ports the same way, by reason. The counters
+themselves are kept in one ``dtm_ram_1r1w`` word per queue (452 bits). A
+sweep flushes one queue per cycle in two stages. The RAM is read in stage 0,
+together with a registered one-hot select of the queue and the source of the
+old word. In stage 1 the accumulator is taken through an AND-OR tree under
+that select and restarts from the increments of that cycle, and the sum is
+formed and written back. A queue flushed in two consecutive cycles takes the
+old word from the register of the previous write, because the RAM returns
+the old word for a read in the cycle of a write. A word not written since
+reset reads as zero, so the RAM needs no clearing. A 64-bit counter is stored
+with the carry out of its low half still pending, so a flush adds the
+accumulator into the low half and the pending carry into the high half in
+parallel.
 
 A read of a queue register flushes that queue in place of the sweep, with
-the RAM read in the cycle the address is decoded, and answers with the sum
-of the adding stage, so a 64-bit counter is read whole and no event is
+the RAM read in the cycle the address is decoded, and answers with the word
+written in stage 1, so a 64-bit counter is read whole and no event is
 lost. The queue counters refuse a read in the cycle after a read, through
 ``rd_ready``, so the sweep keeps at least every other slot and every queue
 is flushed at least once every ``2 Queues`` cycles, whatever the reads. The
@@ -1162,14 +1261,17 @@ fastest, a queue's drop counter, sees at most the 64-byte frame rate of all
 stay in flops, where a 64-bit counter adds into its low half and registers
 the carry, which the high half takes in the next cycle.
 
-The watermarks register the present queue depth, group use, headroom use and
-shared use every cycle and keep the largest value seen. A write sets a
-watermark to the registered present value.
+The watermarks compare the present queue depth, group use, headroom use and
+shared use with their highest values every cycle and keep the largest value
+seen. These inputs come from admission flops and are not registered again. A
+write sets a watermark to the present value.
 
 The ECC log keeps 16 entries in flops. Reports of one cycle are appended in
 bank order, lowest bank first, while the log has room, and the others are
 lost. The lost count saturates at 65,535, clears when an entry is popped from
-a full log, and every loss sets interrupt bit 4. ``ECC_LOG_ENTRY`` reads the
+a full log, and every loss sets interrupt bit 4. The losses of a cycle are
+registered before they are added, so the lost count follows the log by one
+cycle. ``ECC_LOG_ENTRY`` reads the
 oldest entry, or zero when the log is empty.
 
 ``MC_GROUP`` accesses use ``gt_req``. A read issues ``gt_req`` 2 cycles after
@@ -1218,8 +1320,9 @@ sequence number per descriptor, which would have cost about 6 Mbit of
 descriptor RAM.
 
 A cut-through frame may end with fewer cells than its declared length. The
-link memory therefore keeps a last-cell flag per row, in a small RAM per bank
-written with the data row and read with the next-cell pointer. The flag
+link memory therefore keeps a last-cell flag per row, beside the next-cell
+pointer in the link RAM, set by the commit of the last cell and cleared by
+every pointer write. The flag
 returns on the pointer path, and the egress and the free walker end the chain
 there instead of following a pointer that was never written for this packet.
 
@@ -1275,8 +1378,7 @@ and an 11-bit free-list entry per descriptor.
 RAM                       Instances  Words x bits     Total
 ========================  =========  ===============  =========
 Cell bank                 16         2,048 x 1,162    38.1 Mbit
-Next-cell pointers        16         2,048 x 15       0.49 Mbit
-Last-cell flags           16         2,048 x 1        0.03 Mbit
+Links, pointer and flag   16         2,048 x 16       0.52 Mbit
 Free-row FIFO             16         2,048 x 11       0.36 Mbit
 Descriptor lanes          64         2,048 x 71       9.3 Mbit
 Reference counts          16         2,048 x 5        0.16 Mbit

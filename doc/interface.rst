@@ -146,10 +146,32 @@ it arrived with.
 
 ``s_axis_tready`` is low while the block is in reset (Section 9). Otherwise it
 is high, except while the port's staging buffer is full or its enqueue stream
-is full. With the default registers and at any load up to one beat per cycle
-on every port, the staging buffer does not fill. The enqueue stream fills only
-while a queue-manager lane has no free descriptor, which admission prevents
-for lossy traffic.
+is full. The enqueue stream fills only while a queue-manager lane has no free
+descriptor, which admission prevents for lossy traffic.
+
+A port writes at most one cell every second cycle, so it takes at most one
+frame every second cycle. With the default registers the staging buffer does
+not fill while every port receives at most one beat per cycle and the first
+beats of its frames are at least 2 cycles apart. Frames of two beats or more
+always meet this rule. A frame of ``B`` bytes lasts ``(B + 20) / R`` cycles on
+the wire, with 20 bytes of preamble and gap and a line rate of ``R`` bytes per
+cycle, so the shortest frame carried at line rate with ``s_axis_tready`` high
+is the smallest ``B`` with ``B + 20 >= 2R``. These lengths are given in the
+table below.
+
+==========  ====================  ============================
+Port speed  ``R`` (bytes/cycle)   Shortest frame at line rate
+==========  ====================  ============================
+100 Gb/s    23.45                 27 bytes
+50 Gb/s     11.73                 4 bytes
+25 Gb/s     5.86                  1 byte
+10 Gb/s     2.35                  1 byte
+==========  ====================  ============================
+
+Shorter frames at line rate arrive more often than every second cycle. The
+port then holds ``s_axis_tready`` low for part of the time and takes one frame
+every second cycle. Such frames are never lost or reordered, and each has the
+outcome of Section 3.3.
 
 4 Egress
 ========
@@ -184,19 +206,33 @@ same cycle for one queue may leave in either order.
 A store-and-forward frame is enqueued after its last beat has been received
 and all its cells are written. A cut-through frame is enqueued when its first
 cell is written. The egress starts a frame on ``m_axis`` when it holds the
-number of the frame's cells given below, or all of them.
+number of the frame's cells given below, or all of them. ``S`` is the
+effective start of ``EGR_START`` for a store-and-forward frame and of
+``PORT_CT_START[p]`` of the egress port ``p`` for a cut-through frame.
 
 =====================================  ==================================================
 Frame                                  Cells held before the first beat
 =====================================  ==================================================
-Store-and-forward, unicast             ``min(cells, EGR_START)``
-Cut-through, unicast                   ``min(cells, PORT_CT_START[p])``
-Multicast, either mode                 ``min(cells, max(S, 4))``, ``S`` the value above
+Store-and-forward, unicast             ``min(cells, S)``
+Cut-through, unicast                   ``min(cells, S)``
+Multicast, either mode                 ``min(cells, max(S, 4))``
 =====================================  ==================================================
 
-``EGR_START`` and ``PORT_CT_START`` of 0 count as 1, and values above 8 count
-as 8. With these rules no underrun occurs in a stored frame while the MAC
-takes at most one beat per cycle at an average no faster than its line rate.
+Both registers keep the value written and return it when read. The
+effective start is the value written from 1 to 8. A write of 0 gives an
+effective start of 1, and a write above 8 (9 to 15 for ``EGR_START``, 9 to
+127 for ``PORT_CT_START``) gives 8. With these rules no underrun occurs in a
+stored frame while the MAC takes at most one beat per cycle at an average no
+faster than its line rate.
+
+The egress reads cell ``k`` of a cut-through frame that its ingress is still
+writing only once cell ``k+1`` has been written, or once cell ``k`` has been
+written as the last cell, because the pointer to cell ``k+1`` is written
+with it (Debrecen-TM Architecture, Section 6.1). Such a frame therefore
+starts only once one cell more than the table gives has arrived at its
+ingress, or all its cells. At an effective start of 1, which a write of 0 or
+1 gives, a cut-through frame still being written starts once 2 of its cells
+have arrived or the whole frame, and holds 1 cell at its first beat.
 
 4.4 Cut-through
 ---------------
@@ -277,6 +313,16 @@ maximum shaper is not negative. Among the eligible classes:
    the head packet's length, which is then subtracted. A class keeps its
    deficit while it is backlogged, also while it is paused, and has it
    cleared only when its queue becomes empty.
+
+A queued packet can be chosen once the queue manager shows it, at most 16
+cycles after it was queued (Debrecen-TM Architecture, Section 4.7). Until
+then its class keeps its place in the order above. The highest class below
+its minimum, or else the highest strict class, lets no lower class go while
+it waits for its packet, which takes at most 16 cycles.
+The round passes over a class whose packet is not shown yet without adding
+its quantum, and the class keeps its deficit. A class in the middle of its
+turn whose next packet is not shown yet keeps the turn, for at most 16
+cycles, while its deficit is above zero.
 
 A ``QUANTUM`` below 64 counts as 64. Every step of the round from one class
 to the next costs a decision cycle and credits one quantum, so the round must
@@ -445,6 +491,17 @@ queue ``q`` of class ``c``:
   ``min(65535, (avg[q] - WRED_MIN[c]) x WRED_SLOPE[c]) / 65536``, the
   integer part of ``avg`` taken, against a 16-bit pseudo-random number drawn
   per decision.
+
+The sweep visits queue ``k mod 8P`` in cycle ``k`` after reset and writes its
+new average at the end of cycle ``k+2``. The threshold tests and the
+probability of the queue lag that average by 2 cycles, so decisions from cycle
+``k+5`` on use it. The tests against ``WRED_MIN[c]`` and ``WRED_MAX[c]`` are
+repeated every cycle and follow a register change within 2 cycles, as the other
+admission registers do. The probability is computed once per visit, in cycle
+``k+3`` with ``WRED_MIN[c]`` and ``WRED_SLOPE[c]`` of that cycle, and is 0 for
+an average below ``WRED_MIN[c]``. A change of either register therefore
+reaches the probability of a queue at its next visit, 2 to ``8P + 1`` cycles
+after it reaches admission.
 
 When the class has ECN enabled in ``CLASS_CFG``, a target refused between
 the thresholds is admitted and marked instead. A frame marked at any admitted

@@ -266,8 +266,22 @@ wrong port, delivered out of order or corrupted. After traffic has drained, a
 copy that had to be admitted and was not delivered fails the test. A good
 frame none of whose copies was delivered counts as dropped at the first beat.
 
-A flagged frame has no signature and is matched by its byte count, which
-copies of several queues can share. Copies of errored cut-through frames
+A flagged frame has no signature, because the bytes of an errored frame are
+not defined (Interface Specification, Section 4.4), but its first cell is
+read from the buffer as the ingress wrote it. The harness therefore takes the
+first word of every egress frame at the falling edge before its first beat
+is transferred. When that word is the head word of a frame whose copies may
+be flagged (a cut-through frame, or any frame while ECC errors are injected)
+and that frame has at least 4 bytes, the flagged frame is that frame's copy
+on its port. Only that copy may fit, and if it is no longer open, or may not
+end at that length, the test fails, so a second flagged copy of one frame or
+a flagged copy out of FIFO order is found whatever other copies share its
+length. A head word that names no such frame, such as one corrupted by a
+double-bit error, leaves the flagged frame to be matched by its byte count
+alone as follows.
+
+A flagged frame matched by its byte count can fit copies of several queues
+that share that count. Copies of errored cut-through frames
 fit when their length is one that Interface Specification Section 4.4
 allows. A copy fits in its FIFO only when every copy ahead of it may be
 skipped. When only such copies fit and more than one does, the choice is
@@ -378,9 +392,14 @@ Test                   Stimulus and checks                                      
                        discard-job queues fill. Checks: no errored frame sent,
                        every good frame intact and in order, ``RX_ERR`` and
                        ``FREE_CELLS`` at the end
-``one_beat_ready``     2,000 good one-beat frames (1 to 32 bytes) per port back   3.4
-                       to back at line rate to random ports, then 2,000
-                       errored ones. Checks: ``s_axis_tready`` never low
+``one_beat_ready``     One-beat frames (1 to 32 bytes) to random ports and        3.4, 4.2
+                       classes, 2,000 per port in each of three phases: good
+                       frames with first beats 2 cycles apart or more (line
+                       rate from 27 bytes), good frames back to back at line
+                       rate, and errored frames paced as in the first phase.
+                       Checks: ``s_axis_tready`` never low in the paced
+                       phases, every frame that must be admitted sent once
+                       and in order, no errored frame sent
 ``adm_drop``           Spaced frames into paused queues with lowered thresholds,  6
                        in four phases: queue threshold (``SHARED_SIZE`` 400,
                        ``QUEUE_DT`` 2), group threshold of a lossless class
@@ -476,17 +495,19 @@ Test                    Stimulus and checks                                     
 ``speeds``              Ports at 100, 50, 25 and 10 Gb/s in turn, all pairs       4.4
                         allowed to cut through, random traffic, then four
                         speed changes on ports with traffic paused in them
-``start_zero``          Isolated probes of 257 to 1,528 bytes, stored with        4.3, 4.4, 10.4
-                        ``EGR_START`` 1, 0 and 2, then cut through with
-                        ``PORT_CT_START`` 1, 0 and 2 and the source stalled for
-                        60 cycles after the first cell, the same lengths at
-                        each setting. Every probe must start within one cycle
-                        of its start at 1 when the setting is 0. A cut-through
-                        probe must start after its first cell has arrived, and
-                        before its second at 0 and 1 but after it at 2. Then
-                        both at 0 on every port, even ports cut through to all
-                        ports, random traffic with 10% bitmap multicast and 20%
-                        MAC stalls, all intact and in order
+``start_zero``          Both starts at 0 on every port, even ports cut through    4.3, 4.4, 10.4
+                        to all ports, random traffic with 10% bitmap multicast
+                        and 20% MAC stalls, all intact and in order. Then
+                        isolated probes of 257 to 1,528 bytes, stored with
+                        ``EGR_START`` 1, 0, 2, 8 and 9, then cut through with
+                        ``PORT_CT_START`` of the egress at the same values and
+                        the source stalled for 60 cycles after the first cell,
+                        the same lengths at each setting. Each value must read
+                        back as written. The probes at 0 must start on average
+                        within one cycle of those at 1, and those at 9 within
+                        one cycle of those at 8. A cut-through probe at an
+                        effective start ``S`` must start only once
+                        ``min(cells, S + 1)`` of its cells have arrived
 ======================  ========================================================  ===============
 
 3.1 Pause
@@ -567,10 +588,34 @@ each port two figures are taken over the window:
   output-queued switch delivers on that port in the same window.
 
 The test figure is the smallest of these over the measured ports, and the
-target is 100%. It is met at 99.5% or more. The tolerance covers the latency
-of the block against the ideal switch (a fixed latency of ``L`` cycles costs
-``L / 200,000`` of the window, 0.05% at 100 cycles) and one frame at each end
-of the window (0.2% for a 9,216-byte frame against 4.69 MB per port).
+target is 100% with no frame dropped. A correct block falls short of 100%
+only by what the edges of the window explain. The block starts a frame at
+most ``L`` = 48 cycles after the ideal switch would, which is the first-beat
+latency bound of Interface Specification Section 4.4 and covers the 8 cycles
+to the enqueue of a stored frame (Section 12) and its choice and read. At the
+end of the window the block can therefore still hold the bytes of its last
+``L`` cycles. A
+frame in progress at an edge adds at most the wire time of the longest frame
+of the traffic, ``(len_max + 20) / 23.452`` cycles. The pass margin of a test
+is therefore
+
+.. code-block:: text
+
+   margin = (48 + (len_max + 20) / 23.452) / 200,000
+
+and the figure is met at 100% less the margin. The margins of the traffic
+profiles are given in the table below.
+
+===========================================  ===========  =======  =======
+Tests                                        ``len_max``  Margin   Met at
+===========================================  ===========  =======  =======
+``perf_random_64``, ``perf_perm_64``,        64           0.026%   99.974%
+``perf_perm_one_class``, ``perf_incast``
+``perf_write_sf``, ``perf_write_ct``,        129          0.027%   99.973%
+``mc_line_rate``
+``perf_random_mixed``, ``perf_perm_mixed``,  9,216        0.221%   99.779%
+``perf_perm_jumbo``
+===========================================  ===========  =======  =======
 
 In the uniform random tests (``perf_random_*``) every port draws the egress
 port of each frame uniformly from all ``P`` ports and its length from the
@@ -760,6 +805,14 @@ Test                         Stimulus and checks                                
                              ports, then four classes, then four classes with
                              ``QUANTUM`` written as 1, which counts as 64. Checks: the
                              port at line rate in every phase
+``class_refill``             Every ingress port sends 300 bursts of 1 to 6 frames of 64        5.1
+                             bytes at line rate to the measured port of its group, each
+                             burst of one class, ingress ``4e + k`` classes ``2k`` and
+                             ``2k + 1``, spaced for 95% load at the egress. Classes 7
+                             and 6 are strict, classes 5 to 0 round robin with quanta of
+                             128, 256 and 384 bytes. Every queue runs empty and refills.
+                             Checks: start lag behind the ideal switch, strict order and
+                             round-robin visits, each within 48 cycles (Section 5.5)
 ``shaper_change``            A backlogged class from 4.0 to 9.5 bytes per cycle by a           5.2, 10.3
                              commit, then its burst cut from 16,384 to 1,000 bytes while
                              it is paused with a full bucket
@@ -861,6 +914,31 @@ Section 5.1 bounds the error by one maximum frame per class, 0.4% of the
 bytes of a window at 100 Gb/s. A measured port must also run at 99.5% of its
 line rate or more, counting 20 bytes of preamble and gap per frame, from its
 first to its last frame start in the window.
+
+In ``class_refill`` every queue runs empty and refills, so the classes are
+not held backlogged and shares over a window are not fixed by Interface
+Specification Section 5.1. The test checks instead what the rules fix for
+each frame, with one tolerance of ``L`` = 48 cycles. A frame is enqueued
+within 8 cycles of its last beat (Section 12). A chosen packet starts behind
+at most 6 packets chosen before it and the frame in progress (Section 5.3),
+7 frames of 3.58 cycles at 64 bytes, plus 10 cycles from its choice to its
+first beat, 35 cycles, and 5 cycles of room for read conflicts, 40 in all.
+A frame whose last beat arrived by ``t - 48`` was therefore eligible when
+the frame starting at ``t`` was chosen. The checks on each measured port
+are:
+
+* the ``k``-th frame start is at most 48 cycles after the ``k``-th start of
+  the ideal output-queued switch, which starts a frame at its last beat or
+  when its wire is free. With frames of one length every work-conserving
+  order gives the same starts, so the bound holds whatever class is chosen;
+* no frame of a lower class, or of a round-robin class, starts while a
+  strict class has had a frame waiting for 48 cycles;
+* while a round-robin class has had a frame waiting for 48 cycles, each other
+  round-robin class starts at most two visits of frames, ``2 QUANTUM / 64``,
+  because the round reaches every class within one round and a class in
+  its visit when the frame arrives finishes that visit first.
+
+The test prints the largest lag behind the ideal switch as its figure.
 
 In ``strict_priority`` the bytes of a strict class that start in the window
 must equal, within 1% of the port's bytes, the bytes of that class whose first
@@ -1328,15 +1406,22 @@ The tests listed below were run on seeds 1 to 3 where the table says so, and
 not at all where it is empty. The full-build runs used a build without C++
 optimization. The figure is that of seed 1 on the reduced build.
 
-=========================  ================  ================  =======
-Test                       Full              Reduced           Figure
-=========================  ================  ================  =======
-``shaper_min_strict``      PASS on 1         PASS on 1, 2, 3   0.024
-``dwrr_weights_short``     PASS on 1         PASS on 1, 2, 3   0.105
+=========================  ================  =======================  =======
+Test                       Full              Reduced                  Figure
+=========================  ================  =======================  =======
+``shaper_min_strict``      PASS on 1         PASS on 1, 2, 3          0.024
+``dwrr_weights_short``     PASS on 1         PASS on 1, 2, 3          0.105
 ``err_discard``            PASS on 1, 2, 3   PASS on 1, 2, 3
 ``start_zero``             FAIL on 1         FAIL on 1, 2, 3
-``one_beat_ready``         FAIL on 1         FAIL on 1, 2, 3
-=========================  ================  ================  =======
+``class_refill``                             PASS on 1                31
+``one_beat_ready``         FAIL on 1, 2, 3   PASS on 1, FAIL on 2, 3
+=========================  ================  =======================  =======
+
+On the full build every ``one_beat_ready`` run stops on a frame that had to
+be admitted and was overtaken by a later frame of its ingress, class and
+port, and seed 3 first held ``s_axis_tready`` low for 1,369 cycles in the
+paced phase. On the reduced build seed 2 stops on a frame whose bytes match
+no frame sent, and seed 3 on ``RX_DROP[0]`` one below the model's range.
 
 9 Gate-level simulation
 =======================
