@@ -1400,12 +1400,23 @@ uses the same flow configuration and the same SDC. The build is placed unit
 by unit rather than whole, because the whole reduced build synthesizes to
 about 1,021,000 cells with 254 macros, one cell bank alone to about 26,400
 cells, and a flow run on the project's machine takes about 30,000 cells in
-an hour. ``PNR_UNITS`` names the units run: the read scheduler, the egress,
-the egress scheduler and the cell bank. A unit whose ports use the build's
-types is wrapped by a block (``dtm_pnr_UNIT``) that takes those types from
-``dtm_pnr_pkg``, the reduced configuration's copy of ``dtm_types.svh``.
-Every other unit of the reduced build has such a block as well. The cell bank has only
-integer parameters and is placed directly with 256 rows.
+an hour. ``PNR_UNITS`` names all twelve units: the read scheduler, the
+distributor, the reference counts, the link memory, the queue-manager slice,
+the replicator, the ingress, admission, control, the egress, the egress
+scheduler and the cell bank. A unit whose ports use the build's types is
+wrapped by a block (``dtm_pnr_UNIT``) that takes those types from
+``dtm_pnr_pkg``, the reduced configuration's copy of ``dtm_types.svh``. The
+cell bank has only integer parameters and is placed directly with 256 rows.
+
+The die is sized from the utilization (40%, 30% for the cell bank) and the
+aspect ratio (1, 0.3 for the cell bank and the egress), unless the ports
+need more. The pin placer keeps two tracks (0.096 um) between ports, so a
+floorplan hook lowers the utilization until the die perimeter holds 1.1
+times the ports at that spacing. This sets the die of the ingress,
+admission, control, the replicator, the egress and the egress scheduler,
+which take 4,708 to 6,520 ports each. The core starts 2.16 um inside the
+die, a common multiple of the site width (0.054 um), the row height
+(0.27 um) and the M4 and M5 track pitch (0.048 um).
 
 8.1 RAM macros
 --------------
@@ -1435,11 +1446,43 @@ The macro simulation models are written for the project. Like the wrapper,
 a read of the word being written returns the old word. An unknown write
 enable writes X to the addressed word, and an unknown read enable or address
 reads X, so a netlist that leaves an enable undecided shows X in gate-level
-runs. The cell bank's macros are placed by the floorplan script in two facing
-rows along a flat core (aspect ratio 0.32), with 6.54 um channels on the pin
-side of each macro and a halo of 2 um. The flow's 4,096-bit check is raised
-to 8,192 bits, because the four-cell FIFOs of the cell path (4,132 bits) are
-kept in flops.
+runs. The flow's 4,096-bit check is raised to 8,192 bits, because the
+four-cell FIFOs of the cell path (4,132 bits) are kept in flops.
+
+8.1.1 Macro placement
+~~~~~~~~~~~~~~~~~~~~~
+
+The floorplan script places the macros of every unit that has them (the
+cell bank, the egress and control) in two rows along the bottom and top of
+the core, and the flow's macro placer is not run. Every pin of these macros
+is an M4 stub on the left edge, with read data, write data and addresses on
+the lower half. The rules are listed below.
+
+=====================  ============================================================
+Item                   Rule
+=====================  ============================================================
+Order                  Sorted by name, the first half in the bottom row, so the two
+                       tiles of one bank column face each other
+Orientation            Bottom row MX, top row R0, so the read data of both rows
+                       faces the logic in the middle. The pin edge stays on the left
+Columns                Core width over the macros per row. Each macro stands at the
+                       right of its column with 1 um behind it, too little for a
+                       standard-cell row, and its channel on the pin side
+Origin                 On a placement site and row, with every pin centre on an M4
+                       track and an M5 track
+Power straps           No M5 strap pair within 0.2 um of a pin edge. A channel that
+                       keeps standard-cell rows (wider than 4 um, with the rows'
+                       2 um halo on both sides) holds at least one whole strap pair
+Channel                At least 6 um on the pin side, or the script stops
+=====================  ============================================================
+
+The column is moved left by placement sites until the strap rules hold. The
+mirrored 128 x 64 macro has its pins half a track off the M4 grid
+when its origin is on the grid, so the origin of the bottom row is chosen
+for the mirrored pin positions. The power grid is the platform's (M1 and M2
+rails, M5 and M6 straps every 5.4 um, macro M4 rails joined to M5). A
+channel between macros whose rows no strap crosses cannot be powered, which
+is what stopped the egress in power-grid insertion (PDN-0179) before.
 
 8.2 Constraints
 ---------------
@@ -1475,36 +1518,49 @@ then on.
 8.3 Results
 -----------
 
-The last runs with the present configuration and SDC are listed below
-(``make pnr``). Slack is the worst over all paths at the corner, from the
-routed database with extracted parasitics where the unit was routed.
+The runs of this configuration and SDC are listed below (``make pnr``, one
+unit at a time through the flow script of the target, two cores each).
+``syn/pnr/check.sh`` reads the figures from the run's reports and fails a
+unit on any missing report, section or number. For a unit that did not
+finish, the figures are those of its last finished stage, and its slack is
+the worse of the two corners. Run time is the sum of the stage logs, peak
+memory the largest stage's. The machine was shared with other builds at a
+load of 25 to 60 on its 8 cores.
 
-==================  ===========  ===============  ====================  ======================
-Measurement         Target       Read scheduler   Cell bank             Egress scheduler
-==================  ===========  ===============  ====================  ======================
-Cells (synthesis)                2,227            26,401                19,417
-Macros                           0                38                    0
-Utilization                      46%              37%                   21%
-Routed              all nets     yes              global routing only   not finished
-Router DRC          0            0                not routed            not routed
-Setup slack, WC     0 or more    49.8 ps          283.2 ps, worse       6.9 ps, worse corner,
-                                                  corner, after         after clock tree
-                                                  global routing        synthesis
-Setup slack, BC     0 or more    378.4 ps         in the row above      in the row above
-Hold slack, WC      0 or more    49.6 ps          6.4 ps, worse         31.6 ps, worse
-                                                  corner, after         corner, after clock
-                                                  global routing        tree synthesis
-Hold slack, BC      0 or more    49.3 ps          in the row above      in the row above
-Flow run time                    886 s            5,708 s, stopped      not finished
-==================  ===========  ===============  ====================  ======================
+================  ======  ======  ========  ==================  ==================  ======================  ======  ===================================
+Unit              Cells   Macros  Die um2   Setup slack         Hold slack          Run time                Memory  Result
+================  ======  ======  ========  ==================  ==================  ======================  ======  ===================================
+Read scheduler    2,227   0                 49.8 / 378.4 ps     49.6 / 49.3 ps      886 s                           pass, second attempt, not rerun
+Distributor       50,347  0       18,057    394.2 ps, detailed  38.9 ps, detailed   1,828 s to detailed     958 MB  stopped in clock tree synthesis
+                                            placement           placement           placement                       to free its run slot
+Reference counts  23,122  0       8,392     573.3 ps, global    44.9 ps, global     4,132 s to global       815 MB  in detailed routing at the end
+                                            routing             routing             routing
+Replicator        18,826  0                                                         151 s to pin placement  409 MB  fail in pin placement (PPL-0024)
+Cell bank         26,401  38      50,453                                            1,251 s to pin          438 MB  global placement stopped
+                                                                                    placement                       after 78 min
+Egress            7,066   23      19,026    359.1 ps, global    8.7 ps, global      3,399 s to global       840 MB  in detailed routing at the end
+                                            routing             routing             routing
+================  ======  ======  ========  ==================  ==================  ======================  ======  ===================================
 
-The cell bank needs 738 hold buffers after clock tree synthesis, and global
-routing ends without overflow. Detailed routing found no path for read-data
-pins of the upper row of macros and grew to 8 GB and, in a second run from
-the global route, 16 GB before the system stopped it. The egress (7,057
-cells, 23 macros) stops in power-grid insertion, which cannot repair the M2
-channels between its placed macros. The egress scheduler's die is set by its
-4,708 configuration pins. The other eight units have not been placed.
+Slack is given as WC / BC for a routed unit and as the worse corner after
+the named stage otherwise. No unit of this attempt finished detailed
+routing, so no DRC count was read. The ingress, admission, control, the link
+memory, the queue-manager slice and the egress scheduler were not run.
+
+The cell bank passes floorplan, macro placement and power-grid insertion on
+a die of 405.1 by 124.6 um, with channels of at least 11.66 um. Its global
+placement in routability mode reverted and inflated the cells 24 times in
+78 minutes while the weighted congestion fell only from 1.36 to 1.21, and
+was stopped. It now places by density (0.45) without routability mode, and
+that run has not been made, so whether detailed routing reaches the
+read-data pins of the rows, and within 16 GB, is still open. The egress
+passes power-grid insertion and global routing without overflow. The
+reference counts and the replicator ran with the previous configuration
+(core margin 2 um, die not sized from the ports), and the distributor
+started before the core margin changed. The replicator stopped with 5,280
+ports for 3,288 positions. With the die sized from its ports (139.4 um
+square) the pin placer finds 5,744 positions, which was checked on its
+synthesized netlist outside the flow.
 
 8.4 Gate-level checks
 ---------------------
@@ -1513,16 +1569,22 @@ The synthesized netlists of the placed units are checked by ``make gate``.
 The whole reduced build is synthesized as one netlist for the top-level
 runs of the verification plan, Section 9. The unit checks are listed below.
 
-=================================================  ===============  =====================
+=================================================  ===============  ===========================
 Check                                              Unit             Result
-=================================================  ===============  =====================
-From X through reset, every valid and grant known  Cell bank        pass
-in the 32 cycles after reset, PDK cell models in
+=================================================  ===============  ===========================
+From X through reset, every valid and grant known  Cell bank        pass, rerun after the
+in the 32 cycles after reset, PDK cell models in                    floorplan changes
 Icarus
-The same                                           Read scheduler   pass
+The same                                           Read scheduler   pass before the floorplan
+                                                                    changes, not rerun
 Netlist beside its RTL, 20,000 cycles of random    Cell bank        pass, 9,570 reads
-writes and reads, seed 1, Verilator                                 compared
-=================================================  ===============  =====================
+writes and reads, seed 1, Verilator                                 compared, rerun after the
+                                                                    floorplan changes
+=================================================  ===============  ===========================
+
+The checks read the synthesized netlist (``1_2_yosys.v``), which the
+floorplan changes do not alter. The read scheduler was not synthesized
+again in this attempt.
 
 The reset is pulsed with the clock stopped, so only the asynchronous reset
 can clear the checked state. Without the reset both netlists show X on their

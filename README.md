@@ -229,27 +229,65 @@ repeated on the final RTL.
 configuration and one SDC for the OpenROAD flow on ASAP7 (`syn/pnr/`),
 because the whole reduced build synthesizes to 1,021,284 cells with 254
 register-file macros (flattened netlist of `make gate`), about 25 times what
-one flow run takes here. `PNR_UNITS` holds the read scheduler, the egress,
-the egress scheduler and the cell bank. The other eight units have their
-wrappers in `syn/pnr/` and pass `make pnr-lint`, but were not run. The RAM
-wrapper builds RAMs over 4,096 bits from the platform's register-file macros
-(`DTM_RAM_MACROS`), and the project's own models of those macros serve the
-gate-level runs. The SDC has the 1,876 ps clock, input delays of 469 ps
-maximum and 50 ps minimum and output delays of 750 ps maximum and 0 ps
-minimum, measured from a flop's clock pin. The reset is a false path until
-clock tree synthesis, because it is unbuffered before then. The cell bank's
-38 macros stand in two facing rows along a flat core with 6.54 um channels
-on their pin sides. The architecture (Section 8) describes the flow.
+one flow run takes here. `PNR_UNITS` holds all twelve units, each run on two
+cores (`PNR_CORES`). The RAM wrapper builds RAMs over 4,096 bits from the
+platform's register-file macros (`DTM_RAM_MACROS`), and the project's own
+models of those macros serve the gate-level runs. The SDC has the 1,876 ps
+clock, input delays of 469 ps maximum and 50 ps minimum and output delays of
+750 ps maximum and 0 ps minimum, measured from a flop's clock pin. The reset
+is a false path until clock tree synthesis, because it is unbuffered before
+then.
 
-The results of the last runs of `make pnr` are given in the table below.
-Each unit ran on 3 or 4 cores of a shared machine.
+The die of a unit with many ports is grown until its perimeter holds them,
+which applies to the six units with 4,708 to 6,520 ports. The macros of the cell bank, the egress and control
+are placed by the floorplan script in two rows with their read data towards
+the middle, with every pin on the M4 and M5 track grids and the M5 power
+straps clear of the pin edges. The architecture (Section 8) describes the
+flow and the placement rules.
 
-| Unit | Cells | Macros | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Routed, DRC | Result |
-|---|---|---|---|---|---|---|
-| Read scheduler | 2,227 | 0 | 49.8 / 378.4 | 49.6 / 49.3 | yes, 0 | pass, 886 s |
-| Cell bank | 26,401 | 38 | 283.2 after global routing | 6.4 after global routing | global routing without overflow, detailed routing not finished | fail |
-| Egress | 7,057 | 23 | | | | fail in power-grid insertion |
-| Egress scheduler | 19,417 | 0 | 6.9 after clock tree synthesis | 31.6 after clock tree synthesis | not finished | fail, not finished |
+`syn/pnr/check.sh` reads each unit's reports and prints its row of the table
+below. A missing report, section or number fails the unit. Run time is the
+sum of the stage logs' elapsed times and peak memory the largest stage's.
+For a unit that did not finish, the figures are those of its last finished
+stage, and a single slack is the worse of the two corners. The runs shared
+the machine with other builds at a load of 25 to 60 on 8 cores, and no run of
+this attempt finished detailed routing.
+
+| Unit | Cells | Macros | Die (um²) | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | DRC | Run time | Peak memory | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| Read scheduler | 2,227 | 0 |  | 49.8 / 378.4 | 49.6 / 49.3 | 0 | 886 s | not recorded | pass in the second attempt, not rerun |
+| Distributor | 50,347 | 0 | 18,057 | 394.2 after detailed placement | 38.9 after detailed placement |  | 1,828 s to detailed placement | 958 MB | not finished, stopped in clock tree synthesis to free its run slot for the cell bank |
+| Reference counts | 23,122 | 0 | 8,392 | 573.3 after global routing | 44.9 after global routing |  | 4,132 s to global routing | 815 MB | not finished, in detailed routing at the end of the attempt (800 violations at 40% of the first pass, 5.1 GB) |
+| Replicator | 18,826 | 0 |  |  |  |  | 151 s to pin placement | 409 MB | fail in pin placement (PPL-0024), run before the die was sized from the ports |
+| Cell bank | 26,401 | 38 | 50,453 |  |  |  | 1,251 s to pin placement | 438 MB | not finished, floorplan, macro placement and power grid pass, global placement stopped after 78 min |
+| Egress | 7,066 | 23 | 19,026 | 359.1 after global routing | 8.7 after global routing |  | 3,399 s to global routing | 840 MB | not finished, power grid now passes, in detailed routing at the end of the attempt |
+| Ingress, admission, control, link memory, queue-manager slice, egress scheduler |  |  |  |  |  |  |  |  | not run |
+
+The cell bank now passes floorplan, macro placement and power-grid
+insertion. Its 38 macros stand on a 405.1 by 124.6 um die with channels of
+at least 11.66 um, and every pin lies on the M4 and M5 track grids. Its
+global placement in routability mode reverted and inflated the cells 24
+times in 78 minutes while the weighted congestion fell only from 1.36 to
+1.21, and was stopped. The bank now places by density (0.45) instead, and
+that run has not been made, so whether detailed routing reaches the
+read-data pins, and within 16 GB, is still open.
+
+The egress passes power-grid insertion, which stopped it before (PDN-0179),
+on a die of 246.8 by 77.1 um set by its 6,125 ports. It placed, built its
+clock tree and routed globally without overflow, and its detailed routing
+was still running when the attempt ended.
+
+The replicator and the reference counts ran in a separate clone with the
+previous configuration (core margin 2 um, die not sized from the ports), and
+the distributor started before the core margin changed. The replicator
+stopped in pin placement with 5,280 ports for 3,288 positions. With the die
+sized from its ports (139.4 um square) the pin placer finds 5,744
+positions, which was checked on its synthesized netlist outside the flow.
+Admission, control, the link memory, the queue-manager slice, the egress
+scheduler and the read scheduler were reworked during this attempt and
+landed too late to be run, and the ingress waited for a free run slot.
+Admission and control synthesized to 684,970 and 652,248 cells before the
+rework, far beyond one flow run on this machine.
 
 ## Known issues
 
