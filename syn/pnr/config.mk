@@ -18,21 +18,25 @@ export PLATFORM          = asap7
 export DESIGN_NICKNAME   = dtm_$(PNR_UNIT)
 
 # The bank's macros stand in two rows along the long edges of a flat core,
-# with the encoders, decoders and read select between them.
+# with the encoders, decoders and read select between them. Its cells are
+# spread by a lower density instead of routability-driven placement, which
+# reverted and inflated 24 times in 78 minutes on this floorplan while the
+# weighted congestion fell only from 1.36 to 1.21.
 ifeq ($(PNR_UNIT),buffer_bank)
 export DESIGN_NAME         = dtm_buffer_bank
 export VERILOG_TOP_PARAMS  = Rows 256 PortW 2
-export CORE_UTILIZATION    = 35
-export CORE_ASPECT_RATIO   = 0.32
-export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_place.tcl
+export CORE_UTILIZATION    = 30
+export CORE_ASPECT_RATIO   = 0.3
+export PLACE_DENSITY       = 0.45
+export GPL_ROUTABILITY_DRIVEN = 0
 else
 export DESIGN_NAME         = dtm_pnr_$(PNR_UNIT)
 endif
 
-# The egress scheduler takes the whole runtime configuration as input, 4,708
-# pins in all, which need a die perimeter of at least 452 um.
-ifeq ($(PNR_UNIT),egress_sched)
-export CORE_UTILIZATION    = 20
+# The egress cell RAM is one row of 23 macros, placed as two rows like the
+# bank's on a flat die.
+ifeq ($(PNR_UNIT),egress)
+export CORE_ASPECT_RATIO   = 0.3
 endif
 
 export VERILOG_FILES        = $(PNR_REPO)/rtl/dtm_pkg.sv \
@@ -65,7 +69,10 @@ PNR_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# Macros are placed by the floorplan script in every unit that has them
+export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_place.tcl
+export MACRO_PLACE_HALO    = 2 2
 
 # -----------------------------------------------------------------------------
 # Corners
@@ -79,11 +86,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
+# The core starts 2.16 um inside the die, a common multiple of the site width,
+# the row height and the M4 and M5 track pitches, so that the macro script
+# finds origins on all of them. The die grows beyond the utilization's where
+# the ports need a longer perimeter.
 
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
-export CORE_MARGIN       = 2
+export CORE_MARGIN       = 2.16
 export PLACE_DENSITY    ?= 0.60
+export PRE_FLOORPLAN_TCL = $(PNR_DIR)/die_size.tcl
 
 # Reset timing is released after detailed placement, once the reset net has
 # been buffered.
