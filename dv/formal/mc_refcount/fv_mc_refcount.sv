@@ -119,7 +119,8 @@ module fv_mc_refcount (
       end
     end
     for (int p = 0; p < Ports; p++) begin
-      if (mc_done_valid[p]) begin
+      // Widths allow a bank that the build lacks, whose completions stay queued
+      if (mc_done_valid[p] && 32'(mc_done[p].head.bank) < Banks) begin
         offered[mc_done[p].head.bank][mc_done[p].head.row] += 1'b1;
         if (mc_done_ready[p]) begin
           taken[mc_done[p].head.bank][mc_done[p].head.row] += 1'b1;
@@ -202,6 +203,117 @@ module fv_mc_refcount (
         for (int r = 0; r < Rows; r++) begin
           cover (released[b][r] && copies[b][r] == CountW'(Ports));
           cover (set[b] && bank_wr[b].row == RowW'(r) && reused[b][r]);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Helper invariants
+  // ===========================================================================
+  // Each live count equals the copies not yet taken plus the decrements still
+  // queued for it in the inputs, the read stage and the modify stage.
+
+  localparam int unsigned InDepth = 2;
+  localparam int unsigned RelDepth = 4;
+  localparam int unsigned SumW = CountW + 3;
+
+  logic              in_slot_valid [   Ports] [InDepth];
+  job_t              in_slot       [   Ports] [InDepth];
+  logic              rel_slot_valid[RelDepth];
+  job_t              rel_slot      [RelDepth];
+  logic [  SumW-1:0] pending       [    Rows];
+  logic [CountW-1:0] stored        [    Rows];
+
+  for (genvar p = 0; p < Ports; p++) begin : g_in_slots
+    for (genvar i = 0; i < InDepth; i++) begin : g_slot
+      assign in_slot_valid[p][i] = 2'(1'(i - dut.g_in[p].u_in.rd_ptr)) < dut.g_in[p].u_in.count;
+      assign in_slot[p][i] = dut.g_in[p].u_in.store[i];
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        assert (dut.g_in[p].u_in.count <= 2'(InDepth));
+        assert (dut.g_in[p].u_in.wr_ptr == 1'(dut.g_in[p].u_in.rd_ptr + dut.g_in[p].u_in.count));
+      end
+    end
+  end
+
+  for (genvar i = 0; i < RelDepth; i++) begin : g_rel_slots
+    assign rel_slot_valid[i] = 2'(i - dut.g_bank[0].u_release.rd_ptr) <
+                               dut.g_bank[0].u_release.count;
+    assign rel_slot[i] = dut.g_bank[0].u_release.store[i];
+  end
+
+  for (genvar r = 0; r < Rows; r++) begin : g_stored
+    assign stored[r] = dut.g_bank[0].u_counts.mem[r];
+  end
+
+  always_comb begin
+    for (int r = 0; r < Rows; r++) begin
+      pending[r] = '0;
+      for (int p = 0; p < Ports; p++) begin
+        for (int i = 0; i < InDepth; i++) begin
+          if (in_slot_valid[p][i] && in_slot[p][i].head == cell_id_t'({BankW'(0), RowW'(r)})) begin
+            pending[r] = pending[r] + 1'b1;
+          end
+        end
+      end
+      if (dut.g_bank[0].read_valid && dut.g_bank[0].read_row == RowW'(r)) begin
+        pending[r] = pending[r] + SumW'(dut.g_bank[0].read_amount);
+      end
+      if (dut.g_bank[0].mod_valid && dut.g_bank[0].mod_row == RowW'(r)) begin
+        pending[r] = pending[r] + SumW'(dut.g_bank[0].mod_amount);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // FIFO pointers
+      assert (dut.g_bank[0].u_release.wr_ptr ==
+              2'(dut.g_bank[0].u_release.rd_ptr + dut.g_bank[0].u_release.count));
+
+      // Queued completions name live packets
+      for (int p = 0; p < Ports; p++) begin
+        for (int i = 0; i < InDepth; i++) begin
+          if (in_slot_valid[p][i] && in_slot[p][i].head.bank == BankW'(0)) begin
+            assert (live[0][in_slot[p][i].head.row]);
+          end
+        end
+      end
+
+      // Read and modify stages
+      if (dut.g_bank[0].read_valid) begin
+        assert (live[0][dut.g_bank[0].read_row]);
+        assert (dut.g_bank[0].read_amount != '0);
+        assert (dut.g_bank[0].read_job.head == cell_id_t'({BankW'(0), dut.g_bank[0].read_row}));
+      end
+      if (dut.g_bank[0].mod_valid) begin
+        assert (live[0][dut.g_bank[0].mod_row]);
+        assert (dut.g_bank[0].mod_amount != '0);
+        assert (dut.g_bank[0].mod_job.head == cell_id_t'({BankW'(0), dut.g_bank[0].mod_row}));
+        assert (dut.g_bank[0].mod_old == stored[dut.g_bank[0].mod_row]);
+      end
+
+      // Counts of live packets
+      for (int r = 0; r < Rows; r++) begin
+        if (live[0][r]) begin
+          assert (SumW'(accepted[0][r]) + SumW'(stored[r]) == SumW'(copies[0][r]) + pending[r]);
+        end
+      end
+
+      // Release jobs name distinct live packets with no copies left
+      for (int i = 0; i < RelDepth; i++) begin
+        if (rel_slot_valid[i]) begin
+          assert (rel_slot[i].head.bank == BankW'(0));
+          assert (live[0][rel_slot[i].head.row]);
+          assert (stored[rel_slot[i].head.row] == '0);
+          for (int j = i + 1; j < RelDepth; j++) begin
+            if (rel_slot_valid[j]) begin
+              assert (rel_slot[i].head.row != rel_slot[j].head.row);
+            end
+          end
         end
       end
     end

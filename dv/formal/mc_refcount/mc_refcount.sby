@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 11
+mode prove
+depth 1
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS -I. dtm_pkg.sv dtm_ram_1r1w.sv dtm_fifo.sv dtm_rr_arb.sv dtm_mc_refcount.sv fv_mc_refcount.sv --top fv_mc_refcount
