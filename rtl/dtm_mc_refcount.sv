@@ -497,4 +497,187 @@ module dtm_mc_refcount #(
   end : g_copies_check
 `endif
 
+`ifndef SYNTHESIS
+  // ===========================================================================
+  // Count invariants
+  // ===========================================================================
+  // A packet is live from its set until its release job is taken. The count
+  // of a live packet equals its copies not yet taken plus the decrements
+  // still queued for it in the inputs and the two stages. The count check
+  // runs at the rows of the two stages only, to keep simulation fast.
+
+  localparam int unsigned InPtrW = (InDepth <= 2) ? 1 : $clog2(InDepth);
+  localparam int unsigned RelPtrW = (RelDepth <= 2) ? 1 : $clog2(RelDepth);
+  localparam int unsigned SumW = CountW + $clog2(Ports * InDepth + 2 * Ports + 1);
+
+  logic      in_slot_valid[Ports][InDepth];
+  walk_job_t in_slot      [Ports][InDepth];
+
+  for (genvar p = 0; p < Ports; p++) begin : g_in_check
+    for (genvar i = 0; i < InDepth; i++) begin : g_slot
+      assign in_slot_valid[p][i] = InCountW'((i + InDepth - g_in[p].u_in.rd_ptr) % InDepth) <
+                                   g_in[p].u_in.count;
+      assign in_slot[p][i] = g_in[p].u_in.store[i];
+    end
+
+    a_in_pointers :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_in[p].u_in.wr_ptr == InPtrW'((g_in[p].u_in.rd_ptr + g_in[p].u_in.count) % InDepth))
+    else $error("completion FIFO %0d pointers disagree with its count", p);
+  end : g_in_check
+
+  for (genvar b = 0; b < Banks; b++) begin : g_count_check
+    logic                   live          [    Rows];
+    logic                   rel_slot_valid[RelDepth];
+    walk_job_t              rel_slot      [RelDepth];
+    logic                   queued_dead;
+    logic                   rel_wrong;
+    logic      [  SumW-1:0] read_pending;
+    logic      [  SumW-1:0] mod_pending;
+    logic      [  RowW-1:0] read_row;
+    logic      [  RowW-1:0] mod_row;
+    logic      [CountW-1:0] read_stored;
+    logic      [CountW-1:0] mod_stored;
+    logic      [  SumW-1:0] read_left;
+    logic      [  SumW-1:0] mod_left;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int r = 0; r < Rows; r++) begin
+          live[r] <= 1'b0;
+        end
+      end else begin
+        if (rel_valid[b] && rel_ready[b]) begin
+          live[rel_job[b].head.row] <= 1'b0;
+        end
+        if (g_bank[b].set) begin
+          live[g_bank[b].set_row] <= 1'b1;
+        end
+      end
+    end
+
+    for (genvar i = 0; i < RelDepth; i++) begin : g_slot
+      assign rel_slot_valid[i] = RelCountW'((i + RelDepth - g_bank[b].u_release.rd_ptr) % RelDepth) <
+                                 g_bank[b].u_release.count;
+      assign rel_slot[i] = g_bank[b].u_release.store[i];
+    end
+
+    assign read_row    = g_bank[b].read_row;
+    assign mod_row     = g_bank[b].mod_row;
+    assign read_stored = g_bank[b].u_counts.mem[read_row];
+    assign mod_stored  = g_bank[b].u_counts.mem[mod_row];
+    assign read_left   = SumW'(g_copies_check[b].copies_left[read_row]);
+    assign mod_left    = SumW'(g_copies_check[b].copies_left[mod_row]);
+
+    // Queued decrements of the rows of the two stages
+    always_comb begin
+      queued_dead  = 1'b0;
+      read_pending = '0;
+      mod_pending  = '0;
+      for (int p = 0; p < Ports; p++) begin
+        for (int i = 0; i < InDepth; i++) begin
+          if (in_slot_valid[p][i] && in_slot[p][i].head.bank == BankW'(b)) begin
+            if (!live[in_slot[p][i].head.row]) queued_dead = 1'b1;
+            if (in_slot[p][i].head.row == read_row) read_pending = read_pending + 1'b1;
+            if (in_slot[p][i].head.row == mod_row) mod_pending = mod_pending + 1'b1;
+          end
+        end
+      end
+      if (g_bank[b].read_valid) begin
+        read_pending = read_pending + SumW'(g_bank[b].read_amount);
+        if (read_row == mod_row) mod_pending = mod_pending + SumW'(g_bank[b].read_amount);
+      end
+      if (g_bank[b].mod_valid) begin
+        if (mod_row == read_row) read_pending = read_pending + SumW'(g_bank[b].mod_amount);
+        mod_pending = mod_pending + SumW'(g_bank[b].mod_amount);
+      end
+    end
+
+    // Release jobs name distinct live rows of this bank with a count of zero
+    always_comb begin
+      rel_wrong = 1'b0;
+      for (int i = 0; i < RelDepth; i++) begin
+        if (rel_slot_valid[i]) begin
+          if (rel_slot[i].head.bank != BankW'(b) || !live[rel_slot[i].head.row] ||
+              g_bank[b].u_counts.mem[rel_slot[i].head.row] != '0) begin
+            rel_wrong = 1'b1;
+          end
+          for (int j = i + 1; j < RelDepth; j++) begin
+            if (rel_slot_valid[j] && rel_slot[i].head.row == rel_slot[j].head.row) begin
+              rel_wrong = 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    a_release_pointers :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_bank[b].u_release.wr_ptr ==
+        RelPtrW'((g_bank[b].u_release.rd_ptr + g_bank[b].u_release.count) % RelDepth))
+    else $error("bank %0d release FIFO pointers disagree with its count", b);
+
+    a_queued_live :
+    assert property (@(posedge clk) disable iff (!rst_n) !queued_dead)
+    else $error("bank %0d completion queued for a packet that is not live", b);
+
+    a_read_stage :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_bank[b].read_valid |-> live[read_row] && g_bank[b].read_amount != '0 &&
+                                 g_bank[b].read_job.head.bank == BankW'(b) &&
+                                 g_bank[b].read_job.head.row == read_row)
+    else $error("bank %0d read stage holds a wrong decrement of row %0d", b, read_row);
+
+    a_mod_stage :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_bank[b].mod_valid |-> live[mod_row] && g_bank[b].mod_amount != '0 &&
+                                g_bank[b].mod_job.head.bank == BankW'(b) &&
+                                g_bank[b].mod_job.head.row == mod_row)
+    else $error("bank %0d modify stage holds a wrong decrement of row %0d", b, mod_row);
+
+    a_mod_old :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_bank[b].mod_valid |-> g_bank[b].mod_old == mod_stored)
+    else
+      $error(
+          "bank %0d row %0d decremented from %0d, stored %0d",
+          b,
+          mod_row,
+          g_bank[b].mod_old,
+          mod_stored
+      );
+
+    a_read_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_bank[b].read_valid && live[read_row] |->
+        SumW'(read_stored) == read_left + read_pending)
+    else
+      $error(
+          "bank %0d row %0d count %0d, expected %0d left plus %0d queued",
+          b,
+          read_row,
+          read_stored,
+          read_left,
+          read_pending
+      );
+
+    a_mod_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_bank[b].mod_valid && live[mod_row] |-> SumW'(mod_stored) == mod_left + mod_pending)
+    else
+      $error(
+          "bank %0d row %0d count %0d, expected %0d left plus %0d queued",
+          b,
+          mod_row,
+          mod_stored,
+          mod_left,
+          mod_pending
+      );
+
+    a_release_slots :
+    assert property (@(posedge clk) disable iff (!rst_n) !rel_wrong)
+    else $error("bank %0d release FIFO holds a wrong or repeated job", b);
+  end : g_count_check
+`endif
+
 endmodule
