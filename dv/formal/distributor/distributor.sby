@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 18
+mode prove
+depth 1
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS -I. dtm_pkg.sv dtm_ram_1r1w.sv dtm_fifo.sv dtm_distributor_bank.sv dtm_distributor.sv fv_distributor.sv --top fv_distributor

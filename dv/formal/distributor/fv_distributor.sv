@@ -199,4 +199,120 @@ module fv_distributor (
     end
   end
 
+  // ===========================================================================
+  // Helper invariants
+  // ===========================================================================
+  // Every row of a bank is in exactly one place: allocated, being written,
+  // prefetched, read from the list, listed or fresh.
+
+  localparam int unsigned PrefetchDepth = 4;
+  localparam int unsigned PlaceW = 4;
+
+  for (genvar b = 0; b < Banks; b++) begin : g_rows
+    logic              list_slot_valid    [         Rows];
+    logic [  RowW-1:0] list_slot          [         Rows];
+    logic              prefetch_slot_valid[PrefetchDepth];
+    logic [  RowW-1:0] prefetch_slot      [PrefetchDepth];
+    logic [PlaceW-1:0] places             [         Rows];
+
+    for (genvar i = 0; i < Rows; i++) begin : g_list
+      assign list_slot_valid[i] = OccW'(RowW'(i - dut.g_bank[b].u_bank.list_rd_ptr)) <
+                                  dut.g_bank[b].u_bank.list_count;
+      assign list_slot[i] = dut.g_bank[b].u_bank.u_list.mem[i];
+    end
+
+    for (genvar i = 0; i < PrefetchDepth; i++) begin : g_prefetch
+      assign prefetch_slot_valid[i] = 3'(2'(i - dut.g_bank[b].u_bank.u_prefetch.rd_ptr)) <
+                                      dut.g_bank[b].u_bank.u_prefetch.count;
+      assign prefetch_slot[i] = dut.g_bank[b].u_bank.u_prefetch.store[i];
+    end
+
+    always_comb begin
+      for (int r = 0; r < Rows; r++) begin
+        places[r] = PlaceW'(allocated[b][r]);
+        if (bank_wr[b].valid && bank_wr[b].row == RowW'(r)) begin
+          places[r] = places[r] + 1'b1;
+        end
+        for (int i = 0; i < PrefetchDepth; i++) begin
+          if (prefetch_slot_valid[i] && prefetch_slot[i] == RowW'(r)) begin
+            places[r] = places[r] + 1'b1;
+          end
+        end
+        if (dut.g_bank[b].u_bank.list_read_q && dut.g_bank[b].u_bank.list_rd_data == RowW'(r)) begin
+          places[r] = places[r] + 1'b1;
+        end
+        for (int i = 0; i < Rows; i++) begin
+          if (list_slot_valid[i] && list_slot[i] == RowW'(r)) begin
+            places[r] = places[r] + 1'b1;
+          end
+        end
+        if (dut.g_bank[b].u_bank.fresh_row <= OccW'(r)) begin
+          places[r] = places[r] + 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        // Pointers and counts in range
+        assert (dut.g_bank[b].u_bank.list_count <= OccW'(Rows));
+        assert (!dut.g_bank[b].u_bank.list_read_q || !dut.g_bank[b].u_bank.fresh_left);
+        assert (dut.g_bank[b].u_bank.list_wr_ptr ==
+                RowW'(dut.g_bank[b].u_bank.list_rd_ptr + dut.g_bank[b].u_bank.list_count));
+        assert (4'(dut.g_bank[b].u_bank.u_prefetch.count) + 4'(dut.g_bank[b].u_bank.list_read_q) <=
+                4'(PrefetchDepth));
+        assert (dut.g_bank[b].u_bank.u_prefetch.wr_ptr ==
+                2'(dut.g_bank[b].u_bank.u_prefetch.rd_ptr + dut.g_bank[b].u_bank.u_prefetch.count));
+
+        // Rows
+        for (int r = 0; r < Rows; r++) begin
+          assert (places[r] == PlaceW'(1));
+        end
+      end
+    end
+  end
+
+  logic [Banks-1:0] claimed;
+
+  always_comb begin
+    claimed = '0;
+    for (int p = 0; p < Ports; p++) begin
+      if (dut.resv_valid[p]) begin
+        claimed = claimed | dut.resv_bank[p];
+      end
+    end
+  end
+
+  // Orders, offers and reservations. The bank order is all clear out of
+  // reset, while no bank holds a prefetched row.
+  always_comb begin
+    if (rst_n) begin
+      for (int i = 0; i < Banks; i++) begin
+        assert (!dut.bank_ahead[i][i]);
+        for (int j = i + 1; j < Banks; j++) begin
+          assert (dut.bank_ahead[i][j] != dut.bank_ahead[j][i] || dut.bank_avail == '0);
+        end
+      end
+      for (int i = 0; i < Ports; i++) begin
+        assert (!dut.port_ahead[i][i]);
+        for (int j = i + 1; j < Ports; j++) begin
+          assert (dut.port_ahead[i][j] != dut.port_ahead[j][i]);
+        end
+      end
+      assert (dut.offer_base != '0 && (dut.offer_base & (dut.offer_base - 1'b1)) == '0);
+      assert (dut.claim_mask == claimed);
+      for (int p = 0; p < Ports; p++) begin
+        if (dut.resv_valid[p]) begin
+          assert (dut.resv_bank[p] != '0 && (dut.resv_bank[p] & (dut.resv_bank[p] - 1'b1)) == '0);
+          assert ((dut.resv_bank[p] & ~dut.bank_avail) == '0);
+          for (int q = p + 1; q < Ports; q++) begin
+            if (dut.resv_valid[q]) begin
+              assert (dut.resv_bank[p] != dut.resv_bank[q]);
+            end
+          end
+        end
+      end
+    end
+  end
+
 endmodule
