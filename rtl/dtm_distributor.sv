@@ -627,7 +627,78 @@ module dtm_distributor #(
     end
   end
 
+  // Every row of a bank is allocated, being written or free in one place
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_rows_assert
+    logic row_misplaced;
+
+    always_comb begin
+      row_misplaced = 1'b0;
+      for (int row = 0; row < Rows; row++) begin
+        if (int'(row_allocated[bank][row]) +
+            int'(bank_wr[bank].valid && bank_wr[bank].row == RowW'(row)) +
+            int'(g_bank[bank].u_bank.free_seen[row]) != 1) begin
+          row_misplaced = 1'b1;
+        end
+      end
+    end
+
+    a_rows_placed :
+    assert property (@(posedge clk) disable iff (!rst_n) !row_misplaced)
+    else $error("bank %0d row lost or held twice", bank);
+  end
+
+  // Bank and port orders, reservations
+  // The bank order is all clear out of reset, while no bank holds a
+  // prefetched row.
+  logic             bank_order_bad;
+  logic             port_order_bad;
+  logic             resv_shared;
+  logic [Banks-1:0] claimed;
+
+  always_comb begin
+    bank_order_bad = 1'b0;
+    port_order_bad = 1'b0;
+    resv_shared    = 1'b0;
+    claimed        = '0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      if (bank_ahead[bank][bank]) bank_order_bad = 1'b1;
+      for (int other = bank + 1; other < Banks; other++) begin
+        if (bank_ahead[bank][other] == bank_ahead[other][bank] && bank_avail != '0) begin
+          bank_order_bad = 1'b1;
+        end
+      end
+    end
+    for (int port = 0; port < Ports; port++) begin
+      if (port_ahead[port][port]) port_order_bad = 1'b1;
+      for (int other = port + 1; other < Ports; other++) begin
+        if (port_ahead[port][other] == port_ahead[other][port]) port_order_bad = 1'b1;
+        if (resv_valid[port] && resv_valid[other] && resv_bank[port] == resv_bank[other]) begin
+          resv_shared = 1'b1;
+        end
+      end
+      if (resv_valid[port]) claimed = claimed | resv_bank[port];
+    end
+  end
+
+  a_bank_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !bank_order_bad)
+  else $error("bank order is not strict");
+  a_port_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !port_order_bad)
+  else $error("port order is not strict");
+  a_claim_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_mask == claimed)
+  else $error("claimed banks differ from the reservations");
+  a_resv_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) !resv_shared)
+  else $error("two ports reserved one bank");
+
   for (genvar port = 0; port < Ports; port++) begin : g_port_assert
+    a_resv_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) resv_valid[port] |-> $onehot(
+        resv_bank[port]
+    ))
+    else $error("port %0d reservation names no single bank", port);
     a_req_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         req_waiting_q[port] |-> wr_req_valid[port] && (wr_req[port] == req_last_q[port]))

@@ -168,6 +168,60 @@ module dtm_distributor_bank #(
   a_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) prefetch_push |-> !prefetch_full)
   else $error("push into a full prefetch");
+
+  // List and prefetch pointers against their counts
+  localparam int unsigned PrefetchPtrW = (PrefetchDepth <= 2) ? 1 : $clog2(PrefetchDepth);
+
+  a_list_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_wr_ptr == RowW'((int'(list_rd_ptr) + int'(list_count)) % Rows))
+  else $error("free-row list pointers disagree with its count");
+  a_list_after_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) list_read_q |-> !fresh_left)
+  else $error("free-row list read while fresh rows are left");
+  a_prefetch_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(prefetch_count) + int'(list_read_q) <= PrefetchDepth)
+  else $error("list read in flight without room in the prefetch");
+  a_prefetch_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_prefetch.wr_ptr ==
+      PrefetchPtrW'((int'(u_prefetch.rd_ptr) + int'(prefetch_count)) % PrefetchDepth))
+  else $error("prefetch pointers disagree with its count");
+
+  // Free rows held in more than one place
+  logic free_seen[Rows];
+  logic free_repeated;
+
+  always_comb begin
+    automatic int unsigned slot;
+    free_repeated = 1'b0;
+    for (int row = 0; row < Rows; row++) begin
+      free_seen[row] = (int'(fresh_row) <= row);
+    end
+    if (list_read_q) begin
+      free_repeated = free_repeated || free_seen[list_rd_data];
+      free_seen[list_rd_data] = 1'b1;
+    end
+    for (int index = 0; index < PrefetchDepth; index++) begin
+      slot = (int'(u_prefetch.rd_ptr) + index) % PrefetchDepth;
+      if (index < int'(prefetch_count)) begin
+        free_repeated = free_repeated || free_seen[u_prefetch.store[slot]];
+        free_seen[u_prefetch.store[slot]] = 1'b1;
+      end
+    end
+    for (int index = 0; index < Rows; index++) begin
+      slot = (int'(list_rd_ptr) + index) % Rows;
+      if (index < int'(list_count)) begin
+        free_repeated = free_repeated || free_seen[u_list.mem[slot]];
+        free_seen[u_list.mem[slot]] = 1'b1;
+      end
+    end
+  end
+
+  a_free_rows_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !free_repeated)
+  else $error("free row held in two places");
 `endif
 
 `ifndef SYNTHESIS
