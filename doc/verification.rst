@@ -1027,7 +1027,12 @@ history a property needs is held in flops of the harness. The RTL is read with
 Every property is also a concurrent assertion in the assertion block of its
 unit, so the unit and top-level tests check it at the sizes of both builds.
 
-An unbounded proof uses the PDR engine of ABC. Where PDR did not close within
+An unbounded proof uses either the PDR engine of ABC or k-induction (SymbiYosys
+``smtbmc``). A k-induction proof adds helper invariants to the harness, which
+tie the state of the unit together and make the properties inductive. Each
+helper invariant is a property of the unit, not a further assumption on its
+inputs, so it is proved together with the properties of Section 6.2 and is
+also a concurrent assertion of the unit. Where neither method closed within
 the time limit, the property is checked by bounded model checking (ABC
 ``bmc3``) to a stated depth in cycles from reset, and a cover run shows that
 the harness reaches the cases of interest within that depth. A failed,
@@ -1058,6 +1063,11 @@ slice             descriptors holding class, a 1-bit length   acknowledged copie
                                                               head, at most every 2 cycles. Two packets (A and B)
                                                               of one target each are marked, each once
 ================  ==========================================  ====================================================
+
+The completion ports of the reference-count harness are wide enough to name a
+bank the 1-bank build lacks. Such a completion is not counted as a copy and
+stays in its input FIFO, so the assumptions on copies apply only to packets of
+bank 0.
 
 The marks of the queue manager harness are free inputs, so any two packets of
 a queue can be the pair, and a proof covers every pair up to its depth.
@@ -1098,6 +1108,44 @@ slice             A marked packet leaves its own queue once and after its       
                   later cycle, leaves after A
 ================  =============================================================  ==========================
 
+The helper invariants of the two k-induction proofs are listed in the table
+below. The simulation checks the count of a live packet only at the rows held
+by the read and modify stages, because a check of all 2,048 rows of every bank
+in every cycle would slow the tests too much. The harness keeps its own
+allocation map and live flags, and the RTL keeps equivalent ones in its
+assertion block (``row_allocated``, ``live``, ``copies_left``).
+
+================  =============================================================  ==========================
+Unit              Helper invariant                                               Assertions
+================  =============================================================  ==========================
+Distributor       Every row of a bank is in exactly one place: allocated, being  ``a_rows_placed``,
+                  written, prefetched, read from the list, listed or fresh       ``a_free_rows_once``
+                  The write pointers of the free-row list and the prefetch       ``a_list_pointers``,
+                  FIFO equal the read pointer plus the count                     ``a_prefetch_pointers``
+                  The list count is at most the rows of the bank, a list read    ``a_list_bound``,
+                  is in flight only after the fresh rows are used up, and the    ``a_list_after_fresh``,
+                  prefetch has room for it                                       ``a_prefetch_room``
+                  The bank order and the port order are strict, the bank order   ``a_bank_order``,
+                  once a bank holds a prefetched row                             ``a_port_order``
+                  The offer rotation holds one bit, every reservation names one  ``a_offer_onehot``,
+                  bank that holds a row, no two ports reserve one bank, and the  ``a_resv_onehot``,
+                  claimed banks are exactly the reserved ones                    ``a_claim_has_row``,
+                                                                                 ``a_resv_distinct``,
+                                                                                 ``a_claim_reserved``
+Reference counts  The count of a live packet plus its completions taken equals   ``a_read_count``,
+                  its copies plus the decrements still queued for it in the      ``a_mod_count``
+                  input FIFOs and the read and modify stages
+                  The modify stage works on the stored count of its row          ``a_mod_old``
+                  Queued completions and both stages name live packets, and      ``a_queued_live``,
+                  each stage holds a nonzero amount and the packet ID of its     ``a_read_stage``,
+                  row                                                            ``a_mod_stage``
+                  Release jobs name distinct live packets of their bank with a   ``a_release_slots``
+                  count of zero
+                  The write pointer of every FIFO equals the read pointer plus   ``a_in_pointers``,
+                  the count, and an input FIFO holds at most 2 completions       ``a_release_pointers``,
+                                                                                 ``a_in_count``
+================  =============================================================  ==========================
+
 The port bound counts two picks of every other port, one pick lost to the
 other request of the port and one aged walker read for every 16 cycles. It is
 exact at 4 ports, where PDR finds a trace of 8 cycles. ``a_head_shown`` (a
@@ -1110,8 +1158,8 @@ set.
 6.3 Cover points of the proofs
 ------------------------------
 
-The cover runs must reach every point in the table below within the depth of
-the proof.
+The cover runs must reach every point in the table below, within the depth of
+the proof where the proof is bounded.
 
 ================  ==============================================================
 Unit              Cover point
@@ -1129,22 +1177,36 @@ slice             acknowledged to one queue in one cycle
 The results of ``make formal``, run with 4 jobs on a shared machine, are given
 in the table below. Every run passed, and the target took 220 seconds. The
 read scheduler proof was run again alone after the request turns were added,
-on a heavily loaded machine, and its row gives that run. PDR was also run on
-the distributor and reference-count harnesses and had closed neither after
-600 seconds. The queue manager harness was run bounded only.
+on a heavily loaded machine, and its row gives that run. The distributor and
+reference-count rows come from runs of their own scripts, one at a time on the
+same machine under a load of about 22, after the helper invariants were added.
+PDR had closed neither of these two harnesses after 600 seconds. The queue
+manager harness was run bounded only. For a k-induction proof the depth
+column gives the induction length, and every property holds in any state that
+satisfies all properties and assumptions one cycle earlier.
 
-================  ======================  =========  ========
-Unit              Proof                   Depth      Time (s)
-================  ======================  =========  ========
-Read scheduler    Unbounded (PDR)                    236
-Egress scheduler  Unbounded (PDR)                    77
-Distributor       Bounded (``bmc3``)      18         177
-                  Cover                   18         120
-Reference counts  Bounded (``bmc3``)      11         137
-                  Cover                   16         10
-Queue manager     Bounded (``bmc3``)      12         91
-slice             Cover                   16         79
-================  ======================  =========  ========
+================  ===============================  =========  ========
+Unit              Proof                            Depth      Time (s)
+================  ===============================  =========  ========
+Read scheduler    Unbounded (PDR)                             236
+Egress scheduler  Unbounded (PDR)                             77
+Distributor       Unbounded (k-induction,          1          115
+                  ``bitwuzla``)
+                  Cover                            18         35
+Reference counts  Unbounded (k-induction,          1          13
+                  ``yices``)
+                  Cover                            16         6
+Queue manager     Bounded (``bmc3``)               12         91
+slice             Cover                            16         79
+================  ===============================  =========  ========
+
+Each helper invariant was checked for its power to fail. A one-line fault was
+planted in a scratch copy of the RTL for each of them, and a bounded run of
+the harness (SymbiYosys ``smtbmc``, depth 10 to 16) found a counterexample to
+that invariant every time. Where another assertion failed in an earlier
+cycle, the run was repeated with that invariant as the only assertion. The same faults, selected by
+plusargs in one scratch build, made every new concurrent assertion fire in the
+unit tests (``random``, ``exhaust`` or ``last_row``).
 
 7 Coverage
 ==========
