@@ -194,7 +194,8 @@ module dtm_distributor_bank #(
   logic free_repeated;
 
   always_comb begin
-    automatic int unsigned slot;
+    automatic logic [PrefetchPtrW-1:0] prefetch_slot;
+    automatic logic [        RowW-1:0] list_slot;
     free_repeated = 1'b0;
     for (int row = 0; row < Rows; row++) begin
       free_seen[row] = (int'(fresh_row) <= row);
@@ -204,17 +205,17 @@ module dtm_distributor_bank #(
       free_seen[list_rd_data] = 1'b1;
     end
     for (int index = 0; index < PrefetchDepth; index++) begin
-      slot = (int'(u_prefetch.rd_ptr) + index) % PrefetchDepth;
+      prefetch_slot = PrefetchPtrW'((int'(u_prefetch.rd_ptr) + index) % PrefetchDepth);
       if (index < int'(prefetch_count)) begin
-        free_repeated = free_repeated || free_seen[u_prefetch.store[slot]];
-        free_seen[u_prefetch.store[slot]] = 1'b1;
+        free_repeated = free_repeated || free_seen[u_prefetch.store[prefetch_slot]];
+        free_seen[u_prefetch.store[prefetch_slot]] = 1'b1;
       end
     end
     for (int index = 0; index < Rows; index++) begin
-      slot = (int'(list_rd_ptr) + index) % Rows;
+      list_slot = RowW'((int'(list_rd_ptr) + index) % Rows);
       if (index < int'(list_count)) begin
-        free_repeated = free_repeated || free_seen[u_list.mem[slot]];
-        free_seen[u_list.mem[slot]] = 1'b1;
+        free_repeated = free_repeated || free_seen[u_list.mem[list_slot]];
+        free_seen[u_list.mem[list_slot]] = 1'b1;
       end
     end
   end

@@ -515,14 +515,14 @@ module dtm_mc_refcount #(
 
   for (genvar p = 0; p < Ports; p++) begin : g_in_check
     for (genvar i = 0; i < InDepth; i++) begin : g_slot
-      assign in_slot_valid[p][i] = InCountW'((i + InDepth - g_in[p].u_in.rd_ptr) % InDepth) <
+      assign in_slot_valid[p][i] = InCountW'((i + InDepth - int'(g_in[p].u_in.rd_ptr)) % InDepth) <
                                    g_in[p].u_in.count;
       assign in_slot[p][i] = g_in[p].u_in.store[i];
     end
 
     a_in_pointers :
     assert property (@(posedge clk) disable iff (!rst_n)
-        g_in[p].u_in.wr_ptr == InPtrW'((g_in[p].u_in.rd_ptr + g_in[p].u_in.count) % InDepth))
+        g_in[p].u_in.wr_ptr == InPtrW'((int'(g_in[p].u_in.rd_ptr) + int'(g_in[p].u_in.count)) % InDepth))
     else $error("completion FIFO %0d pointers disagree with its count", p);
   end : g_in_check
 
@@ -557,7 +557,7 @@ module dtm_mc_refcount #(
     end
 
     for (genvar i = 0; i < RelDepth; i++) begin : g_slot
-      assign rel_slot_valid[i] = RelCountW'((i + RelDepth - g_bank[b].u_release.rd_ptr) % RelDepth) <
+      assign rel_slot_valid[i] = RelCountW'((i + RelDepth - int'(g_bank[b].u_release.rd_ptr)) % RelDepth) <
                                  g_bank[b].u_release.count;
       assign rel_slot[i] = g_bank[b].u_release.store[i];
     end
@@ -614,7 +614,7 @@ module dtm_mc_refcount #(
     a_release_pointers :
     assert property (@(posedge clk) disable iff (!rst_n)
         g_bank[b].u_release.wr_ptr ==
-        RelPtrW'((g_bank[b].u_release.rd_ptr + g_bank[b].u_release.count) % RelDepth))
+        RelPtrW'((int'(g_bank[b].u_release.rd_ptr) + int'(g_bank[b].u_release.count)) % RelDepth))
     else $error("bank %0d release FIFO pointers disagree with its count", b);
 
     a_queued_live :
