@@ -520,9 +520,13 @@ module dtm_mc_refcount #(
       assign in_slot[p][i] = g_in[p].u_in.store[i];
     end
 
+    logic [InPtrW-1:0] in_wr_expected;
+
+    assign in_wr_expected =
+        InPtrW'((int'(g_in[p].u_in.rd_ptr) + int'(g_in[p].u_in.count)) % InDepth);
+
     a_in_pointers :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        g_in[p].u_in.wr_ptr == InPtrW'((int'(g_in[p].u_in.rd_ptr) + int'(g_in[p].u_in.count)) % InDepth))
+    assert property (@(posedge clk) disable iff (!rst_n) g_in[p].u_in.wr_ptr == in_wr_expected)
     else $error("completion FIFO %0d pointers disagree with its count", p);
   end : g_in_check
 
@@ -557,8 +561,9 @@ module dtm_mc_refcount #(
     end
 
     for (genvar i = 0; i < RelDepth; i++) begin : g_slot
-      assign rel_slot_valid[i] = RelCountW'((i + RelDepth - int'(g_bank[b].u_release.rd_ptr)) % RelDepth) <
-                                 g_bank[b].u_release.count;
+      assign rel_slot_valid[i] =
+          RelCountW'((i + RelDepth - int'(g_bank[b].u_release.rd_ptr)) % RelDepth) <
+          g_bank[b].u_release.count;
       assign rel_slot[i] = g_bank[b].u_release.store[i];
     end
 
