@@ -70,9 +70,11 @@ of high severity.
 ======  ==================================================  ==================================================  ==========================================
 ID      Failing case                                        Fix                                                 Covered by
 ======  ==================================================  ==================================================  ==========================================
-DR-13   A short cut-through frame leaves its descriptor     A last-cell flag per row, written with the data     ``top_ct_short``,
-        with a larger cell count. The egress follows a      row and returned with the pointer, ends the chain.  ``unit_free_walker_short_count``.
-        stale pointer and frees another packet's cell.
+DR-13   A short cut-through frame leaves its descriptor     A last-cell flag per row, kept in the link word     ``top_ct_short``,
+        with a larger cell count. The egress follows a      beside the next-cell pointer. The last cell's       ``unit_free_walker_short_count``,
+        stale pointer and frees another packet's cell.      commit sets it, every other pointer write clears    ``unit_free_walker_link_flags``.
+                                                            it, and it returns with the pointer to end the
+                                                            chain.
 DR-14   XOFF clears at once after a frame goes to headroom  XOFF clears by level only with headroom empty,      ``top_pfc_hysteresis``,
         while shared use is below the clear level, so       shared use below the clear level and descriptors    ``unit_admission_xon_hysteresis``.
         headroom overflows.                                 recovered. Releases credit headroom first.

@@ -266,8 +266,10 @@ underrun is counted in ``TX_UNDERRUN`` and ``TX_ERR`` and sets interrupt bit
 A cut-through frame that ends errored, shorter or longer than ``len`` at its
 ingress is counted in ``RX_ERR``. At each egress port it is either sent with
 the error flag on its last beat (counted in ``TX_ERR``), when it had started,
-or discarded without a beat (counted in ``TX_DISCARD``). The bytes of an
-errored frame are not defined.
+or discarded without a beat (counted in ``TX_DISCARD``). The first cell of
+a copy sent with the error flag carries the bytes received in it, unless that
+cell had an uncorrectable ECC error. The other bytes of an errored frame are
+not defined.
 
 Every copy of such a frame, unicast or multicast, ends at the length given in
 the table below. The ingress stops writing a frame at the cell count of
