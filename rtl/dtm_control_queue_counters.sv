@@ -88,6 +88,7 @@ module dtm_control_queue_counters #(
 
   enq_hit_t             enq_hit   [ Ports];
   deq_hit_t             deq_hit   [ Ports];
+  deq_hit_t             deq_late  [ Ports];
   drop_hit_t            drop_hit  [ Ports];
   logic      [HitW-1:0] enq_pkts  [Queues];
   logic      [SumW-1:0] enq_bytes [Queues];
@@ -161,41 +162,57 @@ module dtm_control_queue_counters #(
   // ---------------------------------------------------------------------------
 
   // Every stream may hand a copy to one queue in the same cycle, so each
-  // queue sums its hits over all streams. The sums go straight into the
-  // accumulators, which merges the sum and the accumulation into one
-  // carry-save tree and one carry chain per counter.
+  // queue sums its hits over all streams. The sums are registered before the
+  // accumulators, and the dequeue hits are delayed by the same stage so that
+  // every counter lags its events equally.
   //
   // Every term is selected before it is added, because an add held under a
   // condition leaves a multiplexer between the adders and synthesis then
   // builds sixteen carry chains in series instead of one carry-save tree.
-  always_comb begin
-    for (int q = 0; q < Queues; q++) begin
-      logic [  HitW-1:0] pkts;
-      logic [  SumW-1:0] bytes;
-      logic [  HitW-1:0] counts[NarrowCounters];
-      logic [ClassW-1:0] tc;
-      tc    = ClassW'(q % Classes);
-      pkts  = '0;
-      bytes = '0;
-      for (int k = 0; k < NarrowCounters; k++) begin
-        counts[k] = '0;
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       for (int s = 0; s < Ports; s++) begin
-        logic hit;
-        hit   = enq_hit[s].targets[q/Classes] && enq_hit[s].tc == tc;
-        pkts  = pkts + HitW'(hit);
-        bytes = bytes + (hit ? SumW'(enq_hit[s].len) : '0);
-        for (int k = 0; k < NarrowCounters - 1; k++) begin
-          counts[k] = counts[k]
-                    + HitW'(drop_hit[s].tc == tc && drop_hit[s].refused[k][q/Classes]);
-        end
-        counts[EcnMarked] = counts[EcnMarked]
-                          + HitW'(drop_hit[s].tc == tc && drop_hit[s].marked[q/Classes]);
+        deq_late[s] <= '0;
       end
-      enq_pkts[q]  = pkts;
-      enq_bytes[q] = bytes;
-      for (int k = 0; k < NarrowCounters; k++) begin
-        narrow_inc[q][k] = counts[k];
+      for (int q = 0; q < Queues; q++) begin
+        enq_pkts[q]  <= '0;
+        enq_bytes[q] <= '0;
+        for (int k = 0; k < NarrowCounters; k++) begin
+          narrow_inc[q][k] <= '0;
+        end
+      end
+    end else begin
+      for (int s = 0; s < Ports; s++) begin
+        deq_late[s] <= deq_hit[s];
+      end
+      for (int q = 0; q < Queues; q++) begin
+        logic [  HitW-1:0] pkts;
+        logic [  SumW-1:0] bytes;
+        logic [  HitW-1:0] counts[NarrowCounters];
+        logic [ClassW-1:0] tc;
+        tc    = ClassW'(q % Classes);
+        pkts  = '0;
+        bytes = '0;
+        for (int k = 0; k < NarrowCounters; k++) begin
+          counts[k] = '0;
+        end
+        for (int s = 0; s < Ports; s++) begin
+          logic hit;
+          hit   = enq_hit[s].targets[q/Classes] && enq_hit[s].tc == tc;
+          pkts  = pkts + HitW'(hit);
+          bytes = bytes + (hit ? SumW'(enq_hit[s].len) : '0);
+          for (int k = 0; k < NarrowCounters - 1; k++) begin
+            counts[k] = counts[k]
+                      + HitW'(drop_hit[s].tc == tc && drop_hit[s].refused[k][q/Classes]);
+          end
+          counts[EcnMarked] = counts[EcnMarked]
+                            + HitW'(drop_hit[s].tc == tc && drop_hit[s].marked[q/Classes]);
+        end
+        enq_pkts[q]  <= pkts;
+        enq_bytes[q] <= bytes;
+        for (int k = 0; k < NarrowCounters; k++) begin
+          narrow_inc[q][k] <= counts[k];
+        end
       end
     end
   end
@@ -205,11 +222,11 @@ module dtm_control_queue_counters #(
     localparam logic [ClassW-1:0] Class = ClassW'(q % Classes);
 
     logic dequeued;
-    assign dequeued              = deq_hit[Port].valid && deq_hit[Port].tc == Class;
+    assign dequeued              = deq_late[Port].valid && deq_late[Port].tc == Class;
     assign wide_inc[q][EnqPkts]  = SumW'(enq_pkts[q]);
     assign wide_inc[q][EnqBytes] = enq_bytes[q];
     assign wide_inc[q][DeqPkts]  = SumW'(dequeued);
-    assign wide_inc[q][DeqBytes] = dequeued ? SumW'(deq_hit[Port].len) : '0;
+    assign wide_inc[q][DeqBytes] = dequeued ? SumW'(deq_late[Port].len) : '0;
   end
 
   // ===========================================================================
@@ -234,22 +251,22 @@ module dtm_control_queue_counters #(
     logic ram;
   } source_t;
 
-  logic                    flush_valid   [Stages];
-  logic   [    QueueW-1:0] flush_queue   [Stages-1];
-  logic                    flush_read    [Stages];
-  logic   [    Queues-1:0] flush_hot;
-  logic                    flush_again;
-  logic   [    QueueW-1:0] sweep_queue;
-  logic   [    Queues-1:0] entry_written;
-  entry_t                  ram_entry;
-  acc_t                    acc_flushed;
-  source_t                 source;
-  entry_t                  old_entry;
-  entry_t                  new_entry;
-  entry_t                  write_entry;
+  logic                     flush_valid   [  Stages];
+  logic    [    QueueW-1:0] flush_queue   [Stages-1];
+  logic                     flush_read    [  Stages];
+  logic    [    Queues-1:0] flush_hot;
+  logic                     flush_again;
+  logic    [    QueueW-1:0] sweep_queue;
+  logic    [    Queues-1:0] entry_written;
+  entry_t                   ram_entry;
+  acc_t                     acc_flushed;
+  source_t                  source;
+  entry_t                   old_entry;
+  entry_t                   new_entry;
+  entry_t                   write_entry;
 
-  logic   [  WideAccW-1:0] wide_acc      [Queues] [  WideCounters];
-  logic   [NarrowAccW-1:0] narrow_acc    [Queues] [NarrowCounters];
+  logic    [  WideAccW-1:0] wide_acc      [  Queues] [  WideCounters];
+  logic    [NarrowAccW-1:0] narrow_acc    [  Queues] [NarrowCounters];
 
   // Accumulator bits in use per wide counter
   function automatic logic [WideAccW-1:0] wide_acc_mask(int unsigned counter);
@@ -443,7 +460,7 @@ module dtm_control_queue_counters #(
   end
 
   a_enqueues_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n) pkts_total == ack_total)
+  assert property (@(posedge clk) disable iff (!rst_n) pkts_total == $past(ack_total))
   else $error("enqueue events lost between stages");
 
   for (genvar s = 0; s < Ports; s++) begin : g_check
