@@ -1173,16 +1173,19 @@ gains its pending carry) and answer, so R is valid 6 cycles after AR is
 accepted. A queue counter read that the queue counters refuse waits one cycle
 in decode, and R is then valid after 7 cycles. A read of a 64-bit counter's
 low word also loads the high half into a capture register, which answers
-reads of any high word. Counters lag their events by 2 cycles, and a
-read samples them 2 cycles after AR, or 3 after a refusal, within the 4
-cycles allowed.
+reads of any high word. The port counters lag their events by 2 cycles and
+the queue counters by 3. A read samples them 2 cycles after AR, or 3 after a
+refusal, so it sees every event up to 1 cycle before AR, within the 4 cycles
+allowed.
 
 Each queue sums its enqueue events over all ``P`` streams in one cycle and
-adds the sum straight into a short accumulator per queue and counter, so the
-population count of the copies and the compressor tree of the bytes end in
-the accumulator's own carry chain. The drop and ECN counters sum the
-``adm_event`` of all ingress ports the same way, by reason. The counters
-themselves are kept in one ``dtm_ram_1r1w`` word per queue (452 bits). A
+registers the sum before it is added into a short accumulator per queue and
+counter. The sum and the accumulation do not fit one cycle together, because
+the population count of the copies and the compressor tree of the bytes
+follow the input registers. The drop and ECN counters sum the ``adm_event``
+of all ingress ports the same way, by reason. The dequeue events pass
+through one more register, so every queue counter lags its events equally.
+The counters themselves are kept in one ``dtm_ram_1r1w`` word per queue (452 bits). A
 sweep flushes one queue per cycle in two stages. The RAM is read in stage 0,
 together with a registered one-hot select of the queue and the source of the
 old word. In stage 1 the accumulator is taken through an AND-OR tree under
