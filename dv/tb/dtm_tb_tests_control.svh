@@ -23,11 +23,83 @@ always @(negedge clk) begin
   end
 end
 
+// Enqueue and dequeue events of the watched queue at the control unit's
+// inputs, as running totals in counter order, kept for the last few cycles
+localparam int unsigned FlushHistory = 8;
+localparam int unsigned FlushLag = 4;
+
+int unsigned flush_offsets[4] = '{OFS_Q_ENQ_PKTS, OFS_Q_ENQ_BYTES, OFS_Q_DEQ_PKTS, OFS_Q_DEQ_BYTES};
+longint unsigned flush_cycle = 0;
+longint unsigned flush_seen[4] = '{default: 0};
+longint unsigned flush_seen_at[FlushHistory][4];
+longint unsigned flush_floor[$];
+int              flush_counter[$];
+longint unsigned flush_bounded = 0;
+string           flush_late = "";
+
+always @(negedge clk) begin
+  if (rst_n && flush_live) begin
+    int unsigned dst;
+    int unsigned tc;
+    dst = flush_watched / CLASSES;
+    tc  = flush_watched % CLASSES;
+    for (int s = 0; s < P; s++) begin
+      if (u_dut.u_control.stream_valid[s] && u_dut.u_control.stream_ack[s][dst] &&
+          32'(u_dut.u_control.stream_head[s].desc.tc) == tc) begin
+        flush_seen[0] += 1;
+        flush_seen[1] += 64'(u_dut.u_control.stream_head[s].desc.len);
+      end
+    end
+    if (u_dut.u_control.deq_desc_valid[dst] && 32'(u_dut.u_control.deq_desc[dst].tc) == tc) begin
+      flush_seen[2] += 1;
+      flush_seen[3] += 64'(u_dut.u_control.deq_desc[dst].len);
+    end
+    flush_seen_at[flush_cycle%FlushHistory] = flush_seen;
+
+    // Low word reads of the watched queue, against the events up to FlushLag
+    // cycles before the address and up to the answer
+    if (u_dut.u_control.s_axil_rvalid && u_dut.u_control.s_axil_rready &&
+        flush_counter.size() != 0) begin
+      longint unsigned floor;
+      int              counter;
+      floor   = flush_floor.pop_front();
+      counter = flush_counter.pop_front();
+      if (counter >= 0) begin
+        longint unsigned value;
+        value = 64'(u_dut.u_control.s_axil_rdata);
+        flush_bounded++;
+        if ((value < floor || value > flush_seen[counter]) && flush_late == "") begin
+          flush_late = $sformatf("counter %0d of queue %0d read %0d, expected %0d to %0d",
+                                 counter, flush_watched, value, floor, flush_seen[counter]);
+        end
+      end
+    end
+    if (u_dut.u_control.s_axil_arvalid && u_dut.u_control.s_axil_arready) begin
+      int              counter;
+      longint unsigned floor;
+      counter = -1;
+      floor   = 0;
+      for (int k = 0; k < 4; k++) begin
+        if (u_dut.u_control.s_axil_araddr == reg_queue(flush_watched, flush_offsets[k])) begin
+          counter = k;
+          if (flush_cycle >= FlushLag) begin
+            floor = flush_seen_at[(flush_cycle-FlushLag)%FlushHistory][k];
+          end
+        end
+      end
+      flush_counter.push_back(counter);
+      flush_floor.push_back(floor);
+    end
+    flush_cycle++;
+  end
+end
+
 // One source sends to one queue at line rate while its enqueue and dequeue
 // counters are read back to back from a random phase, so that register reads
 // fall in the cycles before and after the sweep reaches the queue. Every read
-// must lie between the last one and the traffic offered, and at the end each
-// counter must equal the frames and bytes sent.
+// must lie between the last one and the traffic offered, and must hold every
+// event that reached the control unit up to 4 cycles before its address. At
+// the end each counter must equal the frames and bytes sent.
 task automatic test_counter_flush();
   localparam int unsigned Counters = 4;
   localparam int unsigned MinForwards = 8;
@@ -93,6 +165,12 @@ task automatic test_counter_flush();
     end
   end
   flush_live = 1'b0;
+  if (flush_late != "") begin
+    fail(flush_late);
+  end
+  if (flush_bounded == 0) begin
+    fail("no counter read of the watched queue was checked against its events");
+  end
   wait_sources();
   drain();
 
@@ -108,8 +186,9 @@ task automatic test_counter_flush();
                        $sformatf("%s[%0d]", names[k], dst * CLASSES + c), value);
     end
   end
-  finish_pass($sformatf("%0d frames, %0d counter reads, %0d flushes next to the sweep", frames,
-                        reads, flush_forwards));
+  finish_pass($sformatf(
+              "%0d frames, %0d counter reads, %0d within %0d cycles of their events, %0d flushes next to the sweep",
+              frames, reads, flush_bounded, FlushLag, flush_forwards));
 endtask
 
 `endif
