@@ -1006,9 +1006,11 @@ rate), so the capture of the high half by the low-word read is not exercised.
 In ``counter_flush`` one source sends to one queue at line rate while the
 queue's four enqueue and dequeue counters are read back to back from a random
 phase, so that reads fall next to the cycles in which the counter sweep
-reaches the queue. Every read must lie between the previous read and the
-traffic offered so far, and at the end each counter must equal the frames and
-bytes sent. The test watches the sweep inside the control unit and fails unless
+reaches the queue. The testbench counts the queue's events at the control
+unit's inputs, and every low-word read must include every event up to 4
+cycles before its address was accepted and none after its answer (interface
+specification, Section 10.2). At the end each counter must equal the frames
+and bytes sent. The test watches the sweep inside the control unit and fails unless
 at least 8 flushes of the queue follow a flush of the same queue in the cycle
 before, so it is left out of the gate-level build.
 
