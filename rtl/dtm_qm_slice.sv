@@ -46,8 +46,7 @@ module dtm_qm_slice #(
   logic [       1:0] ack_q  [Ports];
 
   // Copies acknowledged this cycle are still shown by the replicator. They are
-  // masked here to avoid taking them twice. The match takes two cycles, and a
-  // stream whose copies are in its lane stage is masked by the arbiter.
+  // masked here to avoid taking them twice.
   always_comb begin
     for (int s = 0; s < Ports; s++) begin
       cand[s][0]    = stream_valid[s] && stream_head[s].targets[2*SLICE] && !ack_q[s][0];
@@ -57,11 +56,38 @@ module dtm_qm_slice #(
     end
   end
 
+  logic [      LaneW-1:0] enq_lane      [SliceQueues];
+  logic [      Lanes-1:0] lane_open;
+  logic [            1:0] accept        [      Ports];
+  logic [      Lanes-1:0] lane_valid;
+  logic [      PortW-1:0] lane_stream   [      Lanes];
+  logic [SliceQueueW-1:0] lane_queue    [      Lanes];
+  logic [      LaneW-1:0] lane_rank     [      Lanes];
+  logic [        LaneW:0] queue_accepted[SliceQueues];
+
+  dtm_qm_enq_arb #(
+      .CFG(CFG)
+  ) u_enq_arb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cand          (cand),
+      .cand_tc       (cand_tc),
+      .enq_lane      (enq_lane),
+      .lane_open     (lane_open),
+      .accept        (accept),
+      .lane_valid    (lane_valid),
+      .lane_stream   (lane_stream),
+      .lane_queue    (lane_queue),
+      .lane_rank     (lane_rank),
+      .queue_accepted(queue_accepted)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Choice registers
+  // ---------------------------------------------------------------------------
+
   logic                   pool_alloc_valid[      Lanes];
   logic [       IdxW-1:0] pool_alloc_idx  [      Lanes];
-  logic [      LaneW-1:0] enq_lane        [SliceQueues];
-  logic [      Lanes-1:0] lane_open;
-  logic [      Ports-1:0] stream_busy;
   logic [      Lanes-1:0] push_valid;
   logic [      PortW-1:0] push_stream     [      Lanes];
   logic [SliceQueueW-1:0] push_queue      [      Lanes];
@@ -75,53 +101,34 @@ module dtm_qm_slice #(
     end
   end
 
-  dtm_qm_enq_arb #(
-      .CFG(CFG)
-  ) u_enq_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cand       (cand),
-      .cand_tc    (cand_tc),
-      .enq_lane   (enq_lane),
-      .lane_open  (lane_open),
-      .busy       (stream_busy),
-      .ack        (ack_q),
-      .push_valid (push_valid),
-      .push_stream(push_stream),
-      .push_queue (push_queue),
-      .push_rank  (push_rank),
-      .push_count (push_count)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Choice registers
-  // ---------------------------------------------------------------------------
-
-  // The arbiter registers its results. The enqueue lane before this cycle's
-  // pushes is kept apart, so enq_lane still counts the pushes in flight.
-  logic [LaneW-1:0] enq_lane_base[SliceQueues];
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      push_valid <= '0;
+      for (int s = 0; s < Ports; s++) begin
+        ack_q[s] <= '0;
+      end
       for (int q = 0; q < SliceQueues; q++) begin
-        enq_lane_base[q] <= '0;
+        push_count[q] <= '0;
+        enq_lane[q]   <= '0;
       end
     end else begin
-      for (int q = 0; q < SliceQueues; q++) begin
-        enq_lane_base[q] <= enq_lane[q];
+      push_valid <= lane_valid;
+      for (int s = 0; s < Ports; s++) begin
+        ack_q[s] <= accept[s];
       end
-    end
-  end
-
-  always_comb begin
-    for (int q = 0; q < SliceQueues; q++) begin
-      enq_lane[q] = enq_lane_base[q] + push_count[q][LaneW-1:0];
+      for (int q = 0; q < SliceQueues; q++) begin
+        push_count[q] <= queue_accepted[q];
+        enq_lane[q]   <= enq_lane[q] + queue_accepted[q][LaneW-1:0];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
-      push_idx[l] <= pool_alloc_idx[l];
+      push_stream[l] <= lane_stream[l];
+      push_queue[l]  <= lane_queue[l];
+      push_rank[l]   <= lane_rank[l];
+      push_idx[l]    <= pool_alloc_idx[l];
     end
   end
 
@@ -252,7 +259,7 @@ module dtm_qm_slice #(
         .rst_n       (rst_n),
         .alloc_valid (pool_alloc_valid[l]),
         .alloc_idx   (pool_alloc_idx[l]),
-        .alloc_taken (push_valid[l]),
+        .alloc_take  (lane_valid[l]),
         .desc_wr_en  (push_valid[l]),
         .desc_wr_idx (push_idx[l]),
         .desc_wr_data(push_desc[l]),
@@ -532,26 +539,22 @@ module dtm_qm_slice #(
   // Stream and dequeue handshakes
   // ---------------------------------------------------------------------------
 
-  desc_t head_desc_q[Ports];
+  desc_t chosen_desc[Lanes];
 
   always_ff @(posedge clk) begin
-    for (int s = 0; s < Ports; s++) begin
-      head_desc_q[s] <= stream_head[s].desc;
+    for (int l = 0; l < Lanes; l++) begin
+      chosen_desc[l] <= stream_head[lane_stream[l]].desc;
     end
   end
 
   for (genvar l = 0; l < Lanes; l++) begin : g_push_checks
     a_head_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        push_valid[l] |-> stream_valid[push_stream[l]] && push_desc[l] == head_desc_q[push_stream[l]])
+        push_valid[l] |-> stream_valid[push_stream[l]] && push_desc[l] == chosen_desc[l])
     else $error("stream head changed before its copy was acknowledged");
   end
 
   for (genvar s = 0; s < Ports; s++) begin : g_stream_checks
-    a_busy_unacked :
-    assert property (@(posedge clk) disable iff (!rst_n) stream_busy[s] |-> ack_q[s] == 2'b00)
-    else $error("stream %0d acknowledged while its copies are in the lane stage", s);
-
     a_ack_offered :
     assert property (@(posedge clk) disable iff (!rst_n)
         stream_ack[s] != 2'b00 |-> stream_valid[s]
