@@ -661,6 +661,53 @@ module tb_qm_slice;
     drain(4000);
   endtask
 
+  // Two streams offer, in one cycle, copies for two queues whose next lanes
+  // are the same, one queue of each port. Each copy must take one lane and
+  // leave by its own queue. The clash moves by one lane every round, so every
+  // lane and the wrap of the lane sum are met.
+  task automatic test_lane_clash();
+    localparam int unsigned FirstClass = 4;
+    localparam int unsigned SecondClass = 0;
+    other_ack_pct = 100;
+    for (int round = 0; round < 2 * Lanes; round++) begin
+      int unsigned first_in;
+      int unsigned second_in;
+      int unsigned start;
+      first_in  = enq_count[FirstClass];
+      second_in = enq_count[CLASSES+SecondClass];
+      if (first_in % Lanes != second_in % Lanes) fail("queues out of step before the clash");
+      deq_pct = 0;
+      push_request(round % Ports, FirstClass, 2'b01, 1'b0);
+      push_request((round + 1) % Ports, SecondClass, 2'b10, 1'b0);
+      start = cycle;
+      while (enq_count[FirstClass] == first_in || enq_count[CLASSES+SecondClass] == second_in) begin
+        step();
+        if (cycle - start > 20) fail("clashing copies not accepted");
+      end
+      repeat (4) step();
+      if (enq_count[FirstClass] != first_in + 1 || enq_count[CLASSES+SecondClass] != second_in + 1)
+        fail("a clashing copy was accepted more than once");
+      for (int q = 0; q < LocalQueues; q++) begin
+        bit expected;
+        expected = q == FirstClass || q == CLASSES + SecondClass;
+        if (queue_list[q].size() != int'(expected))
+          fail($sformatf("queue %0d holds %0d packets after the clash", q, queue_list[q].size()));
+      end
+      force_on[0]    = 1'b1;
+      force_class[0] = FirstClass;
+      force_on[1]    = 1'b1;
+      force_class[1] = SecondClass;
+      start          = cycle;
+      while (queue_list[FirstClass].size() > 0 || queue_list[CLASSES+SecondClass].size() > 0) begin
+        step();
+        if (cycle - start > VisibleBound + 4) fail("clashing copies not delivered");
+      end
+      force_on[0] = 1'b0;
+      force_on[1] = 1'b0;
+      drain(100);
+    end
+  endtask
+
   task automatic test_reset();
     for (int round = 0; round < 4; round++) begin
       deq_pct       = 60;
@@ -711,6 +758,7 @@ module tb_qm_slice;
       "random":       test_random();
       "foreign":      test_foreign();
       "reset":        test_reset();
+      "lane_clash":   test_lane_clash();
       default:        fail("unknown test");
     endcase
     if (copies_out == 0) fail("no copy delivered");
@@ -729,7 +777,8 @@ module tb_qm_slice;
         "lane_full",
         "random",
         "foreign",
-        "reset"
+        "reset",
+        "lane_clash"
     };
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
