@@ -786,6 +786,7 @@ module dtm_tb
   `include "dtm_tb_tests_mutant.svh"
   `include "dtm_tb_tests_qos.svh"
   `include "dtm_tb_tests.svh"
+  `include "dtm_tb_tests_egress.svh"
 
   // ===========================================================================
   // Test selection

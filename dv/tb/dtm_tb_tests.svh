@@ -1786,6 +1786,7 @@ task automatic run_test(string name);
     "start_zero":        test_start_zero();
     "err_discard":       test_err_discard();
     "one_beat_ready":    test_one_beat_ready();
+    "one_byte_same_sig": test_one_byte_same_sig();
     default: begin
       bit found;
       run_test_qos(name, found);
