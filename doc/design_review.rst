@@ -96,7 +96,7 @@ DR-18   A multicast frame written into one bank gives each  The banks holding a 
 3 Later findings
 ================
 
-Four more faults were found when the landed design was read against the plan.
+Five more faults were found when the landed design was read against the plan.
 All are of high severity and are listed below.
 
 =========  ==================================================  ==================================================  ==========================================
@@ -117,4 +117,11 @@ DR-21      A backlogged class's deficit is cleared in every    The slice shows a
            cycle in which its next head is not shown yet, so   deficit is cleared only when its queue is empty.    ``top_strict_priority``,
            the port is shared by frames, not bytes.            Quanta below 64 bytes count as 64, so a port keeps  ``top_dwrr_jumbo_quantum``.
                                                                line rate at the smallest quantum.
+DR-22      The slice ranks 32 candidates within their queues,  Not fixed in the RTL. A two-stage match (rank,      ``make synth`` (qm_slice row),
+match      adds each queue's next lane, resolves 8 lanes and   then lane and prefix, with registered results) met  ``unit_qm_slice_lane_clash``,
+timing     accepts a prefix per queue in one cycle, and        1,876 ps alone, but re-offered an accepted stream   the slice proof,
+           misses 1,876 ps by 860.9 ps when synthesized        head only every third cycle. That held an ingress   ``top_pfc_slice_incast``,
+           alone, so the block would run near 365 MHz.         off in ``top_pfc_slice_incast`` and lost lossy      ``top_pfc_incast_64``.
+                                                               frames in ``top_pfc_incast_64``, so it was taken
+                                                               back and the miss is a known issue.
 =========  ==================================================  ==================================================  ==========================================
