@@ -1476,7 +1476,9 @@ Test                       Full  Figure   Reduced  Figure
 =========================  ====  =======  =======  =======
 
 The tests listed below were run on seeds 1 to 3 where the table says so, and
-not at all where it is empty. The full-build runs used a build without C++
+not at all where it is empty. The ``start_zero`` entries are those of the
+corrected test on the reduced build and of the earlier test on the full
+build. The full-build runs used a build without C++
 optimization. The figure is that of seed 1 on the reduced build.
 
 =========================  ================  =======================  =======
@@ -1485,8 +1487,8 @@ Test                       Full              Reduced                  Figure
 ``shaper_min_strict``      PASS on 1         PASS on 1, 2, 3          0.024
 ``dwrr_weights_short``     PASS on 1         PASS on 1, 2, 3          0.105
 ``err_discard``            PASS on 1, 2, 3   PASS on 1, 2, 3
-``start_zero``             FAIL on 1         FAIL on 1, 2, 3
-``class_refill``                             PASS on 1                31
+``start_zero``             FAIL on 1         PASS on 1
+``class_refill``                             PASS on 1                32
 ``one_beat_ready``         FAIL on 1, 2, 3   PASS on 1, FAIL on 2, 3
 =========================  ================  =======================  =======
 
