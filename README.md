@@ -181,7 +181,7 @@ tests every port sends to a different output in each round.
 | Start thresholds of 0, 1, 2, 8 and 9 cells, stored and cut through | pass | fails, a flagged frame of 160 bytes (Known issues, item 3) | pass | `make test` (`start_zero`) |
 | Ingress frame rate with one-beat frames, paced and at line rate, no loss | pass | fails on seed 1 (Known issues, items 1 and 2) | pass on seed 1, fails on seeds 2 and 3 | `make test` (`one_beat_ready`) |
 | Every class running empty and refilling, largest lag behind the ideal switch | 48 cycles | 32 | 32 | `make test` (`class_refill`) |
-| Top-level tests | | 45 of 64 pass, the 3 listed fail, 16 not finished when this was written | 59 of 63 pass, the 4 listed fail | `make test` |
+| Top-level tests | | 54 of 64 pass, the 3 listed fail, 7 not finished when this was written | 59 of 63 pass, the 4 listed fail | `make test` |
 | Unit tests (six units) | | distributor, reference counts and slice 25 of 25 pass on the final RTL, the others pass on their own changes | | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
