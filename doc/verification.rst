@@ -1121,11 +1121,16 @@ An unbounded proof uses either the PDR engine of ABC or k-induction (SymbiYosys
 tie the state of the unit together and make the properties inductive. Each
 helper invariant is a property of the unit, not a further assumption on its
 inputs, so it is proved together with the properties of Section 6.2 and is
-also a concurrent assertion of the unit. Where neither method closed within
-the time limit, the property is checked by bounded model checking (ABC
-``bmc3``) to a stated depth in cycles from reset, and a cover run shows that
-the harness reaches the cases of interest within that depth. A failed,
-undecided or erroneous run, or one that exceeds 540 seconds, fails the target.
+also a concurrent assertion of the unit. Where neither method closed within the limit, the property is checked by
+bounded model checking (ABC ``bmc3``) to a stated depth in cycles from reset,
+and a cover run shows that the harness reaches the cases of interest within
+that depth. A failed, undecided or erroneous run fails the target, and so does
+a proof that uses more than 600 seconds of CPU time. The limit counts the user
+and system time of all processes of one proof, not wall time, so a loaded
+machine or one with 2 cores does not make a correct proof fail. Every process
+of a proof also runs under ``ulimit -t`` with the same figure, and a proof
+still running after ten times the figure in wall time is stopped as hung.
+``FORMAL_CPU_LIMIT`` and ``FORMAL_WALL_LIMIT`` change the two figures.
 
 6.1 Harnesses
 -------------
@@ -1239,8 +1244,7 @@ The port bound counts two picks of every other port, one pick lost to the
 other request of the port and one aged walker read for every 16 cycles. It is
 exact at 4 ports, where PDR finds a trace of 8 cycles. ``a_head_shown`` (a
 queue holding packets shows a head within 16 cycles) is checked in simulation
-only, because the bounded run cannot reach 16 cycles after an
-acknowledgement. ``a_copies_expected`` checks in simulation what the
+only, because the bounded run of the slice stops at depth 12 (Section 6.4). ``a_copies_expected`` checks in simulation what the
 reference-count harness assumes, that no completion exceeds the copies of its
 set.
 
@@ -1263,31 +1267,47 @@ slice             acknowledged to one queue in one cycle
 6.4 Results
 -----------
 
-The results of ``make formal``, run with 4 jobs on a shared machine, are given
-in the table below. Every run passed, and the target took 220 seconds. The
-read scheduler proof was run again alone after the request turns were added,
-on a heavily loaded machine, and its row gives that run. The distributor and
-reference-count rows come from runs of their own scripts, one at a time on the
-same machine under a load of about 22, after the helper invariants were added.
-PDR had closed neither of these two harnesses after 600 seconds. The queue
-manager harness was run bounded only. For a k-induction proof the depth
-column gives the induction length, and every property holds in any state that
-satisfies all properties and assumptions one cycle earlier.
+The results of ``make formal``, run with 1 job on the shared 8-core machine at
+a load of about 20, are given in the table below. Every run passed. The CPU
+column is the user and system time of all processes of the proof, as
+``dv/formal/run_formal.sh`` reports it, and is the figure the limit of 600
+seconds applies to. For a k-induction proof the depth column gives the
+induction length, and every property holds in any state that satisfies all
+properties and assumptions one cycle earlier.
 
-================  ===============================  =========  ========
-Unit              Proof                            Depth      Time (s)
-================  ===============================  =========  ========
-Read scheduler    Unbounded (PDR)                             236
-Egress scheduler  Unbounded (PDR)                             77
-Distributor       Unbounded (k-induction,          1          115
+================  ===============================  =====  =======  ========
+Unit              Proof                            Depth  CPU (s)  Wall (s)
+================  ===============================  =====  =======  ========
+Read scheduler    Unbounded (PDR)                         147      149
+Egress scheduler  Unbounded (PDR)                         17       18
+Distributor       Unbounded (k-induction,          1      117      117
                   ``bitwuzla``)
-                  Cover                            18         35
-Reference counts  Unbounded (k-induction,          1          13
+                  Cover                            18     25       26
+Reference counts  Unbounded (k-induction,          1      6        5
                   ``yices``)
-                  Cover                            16         6
-Queue manager     Bounded (``bmc3``)               12         91
-slice             Cover                            16         79
-================  ===============================  =========  ========
+                  Cover                            16     4        4
+Queue manager     Bounded (``bmc3``)               12     18       21
+slice             Cover                            16     18       19
+================  ===============================  =====  =======  ========
+
+The target used 352 seconds of CPU time in all. CPU time grows with the load
+of the machine: the same scripts, run one at a time under ``/usr/bin/time``
+on the same machine, took 419 seconds in all and 212 seconds for the read
+scheduler. The read scheduler proof alone, pinned to 2 cores of the loaded
+machine, took 185 seconds of CPU time and 190 seconds of wall time.
+
+The queue-manager slice proof is bounded at depth 12. That depth covers the
+shortest in-order enqueue and dequeue of two packets through one queue, which
+the cover run reaches in 11 steps from reset. It does not cover a full turn of
+a 16-queue refill arbiter, whose pointer moves only on a grant, so a turn needs
+16 refills granted on one lane. Deeper runs grow too fast for the limit: ABC
+``bmc3`` finished depth 12 after 86 seconds of its own time, and depth 13 was
+stopped unfinished after 209 CPU seconds for the whole run. PDR on the same
+harness was stopped undecided after 256 CPU seconds. A k-induction harness
+with 32 helper invariants (descriptor places, lane list links, refill and push
+stages, prefetch credit and the packet marks) was also tried, and its
+induction step was stopped undecided after 850 CPU seconds, so it is not part
+of the target.
 
 Each helper invariant was checked for its power to fail. A one-line fault was
 planted in a scratch copy of the RTL for each of them, and a bounded run of
