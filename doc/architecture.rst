@@ -1058,7 +1058,7 @@ Cut-through, unicast                   ``min(cells, PORT_CT_START[p])``
 Multicast                              ``min(cells, max(S, 4))``, ``S`` the value above
 =====================================  ==================================================
 
-Both thresholds of 0 count as 1, and values above 8 count as 8. The speed
+Both thresholds below 2 count as 2, and values above 8 count as 8. The speed
 rule is checked again with the active configuration at the start of a
 cut-through frame. When the speed code of the ingress is now above that of
 the port, the frame also waits until its engine has seen the packet complete.

@@ -96,7 +96,7 @@ DR-18   A multicast frame written into one bank gives each  The banks holding a 
 3 Later findings
 ================
 
-Five more faults were found when the landed design was read against the plan.
+Six more faults were found when the landed design was read against the plan or traced from a failing test.
 All are of high severity and are listed below.
 
 =========  ==================================================  ==================================================  ==========================================
@@ -124,4 +124,9 @@ timing     accepts a prefix per queue in one cycle, and        1,876 ps alone, b
            alone, so the block would run near 365 MHz.         off in ``top_pfc_slice_incast`` and lost lossy      ``top_pfc_incast_64``.
                                                                frames in ``top_pfc_incast_64``, so it was taken
                                                                back and the miss is a known issue.
+DR-23      A frame that starts with one cell held needs its    Start thresholds below 2 count as 2 (interface      ``top_start_zero``,
+start      second cell's data by the time the first cell's     specification, Section 4.3), which leaves the read  ``top_r_start_zero``.
+lead       last beat leaves, so one cycle of read-scheduler    one cell of lead.
+           wait cuts it in an underrun although its ingress
+           never stalled. Stored frames were cut the same way.
 =========  ==================================================  ==================================================  ==========================================

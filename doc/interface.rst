@@ -219,20 +219,23 @@ Multicast, either mode                 ``min(cells, max(S, 4))``
 =====================================  ==================================================
 
 Both registers keep the value written and return it when read. The
-effective start is the value written from 1 to 8. A write of 0 gives an
-effective start of 1, and a write above 8 (9 to 15 for ``EGR_START``, 9 to
-127 for ``PORT_CT_START``) gives 8. With these rules no underrun occurs in a
-stored frame while the MAC takes at most one beat per cycle at an average no
-faster than its line rate.
+effective start is the value written from 2 to 8. A write of 0 or 1 gives an
+effective start of 2, and a write above 8 (9 to 15 for ``EGR_START``, 9 to
+127 for ``PORT_CT_START``) gives 8. A start of one cell is not offered,
+because the next cell's data could then arrive only as the last beat of the
+first cell leaves, and one cycle of wait in the read scheduler would end the
+frame in an underrun. With these rules no underrun occurs in a stored frame
+while the MAC takes at most one beat per cycle at an average no faster than
+its line rate.
 
 The egress reads cell ``k`` of a cut-through frame that its ingress is still
 writing only once cell ``k+1`` has been written, or once cell ``k`` has been
 written as the last cell, because the pointer to cell ``k+1`` is written
 with it (Debrecen-TM Architecture, Section 6.1). Such a frame therefore
 starts only once one cell more than the table gives has arrived at its
-ingress, or all its cells. At an effective start of 1, which a write of 0 or
-1 gives, a cut-through frame still being written starts once 2 of its cells
-have arrived or the whole frame, and holds 1 cell at its first beat.
+ingress, or all its cells. At an effective start of 2, which a write of 0, 1
+or 2 gives, a cut-through frame still being written starts once 3 of its
+cells have arrived or the whole frame, and holds 2 cells at its first beat.
 
 4.4 Cut-through
 ---------------

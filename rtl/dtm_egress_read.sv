@@ -105,8 +105,12 @@ module dtm_egress_read #(
   // ---------------------------------------------------------------------------
   // Start thresholds of the queue head
   // ---------------------------------------------------------------------------
-  // Thresholds of 0 count as 1 and values above the FIFO size as the FIFO
-  // size. A multicast copy starts with at least MC_START_CELLS cells.
+  // Thresholds below 2 count as 2, because with one cell held the next
+  // cell's data can arrive only as the last beat of the first leaves, and one
+  // cycle of read wait then cuts the frame. Values above the FIFO size count
+  // as the FIFO size. A multicast copy starts with at least MC_START_CELLS.
+
+  localparam int unsigned MinStart = 2;
 
   logic    [NeedW-1:0] sf_start;
   logic    [NeedW-1:0] ct_start;
@@ -115,16 +119,16 @@ module dtm_egress_read #(
   packet_t             desc_packet;
 
   always_comb begin
-    if (cfg.egr_start == '0) begin
-      sf_start = NeedW'(1);
+    if (cfg.egr_start < 4'(MinStart)) begin
+      sf_start = NeedW'(MinStart);
     end else if (cfg.egr_start > 4'(Slots)) begin
       sf_start = NeedW'(Slots);
     end else begin
       sf_start = NeedW'(cfg.egr_start);
     end
 
-    if (cfg.ct_start[PORT] == '0) begin
-      ct_start = NeedW'(1);
+    if (cfg.ct_start[PORT] < CELLS_W'(MinStart)) begin
+      ct_start = NeedW'(MinStart);
     end else if (cfg.ct_start[PORT] > CELLS_W'(Slots)) begin
       ct_start = NeedW'(Slots);
     end else begin
