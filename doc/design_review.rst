@@ -96,8 +96,8 @@ DR-18   A multicast frame written into one bank gives each  The banks holding a 
 3 Later findings
 ================
 
-Six more faults were found when the landed design was read against the plan or traced from a failing test.
-All are of high severity and are listed below.
+Six more faults were found when the landed design was read against the plan
+or traced from a failing test. All are of high severity and are listed below.
 
 =========  ==================================================  ==================================================  ==========================================
 ID         Failing case                                        Fix                                                 Covered by
