@@ -1497,10 +1497,11 @@ int unsigned     start_probe_dst;
 bit              start_probe_armed = 1'b0;
 longint unsigned start_probe_in;
 longint unsigned start_probe_out;
-longint unsigned start_probe_cell_end [$];
+longint unsigned start_probe_cell_end     [$];
 int unsigned     start_probe_beats;
-longint unsigned start_probe_latency  [$];
-int unsigned     start_probe_held     [$];
+longint unsigned start_probe_latency      [$];
+int unsigned     start_probe_held         [$];
+longint unsigned start_probe_lag          [$];
 
 always @(posedge clk) begin
   if (rst_n && start_probe_armed) begin
@@ -1530,11 +1531,14 @@ endfunction
 
 // Probes of the given lengths into an idle block, one at a time, with the
 // first-beat latency of each and the cells that had arrived by its first
-// beat. A stall holds the source for a while after the first cell.
+// beat. The source of a probe holds for stall cycles after the cell that
+// stall_cells gives for it, and a count of 0 or of all its cells leaves the
+// probe without a stall.
 task automatic start_probes(int unsigned src, int unsigned dst, int unsigned lengths[$],
-                            int unsigned stall);
+                            int unsigned stall_cells[$], int unsigned stall);
   start_probe_latency.delete();
   start_probe_held.delete();
+  start_probe_lag.delete();
   start_probe_src = src;
   start_probe_dst = dst;
   foreach (lengths[k]) begin
@@ -1548,17 +1552,20 @@ task automatic start_probes(int unsigned src, int unsigned dst, int unsigned len
     start_probe_cell_end.delete();
     start_probe_armed = 1'b1;
     frame = make_frame(src, dst, lengths[k], $urandom % CLASSES, $urandom % PGS);
-    frame.stall_beat   = CELL_BYTES / BEAT_BYTES;
-    frame.stall_cycles = stall;
+    frame.stall_beat = stall_cells[k] * (CELL_BYTES / BEAT_BYTES);
+    frame.stall_cycles = (stall_cells[k] == 0) ? 0 : stall;
     send(frame);
     wait_sources_port(src);
     wait_port_idle(dst);
     start_probe_armed = 1'b0;
-    if (start_probe_in == 0 || start_probe_out <= start_probe_in) fail("a start probe was not seen");
+    if (start_probe_in == 0 || start_probe_out <= start_probe_in) begin
+      fail("a start probe was not seen");
+    end
     held = 0;
     foreach (start_probe_cell_end[c]) if (start_probe_cell_end[c] < start_probe_out) held++;
     start_probe_latency.push_back(start_probe_out - start_probe_in);
     start_probe_held.push_back(held);
+    start_probe_lag.push_back((held == 0) ? 0 : start_probe_out - start_probe_cell_end[held-1]);
   end
 endtask
 
@@ -1585,29 +1592,38 @@ endfunction
 // as 1 and one above 8 as 8. First random traffic with both at 0 on every
 // port, half of it cut through, must arrive intact and in order. Then
 // isolated probes at each setting must start on average within a cycle of
-// their start at the setting they count as. A cut-through probe whose source
-// stalls for 60 cycles after its first cell is still being written, so it
-// may start only once cell k+1 of its start k has arrived, or all its cells,
-// and at a start of 0 or 1 that is its second cell.
+// their start at the setting they count as.
+//
+// A cut-through probe still being written may start only once cell k+1 of
+// its start k has arrived, or all its cells, and must not wait for more. Its
+// source stalls for 60 cycles, in one pass right after that cell, so the
+// first beat must come in the stall with exactly those cells arrived, and in
+// the other pass one cell before it, so the first beat must wait for it.
+// Stored probes are enqueued whole, so their cells at the first beat are not
+// seen at the pins.
 task automatic test_start_zero();
   localparam int unsigned PROBES = 24;
   localparam int unsigned STALL = 60;
   localparam int unsigned SETTINGS = 5;
-  int unsigned     stored_src;
-  int unsigned     stored_dst;
-  int unsigned     ct_src;
-  int unsigned     ct_dst;
-  int unsigned     lengths    [$];
-  longint unsigned latency    [SETTINGS] [$];
-  int unsigned     held       [$];
-  int unsigned     settings   [SETTINGS];
-  int unsigned     same_as    [SETTINGS];
-  string           mode_name  [2];
-  string           problem;
-  logic     [31:0] word;
+  localparam int unsigned MODES = 3;
+  int unsigned            stored_src;
+  int unsigned            stored_dst;
+  int unsigned            ct_src;
+  int unsigned            ct_dst;
+  int unsigned            lengths    [       $];
+  int unsigned            no_stall   [       $];
+  longint unsigned        latency    [   MODES] [SETTINGS][$];
+  int unsigned            held       [       $];
+  int unsigned            settings   [SETTINGS];
+  int unsigned            same_as    [SETTINGS];
+  string                  mode_name  [   MODES];
+  longint unsigned        lag_high;
+  string                  problem;
+  logic            [31:0] word;
   watchdog_limit = 2000000;
   drain_limit    = 100000;
   problem        = "";
+  lag_high       = 0;
 
   // Traffic with both starts at 0 on every port
   set_egr_start(0);
@@ -1643,55 +1659,83 @@ task automatic test_start_zero();
   ct_dst     = P - 2;
   settings   = '{1, 0, 2, 8, 9};
   same_as    = '{0, 0, 2, 3, 3};
-  mode_name  = '{"stored", "cut-through"};
-  for (int k = 0; k < PROBES; k++) lengths.push_back(257 + $urandom % 1272);
+  mode_name  = '{"stored", "cut-through, late stall", "cut-through, early stall"};
+  for (int k = 0; k < PROBES; k++) begin
+    lengths.push_back(257 + $urandom % 1272);
+    no_stall.push_back(0);
+  end
   set_cut_through(ct_src, 16'(1) << ct_dst);
   commit();
-  for (int mode = 0; mode < 2; mode++) begin
+  for (int mode = 0; mode < MODES; mode++) begin
     for (int s = 0; s < SETTINGS; s++) begin
-      logic [31:0] expected;
+      int unsigned needed     [$];
+      int unsigned stall_cells[$];
+      needed.delete();
+      stall_cells.delete();
+
+      // Write, read back and apply the setting
       if (mode == 0) begin
         set_egr_start(settings[s]);
         read_reg(REG_EGR_CFG, word);
-        word     = (word >> 4) & 32'hf;
-        expected = settings[s];
+        word = (word >> 4) & 32'hf;
       end else begin
         set_ct_start(ct_dst, settings[s]);
         read_reg(reg_port(ct_dst, 'h8), word);
-        expected = settings[s];
       end
-      if (word != expected && problem == "") begin
+      if (word != settings[s] && problem == "") begin
         problem = $sformatf("%s start written as %0d reads back as %0d", mode_name[mode],
                             settings[s], word);
       end
       commit();
-      if (mode == 0) start_probes(stored_src, stored_dst, lengths, 0);
-      else start_probes(ct_src, ct_dst, lengths, STALL);
-      latency[s] = start_probe_latency;
-      held       = start_probe_held;
-      $display("INFO start_zero: %s, start %0d, latency %s, mean %.2f", mode_name[mode],
-               settings[s], latency_range(latency[s]), latency_mean(latency[s]));
 
-      // Cells arrived at the first beat of a cut-through probe
-      if (mode == 1) begin
+      // Cells that must have arrived at the first beat of a cut-through probe
+      foreach (lengths[k]) begin
+        needed.push_back(effective_start(settings[s]) + 1);
+        if (needed[k] > cells_of(lengths[k])) needed[k] = cells_of(lengths[k]);
+        stall_cells.push_back((mode == 1) ? needed[k] : needed[k] - 1);
+      end
+
+      if (mode == 0) start_probes(stored_src, stored_dst, lengths, no_stall, 0);
+      else start_probes(ct_src, ct_dst, lengths, stall_cells, STALL);
+      latency[mode][s] = start_probe_latency;
+      held             = start_probe_held;
+      $display("INFO start_zero: %s, start %0d, latency %s, mean %.2f", mode_name[mode],
+               settings[s], latency_range(latency[mode][s]), latency_mean(latency[mode][s]));
+
+      if (mode != 0) begin
         int extra_low;
         int extra_high;
         extra_low  = 1000;
         extra_high = -1000;
         foreach (lengths[k]) begin
-          int unsigned needed;
-          needed = effective_start(settings[s]) + 1;
-          if (needed > cells_of(lengths[k])) needed = cells_of(lengths[k]);
-          if (int'(held[k]) - int'(needed) < extra_low) extra_low = int'(held[k]) - int'(needed);
-          if (int'(held[k]) - int'(needed) > extra_high) extra_high = int'(held[k]) - int'(needed);
-          if (held[k] < needed && problem == "") begin
+          int extra;
+          extra = int'(held[k]) - int'(needed[k]);
+          if (extra < extra_low) extra_low = extra;
+          if (extra > extra_high) extra_high = extra;
+          if (mode == 1 && start_probe_lag[k] > lag_high) lag_high = start_probe_lag[k];
+          if (problem != "") continue;
+          if (held[k] < needed[k]) begin
             problem = $sformatf(
                 "cut-through probe of %0d bytes at a start of %0d started with %0d of its cells arrived, %0d needed",
-                lengths[k], settings[s], held[k], needed);
+                lengths[k],
+                settings[s],
+                held[k],
+                needed[k]
+            );
+          end else if (mode == 1 && held[k] > needed[k]) begin
+            problem = $sformatf(
+                "cut-through probe of %0d bytes at a start of %0d waited for %0d of its cells, %0d needed (source stalled %0d cycles after cell %0d)",
+                lengths[k],
+                settings[s],
+                held[k],
+                needed[k],
+                STALL,
+                needed[k]
+            );
           end
         end
-        $display("INFO start_zero: cut-through, start %0d, cells arrived beyond those needed: %0d to %0d",
-                 settings[s], extra_low, extra_high);
+        $display("INFO start_zero: %s, start %0d, cells arrived beyond those needed: %0d to %0d",
+                 mode_name[mode], settings[s], extra_low, extra_high);
       end
 
       // A probe's start varies by a few cycles with the choice and read
@@ -1699,15 +1743,23 @@ task automatic test_start_zero();
       if (same_as[s] != s) begin
         real mean;
         real other;
-        mean  = latency_mean(latency[s]);
-        other = latency_mean(latency[same_as[s]]);
+        mean  = latency_mean(latency[mode][s]);
+        other = latency_mean(latency[mode][same_as[s]]);
         if ((mean > other + 1.0 || other > mean + 1.0) && problem == "") begin
-          problem = $sformatf("%s probes took %.2f cycles on average with a start of %0d, %.2f with %0d",
-                              mode_name[mode], mean, settings[s], other, settings[same_as[s]]);
+          problem = $sformatf(
+              "%s probes took %.2f cycles on average with a start of %0d, %.2f with %0d",
+              mode_name[mode],
+              mean,
+              settings[s],
+              other,
+              settings[same_as[s]]
+          );
         end
       end
     end
   end
+  $display("INFO start_zero: cut-through first beat at most %0d cycles after the last cell needed",
+           lag_high);
   if (problem != "") fail(problem);
   finish_pass();
 endtask
