@@ -1897,6 +1897,7 @@ task automatic run_test(string name);
     "err_discard":       test_err_discard();
     "one_beat_ready":    test_one_beat_ready();
     "one_byte_same_sig": test_one_byte_same_sig();
+    "dwrr_refill":       test_dwrr_refill();
     default: begin
       bit found;
       run_test_qos(name, found);

@@ -1138,3 +1138,246 @@ task automatic test_class_refill();
   if (problem != "") fail(problem);
   finish_pass();
 endtask
+
+// =============================================================================
+// Round robin with queues that run empty
+// =============================================================================
+
+// Two round-robin classes of each measured port arrive in bursts and run
+// empty between them, and two are kept backlogged by feeds. A refill class
+// offered less than its quantum share of the port is served all it is offered,
+// and the backlogged classes split the rest as the reference model does.
+localparam int unsigned DWRR_REFILL_STREAM = 201;
+
+// The window carries about 330 KB, so one frame of 1,518 bytes per class is
+// below 0.5% of it
+localparam int unsigned DWRR_REFILL_WINDOW = 14000;
+
+// No burst arrives for this long before either end of the window, so a refill
+// queue is empty at both ends. It covers a backlog of one burst plus the
+// arrivals of one round at the class's quantum share, with room to spare.
+localparam int unsigned DWRR_REFILL_LULL = 2000;
+localparam int unsigned DWRR_REFILL_TAIL = 1500;
+
+typedef struct {
+  int unsigned tc;
+  int unsigned quantum;
+  int unsigned load_pct;
+} dwrr_refill_class_t;
+
+// Half the frames of a burst are short, so heads are fetched while the class
+// is in its visit
+function automatic int unsigned dwrr_refill_length();
+  if ($urandom % 2) return 64 + $urandom % 128;
+  return 192 + $urandom % 1327;
+endfunction
+
+// Bursts of 1 to 6 frames at line rate, each burst after an idle time that
+// keeps its class at its load. No burst is started that would end after stop.
+task automatic dwrr_refill_bursts(dwrr_refill_class_t refill[2], longint unsigned stop);
+  bit done[MAX_PORTS];
+  for (int p = 0; p < MAX_PORTS; p++) done[p] = 1'b0;
+  forever begin
+    bit running;
+    @(posedge clk);
+    running = 1'b0;
+    for (int e = 0; e < sched_ports(); e++) begin
+      for (int r = 0; r < 2; r++) begin
+        int unsigned src;
+        int unsigned lengths[$];
+        real         busy;
+        int unsigned idle;
+        src = 4 * e + r;
+        if (done[src]) continue;
+        running = 1'b1;
+        if (src_queue[src].size() != 0 || src_active[src]) continue;
+
+        lengths.delete();
+        busy = 0.0;
+        repeat (1 + $urandom % 6) begin
+          lengths.push_back(dwrr_refill_length());
+          busy += real'(wire_milli(lengths[$])) / real'(RATE_100G_MILLI);
+        end
+        idle = int'(busy * (100.0 / real'(refill[r].load_pct) - 1.0));
+        if (tb_cycle + idle + int'(busy) + 8 > stop) begin
+          done[src] = 1'b1;
+          continue;
+        end
+
+        foreach (lengths[n]) begin
+          frame_t frame;
+          frame = make_frame(src, e, lengths[n], refill[r].tc, $urandom % PGS);
+          if (n == 0) frame.gap = idle;
+          track(frame, DWRR_REFILL_STREAM);
+          send(frame);
+        end
+      end
+    end
+    if (!running) break;
+  end
+endtask
+
+// Bytes of the refill frames of a class to a port, by first beat at ingress
+function automatic longint unsigned dwrr_refill_offered(int unsigned port, int unsigned tc,
+                                                        longint unsigned from, longint unsigned to);
+  longint unsigned bytes;
+  bytes = 0;
+  foreach (tracked[key]) begin
+    tracked_t entry;
+    entry = tracked[key];
+    if (entry.stream != DWRR_REFILL_STREAM || entry.tc != tc || !entry.dest[port]) continue;
+    if (entry.first_cycle < from || entry.first_cycle >= to) continue;
+    bytes += entry.len;
+  end
+  return bytes;
+endfunction
+
+// Shares of one port over the bytes of its four round-robin classes. A refill
+// class must send what it was offered in the window, and the backlogged
+// classes the split of their bytes that the reference model gives. Returns
+// the largest deviation in share.
+function automatic real dwrr_refill_check(
+    int unsigned port, dwrr_refill_class_t refill[2], logic [CLASSES-1:0] backlogged,
+    int unsigned quantum[CLASSES], longint unsigned from, longint unsigned to, ref string problem);
+  longint unsigned               bytes   [CLASSES];
+  real                           expected[CLASSES];
+  longint unsigned               total;
+  longint unsigned               rest;
+  longint unsigned               latency;
+  real                           worst;
+  logic            [CLASSES-1:0] members;
+  class_bytes(port, from, to, bytes);
+  members = backlogged;
+  for (int r = 0; r < 2; r++) members[refill[r].tc] = 1'b1;
+  total = 0;
+  rest  = 0;
+  for (int c = 0; c < CLASSES; c++) begin
+    if (members[c]) total += bytes[c];
+    if (backlogged[c]) rest += bytes[c];
+  end
+  if (total == 0) fail($sformatf("dwrr_refill port %0d: no round-robin bytes in the window", port));
+
+  // Expected bytes: offered for a refill class, the model's split otherwise
+  for (int c = 0; c < CLASSES; c++) expected[c] = 0.0;
+  for (int r = 0; r < 2; r++) begin
+    expected[refill[r].tc] = real'(dwrr_refill_offered(port, refill[r].tc, from, to));
+  end
+  dwrr_clear();
+  foreach (egress_log[port][k]) begin
+    egress_rec_t rec;
+    rec = egress_log[port][k];
+    if (rec.tc < 0 || rec.start < from || !backlogged[rec.tc]) continue;
+    dwrr_queue[rec.tc].push_back(rec.bytes);
+  end
+  dwrr_serve(backlogged, quantum, rest);
+  if (dwrr_ran_dry && problem == "") begin
+    problem =
+        $sformatf("dwrr_refill port %0d: a backlogged class ran out of frames in the model", port);
+  end
+  for (int c = 0; c < CLASSES; c++) begin
+    if (backlogged[c]) expected[c] = real'(dwrr_served[c]);
+  end
+
+  // Longest time a refill frame took from its first beat in to its first
+  // beat out, against the lull before each end of the window
+  latency = 0;
+  foreach (egress_log[port][k]) begin
+    egress_rec_t rec;
+    tracked_t    entry;
+    rec = egress_log[port][k];
+    if (rec.tc < 0 || !tracked.exists(key_of(rec.id))) continue;
+    entry = tracked[key_of(rec.id)];
+    if (entry.stream != DWRR_REFILL_STREAM) continue;
+    if (rec.start - entry.first_cycle > latency) latency = rec.start - entry.first_cycle;
+  end
+  $display(
+      "INFO dwrr_refill port %0d: refill frames left at most %0d cycles after their first beat",
+      port, latency);
+
+  worst = 0.0;
+  for (int c = 0; c < CLASSES; c++) begin
+    real share;
+    real model;
+    if (!members[c]) continue;
+    share = real'(bytes[c]) / real'(total);
+    model = expected[c] / real'(total);
+    $display(
+        "INFO dwrr_refill port %0d: class %0d quantum %0d %s, %0d bytes, share %.3f%%, expected %.3f%%, %0d cycles with no frame waiting",
+        port, c, quantum[c], backlogged[c] ? "backlogged" : "refilled", bytes[c], 100.0 * share,
+        100.0 * model, feed_empty_cycles[port][c]);
+    if (abs_real(share - model) > worst) worst = abs_real(share - model);
+    if (abs_real(share - model) > SHARE_TOLERANCE && problem == "") begin
+      problem = $sformatf(
+          "dwrr_refill port %0d: class %0d took %.3f%% of the round-robin bytes, %.3f%% expected",
+          port,
+          c,
+          100.0 * share,
+          100.0 * model
+      );
+    end
+  end
+  return worst;
+endfunction
+
+// Refill classes 6 and 2 with quanta of 4,096 and 2,048 bytes are offered 40%
+// and 18% of the line, below their quantum shares of 53% and 27%. Classes 4
+// and 1 with quanta of 1,024 and 512 bytes are backlogged.
+task automatic test_dwrr_refill();
+  dwrr_refill_class_t               refill     [      2];
+  int unsigned                      quantum    [CLASSES];
+  logic               [CLASSES-1:0] backlogged;
+  longint unsigned                  from;
+  longint unsigned                  to;
+  real                              worst;
+  string                            problem;
+  sched_setup();
+  refill     = '{'{6, 4096, 40}, '{2, 2048, 18}};
+  backlogged = '0;
+  for (int c = 0; c < CLASSES; c++) quantum[c] = 2048;
+  quantum[4]    = 1024;
+  quantum[1]    = 512;
+  backlogged[4] = 1'b1;
+  backlogged[1] = 1'b1;
+  for (int r = 0; r < 2; r++) quantum[refill[r].tc] = refill[r].quantum;
+  for (int c = 0; c < CLASSES; c++) set_quantum(c, quantum[c]);
+  commit();
+
+  for (int e = 0; e < sched_ports(); e++) begin
+    void'(add_feed(4 * e + 2, e, 4, LENGTH_STANDARD, 20, 160));
+    void'(add_feed(4 * e + 3, e, 1, LENGTH_STANDARD, 20, 160));
+  end
+
+  // Warm-up and window, each ending with a lull of the refill classes
+  from = tb_cycle + 2 * DWRR_REFILL_LULL;
+  to   = from + DWRR_REFILL_WINDOW;
+  dwrr_refill_bursts(refill, from - DWRR_REFILL_LULL);
+  while (tb_cycle < from) @(posedge clk);
+  feed_counts_clear();
+  feed_counting = 1'b1;
+  dwrr_refill_bursts(refill, to - DWRR_REFILL_LULL);
+  while (tb_cycle < to) @(posedge clk);
+  feed_counting = 1'b0;
+  cycles(DWRR_REFILL_TAIL);
+  feeds_stop();
+  wait_feeds_empty();
+  wait_sources();
+  drain();
+
+  worst   = 0.0;
+  problem = "";
+  for (int e = 0; e < sched_ports(); e++) begin
+    real deviation;
+    real line;
+    deviation = dwrr_refill_check(e, refill, backlogged, quantum, from, to, problem);
+    if (deviation > worst) worst = deviation;
+    line = wire_fraction(e, from, to);
+    $display("INFO dwrr_refill: port %0d at %.3f%% of its line rate", e, 100.0 * line);
+    if (line < LINE_RATE_TARGET && problem == "") begin
+      problem = $sformatf("port %0d ran at %.3f%% of its line rate with two classes backlogged", e,
+                          100.0 * line);
+    end
+  end
+  $display("RESULT dwrr_refill %.3f target %.3f", 100.0 * worst, 100.0 * SHARE_TOLERANCE);
+  if (problem != "") fail(problem);
+  finish_pass();
+endtask
