@@ -1524,7 +1524,7 @@ endtask
 // Effective start of EGR_START and PORT_CT_START, interface specification,
 // Section 4.3
 function automatic int unsigned effective_start(int unsigned written);
-  if (written == 0) return 1;
+  if (written < 2) return 2;
   if (written > 8) return 8;
   return written;
 endfunction
@@ -1588,8 +1588,8 @@ function automatic real latency_mean(longint unsigned latency[$]);
   return total / real'(latency.size());
 endfunction
 
-// EGR_START and PORT_CT_START keep the value written, and a start of 0 counts
-// as 1 and one above 8 as 8. First random traffic with both at 0 on every
+// EGR_START and PORT_CT_START keep the value written, and a start of 0 or 1
+// counts as 2 and one above 8 as 8. First random traffic with both at 0 on every
 // port, half of it cut through, must arrive intact and in order. Then
 // isolated probes at each setting must start on average within a cycle of
 // their start at the setting they count as.
@@ -1657,8 +1657,8 @@ task automatic test_start_zero();
   stored_dst = 1;
   ct_src     = P - 1;
   ct_dst     = P - 2;
-  settings   = '{1, 0, 2, 8, 9};
-  same_as    = '{0, 0, 2, 3, 3};
+  settings   = '{2, 1, 0, 8, 9};
+  same_as    = '{0, 0, 0, 3, 3};
   mode_name  = '{"stored", "cut-through, late stall", "cut-through, early stall"};
   for (int k = 0; k < PROBES; k++) begin
     lengths.push_back(257 + $urandom % 1272);
