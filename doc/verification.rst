@@ -499,15 +499,20 @@ Test                    Stimulus and checks                                     
                         to all ports, random traffic with 10% bitmap multicast
                         and 20% MAC stalls, all intact and in order. Then
                         isolated probes of 257 to 1,528 bytes, stored with
-                        ``EGR_START`` 1, 0, 2, 8 and 9, then cut through with
-                        ``PORT_CT_START`` of the egress at the same values and
-                        the source stalled for 60 cycles after the first cell,
-                        the same lengths at each setting. Each value must read
-                        back as written. The probes at 0 must start on average
-                        within one cycle of those at 1, and those at 9 within
-                        one cycle of those at 8. A cut-through probe at an
-                        effective start ``S`` must start only once
-                        ``min(cells, S + 1)`` of its cells have arrived
+                        ``EGR_START`` 2, 1, 0, 8 and 9, then cut through with
+                        ``PORT_CT_START`` of the egress at the same values,
+                        the same lengths at each setting, twice. The source
+                        of a cut-through probe at effective start ``S`` is
+                        stalled for 60 cycles right after cell
+                        ``min(cells, S + 1)`` in one pass, and one cell
+                        earlier in the other. The first probe must start in
+                        the stall with exactly that many cells arrived, and
+                        the second must not start before that cell. Each
+                        value must read back as written, the probes at 1 and
+                        0 must start on average within one cycle of those at
+                        2, and those at 9 within one cycle of those at 8.
+                        Stored probes are enqueued whole, so only their mean
+                        latencies are compared
 ======================  ========================================================  ===============
 
 3.1 Pause
@@ -813,6 +818,14 @@ Test                         Stimulus and checks                                
                              128, 256 and 384 bytes. Every queue runs empty and refills.
                              Checks: start lag behind the ideal switch, strict order and
                              round-robin visits, each within 48 cycles (Section 5.5)
+``dwrr_refill``              Round-robin classes 6 and 2 (quanta 4,096 and 2,048 bytes)        5.1
+                             arrive in bursts of 1 to 6 frames of 64 to 1,518 bytes,
+                             offered 40% and 18% of the line, and run empty between
+                             bursts. Classes 4 and 1 (quanta 1,024 and 512 bytes) are
+                             backlogged by feeds. Checks over a 14,000-cycle window: each
+                             refill class sends the bytes it was offered, classes 4 and 1
+                             split the rest as the reference model does within 1% of the
+                             round-robin bytes, the port at line rate (Section 5.5)
 ``shaper_change``            A backlogged class from 4.0 to 9.5 bytes per cycle by a           5.2, 10.3
                              commit, then its burst cut from 16,384 to 1,000 bytes while
                              it is paused with a full bucket
@@ -939,6 +952,17 @@ are:
   its visit when the frame arrives finishes that visit first.
 
 The test prints the largest lag behind the ideal switch as its figure.
+
+In ``dwrr_refill`` the refill classes are offered less than their quantum
+shares (53% and 27%), so by Interface Specification Section 5.1 each of them
+is served everything it is offered while it is backlogged. No burst arrives
+during the 2,000 cycles before either end of the window, so a correct design
+holds no refill frame at either end, and the bytes of a refill class that
+start in the window must equal the bytes whose first beat arrived in it. The
+backlogged classes share the rest in proportion to their quanta, and the
+reference model serves their frames in departure order over the bytes they
+sent. The test prints the longest time a refill frame took from its first
+beat in to its first beat out.
 
 In ``strict_priority`` the bytes of a strict class that start in the window
 must equal, within 1% of the port's bytes, the bytes of that class whose first
