@@ -352,10 +352,13 @@ package dtm_tb_pkg;
     expect_t         copies[$];
   } frame_rec_t;
 
-  // A flagged frame seen on the wire and the copies it may be
+  // A frame seen on the wire and the copies it may be. A frame without the
+  // error flag is open only when its signature fits several flows.
   typedef struct {
     int unsigned     port;
     int unsigned     bytes;
+    bit              good;
+    bit              ecn;
     longint unsigned order;
     longint unsigned first_beat_cycle;
     longint unsigned present_cycle;
@@ -467,6 +470,7 @@ package dtm_tb_pkg;
     int                     loose_port_descs    [  MAX_PORTS];
     int unsigned            pending             [  MAX_PORTS]          [  CLASSES];
     int unsigned            must_pending;
+    int unsigned            must_copies;
     int unsigned            either_pending;
 
     // Expected register counters
@@ -637,6 +641,7 @@ package dtm_tb_pkg;
       limbo_cells    = 0;
       limbo_descs    = 0;
       must_pending   = 0;
+      must_copies    = 0;
       either_pending = 0;
       recent.delete();
       walker.delete();
@@ -976,7 +981,12 @@ package dtm_tb_pkg;
         end
         if (!frames[id].frame.err && frames[id].frame.bytes == frames[id].frame.len &&
             frames[id].delivered == 0 && !frames[id].any_admit) begin
-          count_drop(frames[id].frame.src);
+          if (loose_fate.exists(copy.seq)) begin
+            rx_drop[frames[id].frame.src].hi++;
+            drop_or_err[frames[id].frame.src]++;
+          end else begin
+            count_drop(frames[id].frame.src);
+          end
         end
         forget_frame(id);
       end
@@ -1214,11 +1224,12 @@ package dtm_tb_pkg;
         expected[frame.src][copy.port][frame.tc].push_back(copy);
         sig_where[sig].push_back(location(copy));
         pending[copy.port][frame.tc]++;
-        if (copy.verdict == VERDICT_ADMIT) must_pending++;
+        if (copy.verdict == VERDICT_ADMIT) must_copies++;
         else either_pending++;
         if (copy.ct) ct_copies++;
       end
       rec.copies.delete();
+      update_must();
 
       // Every copy already ended by an underrun
       if (rec.open_copies == 0) begin
@@ -1306,12 +1317,31 @@ package dtm_tb_pkg;
       end
     endfunction
 
+    // A copy whose delivery was left undecided between equal frames, so its
+    // queue may count it as sent or as refused
+    function void count_either_way(expect_t entry);
+      int unsigned q;
+      q = CLASSES * entry.port + entry.frame.tc;
+      q_enq_pkts[q].hi++;
+      q_enq_bytes[q].hi += entry.frame.len;
+      q_deq_pkts[q].hi++;
+      q_deq_bytes[q].hi += entry.frame.len;
+      q_drop_total[q].hi++;
+      for (int r = 0; r < REASONS; r++) begin
+        if (entry.reasons[r]) q_drop[q][r].hi++;
+      end
+    endfunction
+
     // An expected copy that never appeared
     function void resolve_missing(expect_t entry);
       int unsigned dst;
       int unsigned q;
       dst = entry.port;
       q   = CLASSES * dst + entry.frame.tc;
+      if (must_deliver(entry)) begin
+        fail($sformatf("frame %0d from port %0d to port %0d class %0d was passed over in its FIFO",
+                       entry.frame.id, entry.frame.src, dst, entry.frame.tc));
+      end
       unindex(entry);
       either_pending--;
       pending[dst][entry.frame.tc]--;
@@ -1324,7 +1354,8 @@ package dtm_tb_pkg;
         walker.push_back('{tb_cycle, cells_of(entry.frame.len), 1});
         return;
       end
-      count_refused(entry, 1'b1);
+      if (loose_fate.exists(entry.seq)) count_either_way(entry);
+      else count_refused(entry, 1'b1);
       either_dropped++;
       copy_closed(entry.frame.id, entry, 1'b0);
     endfunction
@@ -1334,52 +1365,113 @@ package dtm_tb_pkg;
     // -------------------------------------------------------------------------
 
     // A frame without the error flag. Earlier copies of the same ingress,
-    // egress and class may be skipped only when they were either-way.
+    // egress and class may be passed over when they were either-way, or when
+    // an open delivery may be them. A signature that fits the first matching
+    // copy of several flows (short frames of equal payload) leaves the
+    // delivery open, to be settled like a flagged one (settle_flags).
     function void delivered_frame(int unsigned port, logic [63:0] sig, int unsigned bytes,
                                   bit ecn, longint unsigned first_beat_cycle,
                                   longint unsigned present_cycle);
-      int      found_src;
-      int      found_tc;
-      int      found_index;
-      expect_t entry;
-      found_src = -1;
+      expect_t     options[$];
+      int          indices[$];
+      bit          visited[int unsigned];
+      int unsigned src;
+      int unsigned tc;
+      expect_t     entry;
       if (sig_where.exists(sig)) begin
         foreach (sig_where[sig][w]) begin
           int unsigned i;
           int unsigned e;
           int unsigned c;
+          if (visited.exists(sig_where[sig][w])) continue;
+          visited[sig_where[sig][w]] = 1'b1;
           i = sig_where[sig][w] >> 16;
           e = (sig_where[sig][w] >> 8) & 8'hff;
           c = sig_where[sig][w] & 8'hff;
           if (e != port) continue;
           foreach (expected[i][e][c][k]) begin
-            if (!expected[i][e][c][k].bad && expected[i][e][c][k].sig == sig &&
-                expected[i][e][c][k].frame.bytes == bytes) begin
-              found_src   = i;
-              found_tc    = c;
-              found_index = k;
+            expect_t candidate;
+            candidate = expected[i][e][c][k];
+            if (!candidate.bad && candidate.sig == sig && candidate.frame.bytes == bytes) begin
+              options.push_back(candidate);
+              indices.push_back(k);
               break;
             end
-            if (expected[i][e][c][k].verdict == VERDICT_ADMIT && !expected[i][e][c][k].bad) break;
+            if (must_deliver(candidate) && !claimed(candidate.seq)) break;
           end
-          if (found_src >= 0) break;
         end
       end
-      if (found_src < 0) fail(explain_unmatched(port, sig, bytes));
+      if (options.size() == 0) fail(explain_unmatched(port, sig, bytes));
 
-      for (int k = 0; k < found_index; k++) begin
-        skip_entry(expected[found_src][port][found_tc].pop_front());
+      // A mark rules out the copies that WRED cannot mark
+      if (ecn && options.size() > 1) begin
+        for (int k = options.size() - 1; k >= 0 && options.size() > 1; k--) begin
+          if (!options[k].ecn_possible) begin
+            options.delete(k);
+            indices.delete(k);
+          end
+        end
       end
-      entry = expected[found_src][port][found_tc].pop_front();
+
       tx_bytes[port].lo += bytes;
       tx_bytes[port].hi += bytes;
       tx_pkts[port]++;
       delivered++;
+      seen_sigs[sig] = sig;
+
+      if (options.size() > 1) begin
+        flag_rec_t rec;
+        rec.port             = port;
+        rec.bytes            = bytes;
+        rec.good             = 1'b1;
+        rec.ecn              = ecn;
+        rec.order            = flag_order++;
+        rec.first_beat_cycle = first_beat_cycle;
+        rec.present_cycle    = present_cycle;
+        rec.options          = options;
+        open_flags.push_back(rec);
+        update_must();
+        settle_flags(port, 1'b0);
+        return;
+      end
+
+      src = options[0].frame.src;
+      tc  = options[0].frame.tc;
+      for (int k = 0; k < indices[0]; k++) skip_entry(expected[src][port][tc].pop_front());
+      entry = expected[src][port][tc].pop_front();
       take(entry, port, bytes, first_beat_cycle, present_cycle, 1'b1);
       check_ecn(entry, ecn);
-      seen_sigs[sig] = sig;
-      passed(found_src, port, found_tc, entry.seq);
+      passed(src, port, tc, entry.seq);
       settle_flags(port, 1'b0);
+    endfunction
+
+    static function bit must_deliver(expect_t entry);
+      return entry.verdict == VERDICT_ADMIT && !entry.bad;
+    endfunction
+
+    // Copies still to be delivered. An open delivery whose options include
+    // copies that had to be admitted stands for one of them, so the count
+    // is a lower bound while deliveries are open.
+    function void update_must();
+      int credit;
+      credit = 0;
+      if (open_flags.size() != 0) begin
+        for (int p = 0; p < ports; p++) begin
+          int unsigned records;
+          bit          musts[longint unsigned];
+          records = 0;
+          foreach (open_flags[r]) begin
+            if (open_flags[r].port != p) continue;
+            records++;
+            foreach (open_flags[r].options[o]) begin
+              if (must_deliver(open_flags[r].options[o]))
+                musts[open_flags[r].options[o].seq] = 1'b1;
+            end
+          end
+          credit += (records < musts.num()) ? records : musts.num();
+        end
+      end
+      must_pending = must_copies - credit;
     endfunction
 
     // Bookkeeping of a copy taken off its FIFO and seen on the wire
@@ -1390,13 +1482,18 @@ package dtm_tb_pkg;
       q = CLASSES * port + entry.frame.tc;
       unindex(entry);
       pending[port][entry.frame.tc]--;
-      if (entry.verdict == VERDICT_ADMIT && !entry.bad) begin
-        must_pending--;
+      if (must_deliver(entry)) begin
+        must_copies--;
       end else begin
         either_pending--;
         if (!entry.bad) either_admitted++;
       end
-      if (!entry.bad) begin
+      update_must();
+      if (!entry.bad && loose_fate.exists(entry.seq)) begin
+        count_either_way(entry);
+        rx_drop[entry.frame.src].hi++;
+        copy_closed(entry.frame.id, entry, 1'b1);
+      end else if (!entry.bad) begin
         q_enq_pkts[q].lo++;
         q_enq_pkts[q].hi++;
         q_enq_bytes[q].lo += entry.frame.len;
@@ -1547,6 +1644,8 @@ package dtm_tb_pkg;
         flag_rec_t rec;
         rec.port             = port;
         rec.bytes            = bytes;
+        rec.good             = 1'b0;
+        rec.ecn              = ecn;
         rec.order            = flag_order++;
         rec.first_beat_cycle = first_beat_cycle;
         rec.present_cycle    = present_cycle;
@@ -1653,6 +1752,7 @@ package dtm_tb_pkg;
       seq = open_flags[r].options[o].seq;
       open_flags[r].options.delete(o);
       release_parked(seq);
+      update_must();
     endfunction
 
     // A copy of a FIFO left the block after every open flagged frame was
@@ -1687,14 +1787,71 @@ package dtm_tb_pkg;
       return 1'b1;
     endfunction
 
-    // Every assignment of the open flagged frames of a port to distinct
-    // copies in FIFO order. Marks the options that occur in one, counts the
-    // uses of each copy and keeps the first assignment.
-    function int unsigned solve_flags(int unsigned ids[$]);
+    // An assignment may pass over a copy that had to be admitted only by
+    // taking it for another open frame. At the end of traffic every such copy
+    // among the options must be taken, because no delivery is left to be it.
+    function bit assignment_valid(int unsigned ids[$], int choice[$], bit final_pass);
+      int unsigned     port;
+      bit              used     [longint unsigned];
+      longint unsigned last_seq [int unsigned];
+      port = open_flags[ids[0]].port;
+      foreach (ids[j]) begin
+        expect_t     option;
+        int unsigned fifo;
+        option = open_flags[ids[j]].options[choice[j]];
+        fifo   = (option.frame.src << 8) | option.frame.tc;
+        used[option.seq] = 1'b1;
+        if (!last_seq.exists(fifo) || option.seq > last_seq[fifo]) last_seq[fifo] = option.seq;
+      end
+
+      foreach (parked[k]) begin
+        if (parked[k].port == port && must_deliver(parked[k]) && !used.exists(parked[k].seq)) begin
+          return 1'b0;
+        end
+      end
+      foreach (last_seq[fifo]) begin
+        int unsigned src;
+        int unsigned tc;
+        src = fifo >> 8;
+        tc  = fifo & 8'hff;
+        foreach (expected[src][port][tc][k]) begin
+          if (expected[src][port][tc][k].seq >= last_seq[fifo]) break;
+          if (must_deliver(expected[src][port][tc][k]) &&
+              !used.exists(expected[src][port][tc][k].seq)) begin
+            return 1'b0;
+          end
+        end
+      end
+      if (!final_pass) return 1'b1;
+      foreach (ids[j]) begin
+        foreach (open_flags[ids[j]].options[o]) begin
+          if (must_deliver(open_flags[ids[j]].options[o]) &&
+              !used.exists(open_flags[ids[j]].options[o].seq)) begin
+            return 1'b0;
+          end
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // Every valid assignment of the open frames of a port to distinct copies
+    // in FIFO order. Marks the options that occur in one, counts the uses of
+    // each copy and keeps the first assignment.
+    function int unsigned solve_flags(int unsigned ids[$], bit final_pass);
       int              choice   [$];
       int              level;
       int unsigned     solutions;
       longint unsigned nodes;
+      bit              musts;
+      musts = 1'b0;
+      foreach (ids[j]) begin
+        foreach (open_flags[ids[j]].options[o]) begin
+          if (must_deliver(open_flags[ids[j]].options[o])) musts = 1'b1;
+        end
+      end
+      foreach (parked[k]) begin
+        if (parked[k].port == open_flags[ids[0]].port && must_deliver(parked[k])) musts = 1'b1;
+      end
       solution_first.delete();
       option_ok.delete();
       copy_uses.delete();
@@ -1719,6 +1876,7 @@ package dtm_tb_pkg;
           level++;
           continue;
         end
+        if (musts && !assignment_valid(ids, choice, final_pass)) continue;
         solutions++;
         if (solutions == 1) solution_first = choice;
         foreach (ids[j]) begin
@@ -1791,7 +1949,12 @@ package dtm_tb_pkg;
           end
         end
       end
-      take_flagged(entry, port, rec.bytes, rec.first_beat_cycle, rec.present_cycle, paired);
+      if (rec.good) begin
+        take(entry, port, rec.bytes, rec.first_beat_cycle, rec.present_cycle, paired);
+        check_ecn(entry, rec.ecn);
+      end else begin
+        take_flagged(entry, port, rec.bytes, rec.first_beat_cycle, rec.present_cycle, paired);
+      end
     endfunction
 
     // Settles the open flagged frames of a port as far as the deliveries so
@@ -1811,7 +1974,7 @@ package dtm_tb_pkg;
         end
         if (ids.size() == 0) return;
 
-        solutions = solve_flags(ids);
+        solutions = solve_flags(ids, final_pass);
         if (solutions == 0) begin
           string seen;
           seen = "";
@@ -1823,8 +1986,8 @@ package dtm_tb_pkg;
             end
             seen = {seen, (open_flags[ids[j]].options.size() == 0) ? " (no copy left)" : ")"};
           end
-          fail($sformatf({"port %0d sent frames with the error flag that no copies in FIFO ",
-                          "order can match, bytes and remaining candidates:%s"}, port, seen));
+          fail($sformatf({"port %0d sent frames that no copies in FIFO order can match, ",
+                          "bytes and remaining candidates:%s"}, port, seen));
         end
 
         uncertain = 1'b0;
