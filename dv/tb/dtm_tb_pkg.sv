@@ -41,6 +41,19 @@ package dtm_tb_pkg;
   // and its decision six or seven cycles later.
   localparam int unsigned EGRESS_HELD_DESCS = PAUSE_LATE_STARTS + 1 + 3;
 
+  // Descriptors a port may have returned for packets chosen and not yet
+  // ended on the wire: the chosen packets not yet started and the frame in
+  // progress. The descriptor check at delivery counts from the wire, so it
+  // needs no margin for the cycles between a first beat and its decision.
+  localparam int unsigned EGRESS_CHOSEN_DESCS = PAUSE_LATE_STARTS + 1;
+
+  // A decision follows its first beat by six or seven cycles
+  localparam int unsigned DECISION_CYCLES = 8;
+
+  // Deliveries kept per port for the descriptor check. A longer history
+  // could only raise the count, so dropping the oldest keeps it a bound.
+  localparam int unsigned DONE_LOG_DEPTH = 4096;
+
   // Group-table writes answered this soon after a first beat may be seen
   localparam int unsigned GROUP_WINDOW = 8;
 
@@ -323,6 +336,10 @@ package dtm_tb_pkg;
     bit              optional;
     bit              loose;
     bit              ecn_possible;
+    bit              lossy;
+    bit              desc_limited;
+    int unsigned     port_limit;
+    int unsigned     slice_limit;
     int unsigned     reasons;
     longint unsigned first_cycle;
     longint unsigned last_cycle;
@@ -362,6 +379,7 @@ package dtm_tb_pkg;
     longint unsigned order;
     longint unsigned first_beat_cycle;
     longint unsigned present_cycle;
+    longint unsigned done_cycle;
     expect_t         options[$];
   } flag_rec_t;
 
@@ -382,6 +400,11 @@ package dtm_tb_pkg;
     longint unsigned lo;
     longint unsigned hi;
   } range_t;
+
+  typedef struct {
+    longint unsigned first_cycle;
+    longint unsigned done_cycle;
+  } done_t;
 
   typedef struct {
     longint unsigned first_cycle;
@@ -471,6 +494,12 @@ package dtm_tb_pkg;
     int unsigned            pending             [  MAX_PORTS]          [  CLASSES];
     int unsigned            must_pending;
     int unsigned            must_copies;
+
+    // Lossy copies the design holds for certain: admitted ones still
+    // expected, by first-beat cycle, and the latest ones delivered
+    int unsigned            admit_open          [  MAX_PORTS]          [longint unsigned];
+    int unsigned            admit_open_total    [  MAX_PORTS];
+    done_t                  done_log            [  MAX_PORTS]          [$];
     int unsigned            either_pending;
 
     // Expected register counters
@@ -622,6 +651,9 @@ package dtm_tb_pkg;
         tx_discard[i]    = '{0, 0};
         bad_ct_copies[i] = 0;
         port_descs[i]    = 0;
+        admit_open[i].delete();
+        admit_open_total[i] = 0;
+        done_log[i].delete();
       end
       for (int q = 0; q < MAX_QUEUES; q++) begin
         queue_cells[q]  = 0;
@@ -1104,6 +1136,10 @@ package dtm_tb_pkg;
         copy.decided_port_descs  = port_descs[p];
         copy.decided_band        = band;
         copy.decided_desc_band   = desc_band;
+        copy.lossy        = !act.lossless[frame.tc];
+        copy.desc_limited = copy.lossy && lenient_view.rule != RULE_MIN;
+        copy.port_limit   = act.port_desc_limit;
+        copy.slice_limit  = act.slice_desc_limit;
         copy.ecn_possible = 1'b0;
         for (int t = 0; t < ports; t++) begin
           if (targets[t] && !wred_certain_pass(CLASSES * t + frame.tc, frame.tc)) begin
@@ -1224,8 +1260,12 @@ package dtm_tb_pkg;
         expected[frame.src][copy.port][frame.tc].push_back(copy);
         sig_where[sig].push_back(location(copy));
         pending[copy.port][frame.tc]++;
-        if (copy.verdict == VERDICT_ADMIT) must_copies++;
-        else either_pending++;
+        if (copy.verdict == VERDICT_ADMIT) begin
+          must_copies++;
+          if (copy.lossy) open_admitted(copy, 1);
+        end else begin
+          either_pending++;
+        end
         if (copy.ct) ct_copies++;
       end
       rec.copies.delete();
@@ -1428,6 +1468,7 @@ package dtm_tb_pkg;
         rec.order            = flag_order++;
         rec.first_beat_cycle = first_beat_cycle;
         rec.present_cycle    = present_cycle;
+        rec.done_cycle       = tb_cycle;
         rec.options          = options;
         open_flags.push_back(rec);
         update_must();
@@ -1439,7 +1480,7 @@ package dtm_tb_pkg;
       tc  = options[0].frame.tc;
       for (int k = 0; k < indices[0]; k++) skip_entry(expected[src][port][tc].pop_front());
       entry = expected[src][port][tc].pop_front();
-      take(entry, port, bytes, first_beat_cycle, present_cycle, 1'b1);
+      take(entry, port, bytes, first_beat_cycle, present_cycle, tb_cycle, 1'b1);
       check_ecn(entry, ecn);
       passed(src, port, tc, entry.seq);
       settle_flags(port, 1'b0);
@@ -1477,13 +1518,19 @@ package dtm_tb_pkg;
     // Bookkeeping of a copy taken off its FIFO and seen on the wire
     function void take(expect_t entry, int unsigned port, int unsigned bytes,
                        longint unsigned first_beat_cycle, longint unsigned present_cycle,
-                       bit paired);
+                       longint unsigned done_cycle, bit paired);
       int unsigned q;
       q = CLASSES * port + entry.frame.tc;
       unindex(entry);
       pending[port][entry.frame.tc]--;
+      if (!entry.bad) check_descs(entry);
+      if (!entry.bad && entry.lossy) begin
+        done_log[port].push_back('{entry.first_cycle, done_cycle});
+        if (done_log[port].size() > DONE_LOG_DEPTH) void'(done_log[port].pop_front());
+      end
       if (must_deliver(entry)) begin
         must_copies--;
+        if (entry.lossy) open_admitted(entry, -1);
       end else begin
         either_pending--;
         if (!entry.bad) either_admitted++;
@@ -1509,6 +1556,71 @@ package dtm_tb_pkg;
       if (record_latency && entry.ct) begin
         latencies.push_back('{entry.first_cycle, present_cycle, port, entry.frame.src,
                               entry.frame.id, entry.ct});
+      end
+    endfunction
+
+    function void open_admitted(expect_t entry, int step);
+      int unsigned port;
+      port = entry.port;
+      if (!admit_open[port].exists(entry.first_cycle)) admit_open[port][entry.first_cycle] = 0;
+      admit_open[port][entry.first_cycle] += step;
+      admit_open_total[port] += step;
+      if (admit_open[port][entry.first_cycle] == 0) admit_open[port].delete(entry.first_cycle);
+    endfunction
+
+    // Lossy descriptors port p certainly held at the decision of a frame whose
+    // first beat was at cycle t. They are the copies decided before it, taken
+    // by the design as shown by their delivery or their verdict, that had not
+    // ended on the wire by its decision, less those the port may have chosen.
+    function int held_descs(int unsigned port, longint unsigned first_cycle);
+      longint unsigned key;
+      int              count;
+      count = -int'(EGRESS_CHOSEN_DESCS);
+      if (tb_cycle > first_cycle + DECISION_CYCLES && admit_open[port].first(key)) begin
+        do begin
+          if (key + CONCURRENT_CYCLES > first_cycle) break;
+          count += int'(admit_open[port][key]);
+        end while (admit_open[port].next(key));
+      end
+      for (int k = done_log[port].size() - 1; k >= 0; k--) begin
+        if (done_log[port][k].done_cycle <= first_cycle + DECISION_CYCLES) break;
+        if (done_log[port][k].first_cycle + CONCURRENT_CYCLES <= first_cycle) count++;
+      end
+      return count;
+    endfunction
+
+    // Section 6.2: a lossy copy admitted in the shared pool found its port
+    // and slice under their descriptor limits. Delivery proves admission, so
+    // the check counts copies the model could only guess at their decision.
+    function void check_descs(expect_t entry);
+      int unsigned port;
+      int unsigned partner;
+      int          held;
+      int          slice_held;
+      port    = entry.port;
+      partner = port ^ 1;
+      if (!entry.desc_limited) return;
+      if (admit_open_total[port] + done_log[port].size() + 1 >
+          entry.port_limit + EGRESS_CHOSEN_DESCS) begin
+        held = held_descs(port, entry.first_cycle);
+        if (held + 1 > int'(entry.port_limit)) begin
+          fail($sformatf({"port %0d took frame %0d from ingress %0d over PORT_DESC_LIMIT %0d, ",
+                          "with at least %0d descriptors queued at its first beat (cycle %0d)"},
+                         port, entry.frame.id, entry.frame.src, entry.port_limit, held,
+                         entry.first_cycle));
+        end
+      end
+      if (partner >= ports) return;
+      if (admit_open_total[port] + done_log[port].size() + admit_open_total[partner] +
+          done_log[partner].size() + 1 > entry.slice_limit + 2 * EGRESS_CHOSEN_DESCS) begin
+        slice_held = held_descs(port, entry.first_cycle) + held_descs(partner, entry.first_cycle);
+        if (slice_held + 1 > int'(entry.slice_limit)) begin
+          fail($sformatf({"port %0d took frame %0d from ingress %0d over SLICE_DESC_LIMIT %0d, ",
+                          "with at least %0d descriptors queued for slice %0d at its first ",
+                          "beat (cycle %0d)"},
+                         port, entry.frame.id, entry.frame.src, entry.slice_limit, slice_held,
+                         port / 2, entry.first_cycle));
+        end
       end
     endfunction
 
@@ -1649,6 +1761,7 @@ package dtm_tb_pkg;
         rec.order            = flag_order++;
         rec.first_beat_cycle = first_beat_cycle;
         rec.present_cycle    = present_cycle;
+        rec.done_cycle       = tb_cycle;
         rec.options          = options;
         open_flags.push_back(rec);
         settle_flags(port, 1'b0);
@@ -1682,7 +1795,7 @@ package dtm_tb_pkg;
       begin
         expect_t entry;
         entry = expected[best_src][port][best_tc].pop_front();
-        take_flagged(entry, port, bytes, first_beat_cycle, present_cycle, 1'b1);
+        take_flagged(entry, port, bytes, first_beat_cycle, present_cycle, tb_cycle, 1'b1);
         passed(best_src, port, best_tc, entry.seq);
       end
       settle_flags(port, 1'b0);
@@ -1691,7 +1804,8 @@ package dtm_tb_pkg;
     // Bookkeeping of a copy sent with the error flag
     function void take_flagged(expect_t entry, int unsigned port, int unsigned bytes,
                                longint unsigned first_beat_cycle,
-                               longint unsigned present_cycle, bit paired);
+                               longint unsigned present_cycle, longint unsigned done_cycle,
+                               bit paired);
       bit underrun;
       bit loose;
       underrun = !entry.bad && !ecc_flags_allowed;
@@ -1711,7 +1825,7 @@ package dtm_tb_pkg;
       end else begin
         tx_underrun[port].hi++;
       end
-      take(entry, port, bytes, first_beat_cycle, present_cycle, paired);
+      take(entry, port, bytes, first_beat_cycle, present_cycle, done_cycle, paired);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1950,10 +2064,12 @@ package dtm_tb_pkg;
         end
       end
       if (rec.good) begin
-        take(entry, port, rec.bytes, rec.first_beat_cycle, rec.present_cycle, paired);
+        take(entry, port, rec.bytes, rec.first_beat_cycle, rec.present_cycle, rec.done_cycle,
+             paired);
         check_ecn(entry, rec.ecn);
       end else begin
-        take_flagged(entry, port, rec.bytes, rec.first_beat_cycle, rec.present_cycle, paired);
+        take_flagged(entry, port, rec.bytes, rec.first_beat_cycle, rec.present_cycle,
+                     rec.done_cycle, paired);
       end
     endfunction
 

@@ -47,3 +47,34 @@ task automatic test_one_byte_same_sig();
   drain();
   finish_pass($sformatf("frames %0d and %0d share payload byte %02h", held.id, twin.id, held_byte));
 endtask
+
+// Every other ingress sends lossy 64-byte frames to port 0 back to back, so
+// its queue holds PORT_DESC_LIMIT descriptors while the port sends at line
+// rate. Group 0 has no minimum, so every frame is admitted by the shared rule
+// and each one delivered must have found fewer than the limit queued.
+task automatic test_desc_limit_busy();
+`ifdef DTM_TB_REDUCED
+  localparam int unsigned FRAMES = 200;
+`else
+  localparam int unsigned FRAMES = 400;
+`endif
+  logic [31:0] refused;
+  watchdog_limit = 2000000;
+  set_pg(0, 0, 1);
+  commit();
+
+  for (int n = 0; n < FRAMES; n++) begin
+    for (int p = 1; p < P; p++) begin
+      frame_t frame;
+      frame     = make_frame(p, 0, 64, 0, 0);
+      frame.gap = 0;
+      send(frame);
+    end
+  end
+  wait_sources(1000000);
+  drain(400000);
+
+  read_reg(reg_queue(0, MAP_Q_DROP_DESC), refused);
+  if (refused == 0) fail("port 0 never reached its descriptor limit");
+  finish_pass($sformatf("%0d frames refused by a descriptor limit", refused));
+endtask
