@@ -1683,7 +1683,8 @@ package dtm_tb_pkg;
             fits  = (entry.bad || (entry.ct && frames.exists(entry.frame.id) &&
                                    frames[entry.frame.id].gappy) || ecc_flags_allowed) &&
                     flagged_bytes_fit(entry.frame, bytes) &&
-                    (head_id == 0 || entry.frame.id == head_id);
+                    (head_id == 0 || entry.frame.id == head_id) &&
+                    short_head_fits(entry.frame, port);
             if (fits && first_fit &&
                 (k < best_skips || (k == best_skips && entry.first_cycle < best_cycle))) begin
               best_src   = i;
@@ -1713,7 +1714,7 @@ package dtm_tb_pkg;
           int      ahead;
           copy = frames[id].copies[k];
           if (copy.port != port || !copy.ct || copy.verdict == VERDICT_DROP) continue;
-          if (!flagged_bytes_fit(copy.frame, bytes)) continue;
+          if (!flagged_bytes_fit(copy.frame, bytes) || !short_head_fits(copy.frame, port)) continue;
           errored_only = 1'b0;
           ahead = expected[copy.frame.src][port][copy.frame.tc].size();
           if (ahead < best_skips ||
@@ -2138,6 +2139,17 @@ package dtm_tb_pkg;
         end
         if (!committed) return;
       end
+    endfunction
+
+    // A frame too short for a head word must still show the bytes it has.
+    // Under ECC injection a head can be corrupted, so it is not compared.
+    function bit short_head_fits(frame_t frame, int unsigned port);
+      int unsigned valid;
+      logic [31:0] mask;
+      valid = (frame.bytes < frame.len) ? frame.bytes : frame.len;
+      if (ecc_flags_allowed || valid >= 4 || valid == 0) return 1'b1;
+      mask = 32'((64'd1 << (8 * valid)) - 1);
+      return ((egress_head_word[port] ^ head_word_of(frame.id)) & mask) == '0;
     endfunction
 
     // A flagged copy ends at its declared length, or after its last written
