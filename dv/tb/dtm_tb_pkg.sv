@@ -1568,8 +1568,8 @@ package dtm_tb_pkg;
       if (admit_open[port][entry.first_cycle] == 0) admit_open[port].delete(entry.first_cycle);
     endfunction
 
-    // Lossy descriptors port p certainly held at the decision of a frame whose
-    // first beat was at cycle t. They are the copies decided before it, taken
+    // Lossy descriptors a port certainly held at the decision of a frame whose
+    // first beat was at first_cycle. They are the copies decided before it, taken
     // by the design as shown by their delivery or their verdict, that had not
     // ended on the wire by its decision, less those the port may have chosen.
     function int held_descs(int unsigned port, longint unsigned first_cycle);
