@@ -1897,6 +1897,7 @@ task automatic run_test(string name);
     "err_discard":       test_err_discard();
     "one_beat_ready":    test_one_beat_ready();
     "one_byte_same_sig": test_one_byte_same_sig();
+    "desc_limit_busy":   test_desc_limit_busy();
     "dwrr_refill":       test_dwrr_refill();
     default: begin
       bit found;
