@@ -208,39 +208,39 @@ the figures of the ASAP7 fakeram libraries, which have one corner only. An
 input starts at the measured arrival of the unit output that drives it plus
 50 ps, iterated until the arrivals settle (architecture, Section 3.1). Chip
 inputs start at 150 ps and chip outputs are due at 938 ps. The top is the sum
-of its units. A whole run on the final RTL was started but had not
-finished when this was written (the queue-manager slice was still in
-technology mapping after 50 minutes on the shared machine), so the table
-below still holds the figures of the earlier whole run on the RTL before
-this release, and rows marked (a) are single-unit runs with the first pass
-of the port delays. Since then admission, control, the link memory and the
-egress scheduler have changed. Control was synthesized alone on the final
-RTL (629,346 cells, 80,074 flops, +53.6 ps, no failing endpoint, worst path
-inside the queue counters). The reworked admission and link memory were not
-timed whole, and the queue-manager slice is unchanged.
+of its units. The table below comes from one whole run of `make synth` on
+the RTL of this release before the start-threshold change of the egress read
+engine (two comparisons, not synthesized again). Its synthesis took 3,370 s
+with 4 jobs (the queue-manager slice alone 3,250 s). Its timing was stopped
+once by the end of a working session and then restarted from the same
+netlists, and took 6,914 s with 2 jobs on a machine shared with other builds.
 
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Failing endpoints | Worst path |
 |---|---|---|---|---|---|---|---|---|
 | buffer | 1 | 1,039,914 | 89,136 | 16 | 133,354 | +796.3 | 0 | bank read data to a bank flop |
-| distributor | 1 | 48,374 | 3,969 | 16 | 6,121 | +51.2 | 0 | `wr_req` to a bank's prefetch FIFO |
-| admission (a) | 1 | 684,970 | 31,494 | 0 | 83,162 | -6.4 | 37 | shared-use sum over ports to a class limit |
-| qm_slice | 8 | 74,106 | 7,064 | 24 | 9,069 | -860.9 | 262 | enqueue arbiter to a lane's ready FIFO |
-| link_memory | 1 | 260,228 | 36,868 | 16 | 34,207 | +248.7 | 0 | free walker flop to free walker flop |
-| mc_refcount | 1 | 43,045 | 4,336 | 16 | 5,296 | +121.8 | 0 | input FIFO to a count |
-| egress | 16 | 7,652 | 1,149 | 1 | 1,010 | +551.1 | 0 | `rd_gnt` to the read engine |
-| ingress (a) | 16 | 47,230 | 9,558 | 0 | 7,049 | +123.3 | 0 | intake flop to the cell queue |
-| egress_sched | 16 | 16,619 | 1,686 | 0 | 2,245 | +377.2 | 0 | `cfg` to a scheduler flop |
-| replicator | 1 | 35,171 | 7,248 | 17 | 5,062 | +1,097.5 | 0 | `stream_ack` to a stream flop |
-| read_sched (b) | 1 | 41,317 | 688 | 0 | 4,298 | +630.9 | 0 | `rd_req` to a grant flop |
-| control (a) | 1 | 652,248 | 87,471 | 1 | 91,422 | -139.7 | 16 | ECC error log count to its lost count |
-| top | | 4,542,131 | 516,010 | 290 | 600,338 | -860.9 | | qm_slice |
+| distributor | 1 | 48,360 | 3,969 | 16 | 6,121 | +89.8 | 0 | `wr_req` to a bank flop |
+| admission | 1 | 541,221 | 26,868 | 0 | 65,335 | +36.5 | 0 | counter flop to counter flop |
+| qm_slice | 8 | 74,297 | 7,064 | 24 | 9,098 | -726.8 | 252 | enqueue arbiter to a lane's ready FIFO |
+| link_memory | 1 | 77,092 | 7,172 | 16 | 9,669 | +272.8 | 0 | free walker flop to free walker flop |
+| mc_refcount | 1 | 43,075 | 4,336 | 16 | 5,300 | +102.8 | 0 | input flop to a count |
+| egress | 16 | 7,646 | 1,149 | 1 | 1,009 | +586.2 | 0 | `rd_gnt` to the read engine |
+| ingress | 16 | 47,235 | 9,558 | 0 | 7,055 | +86.4 | 0 | intake flop to the cell queue |
+| egress_sched | 16 | 16,725 | 1,686 | 0 | 2,252 | +432.6 | 0 | scheduler flop to a maximum shaper |
+| replicator | 1 | 35,221 | 7,248 | 17 | 5,065 | +1,107.7 | 0 | `stream_ack` to a stream flop |
+| read_sched | 1 | 40,804 | 688 | 0 | 4,245 | +516.6 | 0 | `rd_req_valid` to a grant flop |
+| control | 1 | 629,346 | 80,074 | 1 | 87,164 | +53.6 | 0 | queue counter flop to queue counter flop |
+| top | | 4,195,105 | 474,291 | 290 | 554,083 | -726.8 | | qm_slice |
+
+Every unit but the queue-manager slice meets 1,876 ps at the slow corner
+with the settled port delays. The slice misses by 726.8 ps in its enqueue
+match (Known issues, item 6).
 
 The largest contributors of the three largest units are given in the table
 below, as cells and flops from Yosys `stat` on the kept hierarchy with the
 mapping steps of `syn/synth_unit.tcl`, on wrappers of each unit, before and
 after the area changes of this release. Full-build figures of admission's
 submodules were not obtained, because its synthesis before the change was
-stopped by the kernel and after it did not finish on the shared machine.
+stopped by the kernel; its total after the change is from the whole run.
 The full-build control figures before the change are its whole-unit total
 from the earlier whole run.
 
@@ -250,14 +250,14 @@ from the earlier whole run.
 | Admission, WRED | 28,137 / 1,971 | 8,509 / 1,384 | | |
 | Admission, four deciders | 14,468 / 552 | 14,429 / 552 | | |
 | Admission, top and XOFF | 9,468 / 1,598 | 8,006 / 1,598 | | |
-| Admission, total | 91,739 / 7,167 | 63,444 / 5,920 | 684,970 / 31,494 | not obtained |
+| Admission, total | 91,739 / 7,167 | 63,444 / 5,920 | 684,970 / 31,494 | 541,221 / 26,868 |
 | Control, queue counters | 39,534 / 7,117 | 33,365 / 4,444 | | |
 | Control, shadow registers | 47,374 / 9,133 | 43,237 / 9,133 | | |
 | Control, port counters | 19,475 / 3,335 | 19,364 / 3,335 | | |
 | Control, watermarks | 11,194 / 2,178 | 10,038 / 1,111 | | |
 | Control, ECC log | 4,292 / 514 | 4,251 / 518 | | |
 | Control, total | 123,645 / 22,597 | 112,031 / 18,861 | 652,248 / 87,471 | 629,346 / 80,074 |
-| Link memory, total | 74,761 / 13,544 | 75,072 / 13,692 | 259,208 / 36,868 | 76,515 / 7,172 |
+| Link memory, total | 74,761 / 13,544 | 75,072 / 13,692 | 259,208 / 36,868 | 77,092 / 7,172 |
 
 The reduced control "after" column was measured before the queue counter
 sums were registered again, which adds 7,072 flops in the full build (its
