@@ -791,7 +791,8 @@ Port                           Dir   Type              Function
 =============================  ====  ================  ==================================================
 ``alloc_valid``,               out   index             A free descriptor index is offered
 ``alloc_idx``
-``alloc_take``                 in    logic             The offered index is taken
+``alloc_taken``                in    logic             The index offered in the previous cycle was
+                                                       taken
 ``desc_wr_en``,                in    ``desc_t``        Descriptor write
 ``desc_wr_idx``,
 ``desc_wr_data``
@@ -804,6 +805,12 @@ Port                           Dir   Type              Function
 ``free_count``                 out   count             Free descriptors
 =============================  ====  ================  ==================================================
 
+A taken index is popped from the ready FIFO one cycle after it was offered,
+because the take comes from the end of the enqueue match and is registered
+first. The ready FIFO is split into two interleaved halves of 2 entries, so
+the entry behind the one being popped can be offered in that cycle. A lane
+can so take a descriptor in every cycle.
+
 4.7 Queue manager (``dtm_qm_slice``, one per slice)
 ---------------------------------------------------
 
@@ -812,9 +819,8 @@ Port                           Dir   Type              Function
 =============================  ====  ================  ==================================================
 ``stream_valid[P]``,           in    ``enq_req_t``     Heads of all enqueue streams
 ``stream_head[P]``
-``stream_ack[P]``              out   ``logic [1:0]``   Copies accepted: bit 0 for port ``2s``, bit 1
-                                                       for ``2s+1``. May depend on the inputs in the
-                                                       same cycle
+``stream_ack[P]``              out   ``logic [1:0]``   reg. Copies accepted: bit 0 for port ``2s``,
+                                                       bit 1 for ``2s+1``. Two cycles after the offer
 ``q_ready[2]``                 out   ``[8]``           reg. Queue of class ``c`` has a head
 ``q_len[2]``                   out   ``[8][LEN_W]``    reg. Its head packet's length
 ``q_backlog[2]``               out   ``[8]``           From flops. Queue of class ``c`` holds at least
@@ -833,10 +839,52 @@ consecutive lanes in stream priority order. One queue can be dequeued every 2
 cycles, which needs the next heads prefetched per queue. A copy waits when its
 lane has no free descriptor.
 
-The choice of copies is registered, so ``stream_ack`` follows one cycle after
-a copy is first offered, and copies being acknowledged are masked out of the
-next choice. A packet passes through its lane RAMs into the prefetch flops (3
-descriptors per queue), so ``q_ready`` of an empty queue rises 4 cycles after
+The enqueue match (``dtm_qm_enq_arb``) is a two-stage pipeline. Its stages are
+listed in the table below.
+
+==========  ===============================================================
+Stage       Function
+==========  ===============================================================
+Rank        Every offered copy counts the copies of its queue offered by
+            streams ahead of it in the stream order. A copy with a count
+            below ``Lanes`` is registered with that count as its rank.
+Lane        A copy wants lane ``enq_lane + rank`` of its queue. Each lane
+            with a free descriptor goes to the first copy in stream order
+            that wants it, copy 0 of a stream before its copy 1. Per queue,
+            the copies of ranks 0 to ``n-1`` are accepted, where ``n`` is the
+            first rank that did not win its lane. The accepted copies are
+            registered as ``stream_ack`` and ``enq_lane`` advances by ``n``.
+==========  ===============================================================
+
+Every result of the lane stage leaves the arbiter from a flop (``stream_ack``,
+the lane pushes and the per-queue push counts). The lane pools take their
+descriptors from these flops, one cycle after the match.
+
+A stream whose copies are in the lane stage offers nothing, and copies shown
+in the cycle of their ``stream_ack`` are masked. A copy that is turned away is
+offered again two cycles after its previous offer. An accepted head leaves the
+replicator at the end of its ``stream_ack`` cycle, so a stream offers its next
+head three cycles after the previous one. One stream so offers at most every
+other cycle and takes one packet every 3 cycles (0.33 per cycle, against 0.28
+for 64-byte frames at 100 Gb/s). Fifteen streams into one queue are accepted at
+5 copies per cycle, within the ``Lanes`` copies a slice takes per cycle.
+
+The leading stream of the order moves on by one every other cycle, and the
+lane stage uses the order with which its copies were ranked. A stream that is
+turned away in every offer so still meets every position of the order, and it
+leads within ``2P`` cycles. A leading copy 0 has rank 0 and wins its lane
+whenever the lane has a free descriptor.
+
+Order holds for three reasons. A stream offers its next head only after every
+copy of the current head has been acknowledged. The copies of one lane-stage
+cycle take consecutive lanes of their queue in rank order, and copies of later
+cycles take the lanes after them, because ``enq_lane`` advances by exactly the
+copies accepted. The lane lists are read in the same lane order. Packets of one
+queue therefore leave in the order of their ``stream_ack`` cycles, and packets
+of one ingress, egress and class in the order of their arrival.
+
+A packet passes through its lane RAMs into the prefetch flops (3 descriptors
+per queue), so ``q_ready`` of an empty queue rises 4 cycles after
 ``stream_ack``. While a queue holds packets, ``q_ready`` is never low for more
 than 16 cycles after the ``stream_ack`` of its oldest packet, because the
 prefetch of a queue can wait for its lane RAM port behind other queues. A

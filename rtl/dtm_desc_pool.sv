@@ -13,7 +13,7 @@ module dtm_desc_pool #(
     input  logic               rst_n,
     output logic               alloc_valid,
     output logic  [  IdxW-1:0] alloc_idx,
-    input  logic               alloc_take,
+    input  logic               alloc_taken,
     input  logic               desc_wr_en,
     input  logic  [  IdxW-1:0] desc_wr_idx,
     input  desc_t              desc_wr_data,
@@ -120,7 +120,6 @@ module dtm_desc_pool #(
   logic [       IdxW-1:0] fetch_idx;
   logic                   fetch_in_flight;
   logic [ReadyCountW-1:0] ready_count;
-  logic                   ready_empty;
   /* verilator lint_off UNUSEDSIGNAL */
   logic                   ready_full;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -154,25 +153,69 @@ module dtm_desc_pool #(
 
   assign ready_data = fetch_fresh ? fetch_idx : list_rd_data;
 
-  dtm_fifo #(
-      .T    (logic [IdxW-1:0]),
-      .DEPTH(ReadyDepth)
-  ) u_ready_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (fetch_in_flight),
-      .push_data(ready_data),
-      .pop      (alloc_take),
-      .head     (alloc_idx),
-      .empty    (ready_empty),
-      .full     (ready_full),
-      .count    (ready_count)
-  );
+  // ---------------------------------------------------------------------------
+  // Ready FIFO, two interleaved halves
+  // ---------------------------------------------------------------------------
 
-  assign alloc_valid = !ready_empty;
+  // The descriptor offered in one cycle is popped in the next, when the
+  // arbiter reports it taken on alloc_taken. The entry behind it is offered
+  // meanwhile, which the two halves make visible.
+  localparam int unsigned HalfDepth = ReadyDepth / 2;
+  localparam int unsigned HalfCountW = $clog2(HalfDepth + 1);
 
+  logic                  push_odd;
+  logic                  pop_odd;
+  logic [           1:0] half_push;
+  logic [           1:0] half_pop;
+  logic [      IdxW-1:0] half_head  [2];
+  logic [           1:0] half_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [           1:0] half_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [HalfCountW-1:0] half_count [2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_odd <= 1'b0;
+      pop_odd  <= 1'b0;
+    end else begin
+      push_odd <= push_odd ^ fetch_in_flight;
+      pop_odd  <= pop_odd ^ alloc_taken;
+    end
+  end
+
+  assign half_push = {push_odd, !push_odd} & {2{fetch_in_flight}};
+  assign half_pop  = {pop_odd, !pop_odd} & {2{alloc_taken}};
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    dtm_fifo #(
+        .T    (logic [IdxW-1:0]),
+        .DEPTH(HalfDepth)
+    ) u_ready_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (half_push[h]),
+        .push_data(ready_data),
+        .pop      (half_pop[h]),
+        .head     (half_head[h]),
+        .empty    (half_empty[h]),
+        .full     (half_full[h]),
+        .count    (half_count[h])
+    );
+  end
+
+  // Offer
+  logic offer_odd;
+
+  assign ready_count = ReadyCountW'(half_count[0]) + ReadyCountW'(half_count[1]);
+  assign ready_full = ready_count == ReadyCountW'(ReadyDepth);
+  assign offer_odd = pop_odd ^ alloc_taken;
+  assign alloc_idx = half_head[offer_odd];
+  assign alloc_valid = !half_empty[offer_odd];
+
+  // A descriptor being popped was taken in the previous cycle
   assign free_count = CountW'(Descs) - fresh_next + list_count + CountW'(ready_count)
-      + CountW'(fetch_in_flight);
+      + CountW'(fetch_in_flight) - CountW'(alloc_taken);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -181,13 +224,31 @@ module dtm_desc_pool #(
 `ifndef SYNTHESIS
   // Allocation map kept from the port events alone
   logic [Descs-1:0] held;
+  logic             offered_valid;
+  logic [ IdxW-1:0] offered_idx;
+  logic             taking;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_valid <= 1'b0;
+    end else begin
+      offered_valid <= alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    offered_idx <= alloc_idx;
+  end
+
+  // A taken descriptor counts as held from the cycle of alloc_taken
+  assign taking = alloc_taken && offered_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held <= '0;
     end else begin
-      if (alloc_take) begin
-        held[alloc_idx] <= 1'b1;
+      if (alloc_taken) begin
+        held[offered_idx] <= 1'b1;
       end
       if (free_en) begin
         held[free_idx] <= 1'b0;
@@ -197,21 +258,27 @@ module dtm_desc_pool #(
 
   a_alloc_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_take |-> alloc_valid && !held[alloc_idx])
+      alloc_taken |-> offered_valid && !held[offered_idx])
   else $error("allocation of a descriptor already in use");
+
+  a_offer_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offered_valid && !alloc_taken |-> alloc_valid && alloc_idx == offered_idx)
+  else $error("offered descriptor changed before it was taken");
 
   a_free_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_en |-> held[free_idx] && !(alloc_take && alloc_idx == free_idx))
+      free_en |-> held[free_idx] && !(taking && offered_idx == free_idx))
   else $error("free of a descriptor not in use");
 
   a_write_held :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_wr_en |-> held[desc_wr_idx])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_wr_en |-> held[desc_wr_idx] || (taking && offered_idx == desc_wr_idx))
   else $error("descriptor write to a free index");
 
   a_link_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      link_wr_en |-> held[link_wr_idx] && held[link_wr_next])
+      link_wr_en |-> held[link_wr_idx] && (held[link_wr_next] || (taking && offered_idx == link_wr_next)))
   else $error("next-descriptor write touches a free index");
 
   a_read_held :
@@ -221,12 +288,12 @@ module dtm_desc_pool #(
   a_conserved :
   assert property (@(posedge clk) disable iff (!rst_n) int'(free_count) + $countones(
       held
-  ) == int'(Descs))
+  ) + int'(alloc_taken) == int'(Descs))
   else $error("free plus used descriptors differ from %0d", Descs);
 
   a_ready_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_in_flight |-> !ready_full || alloc_take)
+      fetch_in_flight |-> !ready_full || alloc_taken)
   else $error("ready FIFO overflow");
 
   a_list_no_overflow :

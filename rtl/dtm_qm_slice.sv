@@ -56,38 +56,10 @@ module dtm_qm_slice #(
     end
   end
 
-  logic [      LaneW-1:0] enq_lane      [SliceQueues];
-  logic [      Lanes-1:0] lane_open;
-  logic [            1:0] accept        [      Ports];
-  logic [      Lanes-1:0] lane_valid;
-  logic [      PortW-1:0] lane_stream   [      Lanes];
-  logic [SliceQueueW-1:0] lane_queue    [      Lanes];
-  logic [      LaneW-1:0] lane_rank     [      Lanes];
-  logic [        LaneW:0] queue_accepted[SliceQueues];
-
-  dtm_qm_enq_arb #(
-      .CFG(CFG)
-  ) u_enq_arb (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cand          (cand),
-      .cand_tc       (cand_tc),
-      .enq_lane      (enq_lane),
-      .lane_open     (lane_open),
-      .accept        (accept),
-      .lane_valid    (lane_valid),
-      .lane_stream   (lane_stream),
-      .lane_queue    (lane_queue),
-      .lane_rank     (lane_rank),
-      .queue_accepted(queue_accepted)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Choice registers
-  // ---------------------------------------------------------------------------
-
   logic                   pool_alloc_valid[      Lanes];
   logic [       IdxW-1:0] pool_alloc_idx  [      Lanes];
+  logic [      LaneW-1:0] enq_lane        [SliceQueues];
+  logic [      Lanes-1:0] lane_open;
   logic [      Lanes-1:0] push_valid;
   logic [      PortW-1:0] push_stream     [      Lanes];
   logic [SliceQueueW-1:0] push_queue      [      Lanes];
@@ -101,34 +73,52 @@ module dtm_qm_slice #(
     end
   end
 
+  dtm_qm_enq_arb #(
+      .CFG(CFG)
+  ) u_enq_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cand       (cand),
+      .cand_tc    (cand_tc),
+      .enq_lane   (enq_lane),
+      .lane_open  (lane_open),
+      .ack        (ack_q),
+      .push_valid (push_valid),
+      .push_stream(push_stream),
+      .push_queue (push_queue),
+      .push_rank  (push_rank),
+      .push_count (push_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Choice registers
+  // ---------------------------------------------------------------------------
+
+  // The arbiter registers its results. The enqueue lane before this cycle's
+  // pushes is kept apart, so enq_lane still counts the pushes in flight.
+  logic [LaneW-1:0] enq_lane_base[SliceQueues];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      push_valid <= '0;
-      for (int s = 0; s < Ports; s++) begin
-        ack_q[s] <= '0;
-      end
       for (int q = 0; q < SliceQueues; q++) begin
-        push_count[q] <= '0;
-        enq_lane[q]   <= '0;
+        enq_lane_base[q] <= '0;
       end
     end else begin
-      push_valid <= lane_valid;
-      for (int s = 0; s < Ports; s++) begin
-        ack_q[s] <= accept[s];
-      end
       for (int q = 0; q < SliceQueues; q++) begin
-        push_count[q] <= queue_accepted[q];
-        enq_lane[q]   <= enq_lane[q] + queue_accepted[q][LaneW-1:0];
+        enq_lane_base[q] <= enq_lane[q];
       end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < SliceQueues; q++) begin
+      enq_lane[q] = enq_lane_base[q] + push_count[q][LaneW-1:0];
     end
   end
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
-      push_stream[l] <= lane_stream[l];
-      push_queue[l]  <= lane_queue[l];
-      push_rank[l]   <= lane_rank[l];
-      push_idx[l]    <= pool_alloc_idx[l];
+      push_idx[l] <= pool_alloc_idx[l];
     end
   end
 
@@ -259,7 +249,7 @@ module dtm_qm_slice #(
         .rst_n       (rst_n),
         .alloc_valid (pool_alloc_valid[l]),
         .alloc_idx   (pool_alloc_idx[l]),
-        .alloc_take  (lane_valid[l]),
+        .alloc_taken (push_valid[l]),
         .desc_wr_en  (push_valid[l]),
         .desc_wr_idx (push_idx[l]),
         .desc_wr_data(push_desc[l]),
@@ -539,18 +529,18 @@ module dtm_qm_slice #(
   // Stream and dequeue handshakes
   // ---------------------------------------------------------------------------
 
-  desc_t chosen_desc[Lanes];
+  desc_t head_desc_q[Ports];
 
   always_ff @(posedge clk) begin
-    for (int l = 0; l < Lanes; l++) begin
-      chosen_desc[l] <= stream_head[lane_stream[l]].desc;
+    for (int s = 0; s < Ports; s++) begin
+      head_desc_q[s] <= stream_head[s].desc;
     end
   end
 
   for (genvar l = 0; l < Lanes; l++) begin : g_push_checks
     a_head_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        push_valid[l] |-> stream_valid[push_stream[l]] && push_desc[l] == chosen_desc[l])
+        push_valid[l] |-> stream_valid[push_stream[l]] && push_desc[l] == head_desc_q[push_stream[l]])
     else $error("stream head changed before its copy was acknowledged");
   end
 
