@@ -708,6 +708,68 @@ module tb_qm_slice;
     end
   endtask
 
+  // Offer rate of a stream. A lone stream must take a head every other cycle.
+  // Then fifteen streams send to one queue while the remaining stream sends to
+  // the other port, and every stream must keep the rate of 64-byte frames at
+  // 100 Gb/s (84 bytes on the wire every 6.72 ns, 0.28 per 1,876 ps cycle).
+  task automatic test_stream_rate();
+    localparam int unsigned Heads = 64;
+    localparam int unsigned IncastClass = 3;
+    localparam int unsigned OtherClass = 0;
+    localparam real FrameRate = 0.28;
+    int unsigned start;
+    int unsigned done_at      [Ports];
+    real         worst;
+    int unsigned worst_stream;
+    other_ack_pct = 100;
+    deq_pct       = 100;
+
+    // Lone stream
+    for (int n = 0; n < Heads; n++) push_request(0, IncastClass, 2'b01, 1'b0);
+    start = cycle;
+    while (stream_fifo[0].size() > 0) begin
+      step();
+      if (cycle - start > 2 * Heads + 2)
+        fail($sformatf(
+             "a lone stream took %0d heads in %0d cycles",
+             Heads - stream_fifo[0].size(),
+             cycle - start
+             ));
+    end
+    drain(4000);
+
+    // Incast with one stream to the other port
+    for (int n = 0; n < Heads; n++) begin
+      push_request(0, OtherClass, 2'b10, 1'b0);
+      for (int p = 1; p < Ports; p++) push_request(p, IncastClass, 2'b01, 1'b0);
+    end
+    start = cycle;
+    for (int p = 0; p < Ports; p++) done_at[p] = 0;
+    while (backlog() != queue_list[IncastClass].size() + queue_list[CLASSES+OtherClass].size()) begin
+      step();
+      for (int p = 0; p < Ports; p++) begin
+        if (done_at[p] == 0 && stream_fifo[p].size() == 0) done_at[p] = cycle - start;
+      end
+      if (cycle - start > 8 * Heads) fail("incast heads not accepted");
+    end
+    worst        = 1.0;
+    worst_stream = 0;
+    for (int p = 0; p < Ports; p++) begin
+      real rate;
+      rate = real'(Heads) / real'(done_at[p]);
+      if (rate < worst) begin
+        worst        = rate;
+        worst_stream = p;
+      end
+    end
+    $display("RESULT stream_rate.worst %.3f target %.2f (stream %0d, %0d heads in %0d cycles)",
+             worst, FrameRate, worst_stream, Heads, done_at[worst_stream]);
+    if (worst < FrameRate)
+      fail($sformatf(
+           "stream %0d took %0d heads in %0d cycles", worst_stream, Heads, done_at[worst_stream]));
+    drain(20000);
+  endtask
+
   task automatic test_reset();
     for (int round = 0; round < 4; round++) begin
       deq_pct       = 60;
@@ -759,6 +821,7 @@ module tb_qm_slice;
       "foreign":      test_foreign();
       "reset":        test_reset();
       "lane_clash":   test_lane_clash();
+      "stream_rate":  test_stream_rate();
       default:        fail("unknown test");
     endcase
     if (copies_out == 0) fail("no copy delivered");
@@ -778,7 +841,8 @@ module tb_qm_slice;
         "random",
         "foreign",
         "reset",
-        "lane_clash"
+        "lane_clash",
+        "stream_rate"
     };
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
