@@ -806,10 +806,10 @@ Port                           Dir   Type              Function
 =============================  ====  ================  ==================================================
 
 A taken index is popped from the ready FIFO one cycle after it was offered,
-because the take comes from the end of the enqueue match and is registered
-first. The ready FIFO is split into two interleaved halves of 2 entries, so
-the entry behind the one being popped can be offered in that cycle. A lane
-can so take a descriptor in every cycle.
+because the take is formed from registers of the enqueue match. The ready FIFO
+is split into two interleaved halves of 2 entries, so the entry behind the one
+being popped can be offered in that cycle. A lane can so take a descriptor in
+every cycle.
 
 4.7 Queue manager (``dtm_qm_slice``, one per slice)
 ---------------------------------------------------
@@ -820,7 +820,7 @@ Port                           Dir   Type              Function
 ``stream_valid[P]``,           in    ``enq_req_t``     Heads of all enqueue streams
 ``stream_head[P]``
 ``stream_ack[P]``              out   ``logic [1:0]``   reg. Copies accepted: bit 0 for port ``2s``,
-                                                       bit 1 for ``2s+1``. Two cycles after the offer
+                                                       bit 1 for ``2s+1``. One cycle after the offer
 ``q_ready[2]``                 out   ``[8]``           reg. Queue of class ``c`` has a head
 ``q_len[2]``                   out   ``[8][LEN_W]``    reg. Its head packet's length
 ``q_backlog[2]``               out   ``[8]``           From flops. Queue of class ``c`` holds at least
@@ -839,44 +839,48 @@ consecutive lanes in stream priority order. One queue can be dequeued every 2
 cycles, which needs the next heads prefetched per queue. A copy waits when its
 lane has no free descriptor.
 
-The enqueue match (``dtm_qm_enq_arb``) is a two-stage pipeline. Its stages are
-listed in the table below.
+The enqueue match (``dtm_qm_enq_arb``) decides in one cycle which offered
+copies are accepted and registers the result. Its steps are listed in the
+table below.
 
 ==========  ===============================================================
-Stage       Function
+Step        Function
 ==========  ===============================================================
 Rank        Every offered copy counts the copies of its queue offered by
-            streams ahead of it in the stream order. A copy with a count
-            below ``Lanes`` is registered with that count as its rank.
-Lane        A copy wants lane ``enq_lane + rank`` of its queue. Each lane
-            with a free descriptor goes to the first copy in stream order
-            that wants it, copy 0 of a stream before its copy 1. Per queue,
-            the copies of ranks 0 to ``n-1`` are accepted, where ``n`` is the
-            first rank that did not win its lane. The accepted copies are
-            registered as ``stream_ack`` and ``enq_lane`` advances by ``n``.
+            streams ahead of it in the stream order. The count is its rank.
+Lane        A copy of rank below ``Lanes`` wants lane ``enq_lane + rank``
+            of its queue. Each lane with a free descriptor goes to the first
+            copy in stream order that wants it, copy 0 of a stream before
+            its copy 1.
+Accept      A copy is accepted when it and every copy of its queue ahead of
+            it won their lanes. The queue's ``enq_lane`` moves to the first
+            lane, from ``enq_lane`` on, that the queue did not win.
 ==========  ===============================================================
 
-Every result of the lane stage leaves the arbiter from a flop (``stream_ack``,
-the lane pushes and the per-queue push counts). The lane pools take their
-descriptors from these flops, one cycle after the match.
+The accepted copies are registered as ``stream_ack``. The lane pushes are
+formed in the next cycle from registers of the match (the winner of each lane
+and the enqueue lane of every queue before and after the match), and the lane
+pools take their descriptors then. Ranks, wanted lanes and enqueue lanes are
+kept one-hot, and the ranks are counted in a tree of one-hot counts rather
+than by an adder. The next enqueue lane is found from the lanes each queue
+won, not from the accepted copies, because the acceptance of a copy depends on
+every copy ahead of it and ends later in the cycle.
 
-A stream whose copies are in the lane stage offers nothing, and copies shown
-in the cycle of their ``stream_ack`` are masked. A copy that is turned away is
-offered again two cycles after its previous offer. An accepted head leaves the
-replicator at the end of its ``stream_ack`` cycle, so a stream offers its next
-head three cycles after the previous one. One stream so offers at most every
-other cycle and takes one packet every 3 cycles (0.33 per cycle, against 0.28
-for 64-byte frames at 100 Gb/s). Fifteen streams into one queue are accepted at
-5 copies per cycle, within the ``Lanes`` copies a slice takes per cycle.
+A copy offered in cycle ``t`` is acknowledged in ``t+1``. Copies shown in the
+cycle of their ``stream_ack`` are masked, because the replicator removes them
+from the head only at the end of that cycle. An accepted head so leaves the
+replicator at the end of ``t+1``, and a stream offers its next head in ``t+2``.
+One stream takes one packet every other cycle (0.5 per cycle, against 0.28 for
+64-byte frames at 100 Gb/s), and a copy that is turned away is offered again
+in the next cycle. ``unit_qm_slice_stream_rate`` checks both rates, the second
+with fifteen streams sending to one queue and one stream to the other port.
 
-The leading stream of the order moves on by one every other cycle, and the
-lane stage uses the order with which its copies were ranked. A stream that is
-turned away in every offer so still meets every position of the order, and it
-leads within ``2P`` cycles. A leading copy 0 has rank 0 and wins its lane
-whenever the lane has a free descriptor.
+The leading stream of the order moves on by one every cycle. A stream that is
+turned away in every offer so leads within ``P`` cycles, and a leading copy 0
+has rank 0 and wins its lane whenever the lane has a free descriptor.
 
 Order holds for three reasons. A stream offers its next head only after every
-copy of the current head has been acknowledged. The copies of one lane-stage
+copy of the current head has been acknowledged. The copies accepted in one
 cycle take consecutive lanes of their queue in rank order, and copies of later
 cycles take the lanes after them, because ``enq_lane`` advances by exactly the
 copies accepted. The lane lists are read in the same lane order. Packets of one
