@@ -117,13 +117,12 @@ DR-21      A backlogged class's deficit is cleared in every    The slice shows a
            cycle in which its next head is not shown yet, so   deficit is cleared only when its queue is empty.    ``top_strict_priority``,
            the port is shared by frames, not bytes.            Quanta below 64 bytes count as 64, so a port keeps  ``top_dwrr_jumbo_quantum``.
                                                                line rate at the smallest quantum.
-DR-22      The slice ranks 32 candidates within their queues,  Not fixed in the RTL. A two-stage match (rank,      ``make synth`` (qm_slice row),
-match      adds each queue's next lane, resolves 8 lanes and   then lane and prefix, with registered results) met  ``unit_qm_slice_lane_clash``,
-timing     accepts a prefix per queue in one cycle, and        1,876 ps alone, but re-offered an accepted stream   the slice proof,
-           misses 1,876 ps by 860.9 ps when synthesized        head only every third cycle. That held an ingress   ``top_pfc_slice_incast``,
-           alone, so the block would run near 365 MHz.         off in ``top_pfc_slice_incast`` and lost lossy      ``top_pfc_incast_64``.
-                                                               frames in ``top_pfc_incast_64``, so it was taken
-                                                               back and the miss is a known issue.
+DR-22      The slice ranks 32 candidates within their queues,  Ranks are counted by one-hot count trees, a copy    ``make synth`` (qm_slice row),
+match      adds each queue's next lane, resolves 8 lanes and   is accepted when it and every copy of its queue     ``unit_qm_slice_lane_clash``,
+timing     accepts a prefix per queue in one cycle, and        ahead of it won their lanes, the next enqueue lane  ``unit_qm_slice_stream_rate``,
+           misses 1,876 ps by 860.9 ps when synthesized        follows from the lanes won, and the lane pushes     the slice proof,
+           alone, so the block would run near 365 MHz.         and pool takes move one cycle later from flops.     ``top_pfc_slice_incast``,
+                                                               An accepted stream still offers every other cycle.  ``top_pfc_incast_64``.
 DR-23      A frame that starts with one cell held needs its    Start thresholds below 2 count as 2 (interface      ``top_start_zero``,
 start      second cell's data by the time the first cell's     specification, Section 4.3), which leaves the read  ``top_r_start_zero``.
 lead       last beat leaves, so one cycle of read-scheduler    one cell of lead.
