@@ -11,10 +11,16 @@
 # Entries start in list order, and the list keeps the longest runs first, so
 # the last runs to finish are short ones. Each result line gives the wall and
 # CPU seconds of its run, and BUILD_DIR/logs/times.txt collects them.
+#
+# A run is stopped after TEST_CPU_LIMIT seconds of CPU time, so a slow or
+# crowded machine does not fail a run that would pass. The wall-clock limit
+# is only a backstop for a run that hangs without using the CPU.
 set -u
 list=$1
 build=$2
 jobs=${3:-4}
+cpu_limit=${TEST_CPU_LIMIT:-1500}
+wall_limit=${TEST_WALL_LIMIT:-$((10 * cpu_limit))}
 logs=$build/logs
 coverage=$build/coverage
 rm -rf "$coverage"
@@ -29,19 +35,27 @@ run_one() {
   test=$(printf '%s\n' "$@" | sed -n 's/^+test=//p')
   # User plus system time of the run, from the shell's own timer
   local TIMEFORMAT='%U %S'
-  cpu=$({ time timeout 1500 "$build/$binary" "$@" +verilator+rand+reset+2 \
+  cpu=$({ time bash -c 'ulimit -St "$0" && exec "$@"' "$cpu_limit" \
+    timeout "$wall_limit" "$build/$binary" "$@" +verilator+rand+reset+2 \
     "+verilator+coverage+file+$coverage/$name.dat" >"$log" 2>&1; } 2>&1
     echo "$?")
   code=$(tail -n 1 <<<"$cpu")
   cpu=$(head -n 1 <<<"$cpu" | awk '{ printf "%d", $1 + $2 + 0.5 }')
+
+  # The soft CPU limit ends the run with SIGXCPU (exit 152)
+  local reason="exit $code"
+  case $code in
+    124) reason="wall-clock limit of ${wall_limit} s" ;;
+    152) reason="CPU limit of ${cpu_limit} s" ;;
+  esac
   if [ "$code" -eq 0 ] && grep -q "^TEST ${test:-$name} PASS" "$log"; then
     echo "pass $name $((SECONDS - start))s cpu ${cpu}s"
   else
-    echo "FAIL $name $((SECONDS - start))s cpu ${cpu}s (exit $code, log $log)"
+    echo "FAIL $name $((SECONDS - start))s cpu ${cpu}s ($reason, log $log)"
   fi
 }
 export -f run_one
-export logs build coverage
+export logs build coverage cpu_limit wall_limit
 
 results=$(grep -v '^\s*#' "$list" | grep -v '^\s*$' |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _)
