@@ -4,13 +4,14 @@
 # =============================================================================
 # Usage: dv/mutants/run.sh [ID...]   (default: every row marked "ci")
 # A mutant is killed when its test fails, its cycle watchdog included. A build
-# error or a wall-clock time-out is not a kill.
+# error or a time-out is not a kill.
 #
 # Mutant testbenches are compiled without coverage or C++ optimization and
-# through the compiler cache of the build folder. An unmutated copy is built
-# first, so each mutant recompiles only the generated files that its changed
-# line touches. Without optimization the largest generated file takes 40 s of
-# user time instead of over 8 minutes, and the named tests are short.
+# through the compiler cache of the build folder. An unmutated copy of every
+# testbench that several rows share is built first, so each mutant recompiles
+# only the generated files that its changed line touches. Without
+# optimization the largest generated file takes under a minute of user time
+# instead of about 8 minutes.
 set -u
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -26,6 +27,10 @@ export CCACHE_MAXSIZE=4G
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache
 fi
+
+# CPU-time limit of each test run, with a wall-clock backstop for a hang
+cpu_limit=${MUTANT_CPU_LIMIT:-1200}
+wall_limit=${MUTANT_WALL_LIMIT:-$((10 * cpu_limit))}
 
 ids=("$@")
 if [ ${#ids[@]} -eq 0 ]; then
@@ -61,13 +66,27 @@ fresh_copy() {
 
 build_copy() {
   # shellcheck disable=SC2086
-  make -C "$1" BUILD=build JOBS="${MUTANT_BUILD_JOBS:-2}" CXX_OPT=-O0 COV= $2 >"$1/build.log" 2>&1
+  make -C "$1" BUILD=build JOBS="${MUTANT_BUILD_JOBS:-2}" CXX_OPT=-O0 UNIT_OPT=-O0 TASK_OPT= COV= $2 \
+    >"$1/build.log" 2>&1
+}
+
+# The test that killed the mutant in the last recorded run goes first, so a
+# mutant that is still caught usually stops after one test
+killer_first() {
+  local killer=$1 name
+  shift
+  for name in "$@"; do
+    [ "$name" = "$killer" ] && echo "$name"
+  done
+  for name in "$@"; do
+    [ "$name" = "$killer" ] || echo "$name"
+  done
 }
 
 run_mutant() {
-  local id=$1 row file line old new test copy
+  local id=$1 row file line old new test result copy
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/mutants.tsv")
-  IFS=$'\t' read -r _ _ file line old new test _ <<<"$row"
+  IFS=$'\t' read -r _ _ file line old new test result _ <<<"$row"
   copy=$work/$id
   fresh_copy "$copy"
 
@@ -86,7 +105,7 @@ run_mutant() {
     "$copy/$file" >"$copy/$file.new" && mv "$copy/$file.new" "$copy/$file"
 
   local names
-  mapfile -t names < <(test_names "$test")
+  mapfile -t names < <(killer_first "${result#killed by }" $(test_names "$test"))
   if [ ${#names[@]} -eq 0 ]; then
     echo "$id no-test"
     return
@@ -102,12 +121,15 @@ run_mutant() {
     read -r _ binary plusargs <<<"$entry"
     testarg=$(sed -n 's/.*+test=\([^ ]*\).*/\1/p' <<<"$plusargs")
     # shellcheck disable=SC2086
-    timeout 1200 "$copy/build/$binary" $plusargs +verilator+rand+reset+2 >"$copy/$name.log" 2>&1
+    bash -c 'ulimit -St "$0" && exec "$@"' "$cpu_limit" timeout "$wall_limit" \
+      "$copy/build/$binary" $plusargs +verilator+rand+reset+2 >"$copy/$name.log" 2>&1
     code=$?
-    if [ $code -eq 124 ]; then
-      echo "$id timeout $name"
-      return
-    fi
+    case $code in
+      124 | 152)
+        echo "$id timeout $name"
+        return
+        ;;
+    esac
     if [ $code -ne 0 ] || ! grep -q "^TEST $testarg PASS" "$copy/$name.log"; then
       echo "$id killed $name"
       rm -rf "$copy/build"
@@ -117,19 +139,38 @@ run_mutant() {
   rm -rf "$copy/build"
   echo "$id survived"
 }
-export -f run_mutant test_names binaries_of fresh_copy build_copy
-export root work
+export -f run_mutant test_names binaries_of fresh_copy build_copy killer_first
+export root work cpu_limit wall_limit
 
-# Warm the cache with the unmutated testbenches that the rows need
-all_tests=$(for id in "${ids[@]}"; do
-  awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$table"
-done | tr '\n' ',')
-mapfile -t all_names < <(test_names "$all_tests" | sort -u)
-fresh_copy "$work/base"
-if ! MUTANT_BUILD_JOBS=$(nproc) build_copy "$work/base" "$(binaries_of "${all_names[@]}" | tr '\n' ' ')"; then
-  echo "unmutated copy does not build, see $work/base/build.log"
-  exit 1
+# Warm the cache with the unmutated testbenches that two or more rows need.
+# A testbench of a single row is left to that row's copy, where a warm-up
+# would only compile it twice.
+shared=$(for id in "${ids[@]}"; do
+  mapfile -t names < <(test_names "$(awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$table")")
+  [ ${#names[@]} -eq 0 ] || binaries_of "${names[@]}"
+done | sort | uniq -c | awk '$1 > 1 { print $2 }' | tr '\n' ' ')
+if [ -n "$shared" ]; then
+  fresh_copy "$work/base"
+  if ! MUTANT_BUILD_JOBS=${MUTANT_BASE_JOBS:-$(nproc)} build_copy "$work/base" "$shared"; then
+    echo "unmutated copy does not build, see $work/base/build.log"
+    exit 1
+  fi
 fi
+
+# Rows that build a testbench of their own start first, as they take longest
+first=()
+rest=()
+for id in "${ids[@]}"; do
+  mapfile -t names < <(test_names "$(awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$table")")
+  own=0
+  if [ ${#names[@]} -gt 0 ]; then
+    for binary in $(binaries_of "${names[@]}"); do
+      [[ " $shared " == *" $binary "* ]] || own=1
+    done
+  fi
+  if [ $own -eq 1 ]; then first+=("$id"); else rest+=("$id"); fi
+done
+ids=("${first[@]}" "${rest[@]}")
 
 results=$(printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}" -I{} bash -c 'run_mutant {}')
 echo "$results" | sort
