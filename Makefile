@@ -10,7 +10,10 @@ ASAP7_LIB ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 BUILD     ?= build
 CORES     := $(shell nproc)
 JOBS      ?= $(CORES)
-CXX_OPT   ?= -Os
+CXX_OPT   ?= -O1
+TASK_OPT  ?= -O0
+UNIT_OPT  ?= -Os
+GATE_OPT  ?= -Os
 COV       ?= --coverage-line --coverage-user
 OBJCACHE  ?= $(if $(shell command -v ccache),ccache)
 
@@ -19,14 +22,19 @@ UNITS     := distributor admission qm_slice read_sched free_walker mc_refcount
 SIM_BASE  := --timing --assert -Wno-fatal -Wno-lint -Wno-style \
              --unroll-count 8 --unroll-stmts 64 --timescale 1ps/1ps \
              --x-initial unique --x-assign unique -Irtl -CFLAGS -I$(CURDIR)/sw
-SIM_FLAGS := --binary $(SIM_BASE) --build -j $(JOBS) -MAKEFLAGS OPT_FAST=$(CXX_OPT)
+SIM_FLAGS := --binary $(SIM_BASE) --build -j $(JOBS) -MAKEFLAGS OPT_FAST=$(GATE_OPT)
 
 # Testbenches are verilated first and then compiled by a sub-make. Under a
 # parallel make the sub-make takes its jobs from the caller, so builds side by
 # side share the cores. Otherwise it runs JOBS compile jobs of its own.
+# The top-level testbenches are compiled at CXX_OPT, and their test tasks at
+# TASK_OPT (see dv/sim_opt.mk). At -O1 the full build simulates as fast as at
+# -Os and compiles in about a third of the time. The unit testbenches keep
+# UNIT_OPT for every file.
 TB_FLAGS  := --main --exe $(SIM_BASE)
-TB_MAKE    = +$(MAKE) -C $(@D) -f $(1).mk $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) \
-             OPT_FAST=$(CXX_OPT) OBJCACHE=$(OBJCACHE)
+TB_MAKE    = +$(MAKE) -C $(@D) -f $(1).mk -f $(CURDIR)/dv/sim_opt.mk \
+             $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) \
+             OPT_FAST=$(2) OPT_GLOBAL=$(2) TASK_OPT=$(3) OBJCACHE=$(OBJCACHE)
 
 # One compiler cache for the builds and the mutant copies under the build
 # folder, so a mutant recompiles only what its fault changes
@@ -84,19 +92,19 @@ $(BUILD)/tb/Vdtm_tb: $(RTL_SRC) $(TB_SRC)
 	mkdir -p $(BUILD)/tb
 	$(VERILATOR) $(TB_FLAGS) -f rtl/dtm_full.f -f dv/tb/tb.f --top-module dtm_tb \
 	  -Mdir $(BUILD)/tb -o Vdtm_tb
-	$(call TB_MAKE,Vdtm_tb)
+	$(call TB_MAKE,Vdtm_tb,$(CXX_OPT),$(TASK_OPT))
 
 $(BUILD)/tb_reduced/Vdtm_tb: $(RTL_SRC) $(TB_SRC)
 	mkdir -p $(BUILD)/tb_reduced
 	$(VERILATOR) $(TB_FLAGS) $(COV) +define+DTM_TB_REDUCED -f rtl/dtm_full.f -f dv/tb/tb.f \
 	  --top-module dtm_tb -Mdir $(BUILD)/tb_reduced -o Vdtm_tb
-	$(call TB_MAKE,Vdtm_tb)
+	$(call TB_MAKE,Vdtm_tb,$(CXX_OPT),$(TASK_OPT))
 
 $(BUILD)/unit_%/Vtb: $(RTL_SRC) $(TB_SRC)
 	mkdir -p $(BUILD)/unit_$*
 	$(VERILATOR) $(TB_FLAGS) $(COV) -f dv/unit/$*/files.f --top-module tb_$* \
 	  -Mdir $(BUILD)/unit_$* -o Vtb
-	$(call TB_MAKE,Vtb_$*)
+	$(call TB_MAKE,Vtb_$*,$(UNIT_OPT))
 
 sim: $(BUILD)/tb/Vdtm_tb $(BUILD)/tb_reduced/Vdtm_tb $(foreach unit,$(UNITS),$(BUILD)/unit_$(unit)/Vtb)
 
