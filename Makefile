@@ -10,7 +10,7 @@ ASAP7_LIB ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 BUILD     ?= build
 CORES     := $(shell nproc)
 JOBS      ?= $(CORES)
-CXX_OPT   ?= -O1
+CXX_OPT   ?= -O2
 TASK_OPT  ?= -O0
 UNIT_OPT  ?= -Os
 GATE_OPT  ?= -Os
@@ -28,10 +28,11 @@ SIM_FLAGS := --binary $(SIM_BASE) --build -j $(JOBS) -MAKEFLAGS OPT_FAST=$(GATE_
 # parallel make the sub-make takes its jobs from the caller, so builds side by
 # side share the cores. Otherwise it runs JOBS compile jobs of its own.
 # The top-level testbenches are compiled at CXX_OPT, and their test tasks at
-# TASK_OPT (see dv/sim_opt.mk). At -O1 the full build simulates as fast as at
-# -Os and compiles in about a third of the time. The unit testbenches keep
-# UNIT_OPT for every file.
+# TASK_OPT (see dv/sim_opt.mk). Their large functions are split, because GCC
+# spends over 15 minutes at -O2 on the one unsplit sequential-logic function
+# of the full build. The unit testbenches keep UNIT_OPT for every file.
 TB_FLAGS  := --main --exe $(SIM_BASE)
+TOP_SPLIT := --output-split-cfuncs 2000
 TB_MAKE    = +$(MAKE) -C $(@D) -f $(1).mk -f $(CURDIR)/dv/sim_opt.mk \
              $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) \
              OPT_FAST=$(2) OPT_GLOBAL=$(2) TASK_OPT=$(3) OBJCACHE=$(OBJCACHE)
@@ -90,14 +91,14 @@ elab:
 
 $(BUILD)/tb/Vdtm_tb: $(RTL_SRC) $(TB_SRC)
 	mkdir -p $(BUILD)/tb
-	$(VERILATOR) $(TB_FLAGS) -f rtl/dtm_full.f -f dv/tb/tb.f --top-module dtm_tb \
+	$(VERILATOR) $(TB_FLAGS) $(TOP_SPLIT) -f rtl/dtm_full.f -f dv/tb/tb.f --top-module dtm_tb \
 	  -Mdir $(BUILD)/tb -o Vdtm_tb
 	$(call TB_MAKE,Vdtm_tb,$(CXX_OPT),$(TASK_OPT))
 
 $(BUILD)/tb_reduced/Vdtm_tb: $(RTL_SRC) $(TB_SRC)
 	mkdir -p $(BUILD)/tb_reduced
-	$(VERILATOR) $(TB_FLAGS) $(COV) +define+DTM_TB_REDUCED -f rtl/dtm_full.f -f dv/tb/tb.f \
-	  --top-module dtm_tb -Mdir $(BUILD)/tb_reduced -o Vdtm_tb
+	$(VERILATOR) $(TB_FLAGS) $(TOP_SPLIT) $(COV) +define+DTM_TB_REDUCED -f rtl/dtm_full.f \
+	  -f dv/tb/tb.f --top-module dtm_tb -Mdir $(BUILD)/tb_reduced -o Vdtm_tb
 	$(call TB_MAKE,Vdtm_tb,$(CXX_OPT),$(TASK_OPT))
 
 $(BUILD)/unit_%/Vtb: $(RTL_SRC) $(TB_SRC)
