@@ -121,15 +121,11 @@ clean:
 
 FORMAL_JOBS      ?= 4
 FORMAL_CI_JOBS   := $(shell echo $$(( $(CORES) > 4 ? 2 : 1 )))
-FORMAL_CPU_LIMIT ?= 540
 
-# The proof limit is CPU time of each solver process, so that proofs sharing
-# the cores with the builds are not cut short. The runner's own wall-clock
-# limit is raised to a backstop for a proof that hangs.
+# The runner limits each proof by the CPU time of its processes, so proofs
+# that share the cores with the builds are not cut short.
 formal:
-	ulimit -t $(FORMAL_CPU_LIMIT) && \
-	FORMAL_TIME_LIMIT=$$(( 10 * $(FORMAL_CPU_LIMIT) )) \
-	  dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_JOBS)
+	dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_JOBS)
 
 # -----------------------------------------------------------------------------
 # Coverage: line, branch and cover points of the unit and reduced testbenches
