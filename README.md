@@ -85,35 +85,64 @@ parallel make with as many jobs as `nproc` reports. Each testbench is
 verilated and then compiled by a sub-make that takes its jobs from that
 make, so builds side by side never run more compile jobs than there are
 cores. Then `make coverage` runs `make test` on every core, starting the
-entries in the order of `dv/tests.list` (longest first), and merges the
-coverage of those runs. Last, `make mutants` runs each mutant against the
-tests its row names. Every build compiles through one ccache in the build
-folder, which starts empty in every CI run. The Verilator runtime is then
-compiled once for the unit and reduced-build testbenches, and each mutant
-copy, built without optimization after an unmutated copy, recompiles only the
-generated files that its fault changes.
+entries in the order of `dv/tests.list` (longest CPU time first), and merges
+the coverage of those runs. Last, `make mutants` runs each mutant against
+the tests its row names, starting with the test that killed it in the last
+recorded run, and stops at its first failing test. Every build compiles
+through one ccache in the build folder, which starts empty in every CI run.
 
-The CPU times below (user plus system) were measured one step at a time on
-the shared 8-core machine at a load average near 50, so their wall times
-mean little. One `.ci/run` after these changes, from a clean clone with an
-empty HOME on that machine at a load of 13 to 27, finished its first stage
-(lint, elaboration, the eight proofs and the eight testbench builds) in
-3,491 s of wall time and 4,232 s of CPU time, and then failed: the read
-scheduler proof ran past its limit of 540 s of wall time on the loaded
-machine. The test and mutant stages of that run did not start, so the total
-of `make ci` after these changes was not measured on 8 cores, and `.ci/run`
-was not run on 2 cores, where it is neither measured nor computed.
+The two top-level testbenches are verilated with `--output-split-cfuncs
+2000` and compiled at `-O2` (`CXX_OPT`). Without the split, GCC spends over
+15 minutes at `-O2` on the single sequential-logic function of the full
+build. The generated files that hold the test tasks as coroutines are
+compiled at `-O0` (`TASK_OPT`), where the largest takes 46 s instead of
+469 s at `-Os`. The unit testbenches are compiled at `-Os` (`UNIT_OPT`).
+Mutant copies are compiled at `-O0` without coverage. An unmutated copy of
+each testbench that two or more rows share is built first, so each mutant
+recompiles only the files that its fault changes. The full-build
+testbench, which only M44 needs, is built in that row's copy alone.
 
-| Step | CPU time | Target |
-|---|---|---|
-| Reduced-build testbench with coverage, `-Os` | 13.0 min, 0.4 of it verilation | `make sim` |
-| Its largest compile unit, the test-selection process (10.4 MB of C++) | over 8 min at `-Os` | `make sim` |
-| Distributor unit testbench | 2.4 min | `make sim` |
-| Largest compile unit at `-O0` with coverage, near the mutant builds | 40 s user, 148 s system | `make mutants` |
-| Mutant M12 on a filled cache, copy, build and tests (built with `-Os` and coverage) | 0.4 min, 1 of 19 files recompiled | `make mutants` |
-| Reduced-build line-rate tests (six measured) | 0.9 to 1.4 min each | `make test` |
-| Reduced-build `perf_random_mixed`, a known failure, stopped before its end | over 2.4 min | `make test` |
-| Other reduced-build tests (18 measured) | under 8 s each | `make test` |
+Every limit is one of CPU time, so that a crowded or 2-core machine does not
+fail a run that would pass. A run past its limit fails. The limits are given
+in the table below.
+
+| Run | CPU-time limit | Variable | Wall-clock backstop |
+|---|---|---|---|
+| Each entry of `dv/tests.list` | 1,500 s | `TEST_CPU_LIMIT` | ten times the limit |
+| Each test run of a mutant | 1,200 s | `MUTANT_CPU_LIMIT` | ten times the limit |
+| Each proof, all its processes together | 600 s | `FORMAL_CPU_LIMIT` | ten times the limit (`FORMAL_WALL_LIMIT`) |
+
+The build and run figures below were measured one step at a time on the
+shared 8-core machine at load averages between 6 and 20. CPU time is user
+plus system time. The two `perf_random_64` runs at `-O1` and `-O2` ran side
+by side.
+
+| Step | Before | After | Target |
+|---|---|---|---|
+| Full-build testbench, verilation and compile | about 2,200 s (estimated from per-file compiles at `-Os`) | 985 s | `make sim` |
+| Reduced-build testbench with coverage | 780 s | 384 s | `make sim` |
+| Full-build `perf_random_64`, one run | 447 s at `-O1`, about 450 s at `-Os` | 363 s | `make test` |
+| Reduced-build `ct_seq_wrap` and `perf_perm_64` | 63 s and 65 s | 65 s and 66 s | `make test` |
+
+One `.ci/run` of the final tree, from a clean clone with an empty HOME on
+the 8-core machine with little other work on it, passed in 2,973 s of wall time
+and 19,880 s of CPU time. Its stages are given in the table below, beside
+those of the last CI run before these changes.
+
+| Stage | Wall before | CPU before | Wall after | CPU after |
+|---|---|---|---|---|
+| Builds (lint, elaboration, proofs, eight testbenches) | 3,491 s (loaded machine) | 4,232 s | 396 s | 2,675 s |
+| Tests and coverage | 1,754 s | 13,761 s | 1,869 s | 14,561 s |
+| Mutants | 1,993 s | 4,019 s | 705 s | 2,642 s |
+| Total | 4,378 s (last landing attempt) | about 22,000 s | 2,973 s | 19,880 s |
+
+The builds and the mutants now take far less, but the tests do not. The
+full-build entries took 12,441 s of CPU time in all, and a full-build
+throughput test took 460 to 630 s with eight runs side by side, against
+363 s alone, so the gain of the `-O2` build is lost to the shared memory
+bandwidth. On 2 cores `make ci` would need at least half its CPU time,
+about 166 minutes, so it is still expected to exceed the CI limit of 120
+minutes (Known issues, item 16).
 
 The make targets and their place in CI are listed below.
 
@@ -138,12 +167,9 @@ fail CI. Each such test has a line and a reason under Known issues.
 ## Measured results
 
 All figures are from seed 1, with flops and RAMs starting from random
-values. The rows of the permutation, uniform random, lossy incast,
-multicast line-rate, latency, pause, start, frame-rate and refill tests were
-measured on the final RTL on both builds. The PFC, shaper and
-scheduling-share rows are from the run before this release's changes. Their
-tests pass on the final RTL on the reduced build, and on the full build some
-had not finished when this table was written. The throughput tests offer every port its line rate (23.45 bytes per
+values, and come from the logs of one `.ci/run` on the final tree, except the
+rows of `make synth`, `make pnr` and `make gate`, which name their runs.
+The throughput tests offer every port its line rate (23.45 bytes per
 cycle at 100 Gb/s and 533 MHz, 20 bytes of preamble and gap per frame) and
 measure a window of 200,000 cycles against the ideal output-queued switch of
 the reference model. A figure counts as met within a margin per test that
@@ -169,34 +195,36 @@ tests every port sends to a different output in each round.
 | Its spread | 4 cycles | 1 | 1 | `make test` (`ct_latency`) |
 | Lossless incast, XOFF delay after a threshold crossing | 16 cycles | 0 | 0 | `make test` (`pfc_incast_64`, `pfc_incast_129`) |
 | Lossless incast, lossless drops | 0 | 0 | 0, the 9,216-byte test fails | `make test` (`pfc_incast_64`, `pfc_incast_129`, `pfc_incast_jumbo`) |
-| Lossless incast, headroom peak, 64, 129 and 9,216-byte frames | headroom set, 420 cells (150 reduced) | 270, 278, 216 | 50, 51 | `make test` (`pfc_incast_*`) |
+| Lossless incast, headroom peak, 64, 129 and 9,216-byte frames | headroom set, 420 cells (150 reduced) | 270, 278, 216 | 50, 50 | `make test` (`pfc_incast_*`) |
 | Shaper rates over 100,000 cycles, worst shaper | 0.1% | 0.010% | 0.000% | `make test` (`shaper_max`) |
 | Frames of a paused class starting after the pause rises | at most 6 | 6 | 6 | `make test` (`pause_worst`) |
-| DWRR byte shares, quanta 1:2:4:8, 64 to 9,216 bytes, worst deviation | 1 point | 0.414 | 0.655 | `make test` (`dwrr_weights`) |
-| Strict classes ahead, remainder shared 3:1, worst deviation | 1 point | 0.127 | 0.070 | `make test` (`strict_priority`) |
-| Minimum-rate class ahead of backlogged strict and round-robin classes, worst deviation | 1 point | 0.096 | 0.024 | `make test` (`shaper_min_strict`) |
-| DWRR byte shares with frames of 64 to 127 bytes, worst deviation | 1 point | 0.112 | 0.105 | `make test` (`dwrr_weights_short`) |
+| DWRR byte shares, quanta 1:2:4:8, 64 to 9,216 bytes, worst deviation | 1 point | 0.470 | 0.472 | `make test` (`dwrr_weights`) |
+| Strict classes ahead, remainder shared 3:1, worst deviation | 1 point | 0.091 | 0.070 | `make test` (`strict_priority`) |
+| Minimum-rate class ahead of backlogged strict and round-robin classes, worst deviation | 1 point | 0.066 | 0.073 | `make test` (`shaper_min_strict`) |
+| DWRR byte shares with frames of 64 to 127 bytes, worst deviation | 1 point | 0.127 | 0.107 | `make test` (`dwrr_weights_short`) |
 | Line rate at the smallest quantum (64 bytes), 9,216-byte frames | 100% | 99.999% | 100.000% | `make test` (`dwrr_jumbo_quantum`) |
 | One-beat errored frames at line rate on every port, discard jobs | pass | pass | pass | `make test` (`err_discard`) |
-| Start thresholds of 0, 1, 2, 8 and 9 cells, stored and cut through | pass | fails, a flagged frame of 160 bytes (Known issues, item 3) | pass | `make test` (`start_zero`) |
-| Ingress frame rate with one-beat frames, paced and at line rate, no loss | pass | fails on seed 1 (Known issues, items 1 and 2) | pass on seed 1, fails on seeds 2 and 3 | `make test` (`one_beat_ready`) |
+| Start thresholds of 2, 1, 0, 8 and 9 cells, stored and cut through, cut-through start with exactly the cells needed | pass | pass | pass | `make test` (`start_zero`) |
+| Ingress frame rate with one-beat frames, paced and at line rate, no loss | pass | fails on seeds 1, 2 and 3, `s_axis_tready` low in the paced phase, no loss (Known issues, item 1) | pass on seeds 1, 2 and 3 | `make test` (`one_beat_ready`) |
 | Every class running empty and refilling, largest lag behind the ideal switch | 48 cycles | 32 | 32 | `make test` (`class_refill`) |
-| Top-level tests | | 54 of 64 pass, the 3 listed fail, 7 not finished when this was written | 59 of 63 pass, the 4 listed fail | `make test` |
-| Unit tests (six units) | | distributor, reference counts and slice 25 of 25 pass on the final RTL, the others pass on their own changes | | `make test` |
+| Round-robin classes running empty and refilling beside backlogged ones, worst share deviation | 1 point | 0.453 | 0.561 | `make test` (`dwrr_refill`) |
+| A busy port filled to its descriptor limit, copies over the limit refused | pass | pass | pass | `make test` (`desc_limit_busy`) |
+| Top-level tests | | 65 of 66 pass, the listed `one_beat_ready` fails | 63 of 66 pass, the 3 listed fail | `make test` |
+| Unit tests (six units) | | | 57 of 57 pass | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
-| Formal proofs, five units at small sizes | all pass | distributor and reference counts unbounded, run alone; the others passed before, and the read scheduler proof once ran past its 540 s limit on a heavily loaded machine | | `make formal` |
-| RTL line and branch coverage, unit and reduced-build tests | 90% | | 99.27% of lines, 99.37% of branches | `make coverage` |
+| Formal proofs, five units at small sizes | all pass | four units unbounded, the slice bounded at depth 12, all pass, 347 s of CPU time | | `make formal` |
+| RTL line and branch coverage, unit and reduced-build tests | 90% | | 99.43% of lines, 99.56% of branches | `make coverage` |
 | Cover points of the verification plan | all hit | | 5 of 5 hit | `make coverage` |
-| Mutants killed, deliberate one-line faults | 30 | 30 of 30 before this release's changes, the run on the final RTL not finished when this was written | | `make mutants` |
-| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | slice -860.9 ps, control +53.6 ps alone, whole run on the final RTL not finished (see Synthesis) | | `make synth` |
+| Mutants killed, deliberate one-line faults | 30 | 30 of 30 | | `make mutants` |
+| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | whole run with the earlier enqueue match: every unit met but the slice, -726.8 ps; slice with the new match alone +199.5 ps (see Synthesis) | | `make synth` |
 | Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 49.8 and 378.4 ps, 49.6 and 49.3 ps, second attempt, not rerun | `make pnr` |
 | Cell bank placed and routed (26,401 cells, 38 macros) | routed, slack 0 or more | | floorplan, macro placement and power grid pass, global placement not finished | `make pnr` |
 | Other units of the reduced build placed and routed | routed, slack 0 or more | | none routed, see Layout | `make pnr` |
 | Gate-level checks of unit netlists from X and against RTL | pass | | cell bank reset and comparison (9,570 reads) pass after the layout changes, read scheduler reset not rerun | `make gate` |
 | Reduced-build netlist (1,070,944 cells) from X through reset in Icarus | pass | | pass | `make gate` |
 | Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | not run, Verilator stopped by the kernel at 5.04 GB | `make gate` |
-| Continuous integration, `.ci/run` from a clean clone with an empty HOME, 8 cores | 30 min | not measured after the changes, first stage 3,491 s on a loaded machine (Building and testing) | | `.ci/run` |
+| Continuous integration, `.ci/run` from a clean clone with an empty HOME, 8 cores | 30 min | 49.5 min, 19,880 s of CPU time, pass (Building and testing) | | `.ci/run` |
 
 ## Synthesis
 
@@ -233,7 +261,14 @@ netlists, and took 6,914 s with 2 jobs on a machine shared with other builds.
 
 Every unit but the queue-manager slice meets 1,876 ps at the slow corner
 with the settled port delays. The slice misses by 726.8 ps in its enqueue
-match (Known issues, item 6).
+match. The match was then rebuilt to decide in one cycle from one-hot rank
+trees with the lane pushes one cycle later, and the slice with it,
+synthesized alone (`make build/syn/qm_slice/netlist.v` and
+`syn/sta_unit.tcl` with every input at 50 ps), meets 1,876 ps with
++199.5 ps in 82,225 cells. Its worst path runs from an enqueue-lane flop
+through the next cycle's push, a pool's offered index and the lane choice
+back to an enqueue-lane flop. A whole run with the new match was not made
+(Known issues, item 6).
 
 The largest contributors of the three largest units are given in the table
 below, as cells and flops from Yosys `stat` on the kept hierarchy with the
@@ -336,51 +371,57 @@ rework, far beyond one flow run on this machine.
 ## Known issues
 
 This is not a release. Every feature of the interface specification is in
-the RTL and wired to the top level of both builds, but two verdicts that
-could be lost or corrupted frames are not traced (items 2 and 3), the clock
-is not closed in the queue-manager slice (item 6), and no unit of the
-reduced build was routed in the last layout attempt (item 7). Each line
-below gives an open item and its reason. The tests named in
-`dv/known_failures.list` run in CI without failing it.
+the RTL and wired to the top level of both builds, and every verdict that
+could have been a lost or corrupted frame has been traced to its cause (items
+1 to 3). The block still breaks one rule of the interface specification, the
+ingress frame rate of Section 3.4 on the full build (item 1), its units were
+not routed (item 7), and CI is expected to exceed its time limit on 2 cores
+(item 16). Each line below gives an open item and its reason. The tests
+named in `dv/known_failures.list` run in CI without failing it.
 
-1. `top_one_beat_ready` fails, and `top_r_one_beat_ready` passes on seed 1
-   but fails on seeds 2 and 3 (item 2), so both are listed. The interface
-   specification, Section 3.4, now states the frame rate of an ingress port
-   (one frame every second cycle, so 27 bytes is the shortest frame carried
-   at 100 Gb/s line rate with `s_axis_tready` high) and that shorter frames
-   see back-pressure and are never lost or reordered. The test checks that
-   rule in three phases. On the full build, seed 1, it now stops on frame
-   13411 (ingress 2, class 1, to port 10), overtaken by a later frame of its
-   flow. That verdict was not traced. One of the same kind, frame 28018 of
-   the earlier test (seed 1, one byte to port 5), was traced to the cycle
-   and came from the reference model's matching, not from the design. The
-   frame left port 5 at cycle 4,665, and the scoreboard credited it to
-   frame 23498 of ingress 9, which carries the same one-byte payload and so
-   the same signature. A frame of up to 7 bytes shares its signature with
-   others, and the scoreboard credits a delivery to the first flow whose
-   head fits it, so it can fail a correct design. `top_one_byte_same_sig`
-   and `top_r_one_byte_same_sig` reproduce this with two one-byte frames of
-   equal payload on one port and fail for the same reason. The model is
-   not yet fixed (a delivery that fits the heads of several flows has to
-   stay open until a later delivery settles it, as flagged copies are).
-2. Two verdicts of `one_beat_ready` remain untraced and may be design
-   faults. On the full build, seed 3, `s_axis_tready` fell for 1,369 cycles
-   in the paced phase, where Section 3.4 keeps it high. On the reduced
-   build, seed 2, port 0 sent a 12-byte frame whose bytes match no frame
-   sent, expected, refused or delivered, which the signature weakness of
-   item 1 does not explain for a 12-byte frame. Seed 3 of the reduced build
-   read `RX_DROP[0]` one below the model's range.
-3. `top_start_zero` fails on the full build. The interface specification,
-   Section 4.3, now gives the effective start: both registers keep the value
-   written, 0 counts as 1 and values above 8 count as 8, and a cut-through
-   frame still being written starts only once one cell more than the table
-   gives has arrived, or the whole frame, because cell `k` is read only once
-   cell `k+1` is committed. The test now sets the egress port's
-   `PORT_CT_START`, which the egress applies, and passes on the reduced
-   build. On the full build it stops where port 13 sends a frame of 160
-   bytes with the error flag and the head word of frame 15, at a length the
-   model allows no copy of that frame to end at. This was not traced, so it
-   is either a model fault or a malformed flagged copy.
+1. `top_one_beat_ready` fails on the full build, on seeds 1, 2 and 3, because
+   `s_axis_tready` falls in the paced phase (for 1,288, 1,319 and 1,369
+   cycles), where Section 3.4 keeps it high for one frame every second cycle
+   per port. No frame is lost or reordered. The cause was traced: a stream
+   head of the replicator is accepted by the slice at most once every second
+   cycle, because the replicator shows the next head only after the cycle of
+   the acknowledgement, and a copy that loses its lane to a copy of another
+   queue costs its stream that offer for good. The paced phase offers exactly
+   one frame every second cycle, so each lost offer adds to a backlog, and
+   after about 20 to 30 lost offers per stream the staging buffer fills. A
+   change that takes the descriptor into the slice at the choice and lets
+   the replicator show its next entry in the acknowledgement cycle kept
+   `s_axis_tready` high on seed 3 in a trial, but it places the replicator's
+   head multiplexer in front of the enqueue match and was neither timed nor
+   landed. The reduced build passes on seeds 1, 2 and 3. In the paced errored
+   phase a lane of the free walker takes one discard job per cycle but can be
+   offered two, so `s_axis_tready` may also fall there (found by reasoning,
+   not measured).
+2. The earlier untraced verdicts of `one_beat_ready` (full build seeds 1 and
+   3, frames 13411 and 14540 out of order; reduced build seeds 2 and 3, a
+   counter one off and an unknown 9-byte frame) and frame 28018 were all the
+   reference model's matching of equal signatures: a frame of up to 7 bytes
+   shares its signature with others of the same payload, and the scoreboard
+   credited a delivery to the first flow whose head fit it. In every case the
+   design sent each frame once, intact and in order. The scoreboard now keeps
+   such a delivery open until a later delivery or the end of traffic settles
+   it, as it does for flagged copies, and `one_byte_same_sig` passes on both
+   builds. Two weaknesses remain. Copies still undecided at the end widen
+   their queue and drop counters to ranges, so a dropped or duplicated copy
+   of such a payload can pass unseen when another queued copy has the same
+   byte. The exact sum of `RX_DROP` and `RX_ERR` can still fail a correct
+   design when two equal short frames of different ingress ports meet and
+   only one leaves.
+3. `start_zero` on the full build stopped on a frame of 5,981 bytes (frame
+   15, ingress 14, cut through to port 13) sent as 128 bytes and an error
+   beat. The ingress never stalled. With one cell held at the first beat the
+   next cell's data could arrive only as the last beat of the first left,
+   so one cycle of read-scheduler wait cut the frame, and stored frames were
+   cut the same way. Start thresholds below 2 now count as 2 (interface
+   specification, Section 4.3, design review DR-23), and `start_zero` passes
+   on both builds with seeds 1, 2 and 3. That a start of 2 cells never
+   underruns rests on these runs, because the read scheduler gives no bound
+   on its wait.
 4. `top_r_perf_random_64` and `top_r_perf_random_mixed` fail on the reduced
    build (99.30% and 91.24%). The ideal output-queued switch itself holds 341
    frames for one port, against a reduced `PORT_DESC_LIMIT` of 48, and 4,660
@@ -392,30 +433,23 @@ below gives an open item and its reason. The tests named in
    Section 6.5). The reduced `pfc_incast` tests give the lossy stream's
    group a 16-cell minimum, because at the reduced reset of 2 cells that
    stream is starved by the lossless traffic.
-6. Timing is not closed after the third attempt, and the miss is listed with
-   its best figure. The queue-manager slice in the product still matches
-   enqueues in one cycle and misses 1,876 ps by 860.9 ps. A two-stage match
-   with registered results met the clock in a single-unit run (+183.8 ps,
-   82,938 cells), but it offers an accepted stream head again only every
-   third cycle, and with it `top_pfc_slice_incast` held ingress 6 off for 13
-   cycles and `top_pfc_incast_64` lost 6 of 8,374 lossy frames, both of
-   which pass with the one-cycle match. It was taken back. Its rework found
-   that the earlier rework's proof failure came from a size cast of a
-   signed difference used as an index, which yosys-slang leaves undefined
-   when negative and Verilator wraps, and `unit_qm_slice_lane_clash` now
-   covers the case. Control meets 1,876 ps alone (+53.6 ps, 629,346 cells,
-   first pass of the port delays) after its queue counter sums were
-   registered again. Admission's pool-sum path was timed alone at +130.2
-   ps (a path-only run), but the reworked admission was not synthesized
-   whole. See Synthesis for the whole run.
+6. The clock is met by the enqueue match of the queue-manager slice only in
+   a single-unit run. The match now decides in one cycle from one-hot rank
+   trees, and the lane pushes move one cycle later. Synthesized alone with
+   every input at 50 ps the slice meets 1,876 ps with +199.5 ps (82,225
+   cells), and `perf_incast`, `pfc_incast_64`, `pfc_slice_incast`,
+   `mc_line_rate` and `perf_random_64` keep their figures on both builds.
+   The whole `make synth` run of the Synthesis section was made before this
+   change and gives the old match's -726.8 ps. A whole run with the new
+   match was not made.
 7. `make pnr` passes for the read scheduler only, from the second attempt.
    In the third attempt no unit finished detailed routing on a machine
-   shared with other builds. The cell bank and the egress now pass
-   floorplan and power-grid insertion. The egress's detailed routing stood
-   at 10% of its first pass with 3,287 violations at 8.1 GB, and the
-   reference counts' at 70% with 1,805 violations at 5.6 GB, when both were
-   stopped at the end of the attempt. The Layout section gives every
-   unit's last stage and figures.
+   shared with other builds. The cell bank and the egress pass floorplan and
+   power-grid insertion. The egress's detailed routing stood at 10% of its
+   first pass with 3,287 violations at 8.1 GB, and the reference counts' at
+   70% with 1,805 violations at 5.6 GB, when both were stopped. The Layout
+   section gives every unit's last stage and figures. No layout was run
+   after the third attempt.
 8. Admission and control remain far larger than one layout run here. On the
    reduced build admission fell from 91,739 to 63,444 cells (one WRED
    multiplier in the sweep, narrower counter updates) and control from
@@ -429,36 +463,38 @@ below gives an open item and its reason. The tests named in
    the shared machine. Icarus cannot run the testbench, which uses classes
    and DPI. The reset check from X on the same netlist passes.
 10. `make formal` proves the read scheduler, egress scheduler, distributor
-    and reference-count properties unbounded, the last two by k-induction
-    with helper invariants. The queue-manager slice proof stays bounded at
-    depth 12, which covers the shortest in-order enqueue and dequeue of two
-    packets through one queue (11 steps) but not a full turn of the
-    16-queue refill arbiters, and depth 18 did not finish within the time
-    limit. An urgent read request 0 can lose one pick to a plain request 1
-    that has the turn.
-11. The scheduler no longer holds its round-robin choice for a class whose
-    head is not shown: the round passes over such a class, which keeps its
-    deficit, and a class in the middle of its visit waits for its next head
-    only while it has credit. The highest class below its minimum and the
-    highest strict class still hold the decision until their head arrives,
-    at most 16 cycles per class, so a port can choose nothing for longer
-    when such waits follow one another. `class_refill` passes on the reduced
-    build with a largest lag of 31 cycles, within its 48-cycle tolerance,
-    and does not expose that hold. `dwrr_weights_short` does not catch a
-    deficit cleared while a head is fetched, because deep queues keep their
-    heads ready.
-12. The model still counts frames near a saturated threshold as loose
-    charges, because whether the design admitted such a frame shows at the
-    ports only when it or a later frame of its flow leaves, and in a
-    saturated queue most stay unknown. Its check that a copy must be
-    refused allows 10 descriptors per egress port for packets chosen but not
-    yet sent. A per-port count from the egress ports was written but not
-    landed, because the model charges only copies it admits under the limit,
-    so its count never exceeds the limit and the check could not fire under
-    traffic. Flagged multicast copies are now tied to their frame by the
-    head word of the first beat, and a duplicated flagged copy fails
-    `mc_err` (shown with a scratch fault), except for frames under 4 bytes or
-    with a corrupted head, which are still matched by length.
+    and reference-count properties unbounded. The queue-manager slice proof
+    stays bounded at depth 12, which covers the shortest in-order enqueue and
+    dequeue of two packets through one queue (11 steps) but not a full turn
+    of the 16-queue refill arbiters. Depth 13, PDR and a k-induction harness
+    with 32 helper invariants did not finish within the limit (verification
+    plan, Section 6.4). `unit_qm_slice_random` fails with seed 4 (a queue
+    with packets shows no head for 24 cycles, against the slice's 16-cycle
+    bound), on the match before and after its rework. CI runs seed 1, which
+    passes, and the seed-4 case was not traced. An urgent read request 0 can
+    lose one pick to a plain request 1 that has the turn.
+11. The scheduler does not hold its round-robin choice for a class whose head
+    is not shown. The highest class below its minimum and the highest strict
+    class still hold the decision until their head arrives, at most 16
+    cycles per class. `class_refill` (largest lag 32 cycles against 48) and
+    `dwrr_refill` (refill classes sent every byte offered, backlogged classes
+    within 0.453 points on the full build) pass. Whether `dwrr_refill` would
+    catch a deficit lost while a head is fetched was not shown, because no
+    mutant of the egress scheduler was drawn for it.
+12. The model's allowances. Frames near a saturated threshold are still
+    counted as loose charges, because whether the design admitted such a
+    frame shows at the ports only when it or a later frame of its flow
+    leaves, and the cell-read time that would settle it is not seen at the
+    ports. The check that a copy must be refused by a descriptor limit now
+    counts, at the delivery of a lossy copy that only the shared rule could
+    admit, the copies of its port taken and not yet ended on the wire, less 7
+    for the chosen packets not yet started and the frame in progress
+    (`desc_limit_busy` fails with the limit raised in a scratch copy of the
+    RTL and passes on the design). It skips frames that might have used
+    their group minimum and cannot see an overshoot below 7 descriptors.
+    Flagged multicast copies are tied to their frame by the head word of the
+    first beat, and copies under 4 bytes by the bytes they carry. Under ECC
+    injection a copy with a corrupted head is still matched by length.
 13. On the reduced build the distributor keeps a multicast packet's last
     `min(7, Banks/2)` = 2 cells out of its grants rather than 7, because four
     banks cannot hold seven distinct cells.
@@ -471,16 +507,11 @@ below gives an open item and its reason. The tests named in
     overflow while only each port's previous cell can owe a pointer write,
     which holds for the distributor as built and is checked by an assertion,
     not by back-pressure.
-16. CI time is not within its aim. The run before the latest changes took
-    67 minutes on 8 cores and 275 CPU-minutes, so on 2 cores it would need
-    at least 138 minutes against CI's limit of 120. The builds now share
-    the make's job slots and one compiler cache, the proofs run beside the
-    builds and the test list starts the longest tests first, but the total
-    after these changes was not measured (Building and testing). The
-    critical path of every top-level build is one 10.4 MB C++ file holding
-    the test-selection process with every test task inlined. Verilator's
-    `no_inline_task` cannot split it, because it refuses a task that is not
-    inlined when the task waits on a clock of the module (IMPURE), so the
-    dispatch would have to be split over several processes. The proofs'
-    and tests' time limits are wall-clock limits, so a heavily loaded
-    machine can turn a slow run into a failure.
+16. CI time is not within its limit on 2 cores. The full-build testbench is
+    now compiled at `-O2` with its large functions split and its test tasks
+    at `-O0`, the limits of tests, mutants and proofs are CPU time, and the
+    mutants start with the test that last killed them. One `.ci/run` on 8
+    cores took 2,973 s and 19,880 s of CPU time, of which the full-build
+    tests took 12,441 s, so on 2 cores it would need about 166 minutes
+    against the limit of 120. Shorter full-build tests or fewer of them
+    would drop checks, and were not made.
