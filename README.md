@@ -237,11 +237,12 @@ input starts at the measured arrival of the unit output that drives it plus
 50 ps, iterated until the arrivals settle (architecture, Section 3.1). Chip
 inputs start at 150 ps and chip outputs are due at 938 ps. The top is the sum
 of its units. The table below comes from one whole run of `make synth` on
-the RTL of this release before the start-threshold change of the egress read
-engine (two comparisons, not synthesized again). Its synthesis took 3,370 s
-with 4 jobs (the queue-manager slice alone 3,250 s). Its timing was stopped
-once by the end of a working session and then restarted from the same
-netlists, and took 6,914 s with 2 jobs on a machine shared with other builds.
+the RTL before two later changes: the enqueue match of the queue-manager
+slice (see below) and the start threshold of the egress read engine (two
+comparisons). Neither was synthesized whole again. The run's synthesis took
+3,370 s with 4 jobs (the queue-manager slice alone 3,250 s). Its timing was
+interrupted once and restarted from the same netlists, and took 6,914 s with
+2 jobs on a machine shared with other builds.
 
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Failing endpoints | Worst path |
 |---|---|---|---|---|---|---|---|---|
