@@ -274,7 +274,7 @@ back to an enqueue-lane flop. A whole run with the new match was not made
 The largest contributors of the three largest units are given in the table
 below, as cells and flops from Yosys `stat` on the kept hierarchy with the
 mapping steps of `syn/synth_unit.tcl`, on wrappers of each unit, before and
-after the area changes of this release. Full-build figures of admission's
+after the area changes. Full-build figures of admission's
 submodules were not obtained, because its synthesis before the change was
 stopped by the kernel; its total after the change is from the whole run.
 The full-build control figures before the change are its whole-unit total
