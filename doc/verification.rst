@@ -186,6 +186,16 @@ a frame 6 or 7 cycles after its first beat (Debrecen-TM Architecture,
 Section 3), and in that time the port can choose 3 more packets, one every
 two cycles, whose descriptors the decision already sees returned.
 
+A lossy copy that only the shared rule could admit is checked again when it
+is delivered, because the delivery proves it was admitted. The copies of its
+port decided at least 4 cycles before it, taken by the block (delivered, or
+certain by their verdict) and not ended on the wire 8 cycles after its first
+beat, less 7 for the chosen packets not yet started and the frame in
+progress, must stay below ``PORT_DESC_LIMIT``, and those of the two ports of
+its slice below ``SLICE_DESC_LIMIT``. A copy that might have used its group
+minimum is not checked this way, and an overshoot of fewer than 7
+descriptors is not seen.
+
 The model's own counters follow its nominal view, but the design's follow
 the decisions it took, and Interface Specification Section 6.2 lets every
 decision near a threshold go either way. The two views are therefore widened
@@ -265,6 +275,17 @@ frame that matches nothing is reported as delivered twice, delivered on the
 wrong port, delivered out of order or corrupted. After traffic has drained, a
 copy that had to be admitted and was not delivered fails the test. A good
 frame none of whose copies was delivered counts as dropped at the first beat.
+
+A frame of up to 7 bytes shares its signature with every frame of the same
+payload, so a delivery can fit the heads of several FIFOs of its port. Such a
+delivery is kept open as a flagged frame is (below), with every fitting copy
+as a candidate, until later deliveries, a drop count or the end of traffic
+settle it. A copy that had to be admitted may be passed over only when an
+open delivery takes it, and after traffic has drained every such copy among
+the candidates must be taken. Copies whose fate is still open at the end widen
+their queue and drop counters to ranges. A flagged copy under 4 bytes must
+carry the bytes of the head it is matched to, except while ECC errors are
+injected.
 
 A flagged frame has no signature, because the bytes of an errored frame are
 not defined (Interface Specification, Section 4.4), but its first cell is
@@ -1446,16 +1467,13 @@ time, and the 44 tests of five unit testbenches 534 s, two at a time.
 
 Every entry of the test list was run once on the final design with seed 1,
 from random flop and RAM values, by ``.ci/run`` in a clean clone, the
-reduced build with coverage. All 53 unit tests pass. The results of the
+reduced build with coverage. All 57 unit tests pass. The results of the
 top-level tests are listed in the table below, with the figure of every test
 that measures one: throughput in percent of the ideal output-queued switch,
-the cut-through latency and its spread in cycles, the XOFF delay and the
-headroom peak of the lossless incasts, and the worst share deviation in
-points for the scheduling tests. ``reset_first_cycle`` failed on the full
-build in that run on its own watchdog, because its four counter checks took
-65,565 cycles at the read latency of the final control unit, and passed on
-both builds after its watchdog was raised. The failures are listed with
-their reasons in the known-issues list of the README and in
+the cut-through latency in cycles, the XOFF delay of the lossless incasts,
+the largest lag of ``class_refill`` in cycles and the worst share deviation
+in points for the scheduling tests. The failures are listed with their
+reasons in the known-issues list of the README and in
 ``dv/known_failures.list``.
 
 =========================  ====  =======  =======  =======
@@ -1473,21 +1491,21 @@ Test                       Full  Figure   Reduced  Figure
 ``pause``                  PASS           PASS
 ``pause_worst``            PASS           PASS
 ``regs``                   PASS           PASS
-``perf_random_64``         PASS  99.98%   FAIL     99.30%
-``perf_random_mixed``      PASS  99.98%   FAIL     91.53%
-``perf_perm_64``           PASS  100.00%  PASS     100.00%
-``perf_perm_mixed``        PASS  99.99%   PASS     99.99%
-``perf_perm_one_class``    PASS  100.00%  PASS     100.00%
-``perf_perm_jumbo``        PASS  100.00%  PASS     100.00%
-``perf_incast``            PASS  99.99%   PASS     99.99%
+``perf_random_64``         PASS  99.99    FAIL     99.30
+``perf_random_mixed``      PASS  99.98    FAIL     91.24
+``perf_perm_64``           PASS  100.00   PASS     100.00
+``perf_perm_mixed``        PASS  100.00   PASS     99.99
+``perf_perm_one_class``    PASS  100.00   PASS     100.00
+``perf_perm_jumbo``        PASS  100.00   PASS     100.00
+``perf_incast``            PASS  99.99    PASS     99.99
 ``mc_groups``              PASS           PASS
 ``mc_pause``               PASS           PASS
 ``mc_err``                 PASS           PASS
 ``mc_reset``               PASS           PASS
-``mc_line_rate``           PASS  100.00%  PASS     100.00%
+``mc_line_rate``           PASS  100.00   PASS     100.00
 ``mc_jumbo``               PASS           PASS
 ``mc_group_b2b``           PASS           PASS
-``ct_latency``             PASS  37, 2    PASS     37, 2
+``ct_latency``             PASS  37       PASS     37
 ``ct_link_conflict``       PASS           PASS
 ``ct_speed_up``            PASS           PASS
 ``ct_short``               PASS           PASS
@@ -1495,11 +1513,11 @@ Test                       Full  Figure   Reduced  Figure
 ``ct_underrun``            PASS           PASS
 ``ct_mixed``               PASS           PASS
 ``speeds``                 PASS           PASS
-``perf_write_sf``          PASS  100.00%  PASS     100.00%
-``perf_write_ct``          PASS  100.00%  PASS     100.00%
-``pfc_incast_64``          PASS  0, 270   PASS     0, 50
-``pfc_incast_129``         PASS  0, 278   PASS     0, 51
-``pfc_incast_jumbo``       PASS  0, 216   FAIL
+``perf_write_sf``          PASS  100.00   PASS     100.00
+``perf_write_ct``          PASS  100.00   PASS     100.00
+``pfc_incast_64``          PASS  0        PASS     0
+``pfc_incast_129``         PASS  0        PASS     0
+``pfc_incast_jumbo``       PASS  0        FAIL
 ``pfc_slice_incast``       PASS           PASS
 ``pfc_hysteresis``         PASS           PASS
 ``pfc_mixed``              PASS           PASS
@@ -1510,37 +1528,39 @@ Test                       Full  Figure   Reduced  Figure
 ``shaper_min``             PASS           PASS
 ``shaper_change``          PASS           PASS
 ``shaper_min_backlogged``  PASS           PASS
-``dwrr_weights``           PASS  0.414    PASS     0.655
-``strict_priority``        PASS  0.127    PASS     0.070
+``dwrr_weights``           PASS  0.470    PASS     0.472
+``strict_priority``        PASS  0.091    PASS     0.070
 ``dwrr_jumbo_quantum``     PASS  99.999   PASS     100.000
 ``commit_line_rate``       PASS           PASS
 ``ecc``                    PASS           PASS
 ``counters``               PASS           PASS
 ``counter_carry``          PASS           PASS
+``class_refill``           PASS  32       PASS     32
+``counter_flush``          PASS           PASS
+``desc_limit_busy``        PASS           PASS
+``dwrr_refill``            PASS  0.453    PASS     0.561
+``dwrr_weights_short``     PASS  0.127    PASS     0.107
+``err_discard``            PASS           PASS
+``one_beat_ready``         FAIL           PASS
+``one_byte_same_sig``      PASS           PASS
+``shaper_min_strict``      PASS  0.066    PASS     0.073
+``start_zero``             PASS           PASS
 =========================  ====  =======  =======  =======
 
-The tests listed below were run on seeds 1 to 3 where the table says so, and
-not at all where it is empty. The ``start_zero`` entries are those of the
-corrected test on the reduced build and of the earlier test on the full
-build. The full-build runs used a build without C++
-optimization. The figure is that of seed 1 on the reduced build.
+The tests listed below were also run on seeds 2 and 3 on the final
+testbench and design, before the rework of the slice's enqueue match, which
+does not change what they exercise.
 
-=========================  ================  =======================  =======
-Test                       Full              Reduced                  Figure
-=========================  ================  =======================  =======
-``shaper_min_strict``      PASS on 1         PASS on 1, 2, 3          0.024
-``dwrr_weights_short``     PASS on 1         PASS on 1, 2, 3          0.105
-``err_discard``            PASS on 1, 2, 3   PASS on 1, 2, 3
-``start_zero``             FAIL on 1         PASS on 1
-``class_refill``                             PASS on 1                32
-``one_beat_ready``         FAIL on 1, 2, 3   PASS on 1, FAIL on 2, 3
-=========================  ================  =======================  =======
+=========================  ================  =======================
+Test                       Full              Reduced
+=========================  ================  =======================
+``start_zero``             PASS on 1, 2, 3   PASS on 1, 2, 3
+``one_beat_ready``         FAIL on 1, 2, 3   PASS on 1, 2, 3
+=========================  ================  =======================
 
-On the full build every ``one_beat_ready`` run stops on a frame that had to
-be admitted and was overtaken by a later frame of its ingress, class and
-port, and seed 3 first held ``s_axis_tready`` low for 1,369 cycles in the
-paced phase. On the reduced build seed 2 stops on a frame whose bytes match
-no frame sent, and seed 3 on ``RX_DROP[0]`` one below the model's range.
+On the full build every ``one_beat_ready`` run stops because
+``s_axis_tready`` is low in the paced phase for 1,288, 1,319 and 1,369
+cycles. No frame was lost, duplicated or reordered before that stop.
 
 9 Gate-level simulation
 =======================
