@@ -1547,9 +1547,9 @@ Test                       Full  Figure   Reduced  Figure
 ``start_zero``             PASS           PASS
 =========================  ====  =======  =======  =======
 
-The tests listed below were also run on seeds 2 and 3 on the final
-testbench and design, before the rework of the slice's enqueue match, which
-does not change what they exercise.
+The tests listed below were also run on seeds 1 to 3 with the final
+testbench on the design before the rework of the slice's enqueue match. Seed
+1 of both ran on the final design in ``.ci/run`` with the same verdicts.
 
 =========================  ================  =======================
 Test                       Full              Reduced
