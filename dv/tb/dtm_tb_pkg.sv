@@ -1404,6 +1404,23 @@ package dtm_tb_pkg;
     // Delivery from the MAC models
     // -------------------------------------------------------------------------
 
+    // Delivery left open with every copy it may be
+    function void keep_open(int unsigned port, int unsigned bytes, bit good, bit ecn,
+                            longint unsigned first_beat_cycle, longint unsigned present_cycle,
+                            expect_t options[$]);
+      flag_rec_t rec;
+      rec.port             = port;
+      rec.bytes            = bytes;
+      rec.good             = good;
+      rec.ecn              = ecn;
+      rec.order            = flag_order++;
+      rec.first_beat_cycle = first_beat_cycle;
+      rec.present_cycle    = present_cycle;
+      rec.done_cycle       = tb_cycle;
+      rec.options          = options;
+      open_flags.push_back(rec);
+    endfunction
+
     // A frame without the error flag. Earlier copies of the same ingress,
     // egress and class may be passed over when they were either-way, or when
     // an open delivery may be them. A signature that fits the first matching
@@ -1460,17 +1477,7 @@ package dtm_tb_pkg;
       seen_sigs[sig] = sig;
 
       if (options.size() > 1) begin
-        flag_rec_t rec;
-        rec.port             = port;
-        rec.bytes            = bytes;
-        rec.good             = 1'b1;
-        rec.ecn              = ecn;
-        rec.order            = flag_order++;
-        rec.first_beat_cycle = first_beat_cycle;
-        rec.present_cycle    = present_cycle;
-        rec.done_cycle       = tb_cycle;
-        rec.options          = options;
-        open_flags.push_back(rec);
+        keep_open(port, bytes, 1'b1, ecn, first_beat_cycle, present_cycle, options);
         update_must();
         settle_flags(port, 1'b0);
         return;
@@ -1754,17 +1761,7 @@ package dtm_tb_pkg;
 
       // Several errored copies fit: keep them all open
       if (errored_only && options.size() > 1) begin
-        flag_rec_t rec;
-        rec.port             = port;
-        rec.bytes            = bytes;
-        rec.good             = 1'b0;
-        rec.ecn              = ecn;
-        rec.order            = flag_order++;
-        rec.first_beat_cycle = first_beat_cycle;
-        rec.present_cycle    = present_cycle;
-        rec.done_cycle       = tb_cycle;
-        rec.options          = options;
-        open_flags.push_back(rec);
+        keep_open(port, bytes, 1'b0, ecn, first_beat_cycle, present_cycle, options);
         settle_flags(port, 1'b0);
         return;
       end
