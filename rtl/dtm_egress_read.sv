@@ -112,30 +112,21 @@ module dtm_egress_read #(
 
   localparam int unsigned MinStart = 2;
 
-  logic    [NeedW-1:0] sf_start;
-  logic    [NeedW-1:0] ct_start;
+  logic  [CELLS_W-1:0] mode_cells;
   logic    [NeedW-1:0] mode_start;
   logic    [NeedW-1:0] start_cells;
   packet_t             desc_packet;
 
   always_comb begin
-    if (cfg.egr_start < 4'(MinStart)) begin
-      sf_start = NeedW'(MinStart);
-    end else if (cfg.egr_start > 4'(Slots)) begin
-      sf_start = NeedW'(Slots);
+    mode_cells = desc_head.ct ? cfg.ct_start[PORT] : CELLS_W'(cfg.egr_start);
+    if (mode_cells < CELLS_W'(MinStart)) begin
+      mode_start = NeedW'(MinStart);
+    end else if (mode_cells > CELLS_W'(Slots)) begin
+      mode_start = NeedW'(Slots);
     end else begin
-      sf_start = NeedW'(cfg.egr_start);
+      mode_start = NeedW'(mode_cells);
     end
 
-    if (cfg.ct_start[PORT] < CELLS_W'(MinStart)) begin
-      ct_start = NeedW'(MinStart);
-    end else if (cfg.ct_start[PORT] > CELLS_W'(Slots)) begin
-      ct_start = NeedW'(Slots);
-    end else begin
-      ct_start = NeedW'(cfg.ct_start[PORT]);
-    end
-
-    mode_start = desc_head.ct ? ct_start : sf_start;
     if (desc_head.mcast && mode_start < NeedW'(MC_START_CELLS)) begin
       start_cells = NeedW'(MC_START_CELLS);
     end else begin
