@@ -357,8 +357,15 @@ module dtm_egress_read #(
     for (int e = 0; e < 2; e++) begin
       rd_req_valid[e] = request_valid_q[e];
       rd_req[e]       = request_q[e];
-      hold_valid[e]   = engine_active[e] && !engine_first[e] && !complete_q[e];
-      hold_slot[e]    = engine_sop_slot[e];
+    end
+  end
+
+  // A block of its own, so that simulators see no loop from the requests
+  // through the read grants to engine_active
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      hold_valid[e] = engine_active[e] && !engine_first[e] && !complete_q[e];
+      hold_slot[e]  = engine_sop_slot[e];
     end
   end
 
