@@ -475,6 +475,14 @@ package dtm_tb_pkg;
     flag_rec_t              open_flags          [          $];
     expect_t                parked              [          $];
     bit                     loose_fate          [longint unsigned];
+
+    // Queues and ingress ports whose count of sent copies differs between
+    // the assignments of the open deliveries, and the reasons they may use
+    bit                     queue_varies        [    int unsigned];
+    bit                     src_varies          [    int unsigned];
+    int unsigned            loose_reasons       [    int unsigned];
+    bit                     solve_queue_varies  [    int unsigned];
+    bit                     solve_src_varies    [    int unsigned];
     longint unsigned        copy_seq;
     longint unsigned        flag_order;
     int                     solution_first      [          $];
@@ -508,6 +516,7 @@ package dtm_tb_pkg;
     range_t                 rx_drop             [  MAX_PORTS];
     range_t                 rx_err              [  MAX_PORTS];
     longint unsigned        drop_or_err         [  MAX_PORTS];
+    range_t                 rx_drop_err         [  MAX_PORTS];
     longint unsigned        tx_pkts             [  MAX_PORTS];
     range_t                 tx_bytes            [  MAX_PORTS];
     longint unsigned        tx_err              [  MAX_PORTS];
@@ -644,6 +653,7 @@ package dtm_tb_pkg;
         rx_drop[i]       = '{0, 0};
         rx_err[i]        = '{0, 0};
         drop_or_err[i]   = 0;
+        rx_drop_err[i]   = '{0, 0};
         tx_pkts[i]       = 0;
         tx_bytes[i]      = '{0, 0};
         tx_err[i]        = 0;
@@ -694,6 +704,9 @@ package dtm_tb_pkg;
       open_flags.delete();
       parked.delete();
       loose_fate.delete();
+      queue_varies.delete();
+      src_varies.delete();
+      loose_reasons.delete();
       group_used.delete();
       group_entry.delete();
       reset_config();
@@ -1013,8 +1026,9 @@ package dtm_tb_pkg;
         end
         if (!frames[id].frame.err && frames[id].frame.bytes == frames[id].frame.len &&
             frames[id].delivered == 0 && !frames[id].any_admit) begin
-          if (loose_fate.exists(copy.seq)) begin
+          if (loose_src(copy)) begin
             rx_drop[frames[id].frame.src].hi++;
+            rx_drop_err[frames[id].frame.src].hi++;
             drop_or_err[frames[id].frame.src]++;
           end else begin
             count_drop(frames[id].frame.src);
@@ -1290,6 +1304,8 @@ package dtm_tb_pkg;
       frame_t frame;
       frame = rec.frame;
       drop_or_err[frame.src]++;
+      rx_drop_err[frame.src].lo++;
+      rx_drop_err[frame.src].hi++;
       rx_err[frame.src].hi++;
       if (rec.any_admit) rx_err[frame.src].lo++;
       else rx_drop[frame.src].hi++;
@@ -1339,6 +1355,8 @@ package dtm_tb_pkg;
       rx_drop[src].lo++;
       rx_drop[src].hi++;
       drop_or_err[src]++;
+      rx_drop_err[src].lo++;
+      rx_drop_err[src].hi++;
     endfunction
 
     // A refused copy, certain or possible, in the counter of its reason
@@ -1372,6 +1390,27 @@ package dtm_tb_pkg;
       end
     endfunction
 
+    // An undecided copy in a queue that sends the same number of copies in
+    // every assignment. Only the split between reasons stays open.
+    function void count_refused_loose(expect_t entry);
+      int unsigned q;
+      q = CLASSES * entry.port + entry.frame.tc;
+      q_drop_total[q].lo++;
+      q_drop_total[q].hi++;
+      for (int r = 0; r < REASONS; r++) begin
+        if (loose_reasons[q][r]) q_drop[q][r].hi++;
+      end
+    endfunction
+
+    function bit loose_queue(expect_t entry);
+      return loose_fate.exists(entry.seq) &&
+             queue_varies.exists(CLASSES * entry.port + entry.frame.tc);
+    endfunction
+
+    function bit loose_src(expect_t entry);
+      return loose_fate.exists(entry.seq) && src_varies.exists(entry.frame.src);
+    endfunction
+
     // An expected copy that never appeared
     function void resolve_missing(expect_t entry);
       int unsigned dst;
@@ -1394,7 +1433,8 @@ package dtm_tb_pkg;
         walker.push_back('{tb_cycle, cells_of(entry.frame.len), 1});
         return;
       end
-      if (loose_fate.exists(entry.seq)) count_either_way(entry);
+      if (loose_queue(entry)) count_either_way(entry);
+      else if (loose_fate.exists(entry.seq)) count_refused_loose(entry);
       else count_refused(entry, 1'b1);
       either_dropped++;
       copy_closed(entry.frame.id, entry, 1'b0);
@@ -1543,9 +1583,12 @@ package dtm_tb_pkg;
         if (!entry.bad) either_admitted++;
       end
       update_must();
-      if (!entry.bad && loose_fate.exists(entry.seq)) begin
-        count_either_way(entry);
+      if (!entry.bad && loose_src(entry)) begin
         rx_drop[entry.frame.src].hi++;
+        rx_drop_err[entry.frame.src].hi++;
+      end
+      if (!entry.bad && loose_queue(entry)) begin
+        count_either_way(entry);
         copy_closed(entry.frame.id, entry, 1'b1);
       end else if (!entry.bad) begin
         q_enq_pkts[q].lo++;
@@ -1950,11 +1993,13 @@ package dtm_tb_pkg;
     // in FIFO order. Marks the options that occur in one, counts the uses of
     // each copy and keeps the first assignment.
     function int unsigned solve_flags(int unsigned ids[$], bit final_pass);
-      int              choice   [$];
+      int              choice      [$];
       int              level;
       int unsigned     solutions;
       longint unsigned nodes;
       bit              musts;
+      int unsigned     first_queue [int unsigned];
+      int unsigned     first_src   [int unsigned];
       musts = 1'b0;
       foreach (ids[j]) begin
         foreach (open_flags[ids[j]].options[o]) begin
@@ -1967,6 +2012,8 @@ package dtm_tb_pkg;
       solution_first.delete();
       option_ok.delete();
       copy_uses.delete();
+      solve_queue_varies.delete();
+      solve_src_varies.delete();
       foreach (ids[j]) choice.push_back(-1);
       solutions = 0;
       nodes     = 0;
@@ -1991,12 +2038,44 @@ package dtm_tb_pkg;
         if (musts && !assignment_valid(ids, choice, final_pass)) continue;
         solutions++;
         if (solutions == 1) solution_first = choice;
-        foreach (ids[j]) begin
-          longint unsigned seq;
-          seq = open_flags[ids[j]].options[choice[j]].seq;
-          option_ok[(j << 16) | choice[j]] = 1'b1;
-          if (copy_uses.exists(seq)) copy_uses[seq]++;
-          else copy_uses[seq] = 1;
+        begin
+          int unsigned queue_count [int unsigned];
+          int unsigned src_count   [int unsigned];
+          queue_count.delete();
+          src_count.delete();
+          foreach (ids[j]) begin
+            expect_t     option;
+            int unsigned q;
+            option = open_flags[ids[j]].options[choice[j]];
+            q      = CLASSES * option.port + option.frame.tc;
+            option_ok[(j << 16) | choice[j]] = 1'b1;
+            if (copy_uses.exists(option.seq)) copy_uses[option.seq]++;
+            else copy_uses[option.seq] = 1;
+            queue_count[q] = queue_count.exists(q) ? queue_count[q] + 1 : 1;
+            src_count[option.frame.src] = src_count.exists(option.frame.src) ?
+                src_count[option.frame.src] + 1 : 1;
+          end
+          if (solutions == 1) begin
+            first_queue = queue_count;
+            first_src   = src_count;
+          end else begin
+            foreach (queue_count[q]) begin
+              if (!first_queue.exists(q) || first_queue[q] != queue_count[q]) begin
+                solve_queue_varies[q] = 1'b1;
+              end
+            end
+            foreach (first_queue[q]) begin
+              if (!queue_count.exists(q)) solve_queue_varies[q] = 1'b1;
+            end
+            foreach (src_count[i]) begin
+              if (!first_src.exists(i) || first_src[i] != src_count[i]) begin
+                solve_src_varies[i] = 1'b1;
+              end
+            end
+            foreach (first_src[i]) begin
+              if (!src_count.exists(i)) solve_src_varies[i] = 1'b1;
+            end
+          end
         end
       end
       return solutions;
@@ -2109,6 +2188,23 @@ package dtm_tb_pkg;
           if (copy_uses[seq] != solutions) begin
             uncertain = 1'b1;
             if (final_pass) loose_fate[seq] = 1'b1;
+          end
+        end
+        if (final_pass) begin
+          foreach (solve_queue_varies[q]) queue_varies[q] = 1'b1;
+          foreach (solve_src_varies[i]) src_varies[i] = 1'b1;
+          foreach (ids[j]) begin
+            foreach (open_flags[ids[j]].options[o]) begin
+              expect_t     option;
+              int unsigned q;
+              option = open_flags[ids[j]].options[o];
+              q      = CLASSES * option.port + option.frame.tc;
+              if (!loose_fate.exists(option.seq)) continue;
+              if (!loose_reasons.exists(q)) loose_reasons[q] = 0;
+              loose_reasons[q] |= option.reasons;
+              if (option.frame.mcast || option.bad) src_varies[option.frame.src] = 1'b1;
+              if (option.bad) queue_varies[q] = 1'b1;
+            end
           end
         end
 
