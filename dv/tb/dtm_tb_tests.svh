@@ -1898,6 +1898,7 @@ task automatic run_test(string name);
     "one_beat_ready":    test_one_beat_ready();
     "one_byte_same_sig": test_one_byte_same_sig();
     "desc_limit_busy":   test_desc_limit_busy();
+    "adm_edge":          test_adm_edge();
     "dwrr_refill":       test_dwrr_refill();
     default: begin
       bit found;

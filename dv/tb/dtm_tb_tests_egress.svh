@@ -78,3 +78,48 @@ task automatic test_desc_limit_busy();
   if (refused == 0) fail("port 0 never reached its descriptor limit");
   finish_pass($sformatf("%0d frames refused by a descriptor limit", refused));
 endtask
+
+// One-cell frames into a paused queue, spaced so that every verdict is
+// certain. The queue threshold and then the group threshold saturate, and
+// the first frame over each must be refused.
+task automatic test_adm_edge();
+  localparam int unsigned SHARED_CELLS = 160;
+  localparam int unsigned FRAMES = 40;
+  int unsigned either_before;
+  int unsigned drops_before;
+  watchdog_limit = 200000;
+  set_shared_size(SHARED_CELLS);
+
+  // Queue threshold, 32 cells
+  request_pause(1, 8'h04);
+  cycles(10);
+  set_pg(1, 0, 1);
+  set_class(2, 1'b0, 1'b0, 2);
+  commit();
+  either_before = sb.verdicts[VERDICT_EITHER];
+  drops_before  = sb.verdicts[VERDICT_DROP];
+  send_spaced(0, 1, FRAMES, 64, 2, 1);
+  settle_and_check("queue threshold");
+  if (sb.verdicts[VERDICT_EITHER] != either_before) fail("queue threshold verdicts not certain");
+  if (sb.verdicts[VERDICT_DROP] == drops_before) fail("queue threshold never reached");
+  request_pause(1, 8'h00);
+  drain();
+
+  // Group threshold, 32 cells
+  request_pause(2, 8'h08);
+  cycles(10);
+  set_pg(2, 0, 2);
+  set_class(3, 1'b0, 1'b0, 0);
+  commit();
+  either_before = sb.verdicts[VERDICT_EITHER];
+  drops_before  = sb.verdicts[VERDICT_DROP];
+  send_spaced(3, 2, FRAMES, 64, 3, 2);
+  settle_and_check("group threshold");
+  if (sb.verdicts[VERDICT_EITHER] != either_before) fail("group threshold verdicts not certain");
+  if (sb.verdicts[VERDICT_DROP] == drops_before) fail("group threshold never reached");
+  request_pause(2, 8'h00);
+  drain();
+
+  restore_defaults();
+  finish_pass($sformatf("%0d frames refused at a threshold", sb.verdicts[VERDICT_DROP]));
+endtask
