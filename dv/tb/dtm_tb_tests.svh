@@ -1899,6 +1899,7 @@ task automatic run_test(string name);
     "one_byte_same_sig": test_one_byte_same_sig();
     "desc_limit_busy":   test_desc_limit_busy();
     "adm_edge":          test_adm_edge();
+    "short_twins":       test_short_twins();
     "dwrr_refill":       test_dwrr_refill();
     default: begin
       bit found;

@@ -123,3 +123,56 @@ task automatic test_adm_edge();
   restore_defaults();
   finish_pass($sformatf("%0d frames refused at a threshold", sb.verdicts[VERDICT_DROP]));
 endtask
+
+// Two one-byte frames with the same payload byte, from two ingress ports to
+// one paused queue with room for one more cell. A frame to another port just
+// before them puts both in the band, and the second follows the first by
+// three cycles, so the design refuses it. The one delivery fits both, and the
+// queue counters must still come out exact.
+task automatic test_short_twins();
+  localparam int unsigned DST = 1;
+  localparam int unsigned TC = 2;
+  localparam int unsigned PG = 1;
+  frame_t              first;
+  frame_t              second;
+  frame_t              nudge;
+  logic   [       7:0] first_byte;
+  logic   [BEAT_W-1:0] beat;
+  watchdog_limit = 200000;
+
+  // Queue threshold of 32 cells, filled to 31
+  request_pause(DST, 8'(1 << TC));
+  request_pause(2, 8'hff);
+  cycles(10);
+  set_shared_size(160);
+  set_pg(PG, 0, 1);
+  set_class(TC, 1'b0, 1'b0, 2);
+  commit();
+  send_spaced(0, DST, 31, 64, TC, PG);
+  wait_sources();
+  cycles(100);
+
+  // Twins in the band of a frame to port 2
+  first      = make_frame(2, DST, 1, TC, PG);
+  beat       = payload_beat(first.id, 0);
+  first_byte = beat[7:0];
+  do begin
+    second = make_frame(3, DST, 1, TC, PG);
+    beat   = payload_beat(second.id, 0);
+  end while (beat[7:0] != first_byte);
+  nudge      = make_frame(1, 2, 64, 0, 0);
+  first.gap  = 2;
+  second.gap = 5;
+  send(nudge);
+  send(first);
+  send(second);
+  wait_sources();
+  cycles(100);
+
+  request_pause(DST, 8'h00);
+  request_pause(2, 8'h00);
+  drain();
+  restore_defaults();
+  finish_pass($sformatf("frames %0d and %0d share payload byte %02h, %0d copies left undecided",
+                        first.id, second.id, first_byte, sb.loose_fate.num()));
+endtask
