@@ -193,8 +193,21 @@ certain by their verdict) and not ended on the wire 8 cycles after its first
 beat, less 7 for the chosen packets not yet started and the frame in
 progress, must stay below ``PORT_DESC_LIMIT``, and those of the two ports of
 its slice below ``SLICE_DESC_LIMIT``. A copy that might have used its group
-minimum is not checked this way, and an overshoot of fewer than 7
-descriptors is not seen.
+minimum is not checked this way, because the minimum rule skips the
+descriptor limits. An overshoot of fewer than 7 descriptors is not seen at
+a busy port, because the chosen packets not yet started do not show on the
+wire. It is seen in a paused queue, where no packet is chosen and the
+verdicts at the first beat are certain (``adm_drop``).
+
+A threshold is checked exactly only where the band is zero and no open
+frame is unsure, that is, for frames sent one at a time into paused queues.
+There a frame one cell over a queue or group threshold must be refused, and
+``adm_edge`` saturates both thresholds with one-cell frames so that such a
+frame is always offered. In busy traffic a decision near a saturated
+threshold stays either way. Whether the design admitted a copy shows only
+when it or a later copy of its flow leaves, and the cells an egress port has
+read ahead (up to 16) are not seen at the ports, so an admission one or a
+few cells over the threshold cannot be told from a correct one.
 
 The model's own counters follow its nominal view, but the design's follow
 the decisions it took, and Interface Specification Section 6.2 lets every
@@ -282,10 +295,15 @@ delivery is kept open as a flagged frame is (below), with every fitting copy
 as a candidate, until later deliveries, a drop count or the end of traffic
 settle it. A copy that had to be admitted may be passed over only when an
 open delivery takes it, and after traffic has drained every such copy among
-the candidates must be taken. Copies whose fate is still open at the end widen
-their queue and drop counters to ranges. A flagged copy under 4 bytes must
-carry the bytes of the head it is matched to, except while ECC errors are
-injected.
+the candidates must be taken. When copies are still undecided at the end,
+the model compares the assignments that remain. A queue that sends the same
+number of copies in every assignment keeps exact ``Q_ENQ_*``, ``Q_DEQ_*``
+and ``Q_DROP_*`` totals, and only the split of its drops between reasons is
+a range. Otherwise its counters widen to ranges. An ingress port whose
+number of sent copies is the same in every assignment keeps an exact
+``RX_DROP``, unless one of its undecided frames is multicast. A flagged copy
+under 4 bytes must carry the bytes of the head it is matched to, except
+while ECC errors are injected.
 
 A flagged frame has no signature, because the bytes of an errored frame are
 not defined (Interface Specification, Section 4.4), but its first cell is
@@ -299,7 +317,11 @@ end at that length, the test fails, so a second flagged copy of one frame or
 a flagged copy out of FIFO order is found whatever other copies share its
 length. A head word that names no such frame, such as one corrupted by a
 double-bit error, leaves the flagged frame to be matched by its byte count
-alone as follows.
+alone as follows. Such a frame has no other identity on the wire, because
+the first cell of a copy with an uncorrectable error carries undefined bytes
+and so do its other cells (Interface Specification, Section 4.4). A
+duplicated flagged copy of that length can therefore pass where another copy
+of the same length was discarded.
 
 A flagged frame matched by its byte count can fit copies of several queues
 that share that count. Copies of errored cut-through frames
@@ -335,8 +357,12 @@ the first assignment while another pairing remained.
 
 At the end of every functional test the counters below are read over
 AXI4-Lite and compared with the model. Each either-way copy widens the
-accepted range of the counters it may land in, and ``RX_DROP`` plus
-``RX_ERR`` must still equal the model total exactly.
+accepted range of the counters it may land in. ``RX_DROP`` plus ``RX_ERR``
+is compared with the model total exactly. An undecided delivery between
+frames of different ingress ports leaves that total uncertain by one at
+each of those ports, so a correct design can fail the comparison. The model
+keeps the sum as a range for this case (``rx_drop_err``), which the
+comparison in the harness does not use yet.
 
 ==========================  ============================================================
 Register                    Expected
@@ -421,6 +447,17 @@ Test                   Stimulus and checks                                      
                        Checks: ``s_axis_tready`` never low in the paced
                        phases, every frame that must be admitted sent once
                        and in order, no errored frame sent
+``adm_edge``           One-cell frames spaced into paused queues with             6.2
+                       ``SHARED_SIZE`` 160, until the queue threshold
+                       (``QUEUE_DT`` 2) and then the group threshold
+                       (``PG_DT`` 2) hold 32 cells. Every verdict must be
+                       certain and the first frame over each threshold is
+                       refused
+``short_twins``        Two one-byte frames of equal payload from two ingress      6.2, 10.4
+                       ports into a paused queue with room for one cell, three
+                       cycles apart and both either way. The design refuses
+                       the second, and the one delivery fits both. The queue
+                       counters of the undecided pair must come out exact
 ``adm_drop``           Spaced frames into paused queues with lowered thresholds,  6
                        in four phases: queue threshold (``SHARED_SIZE`` 400,
                        ``QUEUE_DT`` 2), group threshold of a lossless class
