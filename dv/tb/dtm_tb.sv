@@ -652,9 +652,10 @@ module dtm_tb
                        drop_value);
       expect_counter64(reg_stat(p, OFS_RX_ERR), sb.rx_err[p], $sformatf("RX_ERR[%0d]", p),
                        err_value);
-      if (drop_value + err_value != sb.drop_or_err[p]) begin
-        fail($sformatf("RX_DROP[%0d] + RX_ERR[%0d] is %0d, expected %0d", p, p,
-                       drop_value + err_value, sb.drop_or_err[p]));
+      if (drop_value + err_value < sb.rx_drop_err[p].lo ||
+          drop_value + err_value > sb.rx_drop_err[p].hi) begin
+        fail($sformatf("RX_DROP[%0d] + RX_ERR[%0d] is %0d, expected %0d to %0d", p, p,
+                       drop_value + err_value, sb.rx_drop_err[p].lo, sb.rx_drop_err[p].hi));
       end
       expect_counter64(reg_stat(p, OFS_TX_PKTS), exact(sb.tx_pkts[p]), $sformatf("TX_PKTS[%0d]", p),
                        value);

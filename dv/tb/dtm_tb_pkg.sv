@@ -515,7 +515,6 @@ package dtm_tb_pkg;
     longint unsigned        rx_bytes            [  MAX_PORTS];
     range_t                 rx_drop             [  MAX_PORTS];
     range_t                 rx_err              [  MAX_PORTS];
-    longint unsigned        drop_or_err         [  MAX_PORTS];
     range_t                 rx_drop_err         [  MAX_PORTS];
     longint unsigned        tx_pkts             [  MAX_PORTS];
     range_t                 tx_bytes            [  MAX_PORTS];
@@ -652,7 +651,6 @@ package dtm_tb_pkg;
         rx_bytes[i]      = 0;
         rx_drop[i]       = '{0, 0};
         rx_err[i]        = '{0, 0};
-        drop_or_err[i]   = 0;
         rx_drop_err[i]   = '{0, 0};
         tx_pkts[i]       = 0;
         tx_bytes[i]      = '{0, 0};
@@ -1029,7 +1027,6 @@ package dtm_tb_pkg;
           if (loose_src(copy)) begin
             rx_drop[frames[id].frame.src].hi++;
             rx_drop_err[frames[id].frame.src].hi++;
-            drop_or_err[frames[id].frame.src]++;
           end else begin
             count_drop(frames[id].frame.src);
           end
@@ -1303,7 +1300,6 @@ package dtm_tb_pkg;
     function void settle_bad(frame_rec_t rec, bit some_either);
       frame_t frame;
       frame = rec.frame;
-      drop_or_err[frame.src]++;
       rx_drop_err[frame.src].lo++;
       rx_drop_err[frame.src].hi++;
       rx_err[frame.src].hi++;
@@ -1354,7 +1350,6 @@ package dtm_tb_pkg;
     function void count_drop(int unsigned src);
       rx_drop[src].lo++;
       rx_drop[src].hi++;
-      drop_or_err[src]++;
       rx_drop_err[src].lo++;
       rx_drop_err[src].hi++;
     endfunction
