@@ -23,6 +23,7 @@ cpu_limit=${TEST_CPU_LIMIT:-1500}
 wall_limit=${TEST_WALL_LIMIT:-$((10 * cpu_limit))}
 logs=$build/logs
 coverage=$build/coverage
+limit=$(cd "$(dirname "$0")" && pwd)/cpu_limit.sh
 rm -rf "$coverage"
 mkdir -p "$logs" "$coverage"
 
@@ -35,14 +36,12 @@ run_one() {
   test=$(printf '%s\n' "$@" | sed -n 's/^+test=//p')
   # User plus system time of the run, from the shell's own timer
   local TIMEFORMAT='%U %S'
-  cpu=$({ time bash -c 'ulimit -St "$0" && exec "$@"' "$cpu_limit" \
-    timeout "$wall_limit" "$build/$binary" "$@" +verilator+rand+reset+2 \
-    "+verilator+coverage+file+$coverage/$name.dat" >"$log" 2>&1; } 2>&1
+  cpu=$({ time "$limit" "$cpu_limit" "$wall_limit" "$build/$binary" "$@" \
+    +verilator+rand+reset+2 "+verilator+coverage+file+$coverage/$name.dat" >"$log" 2>&1; } 2>&1
     echo "$?")
   code=$(tail -n 1 <<<"$cpu")
   cpu=$(head -n 1 <<<"$cpu" | awk '{ printf "%d", $1 + $2 + 0.5 }')
 
-  # The soft CPU limit ends the run with SIGXCPU (exit 152)
   local reason="exit $code"
   case $code in
     124) reason="wall-clock limit of ${wall_limit} s" ;;
@@ -55,7 +54,7 @@ run_one() {
   fi
 }
 export -f run_one
-export logs build coverage cpu_limit wall_limit
+export logs build coverage limit cpu_limit wall_limit
 
 results=$(grep -v '^\s*#' "$list" | grep -v '^\s*$' |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _)

@@ -83,10 +83,12 @@ killer_first() {
   done
 }
 
+# Arguments: the row's id and then its test names
 run_mutant() {
-  local id=$1 row file line old new test result copy
+  local id=$1 row file line old new result copy
+  shift
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/mutants.tsv")
-  IFS=$'\t' read -r _ _ file line old new test result _ <<<"$row"
+  IFS=$'\t' read -r _ _ file line old new _ result _ <<<"$row"
   copy=$work/$id
   fresh_copy "$copy"
 
@@ -105,7 +107,7 @@ run_mutant() {
     "$copy/$file" >"$copy/$file.new" && mv "$copy/$file.new" "$copy/$file"
 
   local names
-  mapfile -t names < <(killer_first "${result#killed by }" $(test_names "$test"))
+  mapfile -t names < <(killer_first "${result#killed by }" "$@")
   if [ ${#names[@]} -eq 0 ]; then
     echo "$id no-test"
     return
@@ -121,7 +123,7 @@ run_mutant() {
     read -r _ binary plusargs <<<"$entry"
     testarg=$(sed -n 's/.*+test=\([^ ]*\).*/\1/p' <<<"$plusargs")
     # shellcheck disable=SC2086
-    bash -c 'ulimit -St "$0" && exec "$@"' "$cpu_limit" timeout "$wall_limit" \
+    "$root/dv/cpu_limit.sh" "$cpu_limit" "$wall_limit" \
       "$copy/build/$binary" $plusargs +verilator+rand+reset+2 >"$copy/$name.log" 2>&1
     code=$?
     case $code in
@@ -139,15 +141,22 @@ run_mutant() {
   rm -rf "$copy/build"
   echo "$id survived"
 }
-export -f run_mutant test_names binaries_of fresh_copy build_copy killer_first
+export -f run_mutant binaries_of fresh_copy build_copy killer_first
 export root work cpu_limit wall_limit
+
+# Test names of each row
+declare -A row_names
+for id in "${ids[@]}"; do
+  row_names[$id]=$(test_names "$(awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$table")" |
+    tr '\n' ' ')
+done
 
 # Warm the cache with the unmutated testbenches that two or more rows need.
 # A testbench of a single row is left to that row's copy, where a warm-up
 # would only compile it twice.
 shared=$(for id in "${ids[@]}"; do
-  mapfile -t names < <(test_names "$(awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$table")")
-  [ ${#names[@]} -eq 0 ] || binaries_of "${names[@]}"
+  # shellcheck disable=SC2086
+  binaries_of ${row_names[$id]}
 done | sort | uniq -c | awk '$1 > 1 { print $2 }' | tr '\n' ' ')
 if [ -n "$shared" ]; then
   fresh_copy "$work/base"
@@ -161,18 +170,16 @@ fi
 first=()
 rest=()
 for id in "${ids[@]}"; do
-  mapfile -t names < <(test_names "$(awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$table")")
   own=0
-  if [ ${#names[@]} -gt 0 ]; then
-    for binary in $(binaries_of "${names[@]}"); do
-      [[ " $shared " == *" $binary "* ]] || own=1
-    done
-  fi
+  # shellcheck disable=SC2086
+  for binary in $(binaries_of ${row_names[$id]}); do
+    [[ " $shared " == *" $binary "* ]] || own=1
+  done
   if [ $own -eq 1 ]; then first+=("$id"); else rest+=("$id"); fi
 done
-ids=("${first[@]}" "${rest[@]}")
 
-results=$(printf '%s\n' "${ids[@]}" | xargs -P "${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}" -I{} bash -c 'run_mutant {}')
+results=$(for id in "${first[@]}" "${rest[@]}"; do echo "$id ${row_names[$id]}"; done |
+  xargs -P "${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}" -L 1 bash -c 'run_mutant "$@"' _)
 echo "$results" | sort
 killed=$(grep -c ' killed ' <<<"$results" || true)
 others=$(grep -vc ' killed ' <<<"$results" || true)
