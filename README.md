@@ -103,8 +103,10 @@ recompiles only the files that its fault changes. The full-build
 testbench, which only M44 needs, is built in that row's copy alone.
 
 Every limit is one of CPU time, so that a crowded or 2-core machine does not
-fail a run that would pass. A run past its limit fails. The limits are given
-in the table below.
+fail a run that would pass. A run past its limit fails. The test and mutant
+runners both start each run through `dv/cpu_limit.sh`, which sets the soft
+CPU limit and the wall-clock backstop. The limits are given in the table
+below.
 
 | Run | CPU-time limit | Variable | Wall-clock backstop |
 |---|---|---|---|
@@ -140,9 +142,56 @@ The builds and the mutants now take far less, but the tests do not. The
 full-build entries took 12,441 s of CPU time in all, and a full-build
 throughput test took 460 to 630 s with eight runs side by side, against
 363 s alone, so the gain of the `-O2` build is lost to the shared memory
-bandwidth. On 2 cores `make ci` would need at least half its CPU time,
-about 166 minutes, so it is still expected to exceed the CI limit of 120
-minutes (Known issues, item 16).
+bandwidth.
+
+A 45 s `perf record` sample of the full-build `perf_random_64`
+(`build/tb/Vdtm_tb` of `make sim`) puts nearly all of the time into the
+evaluation of the design. Its shares are given in the table below.
+
+| Generated functions | Share | What they evaluate |
+|---|---|---|
+| `nba_comb` | 38% | Combinational logic. Seven functions with 21% in all evaluate mostly the rank block of `dtm_qm_enq_arb` (`queue_ahead` and the `count_hot` trees), which stays a set of loops over the 16 streams |
+| `act_sequent` | 26% | Sequential logic of the design that Verilator places in its active region |
+| `nba_sequent` | 18% | The remaining sequential logic |
+| `eval_sample` | 4% | Sampled values of the concurrent assertions |
+| Reference model, maps and allocation | 6% | Scoreboard and the frame maps of the tests |
+| Scheduler and others | 9% | Triggers, coroutines and the C library |
+
+Each lever below was measured on its own on reduced-build `perf_perm_64`
+with seed 1. Every figure pair is one run of the changed build beside one
+run of the main build (`build/tb_reduced/Vdtm_tb` of `make sim`), so that
+both met the same load. The machine ran at load averages between 16 and 30
+and has no hardware counters, so only CPU time was compared, and single
+runs of one binary differed by up to 6%. The results are given in the
+table below.
+
+| Lever | Main build | Changed build | Result |
+|---|---|---|---|
+| `--unroll-count 64 --unroll-stmts 30000` in place of 8 and 64 | 68.5 s, 77.7 s | 62.1 s, 70.4 s | 9% less CPU time |
+| C++ at `-O3` in place of `-O2` | 71.8 s, 83.4 s | 69.5 s, 80.3 s | 3% to 4% less CPU time |
+| `--no-sched-zero-delay` (every delay of the testbench is at least 1 ps) | 76.1 s | 80.5 s | no gain |
+
+No lever was taken into the Makefile, so the stage times above still hold.
+The larger unroll limits also unroll the loops of the testbench. The
+reduced build then took 484 s of CPU time to verilate and compile, against
+384 s for the main build in the table above at a lower load, which is about
+what its 66 entries would save. The generated C++ of
+the full build grows from 87 MB to 200 MB, with one function of 7.4 MB from
+the XOFF checks of the QoS tests, and its compile was stopped after 13
+minutes with 21 of its 281 files done. The `-O3` build compiled in 358 s
+of CPU time, but neither it nor a new full build could be rebuilt and
+checked against the test list on the loaded machine. Clang, a
+profile-guided build and `-march=x86-64-v2` were not measured.
+
+The measurement windows fill most of each long test. The longest stretch
+outside them is the end of `shaper_max`, where about 65,000 of its 173,000
+cycles follow the window, most of them draining the queues at the shaped
+rates. It was kept, because a shorter drain would change the traffic of the
+test.
+
+On 2 cores `make ci` would need at least half its CPU time, about 166
+minutes, so it is still expected to exceed the CI limit of 120 minutes
+(Known issues, item 16).
 
 The make targets and their place in CI are listed below.
 
