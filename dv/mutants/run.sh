@@ -178,7 +178,10 @@ for id in "${ids[@]}"; do
   if [ $own -eq 1 ]; then first+=("$id"); else rest+=("$id"); fi
 done
 
-results=$(for id in "${first[@]}" "${rest[@]}"; do echo "$id ${row_names[$id]}"; done |
+# One row per line, joined from words, because xargs -L runs a line that
+# ends in a blank on into the next one
+# shellcheck disable=SC2086
+results=$(for id in "${first[@]}" "${rest[@]}"; do echo "$id" ${row_names[$id]}; done |
   xargs -P "${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}" -L 1 bash -c 'run_mutant "$@"' _)
 echo "$results" | sort
 killed=$(grep -c ' killed ' <<<"$results" || true)
