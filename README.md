@@ -145,8 +145,8 @@ throughput test took 460 to 630 s with eight runs side by side, against
 bandwidth.
 
 A 45 s `perf record` sample of the full-build `perf_random_64`
-(`build/tb/Vdtm_tb` of `make sim`) puts nearly all of the time into the
-evaluation of the design. Its shares are given in the table below.
+(`build/tb/Vdtm_tb` of `make sim`) puts 86% of the time into the
+evaluation of the design. The shares are given in the table below.
 
 | Generated functions | Share | What they evaluate |
 |---|---|---|
