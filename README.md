@@ -161,9 +161,9 @@ Each lever below was measured on its own on reduced-build `perf_perm_64`
 with seed 1. Every figure pair is one run of the changed build beside one
 run of the main build (`build/tb_reduced/Vdtm_tb` of `make sim`), so that
 both met the same load. The machine ran at load averages between 16 and 30
-and has no hardware counters, so only CPU time could be compared. The main
-build alone took between 64 s and 83 s as the load changed, so only runs
-side by side are compared. The results are given in the table below.
+and has no hardware counters, and the main build alone took between 64 s
+and 83 s of CPU time as the load changed. Only runs side by side are
+therefore compared. The results are given in the table below.
 
 | Lever | Main build | Changed build | Result |
 |---|---|---|---|
