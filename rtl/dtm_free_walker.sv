@@ -24,7 +24,8 @@ module dtm_free_walker #(
     input  logic      wk_gnt      [ Banks],
     input  logic      ptr_valid   [Chains],
     input  cell_id_t  ptr_next    [Chains],
-    input  logic      ptr_last    [Chains]
+    input  logic      ptr_last    [Chains],
+    output logic      direct_rd   [ Banks]
 );
 
   localparam int unsigned Lanes = 4;
@@ -32,6 +33,8 @@ module dtm_free_walker #(
   localparam int unsigned LanePorts = Ports / Lanes;
   localparam int unsigned LaneBanks = Banks / Lanes;
   localparam int unsigned LaneSources = LanePorts + LaneBanks;
+  localparam int unsigned DirectSources = Ports + 1;
+  localparam int unsigned DirectW = (DirectSources <= 2) ? 1 : $clog2(DirectSources);
   localparam int unsigned JobDepth = 8;
   localparam int unsigned JobCountW = $clog2(JobDepth + 1);
   localparam int unsigned BankW = dtm_pkg::bank_w(CFG);
@@ -50,8 +53,9 @@ module dtm_free_walker #(
   // ---------------------------------------------------------------------------
   // Job lanes
   // ---------------------------------------------------------------------------
-  // Lane k takes the jobs of ports and banks k, k + Lanes, ... and starts them
-  // on its own group of chains, so up to Lanes jobs enter and start per cycle.
+  // Lane k takes the jobs of ports and banks k, k + Lanes, ... that need a
+  // pointer walk and starts them on its own group of chains. One-cell jobs
+  // skip the lanes and go straight to the slot of their bank.
 
   chain_state_e                 chain_state[Chains];
   logic         [   Chains-1:0] chain_idle;
@@ -66,21 +70,39 @@ module dtm_free_walker #(
     end
   end
 
+  // One-cell jobs and the rest
+  logic port_single [Ports];
+  logic rel_single  [Banks];
+  logic port_lane_ok[Ports];
+  logic rel_lane_ok [Banks];
+  logic port_direct [Ports];
+  logic rel_direct  [Banks];
+
+  for (genvar p = 0; p < Ports; p++) begin : g_port_path
+    assign port_single[p] = (walk_job[p].cells == CellsW'(1));
+    assign walk_ready[p]  = port_lane_ok[p] || port_direct[p];
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_release_path
+    assign rel_single[b] = (rel_job[b].cells == CellsW'(1));
+    assign rel_ready[b]  = rel_lane_ok[b] || rel_direct[b];
+  end
+
   for (genvar k = 0; k < Lanes; k++) begin : g_lane
     logic      src_valid[LaneSources];
     walk_job_t src_job  [LaneSources];
     logic      src_ready[LaneSources];
 
     for (genvar s = 0; s < LanePorts; s++) begin : g_port_source
-      assign src_valid[s] = walk_valid[k+s*Lanes];
+      assign src_valid[s] = walk_valid[k+s*Lanes] && !port_single[k+s*Lanes];
       assign src_job[s] = walk_job[k+s*Lanes];
-      assign walk_ready[k+s*Lanes] = src_ready[s];
+      assign port_lane_ok[k+s*Lanes] = src_ready[s];
     end
 
     for (genvar s = 0; s < LaneBanks; s++) begin : g_bank_source
-      assign src_valid[LanePorts+s] = rel_valid[k+s*Lanes];
+      assign src_valid[LanePorts+s] = rel_valid[k+s*Lanes] && !rel_single[k+s*Lanes];
       assign src_job[LanePorts+s]   = rel_job[k+s*Lanes];
-      assign rel_ready[k+s*Lanes]   = src_ready[LanePorts+s];
+      assign rel_lane_ok[k+s*Lanes] = src_ready[LanePorts+s];
     end
 
     dtm_free_walker_lane #(
@@ -131,28 +153,49 @@ module dtm_free_walker #(
   // Bank slots
   // ---------------------------------------------------------------------------
   // Each bank holds one offered request until the read scheduler grants it,
-  // and refills in the cycle of the grant.
+  // and refills in the cycle of the grant. The refill comes from a chain or
+  // from a one-cell job of a port or of the bank's own release source, and
+  // the two kinds take turns when both wait.
 
-  logic                 slot_valid[Banks];
-  logic    [Chains-1:0] slot_chain[Banks];
-  rd_req_t              slot_req  [Banks];
-  logic    [Chains-1:0] bank_pick [Banks];
-  logic    [ChainW-1:0] pick_idx  [Banks];
-  logic                 pick_any  [Banks];
-  logic                 slot_load [Banks];
-  logic    [Chains-1:0] picked;
-  logic    [Chains-1:0] granted;
+  logic                        slot_valid [Banks];
+  logic                        slot_direct[Banks];
+  logic    [       Chains-1:0] slot_chain [Banks];
+  rd_req_t                     slot_req   [Banks];
+  logic                        slot_room  [Banks];
+  logic    [       Chains-1:0] bank_pick  [Banks];
+  logic    [       ChainW-1:0] pick_idx   [Banks];
+  logic                        pick_any   [Banks];
+  logic    [DirectSources-1:0] direct_pick[Banks];
+  logic    [      DirectW-1:0] direct_idx [Banks];
+  logic                        direct_any [Banks];
+  logic                        direct_turn[Banks];
+  logic                        take_direct[Banks];
+  logic                        take_chain [Banks];
+  logic                        slot_load  [Banks];
+  logic    [       Chains-1:0] picked;
+  logic    [       Chains-1:0] granted;
 
   for (genvar b = 0; b < Banks; b++) begin : g_slot
-    logic [Chains-1:0] bank_want;
+    logic      [       Chains-1:0] bank_want;
+    logic      [DirectSources-1:0] direct_want;
+    walk_job_t                     direct_job  [DirectSources];
 
     always_comb begin
       for (int i = 0; i < Chains; i++) begin
         bank_want[i] = want[i] && (want_addr[i].bank == BankW'(b));
       end
+      for (int p = 0; p < Ports; p++) begin
+        direct_want[p] = walk_valid[p] && port_single[p] && (walk_job[p].head.bank == BankW'(b));
+        direct_job[p]  = walk_job[p];
+      end
+      direct_want[Ports] = rel_valid[b] && rel_single[b];
+      direct_job[Ports]  = rel_job[b];
     end
 
-    assign slot_load[b] = pick_any[b] && (!slot_valid[b] || wk_gnt[b]);
+    assign slot_room[b]   = !slot_valid[b] || wk_gnt[b];
+    assign take_direct[b] = slot_room[b] && direct_any[b] && (direct_turn[b] || !pick_any[b]);
+    assign take_chain[b]  = slot_room[b] && pick_any[b] && !take_direct[b];
+    assign slot_load[b]   = take_direct[b] || take_chain[b];
 
     dtm_rr_arb #(
         .N(Chains)
@@ -160,27 +203,56 @@ module dtm_free_walker #(
         .clk        (clk),
         .rst_n      (rst_n),
         .req        (bank_want),
-        .advance    (slot_load[b]),
+        .advance    (take_chain[b]),
         .grant      (bank_pick[b]),
         .grant_idx  (pick_idx[b]),
         .grant_valid(pick_any[b])
     );
 
+    dtm_rr_arb #(
+        .N(DirectSources)
+    ) u_direct_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (direct_want),
+        .advance    (take_direct[b]),
+        .grant      (direct_pick[b]),
+        .grant_idx  (direct_idx[b]),
+        .grant_valid(direct_any[b])
+    );
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        slot_valid[b] <= 1'b0;
-        slot_chain[b] <= '0;
-      end else if (slot_load[b]) begin
-        slot_valid[b] <= 1'b1;
-        slot_chain[b] <= bank_pick[b];
-      end else if (wk_gnt[b]) begin
-        slot_valid[b] <= 1'b0;
-        slot_chain[b] <= '0;
+        slot_valid[b]  <= 1'b0;
+        slot_direct[b] <= 1'b0;
+        slot_chain[b]  <= '0;
+        direct_turn[b] <= 1'b0;
+        direct_rd[b]   <= 1'b0;
+      end else begin
+        direct_rd[b] <= wk_gnt[b] && slot_direct[b];
+        if (slot_load[b]) begin
+          slot_valid[b]  <= 1'b1;
+          slot_direct[b] <= take_direct[b];
+          slot_chain[b]  <= take_chain[b] ? bank_pick[b] : '0;
+          direct_turn[b] <= take_chain[b];
+        end else if (wk_gnt[b]) begin
+          slot_valid[b]  <= 1'b0;
+          slot_direct[b] <= 1'b0;
+          slot_chain[b]  <= '0;
+        end
       end
     end
 
+    // A one-cell request carries tag 0, and its pointer return is dropped
+    // in the link memory through direct_rd.
     always_ff @(posedge clk) begin
-      if (slot_load[b]) begin
+      if (take_direct[b]) begin
+        slot_req[b]      <= '0;
+        slot_req[b].addr <= direct_job[direct_idx[b]].head;
+        slot_req[b].free <= 1'b1;
+        slot_req[b].src  <= direct_job[direct_idx[b]].src;
+        slot_req[b].pg   <= direct_job[direct_idx[b]].pg;
+      end else if (take_chain[b]) begin
         slot_req[b]      <= '0;
         slot_req[b].addr <= want_addr[pick_idx[b]];
         slot_req[b].tag  <= dtm_pkg::TAG_W'(pick_idx[b]);
@@ -198,8 +270,21 @@ module dtm_free_walker #(
     picked  = '0;
     granted = '0;
     for (int b = 0; b < Banks; b++) begin
-      picked |= slot_load[b] ? bank_pick[b] : '0;
+      picked |= take_chain[b] ? bank_pick[b] : '0;
       granted |= wk_gnt[b] ? slot_chain[b] : '0;
+    end
+  end
+
+  // One-cell handshakes
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      port_direct[p] = 1'b0;
+      for (int b = 0; b < Banks; b++) begin
+        port_direct[p] |= take_direct[b] && direct_pick[b][p];
+      end
+    end
+    for (int b = 0; b < Banks; b++) begin
+      rel_direct[b] = take_direct[b] && direct_pick[b][Ports];
     end
   end
 
@@ -262,7 +347,9 @@ module dtm_free_walker #(
   int unsigned              jobs_ending;
   int unsigned              jobs_queued;
   int unsigned              jobs_running;
+  int unsigned              jobs_offered;
   int unsigned              bank_grants;
+  int unsigned              direct_grants;
   logic        [CellsW-1:0] job_cells     [Chains];
   logic        [CellsW-1:0] job_freed     [Chains];
   logic        [Chains-1:0] grant_hist    [     3];
@@ -272,14 +359,19 @@ module dtm_free_walker #(
     jobs_ending   = 0;
     jobs_queued   = 0;
     jobs_running  = 0;
+    jobs_offered  = 0;
     for (int p = 0; p < Ports; p++) begin
       jobs_entering += int'(walk_valid[p] && walk_ready[p]);
     end
-    bank_grants = 0;
+    bank_grants   = 0;
+    direct_grants = 0;
     for (int b = 0; b < Banks; b++) begin
       jobs_entering += int'(rel_valid[b] && rel_ready[b]);
+      jobs_offered += int'(slot_valid[b] && slot_direct[b]);
       bank_grants += int'(wk_gnt[b]);
+      direct_grants += int'(wk_gnt[b] && slot_direct[b]);
     end
+    jobs_ending += direct_grants;
     for (int k = 0; k < Lanes; k++) begin
       jobs_ending += int'(lane_drop[k]);
       jobs_queued += int'(lane_queued[k]);
@@ -321,11 +413,13 @@ module dtm_free_walker #(
 
   a_jobs_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      jobs_taken == jobs_done + jobs_queued + jobs_running)
+      jobs_taken == jobs_done + jobs_queued + jobs_running + jobs_offered)
   else $error("walker lost or duplicated a job");
 
   a_slot_chains_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(granted) == bank_grants)
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      granted
+  ) == bank_grants - direct_grants)
   else $error("walker grants on two banks went to one chain");
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank_checks
@@ -369,8 +463,35 @@ module dtm_free_walker #(
     else $error("walker request on bank %0d changed before its grant", b);
 
     a_slot_tag :
-    assert property (@(posedge clk) disable iff (!rst_n) wk_req_valid[b] |-> slot_holds_chain)
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wk_req_valid[b] && !slot_direct[b] |-> slot_holds_chain)
     else $error("walker slot of bank %0d does not hold its chain", b);
+
+    a_direct_alone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_direct[b] |-> slot_valid[b] && slot_chain[b] == '0)
+    else $error("one-cell request on bank %0d also names a chain", b);
+
+    a_direct_one_pick :
+    assert property (@(posedge clk) disable iff (!rst_n) !(take_direct[b] && take_chain[b]))
+    else $error("bank %0d slot loaded twice in one cycle", b);
+
+    a_release_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rel_valid[b] && rel_single[b] |-> rel_job[b].head.bank == BankW'(b))
+    else $error("one-cell release job of bank %0d names bank %0d", b, rel_job[b].head.bank);
+
+    // Chains may wait behind one-cell jobs for one load at most
+    a_direct_turns :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        take_direct[b] && pick_any[b] |=> !take_direct[b] || !pick_any[b])
+    else $error("bank %0d gave two loads in a row to one-cell jobs over a chain", b);
+  end
+
+  for (genvar p = 0; p < Ports; p++) begin : g_port_checks
+    a_port_one_path :
+    assert property (@(posedge clk) disable iff (!rst_n) !(port_lane_ok[p] && port_direct[p]))
+    else $error("port %0d job taken by a lane and a bank slot", p);
   end
 
   for (genvar i = 0; i < Chains; i++) begin : g_chain_checks

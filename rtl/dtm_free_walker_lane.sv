@@ -38,11 +38,9 @@ module dtm_free_walker_lane #(
   logic                    job_full;
   walk_job_t               job_head;
 
-  always_comb begin
-    for (int s = 0; s < SOURCES; s++) begin
-      intake_req[s] = src_valid[s];
-      src_ready[s]  = intake_grant[s] && job_room;
-    end
+  for (genvar s = 0; s < SOURCES; s++) begin : g_source
+    assign intake_req[s] = src_valid[s];
+    assign src_ready[s]  = intake_grant[s] && job_room;
   end
 
   // A full queue takes a job in the cycle its head leaves

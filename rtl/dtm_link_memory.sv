@@ -61,12 +61,14 @@ module dtm_link_memory #(
   typedef struct packed {
     logic             valid;
     logic             walker;
+    logic             chain;
     logic [PortW-1:0] port;
     logic [TagW-1:0]  tag;
     logic             pending;
   } read_meta_t;
 
   read_meta_t               read_meta [Banks];
+  logic                     direct_rd [Banks];
   link_row_t                ram_word  [Banks];
   logic       [CellIdW-1:0] ram_next  [Banks];
   logic                     ram_last  [Banks];
@@ -186,6 +188,8 @@ module dtm_link_memory #(
       for (int b = 0; b < Banks; b++) begin
         read_meta[b].valid   <= bank_rd[b].valid;
         read_meta[b].walker  <= bank_rd[b].walker;
+        // A one-cell walker read returns its pointer to no chain
+        read_meta[b].chain   <= bank_rd[b].walker && !direct_rd[b];
         read_meta[b].port    <= bank_rd[b].port;
         read_meta[b].tag     <= bank_rd[b].tag;
         read_meta[b].pending <= read_hit[b];
@@ -254,7 +258,7 @@ module dtm_link_memory #(
       chain_hit_next[i] = '0;
       chain_hit_last[i] = 1'b0;
       for (int b = 0; b < Banks; b++) begin
-        chain_hit[i][b] = read_meta[b].valid && read_meta[b].walker && read_meta[b].tag == TagW'(i);
+        chain_hit[i][b] = read_meta[b].valid && read_meta[b].chain && read_meta[b].tag == TagW'(i);
         chain_hit_any[i] |= chain_hit[i][b];
         chain_hit_next[i] |= chain_hit[i][b] ? ram_next[b] : '0;
         chain_hit_last[i] |= chain_hit[i][b] && ram_last[b];
@@ -304,7 +308,8 @@ module dtm_link_memory #(
       .wk_gnt      (wk_gnt),
       .ptr_valid   (chain_ptr_valid),
       .ptr_next    (chain_ptr_next),
-      .ptr_last    (chain_ptr_last)
+      .ptr_last    (chain_ptr_last),
+      .direct_rd   (direct_rd)
   );
 
   // ---------------------------------------------------------------------------
@@ -325,6 +330,11 @@ module dtm_link_memory #(
   end
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank_checks
+    a_direct_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        direct_rd[b] |-> bank_rd[b].valid && bank_rd[b].walker)
+    else $error("one-cell walker grant on bank %0d has no bank read", b);
+
     a_walker_tag :
     assert property (@(posedge clk) disable iff (!rst_n)
         bank_rd[b].valid && bank_rd[b].walker |-> 32'(bank_rd[b].tag) < Chains)
