@@ -35,6 +35,8 @@ module dtm_free_walker #(
   localparam int unsigned LaneSources = LanePorts + LaneBanks;
   localparam int unsigned DirectSources = Ports + 1;
   localparam int unsigned DirectW = (DirectSources <= 2) ? 1 : $clog2(DirectSources);
+  localparam int unsigned ChainSkips = 3;
+  localparam int unsigned SkipW = $clog2(ChainSkips + 1);
   localparam int unsigned JobDepth = 8;
   localparam int unsigned JobCountW = $clog2(JobDepth + 1);
   localparam int unsigned BankW = dtm_pkg::bank_w(CFG);
@@ -154,26 +156,33 @@ module dtm_free_walker #(
   // ---------------------------------------------------------------------------
   // Each bank holds one offered request until the read scheduler grants it,
   // and refills in the cycle of the grant. The refill comes from a chain or
-  // from a one-cell job of a port or of the bank's own release source, and
-  // the two kinds take turns when both wait.
+  // from a one-cell job of a port or of the bank's own release source.
+  // One-cell jobs go first, because each one holds up its port's job FIFO,
+  // but a waiting chain gets the slot after ChainSkips of them. One-cell jobs
+  // pass a skid register on the way, so that walk_ready and rel_ready do not
+  // depend on the same-cycle grant of the read scheduler.
 
-  logic                        slot_valid [Banks];
-  logic                        slot_direct[Banks];
-  logic    [       Chains-1:0] slot_chain [Banks];
-  rd_req_t                     slot_req   [Banks];
-  logic                        slot_room  [Banks];
-  logic    [       Chains-1:0] bank_pick  [Banks];
-  logic    [       ChainW-1:0] pick_idx   [Banks];
-  logic                        pick_any   [Banks];
-  logic    [DirectSources-1:0] direct_pick[Banks];
-  logic    [      DirectW-1:0] direct_idx [Banks];
-  logic                        direct_any [Banks];
-  logic                        direct_turn[Banks];
-  logic                        take_direct[Banks];
-  logic                        take_chain [Banks];
-  logic                        slot_load  [Banks];
-  logic    [       Chains-1:0] picked;
-  logic    [       Chains-1:0] granted;
+  logic                          slot_valid [Banks];
+  logic                          slot_direct[Banks];
+  logic      [       Chains-1:0] slot_chain [Banks];
+  rd_req_t                       slot_req   [Banks];
+  logic                          slot_room  [Banks];
+  logic      [       Chains-1:0] bank_pick  [Banks];
+  logic      [       ChainW-1:0] pick_idx   [Banks];
+  logic                          pick_any   [Banks];
+  logic      [DirectSources-1:0] direct_pick[Banks];
+  logic      [      DirectW-1:0] direct_idx [Banks];
+  logic                          direct_any [Banks];
+  logic                          direct_in  [Banks];
+  logic                          direct_room[Banks];
+  logic                          direct_out [Banks];
+  walk_job_t                     direct_head[Banks];
+  logic      [        SkipW-1:0] chain_skip [Banks];
+  logic                          take_direct[Banks];
+  logic                          take_chain [Banks];
+  logic                          slot_load  [Banks];
+  logic      [       Chains-1:0] picked;
+  logic      [       Chains-1:0] granted;
 
   for (genvar b = 0; b < Banks; b++) begin : g_slot
     logic      [       Chains-1:0] bank_want;
@@ -192,10 +201,12 @@ module dtm_free_walker #(
       direct_job[Ports]  = rel_job[b];
     end
 
-    assign slot_room[b]   = !slot_valid[b] || wk_gnt[b];
-    assign take_direct[b] = slot_room[b] && direct_any[b] && (direct_turn[b] || !pick_any[b]);
-    assign take_chain[b]  = slot_room[b] && pick_any[b] && !take_direct[b];
-    assign slot_load[b]   = take_direct[b] || take_chain[b];
+    assign direct_in[b] = direct_any[b] && direct_room[b];
+    assign slot_room[b] = !slot_valid[b] || wk_gnt[b];
+    assign take_direct[b] = slot_room[b] && direct_out[b]
+        && (!pick_any[b] || chain_skip[b] != SkipW'(ChainSkips));
+    assign take_chain[b] = slot_room[b] && pick_any[b] && !take_direct[b];
+    assign slot_load[b] = take_direct[b] || take_chain[b];
 
     dtm_rr_arb #(
         .N(Chains)
@@ -215,10 +226,23 @@ module dtm_free_walker #(
         .clk        (clk),
         .rst_n      (rst_n),
         .req        (direct_want),
-        .advance    (take_direct[b]),
+        .advance    (direct_in[b]),
         .grant      (direct_pick[b]),
         .grant_idx  (direct_idx[b]),
         .grant_valid(direct_any[b])
+    );
+
+    dtm_skid #(
+        .T(walk_job_t)
+    ) u_direct_skid (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (direct_any[b]),
+        .in_ready (direct_room[b]),
+        .in_data  (direct_job[direct_idx[b]]),
+        .out_valid(direct_out[b]),
+        .out_ready(take_direct[b]),
+        .out_data (direct_head[b])
     );
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -226,7 +250,7 @@ module dtm_free_walker #(
         slot_valid[b]  <= 1'b0;
         slot_direct[b] <= 1'b0;
         slot_chain[b]  <= '0;
-        direct_turn[b] <= 1'b0;
+        chain_skip[b]  <= '0;
         direct_rd[b]   <= 1'b0;
       end else begin
         direct_rd[b] <= wk_gnt[b] && slot_direct[b];
@@ -234,7 +258,11 @@ module dtm_free_walker #(
           slot_valid[b]  <= 1'b1;
           slot_direct[b] <= take_direct[b];
           slot_chain[b]  <= take_chain[b] ? bank_pick[b] : '0;
-          direct_turn[b] <= take_chain[b];
+          if (take_chain[b]) begin
+            chain_skip[b] <= '0;
+          end else if (pick_any[b]) begin
+            chain_skip[b] <= chain_skip[b] + 1'b1;
+          end
         end else if (wk_gnt[b]) begin
           slot_valid[b]  <= 1'b0;
           slot_direct[b] <= 1'b0;
@@ -248,10 +276,10 @@ module dtm_free_walker #(
     always_ff @(posedge clk) begin
       if (take_direct[b]) begin
         slot_req[b]      <= '0;
-        slot_req[b].addr <= direct_job[direct_idx[b]].head;
+        slot_req[b].addr <= direct_head[b].head;
         slot_req[b].free <= 1'b1;
-        slot_req[b].src  <= direct_job[direct_idx[b]].src;
-        slot_req[b].pg   <= direct_job[direct_idx[b]].pg;
+        slot_req[b].src  <= direct_head[b].src;
+        slot_req[b].pg   <= direct_head[b].pg;
       end else if (take_chain[b]) begin
         slot_req[b]      <= '0;
         slot_req[b].addr <= want_addr[pick_idx[b]];
@@ -280,11 +308,11 @@ module dtm_free_walker #(
     for (int p = 0; p < Ports; p++) begin
       port_direct[p] = 1'b0;
       for (int b = 0; b < Banks; b++) begin
-        port_direct[p] |= take_direct[b] && direct_pick[b][p];
+        port_direct[p] |= direct_in[b] && direct_pick[b][p];
       end
     end
     for (int b = 0; b < Banks; b++) begin
-      rel_direct[b] = take_direct[b] && direct_pick[b][Ports];
+      rel_direct[b] = direct_in[b] && direct_pick[b][Ports];
     end
   end
 
@@ -348,6 +376,7 @@ module dtm_free_walker #(
   int unsigned              jobs_queued;
   int unsigned              jobs_running;
   int unsigned              jobs_offered;
+  int unsigned              direct_held   [ Banks];
   int unsigned              bank_grants;
   int unsigned              direct_grants;
   logic        [CellsW-1:0] job_cells     [Chains];
@@ -367,7 +396,7 @@ module dtm_free_walker #(
     direct_grants = 0;
     for (int b = 0; b < Banks; b++) begin
       jobs_entering += int'(rel_valid[b] && rel_ready[b]);
-      jobs_offered += int'(slot_valid[b] && slot_direct[b]);
+      jobs_offered += int'(slot_valid[b] && slot_direct[b]) + direct_held[b];
       bank_grants += int'(wk_gnt[b]);
       direct_grants += int'(wk_gnt[b] && slot_direct[b]);
     end
@@ -387,6 +416,9 @@ module dtm_free_walker #(
     if (!rst_n) begin
       jobs_taken <= 0;
       jobs_done  <= 0;
+      for (int b = 0; b < Banks; b++) begin
+        direct_held[b] <= 0;
+      end
       for (int h = 0; h < 3; h++) begin
         grant_hist[h] <= '0;
       end
@@ -395,8 +427,11 @@ module dtm_free_walker #(
         job_freed[i] <= '0;
       end
     end else begin
-      jobs_taken    <= jobs_taken + jobs_entering;
-      jobs_done     <= jobs_done + jobs_ending;
+      jobs_taken <= jobs_taken + jobs_entering;
+      jobs_done  <= jobs_done + jobs_ending;
+      for (int b = 0; b < Banks; b++) begin
+        direct_held[b] <= direct_held[b] + int'(direct_in[b]) - int'(take_direct[b]);
+      end
       grant_hist[0] <= granted;
       grant_hist[1] <= grant_hist[0];
       grant_hist[2] <= grant_hist[1];
@@ -481,11 +516,14 @@ module dtm_free_walker #(
         rel_valid[b] && rel_single[b] |-> rel_job[b].head.bank == BankW'(b))
     else $error("one-cell release job of bank %0d names bank %0d", b, rel_job[b].head.bank);
 
-    // Chains may wait behind one-cell jobs for one load at most
-    a_direct_turns :
+    a_skid_count :
     assert property (@(posedge clk) disable iff (!rst_n)
-        take_direct[b] && pick_any[b] |=> !take_direct[b] || !pick_any[b])
-    else $error("bank %0d gave two loads in a row to one-cell jobs over a chain", b);
+        direct_held[b] <= 2 && (direct_held[b] != 0) == direct_out[b])
+    else $error("bank %0d skid holds %0d one-cell jobs", b, direct_held[b]);
+
+    a_chain_skips :
+    assert property (@(posedge clk) disable iff (!rst_n) chain_skip[b] <= SkipW'(ChainSkips))
+    else $error("bank %0d passed over a waiting chain %0d times", b, chain_skip[b]);
   end
 
   for (genvar p = 0; p < Ports; p++) begin : g_port_checks
