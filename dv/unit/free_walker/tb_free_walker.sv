@@ -13,6 +13,15 @@ module tb_free_walker;
   localparam int unsigned ReuseGap = 4;
   localparam int unsigned PortLoadPct = 31;
   localparam int unsigned MaxSourceWait = 24;
+  // An ingress holds 2 discard jobs in its walk FIFO and, while that is full,
+  // up to 16 one-beat frames in its staging buffer before s_axis_tready falls
+  localparam int unsigned PortJobLimit = 2 + 16;
+  localparam int unsigned ChainSkips = 3;
+
+  // A one-cell job can wait behind the other 16 one-cell sources of its bank
+  // and the 2 jobs of its skid. A chain load comes at most once per
+  // ChainSkips one-cell loads and can hold the skid input one more cycle.
+  localparam int unsigned DirectWait = Ports + 2 + 2 * ((Ports + 2 + ChainSkips) / ChainSkips);
 
   // ---------------------------------------------------------------------------
   // Clock, reset and unit
@@ -137,6 +146,9 @@ module tb_free_walker;
   int unsigned  source_wait    [Ports+Banks];
   int unsigned  max_wait;
   int unsigned  max_backlog;
+  int unsigned  max_port_wait;
+  int unsigned  max_rel_wait;
+  int unsigned  max_port_queue;
 
   // Traffic settings of the running test
   int unsigned  port_load_pct;
@@ -241,14 +253,16 @@ module tb_free_walker;
     return -1;
   endfunction
 
-  // Length is the chain written, cells the count carried by the job
+  // Length is the chain written, cells the count carried by the job. A
+  // first bank or a source of -1 is picked at random.
   function automatic bit create_job(input int unsigned length, input int unsigned cells,
-                                    input int kind, input int unsigned hold);
+                                    input int kind, input int unsigned hold,
+                                    input int first_bank = -1, input int source = -1);
     cell_id_t chain[$];
     int       id;
     for (int k = 0; k < int'(length); k++) begin
       int b;
-      b = pick_bank();
+      b = (k == 0 && first_bank >= 0) ? first_bank : pick_bank();
       if (b < 0) begin
         foreach (chain[j]) begin
           row_state[chain[j].bank][chain[j].row] = ROW_FREE;
@@ -260,19 +274,21 @@ module tb_free_walker;
       row_state[b][chain[k].row] = ROW_HELD;
     end
 
-    id                 = next_job++;
-    job_desc[id]       = '0;
-    job_desc[id].head  = chain[0];
+    id = next_job++;
+    job_desc[id] = '0;
+    job_desc[id].head = chain[0];
     job_desc[id].cells = CELLS_W'(cells);
-    job_desc[id].src   = PortW'($urandom_range(Ports - 1));
-    job_desc[id].pg    = PG_W'($urandom);
-    job_length[id]     = length;
-    job_freed[id]      = 0;
-    job_next[id]       = chain[0];
-    job_writes[id]     = 2 * length - 1;
-    job_due[id]        = 0;
-    job_rel[id]        = (kind < 0) ? ($urandom_range(99) < rel_pct) : (kind == 1);
-    job_source[id]     = job_rel[id] ? int'(chain[0].bank) : $urandom_range(Ports - 1);
+    job_desc[id].src = PortW'($urandom_range(Ports - 1));
+    job_desc[id].pg = PG_W'($urandom);
+    job_length[id] = length;
+    job_freed[id] = 0;
+    job_next[id] = chain[0];
+    job_writes[id] = 2 * length - 1;
+    job_due[id] = 0;
+    job_rel[id] = (kind < 0) ? ($urandom_range(99) < rel_pct) : (kind == 1);
+    job_source[id] = job_rel[id] ?
+        int'(chain[0].bank) : (source >= 0) ? source : $urandom_range(Ports - 1);
+    if (!job_rel[id] && source >= 0) job_desc[id].src = PortW'(source);
     for (int k = 0; k < int'(length); k++) begin
       flag_write_t flag;
       int unsigned b;
@@ -638,6 +654,8 @@ module tb_free_walker;
     end
     foreach (source_wait[s]) begin
       if (source_wait[s] > max_wait) max_wait = source_wait[s];
+      if (s < Ports && source_wait[s] > max_port_wait) max_port_wait = source_wait[s];
+      if (s >= Ports && source_wait[s] > max_rel_wait) max_rel_wait = source_wait[s];
     end
 
     // Walker requests and grants
@@ -694,6 +712,9 @@ module tb_free_walker;
     end
     backlog = cells_queued;
     if (backlog > max_backlog) max_backlog = backlog;
+    for (int p = 0; p < Ports; p++) begin
+      if (port_jobs[p].size() > max_port_queue) max_port_queue = port_jobs[p].size();
+    end
   endtask
 
   always begin
@@ -905,6 +926,80 @@ module tb_free_walker;
     drain(4000);
   endtask
 
+  // Every port offers a one-cell discard job every second cycle, next to
+  // 2-cell release jobs at 5 cells per cycle in bursts and 0.6 between them.
+  // No port takes a bank, so the walker is granted every request in the cycle
+  // it is offered. Discard cells go to banks without a pending write, so a job
+  // reaches its port right after its commit, as from the ingress.
+  task automatic test_discard_pace();
+    localparam int unsigned Cycles = 12000;
+    localparam int unsigned Phase = 400;
+    int unsigned offset[Ports];
+    int unsigned credit;
+    int unsigned offered;
+    int unsigned discards;
+    int unsigned freed_start;
+    int unsigned start;
+    port_load_pct = 0;
+    port_read_pct = 0;
+    credit        = 0;
+    offered       = 0;
+    discards      = 0;
+    freed_start   = cells_freed;
+    start         = cycle;
+    foreach (offset[p]) offset[p] = $urandom_range(1);
+    for (int c = 0; c < int'(Cycles); c++) begin
+      int banks[$];
+
+      // Banks without a pending write whose oldest free row may be taken
+      for (int b = 0; b < Banks; b++) begin
+        if (free_rows[b].size() != 0 && cycle >= row_freed[b][free_rows[b][0]] + ReuseGap &&
+            flag_queue[b].size() == 0) begin
+          banks.push_back(b);
+        end
+      end
+      banks.shuffle();
+
+      // One discard job per port every second cycle
+      for (int p = 0; p < Ports; p++) begin
+        if ((c + offset[p]) % 2 != 0) continue;
+        if (banks.size() == 0) fail("no bank free for a discard cell");
+        if (!create_job(1, 1, 0, 0, banks.pop_front(), p)) fail("no row for a discard job");
+        discards++;
+        offered++;
+      end
+
+      // Release jobs, first cells on the banks left
+      credit += ((c / Phase) % 2 == 0) ? 50 : 6;
+      while (credit >= 20) begin
+        int first;
+        first = (banks.size() != 0) ? banks.pop_front() : -1;
+        if (!create_job(2, 2, 1, 0, first)) fail("rows ran out, the walker falls behind");
+        credit -= 20;
+        offered += 2;
+      end
+      step();
+    end
+    drain(4000);
+    $display("%0d discard jobs, %0d cells offered and %0d freed in %0d cycles", discards, offered,
+             cells_freed - freed_start, cycle - start);
+    $display(
+        "longest wait %0d cycles at a port and %0d at a release source, %0d jobs queued at a port",
+        max_port_wait, max_rel_wait, max_port_queue);
+    if (cells_freed - freed_start != offered) begin
+      fail($sformatf("%0d cells offered, %0d freed", offered, cells_freed - freed_start));
+    end
+    if (max_port_wait > DirectWait) begin
+      fail($sformatf("a discard job waited %0d cycles, bound %0d", max_port_wait, DirectWait));
+    end
+    if (max_port_queue > PortJobLimit) begin
+      fail($sformatf("a port held %0d discard jobs, limit %0d", max_port_queue, PortJobLimit));
+    end
+    if (max_rel_wait > MaxSourceWait) begin
+      fail($sformatf("a release job waited %0d cycles", max_rel_wait));
+    end
+  endtask
+
   // Last flags and pointers share a RAM word per row. Bursts in which every
   // port with a cell waiting on the bank ends its frame there fill all
   // pending slots, and random traffic reads rows while their flag is pending
@@ -988,6 +1083,9 @@ module tb_free_walker;
     port_reads     = 0;
     max_wait       = 0;
     max_backlog    = 0;
+    max_port_wait  = 0;
+    max_rel_wait   = 0;
+    max_port_queue = 0;
     next_job       = 0;
     port_load_pct  = 30;
     port_read_pct  = 30;
@@ -995,14 +1093,15 @@ module tb_free_walker;
     link_mode      = 1'b0;
     apply_reset(4);
     case (name)
-      "directed":    test_directed();
-      "short_count": test_short_count();
-      "random":      test_random();
-      "rate":        run_rate(50, 6, 400, 20000, 256);
-      "peak":        test_peak();
-      "reset":       test_reset();
-      "link_flags":  test_link_flags();
-      default:       fail("unknown test");
+      "directed":     test_directed();
+      "short_count":  test_short_count();
+      "random":       test_random();
+      "rate":         run_rate(50, 6, 400, 20000, 256);
+      "peak":         test_peak();
+      "discard_pace": test_discard_pace();
+      "reset":        test_reset();
+      "link_flags":   test_link_flags();
+      default:        fail("unknown test");
     endcase
     if (jobs_submitted == 0 && name != "link_flags") fail("no job was submitted");
     $display("TEST %s PASS", name);
@@ -1011,7 +1110,16 @@ module tb_free_walker;
   initial begin
     string names[$];
     string name;
-    names = '{"directed", "short_count", "random", "rate", "peak", "reset", "link_flags"};
+    names = '{
+        "directed",
+        "short_count",
+        "random",
+        "rate",
+        "peak",
+        "discard_pace",
+        "reset",
+        "link_flags"
+    };
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("test=%s", name)) name = "all";
