@@ -728,11 +728,14 @@ same timing as ``ptr_ret``.
 
 The free walker frees the cells of packets that are never read with
 ``free`` set: store-and-forward frames discarded by their ingress and
-multicast packets whose last copy has been read. It keeps ``WALK_CHAINS`` (32)
-chains in 4 job lanes of 8 chains. Lane ``k`` takes the jobs of ports ``k``,
-``k+4``, ... and of banks ``k``, ``k+4``, ... round robin, one per cycle, into
-an 8-entry job FIFO, and starts one job per cycle on its lowest-numbered idle
-chain. A job with a cell count of 0 leaves the FIFO without taking a chain.
+multicast packets whose last copy has been read. A job with a cell count of 1
+needs no pointer walk and goes straight to the slot of its bank, as described
+below. Every other job is walked on one of ``WALK_CHAINS`` (32) chains, which
+are grouped in 4 job lanes of 8 chains. Lane ``k`` takes these jobs from ports
+``k``, ``k+4``, ... and from banks ``k``, ``k+4``, ... round robin, one per
+cycle, into an 8-entry job FIFO, and starts one job per cycle on its
+lowest-numbered idle chain. A job with a cell count of 0 leaves the FIFO
+without taking a chain.
 
 A chain holds the job's current cell, the cells left, the ingress port and
 the priority group. Its states are given in the table below.
@@ -748,25 +751,37 @@ Wait         The cell was granted and freed, its pointer has not returned
 
 Each bank has one slot, a registered request toward the read scheduler. A slot
 holds its request until it is granted and is refilled in the cycle of the
-grant, round robin over the chains whose current cell lies in that bank, so
-the walker can take a grant from every bank in every cycle. A grant frees the
-row. When the cell count is reached the chain goes idle at the grant and can
-start a new job in the next cycle. Otherwise it waits for the pointer, which
-returns 3 cycles after the grant, and offers the next cell to its slot in the
-same cycle. A chain therefore loops from grant to grant in 4 cycles, and 32
-chains free up to 8 cells per cycle. A returned flag ends the chain even if
-cells are left in the count. The pointer of a chain's last read by count
-returns while the chain no longer waits and is ignored, and it must carry the
-flag. The walker's own ports are listed below.
+grant, so the walker can take a grant from every bank in every cycle. The
+refill comes from one of two arbiters. The chain arbiter takes the chains
+whose current cell lies in the bank, and the one-cell arbiter takes the
+one-cell jobs of the 16 ports whose head lies in the bank and a one-cell job
+of the bank's own release source, each round robin. A release job always names
+a cell of its own bank. The one-cell arbiter goes first, because a waiting
+one-cell job holds up every later job of its port, but a waiting chain wins
+after 3 one-cell loads. A one-cell job is acknowledged when it enters a
+2-entry skid register of its bank, whose ready does not depend on the grant of
+the same cycle, and reaches the slot from there. A grant frees the row. When
+the cell count is reached the chain goes idle at the grant and can start a new
+job in the next cycle. Otherwise it waits for the pointer, which returns 3
+cycles after the grant, and offers the next cell to its slot in the same
+cycle. A chain therefore loops from grant to grant in 4 cycles, and 32 chains
+free up to 8 cells per cycle. A returned flag ends the chain even if cells are
+left in the count. The pointer of a chain's last read by count returns while
+the chain no longer waits and is ignored, and it must carry the flag.
+
+A one-cell request carries tag 0. Its read still returns a pointer, which
+must reach no chain, so the walker marks the read on ``direct_rd`` in the
+cycle after the grant, when ``bank_rd`` carries it, and the link memory drops
+the return. The walker's own ports are listed below.
 
 =============================  ====  ================  ==================================================
 Port                           Dir   Type              Function
 =============================  ====  ================  ==================================================
-``walk_valid[P]``,             in,   ``walk_job_t``    Discard jobs, port ``p`` to lane ``p mod 4``
-``walk_job[P]``,               out
+``walk_valid[P]``,             in,   ``walk_job_t``    Discard jobs, port ``p`` to lane ``p mod 4`` and
+``walk_job[P]``,               out                     a one-cell job to the slot of its bank
 ``walk_ready[P]``
-``rel_valid[Banks]``,          in,   ``walk_job_t``    Release jobs, bank ``b`` to lane ``b mod 4``
-``rel_job[Banks]``,            out
+``rel_valid[Banks]``,          in,   ``walk_job_t``    Release jobs, bank ``b`` to lane ``b mod 4`` and
+``rel_job[Banks]``,            out                     a one-cell job to slot ``b``
 ``rel_ready[Banks]``
 ``wk_req_valid[Banks]``,       out   ``rd_req_t``      reg. Bank slots
 ``wk_req[Banks]``
@@ -774,11 +789,23 @@ Port                           Dir   Type              Function
 ``ptr_valid[32]``,             in    ``cell_id_t``     Pointer and flag returned to each chain, 3
 ``ptr_next[32]``,                                      cycles after its grant
 ``ptr_last[32]``
+``direct_rd[Banks]``           out   logic             reg. A one-cell request was granted in the
+                                                       previous cycle
 =============================  ====  ================  ==================================================
 
-The budget is set by 16 ports of 129-byte multicast frames at line rate,
-which leave about 2.7 cells per cycle to free on average and up to 5 in
+The budget is set by two cases. Sixteen ports of 129-byte multicast frames at
+line rate leave about 2.7 cells per cycle to free on average and up to 5 in
 bursts, while the ports keep each bank busy in about one cycle of three.
+Sixteen ports of one-beat errored frames with first beats 2 cycles apart
+(interface specification, Section 3.4) give 8 one-cell discard jobs per cycle.
+Each bank commits at most one cell per cycle, so the one-cell jobs of a bank
+arrive at most at the rate its slot can take them, and they use no lane and no
+chain. A one-cell job whose slot is granted whenever it is offered is taken
+within 32 cycles. At most 16 other one-cell jobs and the 2 in the skid
+register are served ahead of it, and each chain load, at most one per 3
+one-cell loads, can hold the skid input for one more cycle. The walker frees
+at most one cell per bank and cycle, so the two cases together fit only while
+the ports leave enough bank cycles to the walker.
 
 ``dtm_desc_pool`` is one lane's descriptor pool: a descriptor RAM and a
 next-descriptor RAM of ``lane_descs`` words, and a free list in a FIFO RAM fed
@@ -1365,7 +1392,9 @@ the full build.
 Multicast cells are freed only by the free walker, after the last copy is
 read. The walker must therefore free up to 5 cells per cycle, the worst-case
 cell arrival rate, so it keeps 32 chains in flight and may take a grant from
-every bank in one cycle. Its release-job queues are sized for that rate.
+every bank in one cycle. Its release-job queues are sized for that rate. A
+one-cell release job skips the chains and goes straight to its bank slot
+(Section 4.6), where it shares the slot with the discards of the ports.
 
 The cells of one multicast packet must be spread over banks, because every
 copy reads every cell. The distributor treats the banks holding the last
