@@ -521,9 +521,10 @@ module dtm_free_walker #(
         direct_held[b] <= 2 && (direct_held[b] != 0) == direct_out[b])
     else $error("bank %0d skid holds %0d one-cell jobs", b, direct_held[b]);
 
-    a_chain_skips :
-    assert property (@(posedge clk) disable iff (!rst_n) chain_skip[b] <= SkipW'(ChainSkips))
-    else $error("bank %0d passed over a waiting chain %0d times", b, chain_skip[b]);
+    a_chain_turn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_room[b] && pick_any[b] && chain_skip[b] == SkipW'(ChainSkips) |-> take_chain[b])
+    else $error("bank %0d passed over a waiting chain %0d times", b, ChainSkips + 1);
   end
 
   for (genvar p = 0; p < Ports; p++) begin : g_port_checks
