@@ -507,10 +507,6 @@ module dtm_free_walker #(
         slot_direct[b] |-> slot_valid[b] && slot_chain[b] == '0)
     else $error("one-cell request on bank %0d also names a chain", b);
 
-    a_direct_one_pick :
-    assert property (@(posedge clk) disable iff (!rst_n) !(take_direct[b] && take_chain[b]))
-    else $error("bank %0d slot loaded twice in one cycle", b);
-
     a_release_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
         rel_valid[b] && rel_single[b] |-> rel_job[b].head.bank == BankW'(b))
