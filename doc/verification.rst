@@ -434,11 +434,11 @@ Test                   Stimulus and checks                                      
 ``err_discard``        3,000 one-beat errored frames (1 to 32 bytes) per port     3.3, 8
                        back to back at line rate, stored, then 1,500 per port
                        with a quarter good frames of any length among them.
-                       Every errored frame becomes a discard job, and in the
-                       full build four ports feed each walker lane, so the
-                       discard-job queues fill. Checks: no errored frame sent,
-                       every good frame intact and in order, ``RX_ERR`` and
-                       ``FREE_CELLS`` at the end
+                       Every errored frame becomes a discard job, and the
+                       frames come faster than a port writes cells, so
+                       ``s_axis_tready`` also falls at times. Checks: no
+                       errored frame sent, every good frame intact and in
+                       order, ``RX_ERR`` and ``FREE_CELLS`` at the end
 ``one_beat_ready``     One-beat frames (1 to 32 bytes) to random ports and        3.4, 4.2
                        classes, 2,000 per port in each of three phases: good
                        frames with first beats 2 cycles apart or more (line

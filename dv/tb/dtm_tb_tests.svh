@@ -1770,9 +1770,9 @@ endtask
 
 // Every port sends one-beat errored frames back to back, then the same mixed
 // with good frames. A stored errored frame is discarded after its cell is
-// written, so each one becomes a discard job for the free walker. In the full
-// build four ports share a walker lane that takes one job per cycle, so the
-// discard-job queues fill.
+// written, so each one becomes a discard job for the free walker. Back-to-back
+// one-beat frames come faster than a port writes cells, so the ingress also
+// holds s_axis_tready low at times.
 task automatic test_err_discard();
   localparam int unsigned ERR_FRAMES = 3000;
   localparam int unsigned MIXED_FRAMES = 1500;
