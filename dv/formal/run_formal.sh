@@ -2,7 +2,7 @@
 # =============================================================================
 # run_formal.sh : run every proof and summarize
 # =============================================================================
-# Usage: run_formal.sh BUILD_DIR JOBS
+# Usage: [FORMAL_UNITS="qm_slice ..."] run_formal.sh BUILD_DIR JOBS
 # A proof passes only when SymbiYosys reports PASS within its CPU limit. A
 # failure, an error, an undecided result or an exceeded limit fails the run.
 #
@@ -64,7 +64,17 @@ run_one() {
 export -f run_one
 export build cpu_limit wall_limit
 
-results=$(ls "$here"/*/*.sby | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {})
+# FORMAL_UNITS names the harness folders to run, all of them when unset
+sby_files=()
+for folder in "$here"/*/; do
+  unit=$(basename "$folder")
+  if [ -z "${FORMAL_UNITS:-}" ] || [[ " $FORMAL_UNITS " == *" $unit "* ]]; then
+    sby_files+=("$folder"*.sby)
+  fi
+done
+[ ${#sby_files[@]} -gt 0 ] || { echo "formal: no proof in ${FORMAL_UNITS:-$here}"; exit 1; }
+
+results=$(printf '%s\n' "${sby_files[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {})
 echo "$results" | sort -k2
 total=$(echo "$results" | awk '$5 == "CPU," {cpu += $3} END {print cpu + 0}')
 echo "formal: $total s CPU in all proofs, limit $cpu_limit s per proof"
