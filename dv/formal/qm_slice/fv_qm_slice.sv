@@ -18,6 +18,19 @@ module fv_qm_slice (
   import dtm_pkg::*;
   `include "dtm_types.svh"
 
+  // Streams carry only classes 0 and 7, so four queues (0, 7, 8 and 15) are
+  // in use. A refill arbiter then turns with four grants, and queue 15 still
+  // wraps its pointer.
+  localparam logic [CLASSES-1:0] ClassesUsed = 8'b1000_0001;
+  localparam int unsigned SliceQueues = 2 * CLASSES;
+
+  // The lists run proves the helper invariants, and the marks run assumes them
+`ifdef FV_MARKS
+  `define fv_lemma assume
+`else
+  `define fv_lemma assert
+`endif
+
   // Watch marks. Packet A and packet B are chosen by the environment, each at
   // most once, so every pair of packets of a queue is checked in some trace.
   typedef enum logic [1:0] {
@@ -122,8 +135,6 @@ module fv_qm_slice (
   logic    stream_left[Ports];
   fv_enq_t stream_next[Ports];
   logic    deq_past   [    2];
-  logic    a_offered;
-  logic    b_offered;
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < Ports; s++) begin
@@ -145,6 +156,7 @@ module fv_qm_slice (
         end
         if (stream_valid[s]) begin
           assume (stream_head[s].targets != '0);
+          assume (ClassesUsed[stream_head[s].desc.tc]);
           if (stream_head[s].desc.mark != MARK_NONE) begin
             assume ($countones(stream_head[s].targets) == 1);
           end
@@ -167,6 +179,8 @@ module fv_qm_slice (
   logic [CLASS_W-1:0] a_tc;
   logic               a_out;
   logic               b_acked;
+  logic               b_port;
+  logic [CLASS_W-1:0] b_tc;
   logic               b_out;
   logic               b_after_a;
   logic               a_ack_now;
@@ -259,6 +273,8 @@ module fv_qm_slice (
       end
       if (b_ack_now) begin
         b_acked   <= 1'b1;
+        b_port    <= b_port_now;
+        b_tc      <= b_tc_now;
         b_after_a <= a_acked && a_port == b_port_now && a_tc == b_tc_now;
       end
       if (a_deq_now[0] || a_deq_now[1]) begin
@@ -273,6 +289,21 @@ module fv_qm_slice (
     end
   end
 
+  // Queues granted by each refill arbiter
+  localparam logic [SliceQueues-1:0] QueuesUsed = {ClassesUsed, ClassesUsed};
+
+  logic [SliceQueues-1:0] refill_granted[Lanes];
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < Lanes; l++) begin
+      if (!rst_n) begin
+        refill_granted[l] <= '0;
+      end else begin
+        refill_granted[l] <= refill_granted[l] | dut.refill_grant[l];
+      end
+    end
+  end
+
   // ===========================================================================
   // Properties
   // ===========================================================================
@@ -283,10 +314,11 @@ module fv_qm_slice (
   always_comb begin
     if (rst_n) begin
       for (int k = 0; k < 2; k++) begin
-        assert (deq_desc_valid[k] == deq_past[k]);
+        `fv_lemma(deq_desc_valid[k] == deq_past[k]);
         if (deq_desc_valid[k]) begin
-          assert (deq_desc[k].tc == deq_tc_past[k]);
+          `fv_lemma(deq_desc[k].tc == deq_tc_past[k]);
         end
+`ifndef FV_LISTS
         if (a_deq_now[k]) begin
           assert (a_acked && !a_out);
           assert (a_port == k[0] && a_tc == deq_tc_past[k]);
@@ -295,14 +327,470 @@ module fv_qm_slice (
           assert (b_acked && !b_out);
           assert (!b_after_a || a_out);
         end
+`endif
       end
+`ifndef FV_LISTS
       assert (!(a_deq_now[0] && a_deq_now[1]));
       assert (!(b_deq_now[0] && b_deq_now[1]));
+`endif
 
       // Both packets through one queue in order, and acknowledged together
       cover (b_deq_now[0] && b_after_a);
       cover (a_ack_now && b_ack_now && a_port_now == b_port_now && a_tc_now == b_tc_now);
+
+      // A full turn of every refill arbiter
+      for (int l = 0; l < Lanes; l++) begin
+        cover ((refill_granted[l] & QueuesUsed) == QueuesUsed);
+      end
     end
   end
+
+  // ===========================================================================
+  // Helper invariants
+  // ===========================================================================
+  // Entry j of a queue sits in lane ref_lane + j, at place j / Lanes of that
+  // lane list. While a refill that leaves entries behind is in flight, the
+  // stored head of its lane list is stale and the next pointer read for it is
+  // the head.
+
+  localparam int unsigned Descs = CFG.lane_descs;
+  localparam int unsigned IdxW = desc_idx_w(CFG);
+  localparam int unsigned LaneW = lane_w(CFG);
+  localparam int unsigned QueueNumW = CLASS_W + 1;
+  localparam int unsigned ListCountW = $clog2(Lanes * Descs + 1);
+  localparam int unsigned PoolCountW = $clog2(Descs + 1);
+  localparam int unsigned PfDepth = 3;
+  localparam int unsigned PlaceW = 6;
+  localparam int unsigned AgeW = 5;
+
+  // Ages from the front of a queue
+  localparam logic [AgeW-1:0] AgeDeq = 5'd0;
+  localparam logic [AgeW-1:0] AgePrefetch = 5'd1;
+  localparam logic [AgeW-1:0] AgeReturn = 5'd4;
+  localparam logic [AgeW-1:0] AgeRead = 5'd5;
+  localparam logic [AgeW-1:0] AgeList = 5'd6;
+  localparam logic [AgeW-1:0] AgePush = 5'd14;
+
+  // ---------------------------------------------------------------------------
+  // Unit state
+  // ---------------------------------------------------------------------------
+
+  fv_desc_t                  desc_mem    [      Lanes] [  Descs];
+  logic     [      IdxW-1:0] next_mem    [      Lanes] [  Descs];
+  logic     [      IdxW-1:0] free_mem    [      Lanes] [  Descs];
+  logic     [PoolCountW-1:0] fresh_next  [      Lanes];
+  logic     [      IdxW-1:0] free_wr_ptr [      Lanes];
+  logic     [      IdxW-1:0] free_rd_ptr [      Lanes];
+  logic     [PoolCountW-1:0] free_count  [      Lanes];
+  logic                      fetch_fresh [      Lanes];
+  logic                      fetch_list  [      Lanes];
+  logic     [      IdxW-1:0] fetch_idx   [      Lanes];
+  logic     [      IdxW-1:0] fetch_data  [      Lanes];
+  logic     [      IdxW-1:0] ready_store [      Lanes] [      2] [2];
+  logic                      ready_wr_ptr[      Lanes] [      2];
+  logic                      ready_rd_ptr[      Lanes] [      2];
+  logic     [           1:0] ready_count [      Lanes] [      2];
+  logic                      push_odd    [      Lanes];
+  logic                      pop_odd     [      Lanes];
+  logic     [   PfDepth-1:0] pf_valid    [SliceQueues];
+  fv_desc_t                  pf_desc     [SliceQueues] [PfDepth];
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane_state
+    for (genvar d = 0; d < Descs; d++) begin : g_desc
+      assign desc_mem[l][d] = dut.g_lane[l].u_pool.u_desc_ram.mem[d];
+      assign next_mem[l][d] = dut.g_lane[l].u_pool.u_next_ram.mem[d];
+      assign free_mem[l][d] = dut.g_lane[l].u_pool.u_list_ram.mem[d];
+    end
+    for (genvar h = 0; h < 2; h++) begin : g_ready
+      assign ready_store[l][h][0] = dut.g_lane[l].u_pool.g_half[h].u_ready_fifo.store[0];
+      assign ready_store[l][h][1] = dut.g_lane[l].u_pool.g_half[h].u_ready_fifo.store[1];
+      assign ready_wr_ptr[l][h] = dut.g_lane[l].u_pool.g_half[h].u_ready_fifo.wr_ptr;
+      assign ready_rd_ptr[l][h] = dut.g_lane[l].u_pool.g_half[h].u_ready_fifo.rd_ptr;
+      assign ready_count[l][h] = dut.g_lane[l].u_pool.g_half[h].u_ready_fifo.count;
+    end
+    assign push_odd[l] = dut.g_lane[l].u_pool.push_odd;
+    assign pop_odd[l] = dut.g_lane[l].u_pool.pop_odd;
+    assign fresh_next[l]   = dut.g_lane[l].u_pool.fresh_next;
+    assign free_wr_ptr[l]  = dut.g_lane[l].u_pool.list_wr_ptr;
+    assign free_rd_ptr[l]  = dut.g_lane[l].u_pool.list_rd_ptr;
+    assign free_count[l]   = dut.g_lane[l].u_pool.list_count;
+    assign fetch_fresh[l]  = dut.g_lane[l].u_pool.fetch_fresh;
+    assign fetch_list[l]   = dut.g_lane[l].u_pool.fetch_list;
+    assign fetch_idx[l]    = dut.g_lane[l].u_pool.fetch_idx;
+    assign fetch_data[l]   = dut.g_lane[l].u_pool.list_rd_data;
+  end
+
+  for (genvar q = 0; q < SliceQueues; q++) begin : g_queue_state
+    assign pf_valid[q] = dut.g_queue[q].u_prefetch.entry_valid;
+    for (genvar i = 0; i < PfDepth; i++) begin : g_entry
+      assign pf_desc[q][i] = dut.g_queue[q].u_prefetch.entry_desc[i];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane lists
+  // ---------------------------------------------------------------------------
+
+  logic [        1:0] list_entries[SliceQueues] [Lanes];
+  logic [   IdxW-1:0] list_first  [SliceQueues] [Lanes];
+  logic [   IdxW-1:0] list_second [SliceQueues] [Lanes];
+  logic [        3:0] list_place  [SliceQueues] [Lanes];
+  logic               rd_more_now [      Lanes];
+  logic [CLASS_W-1:0] queue_tc    [SliceQueues];
+
+  always_comb begin
+    for (int q = 0; q < SliceQueues; q++) begin
+      queue_tc[q] = CLASS_W'(q);
+      for (int l = 0; l < Lanes; l++) begin
+        logic [LaneW-1:0] offset;
+        logic [ListCountW-1:0] count;
+        offset = LaneW'(l) - dut.ref_lane[q];
+        count = dut.list_count[q];
+        list_place[q][l] = 4'(offset);
+        if (count > ListCountW'(offset)) begin
+          list_entries[q][l] = 2'(((count - 1'b1 - ListCountW'(offset)) >> LaneW) + 1'b1);
+        end else begin
+          list_entries[q][l] = '0;
+        end
+        if (dut.ret_valid[l] && dut.ret_queue[l] == QueueNumW'(q) && dut.ret_more[l]) begin
+          list_first[q][l] = dut.ret_next[l];
+        end else if (dut.rd_valid[l] && dut.rd_queue[l] == QueueNumW'(q) && dut.rd_more[l]) begin
+          list_first[q][l] = next_mem[l][dut.rd_idx[l]];
+        end else begin
+          list_first[q][l] = dut.list_head[q][l];
+        end
+        list_second[q][l] = next_mem[l][list_first[q][l]];
+      end
+    end
+    for (int l = 0; l < Lanes; l++) begin
+      rd_more_now[l] = list_entries[dut.rd_queue[l]][l] != '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Descriptor places
+  // ---------------------------------------------------------------------------
+  // Every descriptor of a lane is in exactly one place: fresh, on the free
+  // list, fetched, ready, being pushed, listed or being read.
+
+  logic [PlaceW-1:0] places[Lanes][Descs];
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      for (int d = 0; d < Descs; d++) begin
+        places[l][d] = PlaceW'(fresh_next[l] <= PoolCountW'(d));
+        for (int i = 0; i < Descs; i++) begin
+          if (PoolCountW'(IdxW'(IdxW'(i) - free_rd_ptr[l])) < free_count[l] && free_mem[l][i] == IdxW'(d)) begin
+            places[l][d] = places[l][d] + 1'b1;
+          end
+        end
+        if (fetch_fresh[l] && fetch_idx[l] == IdxW'(d)) begin
+          places[l][d] = places[l][d] + 1'b1;
+        end
+        if (fetch_list[l] && fetch_data[l] == IdxW'(d)) begin
+          places[l][d] = places[l][d] + 1'b1;
+        end
+        for (int h = 0; h < 2; h++) begin
+          for (int i = 0; i < 2; i++) begin
+            if (2'(1'(1'(i) - ready_rd_ptr[l][h])) < ready_count[l][h] && ready_store[l][h][i] == IdxW'(d)) begin
+              places[l][d] = places[l][d] + 1'b1;
+            end
+          end
+        end
+        if (dut.rd_valid[l] && dut.rd_idx[l] == IdxW'(d)) begin
+          places[l][d] = places[l][d] + 1'b1;
+        end
+        for (int q = 0; q < SliceQueues; q++) begin
+          if (list_entries[q][l] >= 2'd1 && list_first[q][l] == IdxW'(d)) begin
+            places[l][d] = places[l][d] + 1'b1;
+          end
+          if (list_entries[q][l] >= 2'd2 && list_second[q][l] == IdxW'(d)) begin
+            places[l][d] = places[l][d] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watched packets in the slice
+  // ---------------------------------------------------------------------------
+  // The place of a mark gives its queue and its age, which is lower the
+  // nearer the mark is to the front of that queue.
+
+  logic [          6:0] mark_count[4];
+  logic [QueueNumW-1:0] mark_queue[4];
+  logic [     AgeW-1:0] mark_age  [4];
+
+  always_comb begin
+    for (int m = 0; m < 4; m++) begin
+      mark_count[m] = '0;
+      mark_queue[m] = '0;
+      mark_age[m]   = '0;
+      if (m != MARK_NONE) begin
+        for (int l = 0; l < Lanes; l++) begin
+          if (dut.push_valid[l] && dut.push_desc[l].mark == mark_e'(m)) begin
+            mark_count[m] += 1'b1;
+            mark_queue[m] = dut.push_queue[l];
+            mark_age[m]   = AgePush + AgeW'(dut.push_rank[l]);
+          end
+          for (int q = 0; q < SliceQueues; q++) begin
+            if (list_entries[q][l] >= 2'd1 && desc_mem[l][list_first[q][l]].mark == mark_e'(m)) begin
+              mark_count[m] += 1'b1;
+              mark_queue[m] = QueueNumW'(q);
+              mark_age[m]   = AgeList + AgeW'(list_place[q][l]);
+            end
+            if (list_entries[q][l] >= 2'd2 && desc_mem[l][list_second[q][l]].mark == mark_e'(m)) begin
+              mark_count[m] += 1'b1;
+              mark_queue[m] = QueueNumW'(q);
+              mark_age[m]   = AgeList + AgeW'(list_place[q][l]) + AgeW'(Lanes);
+            end
+          end
+          if (dut.rd_valid[l] && desc_mem[l][dut.rd_idx[l]].mark == mark_e'(m)) begin
+            mark_count[m] += 1'b1;
+            mark_queue[m] = dut.rd_queue[l];
+            mark_age[m]   = AgeRead;
+          end
+          if (dut.ret_valid[l] && dut.ret_desc[l].mark == mark_e'(m)) begin
+            mark_count[m] += 1'b1;
+            mark_queue[m] = dut.ret_queue[l];
+            mark_age[m]   = AgeReturn;
+          end
+        end
+        for (int q = 0; q < SliceQueues; q++) begin
+          for (int i = 0; i < PfDepth; i++) begin
+            if (pf_valid[q][i] && pf_desc[q][i].mark == mark_e'(m)) begin
+              mark_count[m] += 1'b1;
+              mark_queue[m] = QueueNumW'(q);
+              mark_age[m]   = AgePrefetch + AgeW'(i);
+            end
+          end
+        end
+        for (int k = 0; k < 2; k++) begin
+          if (deq_desc_valid[k] && deq_desc[k].mark == mark_e'(m)) begin
+            mark_count[m] += 1'b1;
+            mark_queue[m] = {k[0], deq_tc_past[k]};
+            mark_age[m]   = AgeDeq;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pools, lists and refills
+  // ---------------------------------------------------------------------------
+  // Reads of the queue of each returning refill, by lane
+  logic             rd_behind[Lanes];
+  logic [Lanes-1:0] rd_same  [Lanes];
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_ret_lane
+    for (genvar r = 0; r < Lanes; r++) begin : g_rd_lane
+      assign rd_same[l][r] = dut.rd_valid[r] && dut.rd_queue[r] == dut.ret_queue[l];
+    end
+    assign rd_behind[l] = rd_same[l][(l+1)%Lanes];
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int l = 0; l < Lanes; l++) begin
+        `fv_lemma(fresh_next[l] <= PoolCountW'(Descs));
+        `fv_lemma(free_count[l] <= PoolCountW'(Descs));
+        `fv_lemma(free_wr_ptr[l] == IdxW'(free_rd_ptr[l] + free_count[l]));
+        for (int h = 0; h < 2; h++) begin
+          `fv_lemma(ready_wr_ptr[l][h] == 1'(ready_rd_ptr[l][h] + ready_count[l][h]));
+          `fv_lemma(ready_count[l][h] <= 2'd2);
+        end
+        `fv_lemma(
+            ready_count[l][pop_odd[l]] == ready_count[l][!pop_odd[l]] + 2'(push_odd[l] != pop_odd[l]));
+        if (dut.push_valid[l]) begin
+          `fv_lemma(ready_count[l][pop_odd[l]] != '0);
+          `fv_lemma(ready_store[l][pop_odd[l]][ready_rd_ptr[l][pop_odd[l]]] == dut.push_idx[l]);
+        end
+        `fv_lemma(!(fetch_fresh[l] && fetch_list[l]));
+        for (int d = 0; d < Descs; d++) begin
+          `fv_lemma(places[l][d] == PlaceW'(1));
+        end
+
+        // A refill in flight has moved its queue to the next lane
+        if (dut.rd_valid[l]) begin
+          `fv_lemma(dut.ref_lane[dut.rd_queue[l]] == LaneW'(l + 1));
+          `fv_lemma(dut.rd_more[l] == rd_more_now[l]);
+          `fv_lemma(desc_mem[l][dut.rd_idx[l]].tc == queue_tc[dut.rd_queue[l]]);
+        end
+        if (dut.ret_valid[l]) begin
+          `fv_lemma(dut.ref_lane[dut.ret_queue[l]] == LaneW'(l + 1) + LaneW'(rd_behind[l]));
+          `fv_lemma(!dut.ret_more[l] || list_entries[dut.ret_queue[l]][l] != '0);
+          `fv_lemma(rd_same[l] == (rd_behind[l] ? 4'(1) << ((l + 1) % Lanes) : '0));
+          `fv_lemma(dut.ret_desc[l].tc == queue_tc[dut.ret_queue[l]]);
+        end
+
+        // A push lands behind the queue's listed and earlier pushed entries
+        if (dut.push_valid[l]) begin
+          `fv_lemma(
+              LaneW'(l) == dut.ref_lane[dut.push_queue[l]] +
+                  LaneW'(dut.list_count[dut.push_queue[l]]) + dut.push_rank[l]);
+          `fv_lemma((LaneW + 1)'(dut.push_rank[l]) < dut.push_count[dut.push_queue[l]]);
+          `fv_lemma(stream_left[dut.push_stream[l]]);
+          `fv_lemma(stream_next[dut.push_stream[l]].desc.tc == queue_tc[dut.push_queue[l]]);
+        end
+      end
+
+      for (int l = 0; l < Lanes; l++) begin
+        for (int r = l + 1; r < Lanes; r++) begin
+          `fv_lemma(
+              !(dut.ret_valid[l] && dut.ret_valid[r] && dut.ret_queue[l] == dut.ret_queue[r]));
+          `fv_lemma(!(dut.rd_valid[l] && dut.rd_valid[r] && dut.rd_queue[l] == dut.rd_queue[r]));
+        end
+      end
+
+      for (int q = 0; q < SliceQueues; q++) begin
+        logic [LaneW:0] pushes;
+        pushes = '0;
+        for (int l = 0; l < Lanes; l++) begin
+          pushes += (LaneW + 1)'(dut.push_valid[l] && dut.push_queue[l] == QueueNumW'(q));
+        end
+        `fv_lemma(pushes == dut.push_count[q]);
+        `fv_lemma(dut.list_count[q] <= ListCountW'(Lanes * Descs));
+        `fv_lemma(
+            dut.enq_lane[q] == dut.ref_lane[q] + LaneW'(dut.list_count[q]) +
+                LaneW'(dut.push_count[q]));
+        for (int l = 0; l < Lanes; l++) begin
+          if (list_entries[q][l] != '0) begin
+            `fv_lemma(
+                dut.list_tail[q][l] == (list_entries[q][l] == 2'd1 ? list_first[q][l] :
+                                                                       list_second[q][l]));
+            `fv_lemma(desc_mem[l][list_first[q][l]].tc == queue_tc[q]);
+          end
+          if (list_entries[q][l] == 2'd2) begin
+            `fv_lemma(desc_mem[l][list_second[q][l]].tc == queue_tc[q]);
+          end
+        end
+
+        // Prefetch entries packed, of the queue's class, and counted by credit
+        `fv_lemma(((pf_valid[q] + 1'b1) & pf_valid[q]) == '0);
+        for (int i = 0; i < PfDepth; i++) begin
+          if (pf_valid[q][i]) begin
+            `fv_lemma(pf_desc[q][i].tc == queue_tc[q]);
+          end
+        end
+      end
+
+      // Acknowledged copies are being pushed, each in one lane
+      for (int s = 0; s < Ports; s++) begin
+        for (int k = 0; k < 2; k++) begin
+          logic [LaneW:0] lanes;
+          lanes = '0;
+          for (int l = 0; l < Lanes; l++) begin
+            lanes += (LaneW + 1)'(dut.push_valid[l] && dut.push_stream[l] == PortW'(s) &&
+                                  dut.push_queue[l][CLASS_W] == k[0]);
+          end
+          `fv_lemma(lanes == (LaneW + 1)'(dut.ack_q[s][k]));
+        end
+        if (dut.ack_q[s] != 2'b00) begin
+          `fv_lemma(stream_left[s]);
+          `fv_lemma((dut.ack_q[s] & ~stream_next[s].targets[1:0]) == 2'b00);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Enqueue match and idle queues
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    if (rst_n) begin
+      for (int q = 0; q < SliceQueues; q++) begin
+        if (!QueuesUsed[q]) begin
+          `fv_lemma(dut.list_count[q] == '0);
+          `fv_lemma(dut.credit[q] == '0);
+          `fv_lemma(pf_valid[q] == '0);
+          `fv_lemma(dut.u_enq_arb.enq_last[q] == dut.u_enq_arb.enq_hot[q]);
+          `fv_lemma(!dut.u_enq_arb.run_full[q]);
+        end
+      end
+      for (int i = 0; i < Ports; i++) begin
+        for (int j = 0; j < Ports; j++) begin
+          `fv_lemma(
+              dut.u_enq_arb.ahead[i][j] == (PortW'(PortW'(j) - dut.u_enq_arb.lead) < PortW'(PortW'(i) - dut.u_enq_arb.lead)));
+        end
+      end
+      for (int q = 0; q < SliceQueues; q++) begin
+        `fv_lemma(dut.u_enq_arb.enq_hot[q] == Lanes'(1) << dut.enq_lane[q]);
+        `fv_lemma(dut.u_enq_arb.enq_last[q] == Lanes'(1) << dut.enq_lane_base[q]);
+        for (int l = 0; l < Lanes; l++) begin
+          if (dut.u_enq_arb.push_run[q][l]) begin
+            `fv_lemma(dut.push_queue[l] == QueueNumW'(q));
+          end
+        end
+      end
+    end
+  end
+
+  logic [PfDepth:0] in_flight[SliceQueues];
+
+  always_comb begin
+    for (int q = 0; q < SliceQueues; q++) begin
+      in_flight[q] = '0;
+      for (int l = 0; l < Lanes; l++) begin
+        in_flight[q] += (PfDepth + 1)'(dut.rd_valid[l] && dut.rd_queue[l] == QueueNumW'(q));
+        in_flight[q] += (PfDepth + 1)'(dut.ret_valid[l] && dut.ret_queue[l] == QueueNumW'(q));
+      end
+      for (int i = 0; i < PfDepth; i++) begin
+        in_flight[q] += (PfDepth + 1)'(pf_valid[q][i]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int q = 0; q < SliceQueues; q++) begin
+        `fv_lemma((PfDepth + 1)'(dut.credit[q]) == in_flight[q]);
+      end
+    end
+  end
+
+`ifndef FV_LISTS
+  // ---------------------------------------------------------------------------
+  // Marks
+  // ---------------------------------------------------------------------------
+  // A mark is in the slice from its acknowledgement until it is dequeued,
+  // in its own queue, and packet B stays behind packet A.
+
+  always_comb begin
+    if (rst_n) begin
+      assert (mark_count[MARK_A] == 7'((a_acked || a_ack_now) && !a_out));
+      assert (mark_count[MARK_B] == 7'((b_acked || b_ack_now) && !b_out));
+      assert (!a_out || a_acked);
+      assert (!b_out || b_acked);
+      assert (!a_acked || a_seen);
+      assert (!b_acked || b_seen);
+      if (a_acked && !a_out) begin
+        assert (mark_queue[MARK_A] == {a_port, a_tc});
+      end
+      if (b_acked && !b_out) begin
+        assert (mark_queue[MARK_B] == {b_port, b_tc});
+      end
+      if (b_after_a) begin
+        assert (a_acked && b_acked && a_port == b_port && a_tc == b_tc);
+        if (!a_out && !b_out) begin
+          assert (mark_age[MARK_A] < mark_age[MARK_B]);
+        end
+      end
+      for (int s = 0; s < Ports; s++) begin
+        if (stream_left[s] && stream_next[s].desc.mark == MARK_A) begin
+          assert (a_seen && !a_acked);
+        end
+        if (stream_left[s] && stream_next[s].desc.mark == MARK_B) begin
+          assert (b_seen && !b_acked);
+        end
+        if (stream_left[s] && stream_next[s].desc.mark != MARK_NONE) begin
+          assert ($countones(stream_next[s].targets) == 1);
+        end
+      end
+    end
+  end
+`endif
 
 endmodule

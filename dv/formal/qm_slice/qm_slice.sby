@@ -1,12 +1,12 @@
 [options]
-mode bmc
-depth 12
+mode prove
+depth 1
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -I. dtm_pkg.sv dtm_ram_1r1w.sv dtm_fifo.sv dtm_skid.sv dtm_rr_arb.sv dtm_desc_pool.sv dtm_qm_enq_arb.sv dtm_qm_prefetch.sv dtm_qm_slice.sv fv_qm_slice.sv --top fv_qm_slice
+read_slang -DSYNTHESIS -DFV_MARKS -I. dtm_pkg.sv dtm_ram_1r1w.sv dtm_fifo.sv dtm_skid.sv dtm_rr_arb.sv dtm_desc_pool.sv dtm_qm_enq_arb.sv dtm_qm_prefetch.sv dtm_qm_slice.sv fv_qm_slice.sv --top fv_qm_slice
 prep -top fv_qm_slice
 
 [files]

@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 16
+depth 18
 
 [engines]
 smtbmc yices
