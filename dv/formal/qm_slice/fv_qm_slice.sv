@@ -652,9 +652,6 @@ module fv_qm_slice (
         end
         `fv_lemma(pushes == dut.push_count[q]);
         `fv_lemma(dut.list_count[q] <= ListCountW'(Lanes * Descs));
-        `fv_lemma(
-            dut.enq_lane[q] == dut.ref_lane[q] + LaneW'(dut.list_count[q]) +
-                LaneW'(dut.push_count[q]));
         for (int l = 0; l < Lanes; l++) begin
           if (list_entries[q][l] != '0) begin
             `fv_lemma(
@@ -699,6 +696,16 @@ module fv_qm_slice (
   // Enqueue match and idle queues
   // ---------------------------------------------------------------------------
 
+  // The enqueue lanes follow from the lists, so the binary enqueue lane of the
+  // assertion blocks is not needed here
+  logic [LaneW-1:0] listed_end[SliceQueues];
+
+  always_comb begin
+    for (int q = 0; q < SliceQueues; q++) begin
+      listed_end[q] = dut.ref_lane[q] + LaneW'(dut.list_count[q]);
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       for (int q = 0; q < SliceQueues; q++) begin
@@ -717,8 +724,9 @@ module fv_qm_slice (
         end
       end
       for (int q = 0; q < SliceQueues; q++) begin
-        `fv_lemma(dut.u_enq_arb.enq_hot[q] == Lanes'(1) << dut.enq_lane[q]);
-        `fv_lemma(dut.u_enq_arb.enq_last[q] == Lanes'(1) << dut.enq_lane_base[q]);
+        `fv_lemma(dut.u_enq_arb.enq_last[q] == Lanes'(1) << listed_end[q]);
+        `fv_lemma(
+            dut.u_enq_arb.enq_hot[q] == Lanes'(1) << LaneW'(listed_end[q] + dut.push_count[q]));
         for (int l = 0; l < Lanes; l++) begin
           if (dut.u_enq_arb.push_run[q][l]) begin
             `fv_lemma(dut.push_queue[l] == QueueNumW'(q));

@@ -269,8 +269,8 @@ module fv_qm_slice_invariants #(
           && dtm_qm_slice.u_enq_arb.enq_last[q] == dtm_qm_slice.u_enq_arb.enq_hot[q]
           && !dtm_qm_slice.u_enq_arb.run_full[q]);
 
-      match_ok[q] = dtm_qm_slice.u_enq_arb.enq_last[q]
-          == Lanes'(1) << dtm_qm_slice.enq_lane_base[q];
+      match_ok[q] = dtm_qm_slice.u_enq_arb.enq_last[q] == Lanes'(1) << LaneW'(
+          dtm_qm_slice.ref_lane[q] + LaneW'(dtm_qm_slice.list_count[q]));
       for (int l = 0; l < Lanes; l++) begin
         match_ok[q] &= !dtm_qm_slice.u_enq_arb.push_run[q][l]
             || dtm_qm_slice.push_queue[l] == SliceQueueW'(q);
