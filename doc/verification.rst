@@ -1161,21 +1161,22 @@ history a property needs is held in flops of the harness. The RTL is read with
 Every property is also a concurrent assertion in the assertion block of its
 unit, so the unit and top-level tests check it at the sizes of both builds.
 
-An unbounded proof uses either the PDR engine of ABC or k-induction (SymbiYosys
-``smtbmc``). A k-induction proof adds helper invariants to the harness, which
-tie the state of the unit together and make the properties inductive. Each
-helper invariant is a property of the unit, not a further assumption on its
-inputs, so it is proved together with the properties of Section 6.2 and is
-also a concurrent assertion of the unit. Where neither method closed within the limit, the property is checked by
-bounded model checking (ABC ``bmc3``) to a stated depth in cycles from reset,
-and a cover run shows that the harness reaches the cases of interest within
-that depth. A failed, undecided or erroneous run fails the target, and so does
-a proof that uses more than 600 seconds of CPU time. The limit counts the user
-and system time of all processes of one proof, not wall time, so a loaded
-machine or one with 2 cores does not make a correct proof fail. Every process
-of a proof also runs under ``ulimit -t`` with the same figure, and a proof
-still running after ten times the figure in wall time is stopped as hung.
-``FORMAL_CPU_LIMIT`` and ``FORMAL_WALL_LIMIT`` change the two figures.
+Every proof is unbounded and uses either the PDR engine of ABC or k-induction
+(SymbiYosys ``smtbmc``). A k-induction proof adds helper invariants to the
+harness, which tie the state of the unit together and make the properties
+inductive. Each helper invariant is a property of the unit in its harness, not
+a further assumption on its inputs, so it is proved like the properties of
+Section 6.2. It is also a concurrent assertion in simulation, except for the
+few slice invariants named in Section 6.2. A cover run shows that a harness
+reaches the cases of interest within the depth of that run. A failed,
+undecided or erroneous run fails the target, and so does a proof that uses
+more than 600 seconds of CPU time. The limit counts the user and system time
+of all processes of one proof, not wall time, so a loaded machine or one with
+2 cores does not make a correct proof fail. Every process of a proof also runs
+under ``ulimit -t`` with the same figure, and a proof still running after ten
+times the figure in wall time is stopped as hung. ``FORMAL_CPU_LIMIT`` and
+``FORMAL_WALL_LIMIT`` change the two figures, and ``FORMAL_UNITS`` limits a
+run to the named harness folders.
 
 6.1 Harnesses
 -------------
@@ -1196,11 +1197,12 @@ Reference counts  3 ports, 1 bank of 2 rows, jobs holding     A set names a row 
                                                               never one more than its copies, and is held until
                                                               taken. A packet is live from its set until its
                                                               release job is taken
-Queue manager     One slice, 4 lanes of 2 descriptors,        Stream heads held until every copy is acknowledged,
-slice             descriptors holding class, a 1-bit length   acknowledged copies removed from the target mask in
-                  and a watch mark                            the next cycle. A port dequeues only a class with a
-                                                              head, at most every 2 cycles. Two packets (A and B)
-                                                              of one target each are marked, each once
+Queue manager     One slice, 2 streams, 4 lanes of 2          Stream heads held until every copy is acknowledged,
+slice             descriptors, classes 0 and 7 only (queues   acknowledged copies removed from the target mask in
+                  0, 7, 8 and 15), descriptors holding        the next cycle. A stream head carries class 0 or 7.
+                  class, a 1-bit length and a watch mark      A port dequeues only a class with a head, at most
+                                                              every 2 cycles. Two packets (A and B) of one target
+                                                              each are marked, each once
 ================  ==========================================  ====================================================
 
 The completion ports of the reference-count harness are wide enough to name a
@@ -1209,7 +1211,21 @@ stays in its input FIFO, so the assumptions on copies apply only to packets of
 bank 0.
 
 The marks of the queue manager harness are free inputs, so any two packets of
-a queue can be the pair, and a proof covers every pair up to its depth.
+a queue can be the pair, and the proof covers every pair.
+
+The slice harness keeps the mechanisms of the slice at the smallest sizes the
+RTL accepts, with one exception given below. Two streams give both stream orders, a lane clash between
+them and the two copies of one stream. Four lanes is the smallest lane count
+the slice accepts. Two descriptors per lane give lane lists of two
+entries linked through the next-descriptor RAM, and the free list is read
+after the first two allocations of a lane. Classes 0 and 7 on both ports give
+four queues, two per port, so a port still chooses between classes, and queue
+15 is the last input of every refill arbiter, so the arbiter pointers wrap.
+With four queues in use, a full turn of a refill arbiter is four grants. The
+exception is the ready FIFO of a lane pool, which holds 4 entries and so never
+fills when the lane has 2 descriptors. Its full case (no fetch) is therefore
+not proved, and it is checked in the unit tests only (``a_ready_no_overflow``),
+where the pools hold 2,048 descriptors.
 
 6.2 Properties
 --------------
@@ -1247,7 +1263,7 @@ slice             A marked packet leaves its own queue once and after its       
                   later cycle, leaves after A
 ================  =============================================================  ==========================
 
-The helper invariants of the two k-induction proofs are listed in the table
+The helper invariants of the three k-induction proofs are listed in the table
 below. The simulation checks the count of a live packet only at the rows held
 by the read and modify stages, because a check of all 2,048 rows of every bank
 in every cycle would slow the tests too much. The harness keeps its own
@@ -1283,21 +1299,64 @@ Reference counts  The count of a live packet plus its completions taken equals  
                   The write pointer of every FIFO equals the read pointer plus   ``a_in_pointers``,
                   the count, and an input FIFO holds at most 2 completions       ``a_release_pointers``,
                                                                                  ``a_in_count``
+Queue manager     Every descriptor of a lane is in exactly one place: fresh,     ``a_fv_places``
+                  on the free list, fetched, ready, listed or being read
+slice             A lane list ends at its stored tail, and every listed, read,   ``a_fv_lists``,
+                  returned, pushed or prefetched descriptor is of the class of   ``a_fv_refill``,
+                  its queue                                                      ``a_fv_push``,
+                                                                                 ``a_fv_queue``
+                  The free-list and ready-half pointers equal the read           ``a_fv_pool``
+                  pointer plus the count, the halves differ by at most the
+                  entry pushed last, at most one fetch is in flight, and a
+                  push takes the head of the half being popped
+                  A refill in its read or return stage has moved its queue to    ``a_fv_refill``
+                  the next lane, ``rd_more`` and ``ret_more`` agree with the
+                  lane list, and no queue has two refills in one stage
+                  A push lands in lane ``ref_lane + list_count + rank`` with     ``a_fv_push``,
+                  a rank below the push count of its queue, the pushes of a      ``a_fv_queue``
+                  queue equal its push count, and every acknowledged copy is
+                  pushed in exactly one lane
+                  The enqueue lane, binary and one-hot, is ``ref_lane`` plus     ``a_lane_pointers``,
+                  ``list_count`` plus the push count, ``enq_last`` holds the     ``a_enq_hot``,
+                  lane before the pushes, a push run names its queue, and the    ``a_fv_match``
+                  stream order is a rotation from ``lead``
+                  The credit of a queue equals its prefetched and in-flight      ``a_credit``, ``a_packed``
+                  descriptors, and the prefetch entries are packed
+                  A queue that has taken no copy is empty                        ``a_fv_queue``
+                  A dequeued descriptor follows its request by one cycle and     ``a_fv_deq_out``
+                  is of the class asked for
+                  A stream with a copy being pushed or acknowledged still        ``a_head_held``,
+                  shows the same head                                            ``a_ack_offered``
+                  A marked packet is in exactly one place of its own queue       None
+                  from its acknowledgement until it is dequeued, and packet
+                  B stays further from the front than packet A
 ================  =============================================================  ==========================
+
+The slice invariants are proved in a run of their own (``qm_slice_lists``) and
+assumed by the run of the properties (``qm_slice``). This is sound because the
+first run assumes nothing beyond Section 6.1. In the harness, a queue that has
+taken no copy is a queue of a class the streams never carry. The assertions
+named ``a_fv_*`` are bound into the slice by
+``dv/formal/qm_slice/fv_qm_slice_bind.sv``, which walks every lane list
+through the next-descriptor RAM in every cycle. The mark invariant has no
+assertion of its own, because the unit tests carry no marks. The order model of
+the slice (``a_queue_order``) checks the same order there. The unit testbench
+build of ``make test`` does not compile the bind file yet, and the results
+with it compiled in are given in Section 6.4.
 
 The port bound counts two picks of every other port, one pick lost to the
 other request of the port and one aged walker read for every 16 cycles. It is
 exact at 4 ports, where PDR finds a trace of 8 cycles. ``a_head_shown`` (a
 queue holding packets shows a head within 16 cycles) is checked in simulation
-only, because the bounded run of the slice stops at depth 12 (Section 6.4). ``a_copies_expected`` checks in simulation what the
-reference-count harness assumes, that no completion exceeds the copies of its
-set.
+only, because the slice harness keeps no count of cycles. ``a_copies_expected``
+checks in simulation what the reference-count harness assumes, that no
+completion exceeds the copies of its set.
 
 6.3 Cover points of the proofs
 ------------------------------
 
-The cover runs must reach every point in the table below, within the depth of
-the proof where the proof is bounded.
+The cover runs must reach every point in the table below within the depth of
+the run.
 
 ================  ==============================================================
 Unit              Cover point
@@ -1305,15 +1364,20 @@ Unit              Cover point
 Distributor       The last free row of a bank granted in the cycle a row is
                   freed, and a row read back from the free-row list
 Reference counts  A packet of 3 copies released, and a released row set again
-Queue manager     Packets A and B through one queue in order, and both
-slice             acknowledged to one queue in one cycle
+Queue manager     Packets A and B through one queue in order, both
+slice             acknowledged to one queue in one cycle, and a full turn of
+                  every refill arbiter (each lane grants all four queues in
+                  use)
 ================  ==============================================================
 
 6.4 Results
 -----------
 
 The results of ``make formal``, run with 1 job on the shared 8-core machine at
-a load of about 20, are given in the table below. Every run passed. The CPU
+a load of about 20, are given in the table below. The rows of the queue
+manager slice come from a later run of its harness alone
+(``FORMAL_UNITS=qm_slice dv/formal/run_formal.sh build/formal 2``, the script
+of the ``formal`` target) at a load of about 25. Every run passed. The CPU
 column is the user and system time of all processes of the proof, as
 ``dv/formal/run_formal.sh`` reports it, and is the figure the limit of 600
 seconds applies to. For a k-induction proof the depth column gives the
@@ -1331,36 +1395,87 @@ Distributor       Unbounded (k-induction,          1      117      117
 Reference counts  Unbounded (k-induction,          1      6        5
                   ``yices``)
                   Cover                            16     4        4
-Queue manager     Bounded (``bmc3``)               12     18       21
-slice             Cover                            16     18       19
+Queue manager     Unbounded, invariants            1      91       195
+slice             (k-induction, ``bitwuzla``)
+                  Unbounded, properties            1      56       130
+                  (k-induction, ``bitwuzla``)
+                  Cover                            18     186      366
 ================  ===============================  =====  =======  ========
 
-The target used 352 seconds of CPU time in all. CPU time grows with the load
-of the machine: the same scripts, run one at a time under ``/usr/bin/time``
-on the same machine, took 419 seconds in all and 212 seconds for the read
-scheduler. The read scheduler proof alone, pinned to 2 cores of the loaded
-machine, took 185 seconds of CPU time and 190 seconds of wall time.
+The other four units used 316 seconds of CPU time in all in that run. CPU
+time grows with the load of the machine: the same scripts, run one at a time
+under ``/usr/bin/time`` on the same machine, took 419 seconds in all and 212
+seconds for the read scheduler. The read scheduler proof alone, pinned to 2
+cores of the loaded machine, took 185 seconds of CPU time and 190 seconds of
+wall time.
 
-The queue-manager slice proof is bounded at depth 12. That depth covers the
-shortest in-order enqueue and dequeue of two packets through one queue, which
-the cover run reaches in 11 steps from reset. It does not cover a full turn of
-a 16-queue refill arbiter, whose pointer moves only on a grant, so a turn needs
-16 refills granted on one lane. Deeper runs grow too fast for the limit: ABC
-``bmc3`` finished depth 12 after 86 seconds of its own time, and depth 13 was
-stopped unfinished after 209 CPU seconds for the whole run. PDR on the same
-harness was stopped undecided after 256 CPU seconds. A k-induction harness
-with 32 helper invariants (descriptor places, lane list links, refill and push
-stages, prefetch credit and the packet marks) was also tried, and its
-induction step was stopped undecided after 850 CPU seconds, so it is not part
-of the target.
+The queue manager slice is proved unbounded at the sizes of Section 6.1, so no
+depth has to cover its pipelines or arbiters. Their lengths at these sizes are
+still counted here, from the RTL and the cover run. A stream head shown in
+cycle t is acknowledged and pushed in t+1, listed in t+2, where its refill can
+be granted, read in t+3 and returned in t+4. Its descriptor can then be
+dequeued in t+5 and leaves on ``deq_desc`` in t+6. The lane pools offer their
+first descriptors in step 3 after reset, so the first descriptor can leave in
+step 9, and a freed descriptor is offered again 3 cycles after its read. A full
+turn of a refill arbiter is four grants, one for each queue in use. A queue
+holds at most three prefetch credits, so its fourth refill waits for a
+dequeue, and the last grant of a turn falls in step 12 on lane 0, step 13 on
+lane 1, step 14 on lane 2 and step 16 on lane 3. The cover run reaches all
+four turns within depth 18. A bounded proof to that depth was out of reach:
+ABC ``bmc3`` on the same harness took 10 seconds for step 12, 56 seconds for
+step 13 and had not finished step 14 after 150 seconds.
 
-Each helper invariant was checked for its power to fail. A one-line fault was
-planted in a scratch copy of the RTL for each of them, and a bounded run of
-the harness (SymbiYosys ``smtbmc``, depth 10 to 16) found a counterexample to
-that invariant every time. Where another assertion failed in an earlier
-cycle, the run was repeated with that invariant as the only assertion. The same faults, selected by
-plusargs in one scratch build, made every new concurrent assertion fire in the
-unit tests (``random``, ``exhaust`` or ``last_row``).
+The harness offers two classes because the invariant run with all 16 queues in
+use was stopped undecided after 623 seconds of CPU time, and because a turn of
+a refill arbiter would then be 16 grants. The invariant that a queue which has
+taken no copy is empty is part of the harness for the same reason: without it,
+the invariant run at four queues had not finished when it was stopped after 3
+minutes.
+
+With the bind file added to the file list of the slice unit testbench
+(``FULL_CFG``, 8 lanes of 2,048 descriptors), the nine ``unit_qm_slice``
+entries of ``dv/tests.list`` pass. ``lane_full``, the longest, took 63 seconds
+of user time with the bind file and 50 seconds without it, run one after the
+other on the same machine.
+
+Each helper invariant of the distributor and the reference counts was checked
+for its power to fail. A one-line fault was planted in a scratch copy of the
+RTL for each of them, and a bounded run of the harness (SymbiYosys ``smtbmc``,
+depth 10 to 16) found a counterexample to that invariant every time. Where
+another assertion failed in an earlier cycle, the run was repeated with that
+invariant as the only assertion. The same faults, selected by plusargs in one
+scratch build, made every new concurrent assertion fire in the unit tests
+(``random``, ``exhaust`` or ``last_row``).
+
+The slice proofs were run on five scratch copies of the RTL, each with one
+fault, which are listed in the table below. The run of the properties passes
+on every copy, because it assumes the invariants, so the invariant run is the
+one that must fail. A bounded run of the whole harness (depth 14, every
+invariant and property asserted) was added where it could give a trace.
+
+=========================================================  ==================  ==================
+Fault                                                      Invariant run       Bounded run
+=========================================================  ==================  ==================
+``rd_more`` set when the lane list empties                 Fails (induction)   None by step 10
+A fourth prefetch credit                                   Fails (induction)   Trace, step 9
+The second copy of a stream ignores the lane of the first  Fails (induction)   Trace, step 4
+A free-list read while fresh descriptors remain            Fails (induction)   Not run
+A fetch allowed into a full ready FIFO                     Passes              Not run
+=========================================================  ==================  ==================
+
+The last two faults cannot act at two descriptors per lane. A lane fetches its
+two fresh descriptors in the first two cycles after reset, before any
+descriptor is freed, and it never holds more descriptors than its ready FIFO.
+The invariant run still fails on the first of them, because its induction step
+starts from states the unit cannot reach. On the ``rd_more`` fault the bounded
+run found no trace within its 400 seconds of CPU time, in which it reached step
+10. Faults selected by plusargs in one scratch build of the
+slice unit testbench with the bind file made ``a_fv_places``, ``a_fv_lists``,
+``a_fv_pool``, ``a_fv_refill``, ``a_fv_queue``, ``a_fv_push`` and
+``a_fv_match`` fire in ``random``, ``same_cycle``, ``lane_clash`` or
+``all_streams``. ``a_fv_deq_out`` was not seen to fire, because with its
+fault (the descriptor of the neighbouring queue dequeued) the testbench's own
+check stops every test first.
 
 7 Coverage
 ==========
