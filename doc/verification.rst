@@ -1459,7 +1459,7 @@ Fault                                                      Invariant run       B
 ``rd_more`` set when the lane list empties                 Fails (induction)   None by step 10
 A fourth prefetch credit                                   Fails (induction)   Trace, step 9
 The second copy of a stream ignores the lane of the first  Fails (induction)   Trace, step 4
-A free-list read while fresh descriptors remain            Fails (induction)   Not run
+A free-list read while fresh descriptors remain            Fails (induction)   None by step 10
 A fetch allowed into a full ready FIFO                     Passes              Not run
 =========================================================  ==================  ==================
 
@@ -1467,9 +1467,9 @@ The last two faults cannot act at two descriptors per lane. A lane fetches its
 two fresh descriptors in the first two cycles after reset, before any
 descriptor is freed, and it never holds more descriptors than its ready FIFO.
 The invariant run still fails on the first of them, because its induction step
-starts from states the unit cannot reach. On the ``rd_more`` fault the bounded
-run found no trace within its 400 seconds of CPU time, in which it reached step
-10. Faults selected by plusargs in one scratch build of the
+starts from states the unit cannot reach. On it and on the ``rd_more`` fault
+the bounded run found no trace within its 400 seconds of CPU time, in which it
+reached step 10. Faults selected by plusargs in one scratch build of the
 slice unit testbench with the bind file made ``a_fv_places``, ``a_fv_lists``,
 ``a_fv_pool``, ``a_fv_refill``, ``a_fv_queue``, ``a_fv_push`` and
 ``a_fv_match`` fire in ``random``, ``same_cycle``, ``lane_clash`` or
