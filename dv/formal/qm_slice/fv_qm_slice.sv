@@ -471,7 +471,9 @@ module fv_qm_slice (
   // Descriptor places
   // ---------------------------------------------------------------------------
   // Every descriptor of a lane is in exactly one place: fresh, on the free
-  // list, fetched, ready, being pushed, listed or being read.
+  // list, fetched, ready, listed or being read. A descriptor being pushed is
+  // not counted apart, because it stays at the head of its ready half until
+  // the pop at the end of the push cycle.
 
   logic [PlaceW-1:0] places[Lanes][Descs];
 
