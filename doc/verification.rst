@@ -1373,12 +1373,9 @@ slice             acknowledged to one queue in one cycle, and a full turn of
 6.4 Results
 -----------
 
-The results of ``make formal``, run with 1 job on the shared 8-core machine at
-a load of about 20, are given in the table below. The rows of the queue
-manager slice come from a later run of its harness alone
-(``FORMAL_UNITS=qm_slice dv/formal/run_formal.sh build/formal 2``, the script
-of the ``formal`` target) at a load of about 25. Every run passed. The CPU
-column is the user and system time of all processes of the proof, as
+The results of ``make formal FORMAL_JOBS=2``, run on the shared 8-core
+machine at a load of about 22, are given in the table below. Every run passed.
+The CPU column is the user and system time of all processes of the proof, as
 ``dv/formal/run_formal.sh`` reports it, and is the figure the limit of 600
 seconds applies to. For a k-induction proof the depth column gives the
 induction length, and every property holds in any state that satisfies all
@@ -1387,25 +1384,26 @@ properties and assumptions one cycle earlier.
 ================  ===============================  =====  =======  ========
 Unit              Proof                            Depth  CPU (s)  Wall (s)
 ================  ===============================  =====  =======  ========
-Read scheduler    Unbounded (PDR)                         147      149
-Egress scheduler  Unbounded (PDR)                         17       18
-Distributor       Unbounded (k-induction,          1      117      117
+Read scheduler    Unbounded (PDR)                         98       145
+Egress scheduler  Unbounded (PDR)                         15       22
+Distributor       Unbounded (k-induction,          1      101      170
                   ``bitwuzla``)
-                  Cover                            18     25       26
-Reference counts  Unbounded (k-induction,          1      6        5
+                  Cover                            18     19       28
+Reference counts  Unbounded (k-induction,          1      6        11
                   ``yices``)
-                  Cover                            16     4        4
-Queue manager     Unbounded, invariants            1      91       195
+                  Cover                            16     3        4
+Queue manager     Unbounded, invariants            1      70       128
 slice             (k-induction, ``bitwuzla``)
-                  Unbounded, properties            1      56       130
+                  Unbounded, properties            1      63       95
                   (k-induction, ``bitwuzla``)
-                  Cover                            18     186      366
+                  Cover                            18     159      264
 ================  ===============================  =====  =======  ========
 
-The other four units used 316 seconds of CPU time in all in that run. CPU
-time grows with the load of the machine: the same scripts, run one at a time
-under ``/usr/bin/time`` on the same machine, took 419 seconds in all and 212
-seconds for the read scheduler. The read scheduler proof alone, pinned to 2
+The target used 534 seconds of CPU time in all. CPU time grows with the load
+of the machine. A run of the slice harness alone
+(``FORMAL_UNITS=qm_slice dv/formal/run_formal.sh build/formal 2``) at a load
+of about 25 took 91, 56 and 186 seconds for the invariants, the properties and
+the cover run. In an earlier run, the read scheduler proof alone, pinned to 2
 cores of the loaded machine, took 185 seconds of CPU time and 190 seconds of
 wall time.
 
