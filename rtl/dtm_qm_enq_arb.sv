@@ -15,7 +15,9 @@ module dtm_qm_enq_arb #(
     input  logic                        rst_n,
     input  logic [                 1:0] cand       [      Ports],
     input  logic [dtm_pkg::CLASS_W-1:0] cand_tc    [      Ports],
+`ifndef SYNTHESIS
     input  logic [           LaneW-1:0] enq_lane   [SliceQueues],
+`endif
     input  logic [           Lanes-1:0] lane_open,
     output logic [                 1:0] ack        [      Ports],
     output logic [           Lanes-1:0] push_valid,
@@ -201,7 +203,9 @@ module dtm_qm_enq_arb #(
   // ---------------------------------------------------------------------------
 
   // A copy is accepted when it and every copy of its queue before it won
-  // their lanes, so the copies of a queue fill consecutive lanes
+  // their lanes, so the copies of a queue fill consecutive lanes. The accept
+  // leaves unregistered, because the replicator must drop the copy from its
+  // stream head at the end of this cycle.
   logic [1:0] accept[Ports];
 
   always_comb begin
@@ -213,6 +217,7 @@ module dtm_qm_enq_arb #(
         end
         accept[s][k] = won[s][k] && lost_ahead == '0;
       end
+      ack[s] = accept[s];
     end
   end
 
@@ -285,16 +290,10 @@ module dtm_qm_enq_arb #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_full <= '0;
-      for (int s = 0; s < Ports; s++) begin
-        ack[s] <= '0;
-      end
       for (int q = 0; q < SliceQueues; q++) begin
         enq_last[q] <= Lanes'(1);
       end
     end else begin
-      for (int s = 0; s < Ports; s++) begin
-        ack[s] <= accept[s];
-      end
       for (int q = 0; q < SliceQueues; q++) begin
         run_full[q] <= &won_lane[q];
         enq_last[q] <= enq_hot[q];

@@ -43,22 +43,17 @@ module dtm_qm_slice #(
 
   logic [       1:0] cand   [Ports];
   logic [ClassW-1:0] cand_tc[Ports];
-  logic [       1:0] ack_q  [Ports];
 
-  // Copies acknowledged this cycle are still shown by the replicator. They are
-  // masked here to avoid taking them twice.
   always_comb begin
     for (int s = 0; s < Ports; s++) begin
-      cand[s][0]    = stream_valid[s] && stream_head[s].targets[2*SLICE] && !ack_q[s][0];
-      cand[s][1]    = stream_valid[s] && stream_head[s].targets[2*SLICE+1] && !ack_q[s][1];
-      cand_tc[s]    = stream_head[s].desc.tc;
-      stream_ack[s] = ack_q[s];
+      cand[s][0] = stream_valid[s] && stream_head[s].targets[2*SLICE];
+      cand[s][1] = stream_valid[s] && stream_head[s].targets[2*SLICE+1];
+      cand_tc[s] = stream_head[s].desc.tc;
     end
   end
 
   logic                   pool_alloc_valid[      Lanes];
   logic [       IdxW-1:0] pool_alloc_idx  [      Lanes];
-  logic [      LaneW-1:0] enq_lane        [SliceQueues];
   logic [      Lanes-1:0] lane_open;
   logic [      Lanes-1:0] push_valid;
   logic [      PortW-1:0] push_stream     [      Lanes];
@@ -66,6 +61,10 @@ module dtm_qm_slice #(
   logic [      LaneW-1:0] push_rank       [      Lanes];
   logic [       IdxW-1:0] push_idx        [      Lanes];
   logic [        LaneW:0] push_count      [SliceQueues];
+
+`ifndef SYNTHESIS
+  logic [LaneW-1:0] enq_lane[SliceQueues];
+`endif
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
@@ -80,9 +79,11 @@ module dtm_qm_slice #(
       .rst_n      (rst_n),
       .cand       (cand),
       .cand_tc    (cand_tc),
+`ifndef SYNTHESIS
       .enq_lane   (enq_lane),
+`endif
       .lane_open  (lane_open),
-      .ack        (ack_q),
+      .ack        (stream_ack),
       .push_valid (push_valid),
       .push_stream(push_stream),
       .push_queue (push_queue),
@@ -94,8 +95,21 @@ module dtm_qm_slice #(
   // Choice registers
   // ---------------------------------------------------------------------------
 
-  // The arbiter registers its results. The enqueue lane before this cycle's
-  // pushes is kept apart, so enq_lane still counts the pushes in flight.
+  // Every stream's descriptor is kept for the push one cycle after the match,
+  // because an accepted head has left the stream by then
+  desc_t chosen_desc[Ports];
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < Ports; s++) begin
+      chosen_desc[s] <= stream_head[s].desc;
+    end
+    for (int l = 0; l < Lanes; l++) begin
+      push_idx[l] <= pool_alloc_idx[l];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Binary enqueue lane for the assertions, counting the pushes in flight
   logic [LaneW-1:0] enq_lane_base[SliceQueues];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -115,12 +129,7 @@ module dtm_qm_slice #(
       enq_lane[q] = enq_lane_base[q] + push_count[q][LaneW-1:0];
     end
   end
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < Lanes; l++) begin
-      push_idx[l] <= pool_alloc_idx[l];
-    end
-  end
+`endif
 
   // ===========================================================================
   // Lane lists
@@ -147,7 +156,7 @@ module dtm_qm_slice #(
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
       push_linked[l] = list_count[push_queue[l]] + ListCountW'(push_rank[l]) >= ListCountW'(Lanes);
-      push_desc[l]   = stream_head[push_stream[l]].desc;
+      push_desc[l]   = chosen_desc[push_stream[l]];
       link_en[l]     = push_valid[l] && push_linked[l];
       link_idx[l]    = list_tail[push_queue[l]][l];
     end
@@ -529,28 +538,13 @@ module dtm_qm_slice #(
   // Stream and dequeue handshakes
   // ---------------------------------------------------------------------------
 
-  desc_t head_desc_q[Ports];
-
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < Ports; s++) begin
-      head_desc_q[s] <= stream_head[s].desc;
-    end
-  end
-
-  for (genvar l = 0; l < Lanes; l++) begin : g_push_checks
-    a_head_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        push_valid[l] |-> stream_valid[push_stream[l]] && push_desc[l] == head_desc_q[push_stream[l]])
-    else $error("stream head changed before its copy was acknowledged");
-  end
-
   for (genvar s = 0; s < Ports; s++) begin : g_stream_checks
     a_ack_offered :
     assert property (@(posedge clk) disable iff (!rst_n)
         stream_ack[s] != 2'b00 |-> stream_valid[s]
         && (stream_ack[s] & ~{stream_head[s].targets[2*SLICE+1],
                               stream_head[s].targets[2*SLICE]}) == 2'b00)
-    else $error("stream %0d acknowledged a copy it no longer offers", s);
+    else $error("stream %0d acknowledged a copy it did not offer", s);
   end
 
   for (genvar k = 0; k < 2; k++) begin : g_port_checks

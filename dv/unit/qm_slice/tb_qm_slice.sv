@@ -708,7 +708,7 @@ module tb_qm_slice;
     end
   endtask
 
-  // Offer rate of a stream. A lone stream must take a head every other cycle.
+  // Offer rate of a stream. A lone stream must take a head in every cycle.
   // Then fifteen streams send to one queue while the remaining stream sends to
   // the other port, and every stream must keep the rate of 64-byte frames at
   // 100 Gb/s (84 bytes on the wire every 6.72 ns, 0.28 per 1,876 ps cycle).
@@ -729,7 +729,7 @@ module tb_qm_slice;
     start = cycle;
     while (stream_fifo[0].size() > 0) begin
       step();
-      if (cycle - start > 2 * Heads + 2)
+      if (cycle - start > Heads + 2)
         fail($sformatf(
              "a lone stream took %0d heads in %0d cycles",
              Heads - stream_fifo[0].size(),
