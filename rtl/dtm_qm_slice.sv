@@ -41,14 +41,46 @@ module dtm_qm_slice #(
   // Enqueue choice
   // ===========================================================================
 
-  logic [       1:0] cand   [Ports];
-  logic [ClassW-1:0] cand_tc[Ports];
+  // A stream's copies for this slice are taken from its head at once and
+  // acknowledged, and those that find no lane are held here and offered
+  // again. The head is read only while nothing is held, which keeps the
+  // order per stream.
+  logic  [       1:0] hold     [Ports];
+  desc_t              hold_desc[Ports];
+  logic  [ Ports-1:0] held;
+  logic  [       1:0] cand     [Ports];
+  logic  [ClassW-1:0] cand_tc  [Ports];
+  logic  [       1:0] accept   [Ports];
 
   always_comb begin
     for (int s = 0; s < Ports; s++) begin
-      cand[s][0] = stream_valid[s] && stream_head[s].targets[2*SLICE];
-      cand[s][1] = stream_valid[s] && stream_head[s].targets[2*SLICE+1];
-      cand_tc[s] = stream_head[s].desc.tc;
+      logic [1:0] own;
+      own           = {stream_head[s].targets[2*SLICE+1], stream_head[s].targets[2*SLICE]};
+      held[s]       = hold[s] != 2'b00;
+      stream_ack[s] = (stream_valid[s] && !held[s]) ? own : 2'b00;
+      cand[s]       = held[s] ? hold[s] : stream_ack[s];
+      cand_tc[s]    = held[s] ? hold_desc[s].tc : stream_head[s].desc.tc;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < Ports; s++) begin
+        hold[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < Ports; s++) begin
+        hold[s] <= cand[s] & ~accept[s];
+      end
+    end
+  end
+
+  // The held descriptor is also the one pushed a cycle after the match
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < Ports; s++) begin
+      if (!held[s]) begin
+        hold_desc[s] <= stream_head[s].desc;
+      end
     end
   end
 
@@ -83,7 +115,7 @@ module dtm_qm_slice #(
       .enq_lane   (enq_lane),
 `endif
       .lane_open  (lane_open),
-      .ack        (stream_ack),
+      .ack        (accept),
       .push_valid (push_valid),
       .push_stream(push_stream),
       .push_queue (push_queue),
@@ -95,14 +127,7 @@ module dtm_qm_slice #(
   // Choice registers
   // ---------------------------------------------------------------------------
 
-  // Every stream's descriptor is kept for the push one cycle after the match,
-  // because an accepted head has left the stream by then
-  desc_t chosen_desc[Ports];
-
   always_ff @(posedge clk) begin
-    for (int s = 0; s < Ports; s++) begin
-      chosen_desc[s] <= stream_head[s].desc;
-    end
     for (int l = 0; l < Lanes; l++) begin
       push_idx[l] <= pool_alloc_idx[l];
     end
@@ -156,7 +181,7 @@ module dtm_qm_slice #(
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
       push_linked[l] = list_count[push_queue[l]] + ListCountW'(push_rank[l]) >= ListCountW'(Lanes);
-      push_desc[l]   = chosen_desc[push_stream[l]];
+      push_desc[l]   = hold_desc[push_stream[l]];
       link_en[l]     = push_valid[l] && push_linked[l];
       link_idx[l]    = list_tail[push_queue[l]][l];
     end
@@ -568,11 +593,21 @@ module dtm_qm_slice #(
   // ---------------------------------------------------------------------------
   // Queue order model
   // ---------------------------------------------------------------------------
-  // Every acknowledged copy is kept with its cycle in a model of its queue. A
+  // Every accepted copy is kept with its cycle in a model of its queue. A
   // dequeued descriptor must be one of the copies of the oldest cycle of its
   // queue, because copies of one cycle take lanes in rotating stream order.
+  // Each stream's acknowledged copies must be accepted in the order of their
+  // acknowledgement.
 
   localparam int unsigned HeadWaitBound = 16;
+
+  desc_t offer_desc[Ports];
+
+  always_comb begin
+    for (int s = 0; s < Ports; s++) begin
+      offer_desc[s] = held[s] ? hold_desc[s] : stream_head[s].desc;
+    end
+  end
 
   typedef struct {
     desc_t       desc;
@@ -580,6 +615,8 @@ module dtm_qm_slice #(
   } order_entry_t;
 
   order_entry_t              order_model [SliceQueues] [$];
+  desc_t                     taken_model [      Ports] [2] [$];
+  logic         [ Ports-1:0] stream_lost;
   int unsigned               order_cycle;
   logic         [ClassW-1:0] order_deq_tc[          2];
   logic         [       1:0] order_lost;
@@ -589,9 +626,14 @@ module dtm_qm_slice #(
     if (!rst_n) begin
       order_cycle <= 0;
       order_lost  <= '0;
+      stream_lost <= '0;
       for (int q = 0; q < SliceQueues; q++) begin
         order_model[q].delete();
         head_hidden[q] <= 0;
+      end
+      for (int s = 0; s < Ports; s++) begin
+        taken_model[s][0].delete();
+        taken_model[s][1].delete();
       end
     end else begin
       order_cycle <= order_cycle + 1;
@@ -614,12 +656,21 @@ module dtm_qm_slice #(
         end
       end
 
-      // Acknowledged copies
+      // Acknowledged copies, then accepted copies
+      stream_lost <= '0;
       for (int s = 0; s < Ports; s++) begin
         for (int k = 0; k < 2; k++) begin
           if (stream_ack[s][k]) begin
-            order_model[k*Classes+int'(stream_head[s].desc.tc)].push_back(
-                '{desc: stream_head[s].desc, cycle: order_cycle});
+            taken_model[s][k].push_back(stream_head[s].desc);
+          end
+          if (accept[s][k]) begin
+            if (taken_model[s][k].size() == 0 || taken_model[s][k][0] != offer_desc[s]) begin
+              stream_lost[s] <= 1'b1;
+            end else begin
+              void'(taken_model[s][k].pop_front());
+            end
+            order_model[k*Classes+int'(offer_desc[s].tc)].push_back('{desc: offer_desc[s],
+                                                                    cycle: order_cycle});
           end
         end
       end
@@ -641,6 +692,10 @@ module dtm_qm_slice #(
     end
   end
 
+  a_stream_order :
+  assert property (@(posedge clk) disable iff (!rst_n) stream_lost == '0)
+  else $error("copy accepted out of its stream's order or never acknowledged");
+
   a_queue_order :
   assert property (@(posedge clk) disable iff (!rst_n) order_lost == '0)
   else $error("dequeued descriptor out of order, duplicated or never enqueued");
@@ -653,7 +708,10 @@ module dtm_qm_slice #(
 
   c_same_queue_burst :
   cover property (@(posedge clk) disable iff (!rst_n)
-      stream_ack[0][0] && stream_ack[1][0] && stream_head[0].desc.tc == stream_head[1].desc.tc);
+      accept[0][0] && accept[1][0] && offer_desc[0].tc == offer_desc[1].tc);
+
+  c_held_copy :
+  cover property (@(posedge clk) disable iff (!rst_n) held[0] && stream_ack[1] != 2'b00);
 `endif
 
 endmodule

@@ -31,8 +31,8 @@ module dtm_replicator #(
     input  rt_cfg_t    cfg
 );
 
-  localparam int unsigned GroupW = dtm_pkg::group_w(CFG);
-  localparam int unsigned StreamDepth = 4;
+  localparam int unsigned GroupW       = dtm_pkg::group_w(CFG);
+  localparam int unsigned StreamDepth  = 4;
   localparam int unsigned StreamCountW = $clog2(StreamDepth + 1);
 
   // ===========================================================================
@@ -62,12 +62,12 @@ module dtm_replicator #(
   // A write goes to every replica. Reads from control use a replica of their
   // own, because the header reads can fill every cycle of the port replicas.
 
-  logic                    table_wr_en;
-  logic       [GroupW-1:0] table_index;
-  port_mask_t              table_bitmap;
-  logic                    table_rd_en;
-  logic                    table_rd_done;
-  port_mask_t              table_rd_data;
+  logic              table_wr_en;
+  logic [GroupW-1:0] table_index;
+  port_mask_t        table_bitmap;
+  logic              table_rd_en;
+  logic              table_rd_done;
+  port_mask_t        table_rd_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,34 +144,18 @@ module dtm_replicator #(
     logic                          fifo_full;
     logic       [StreamCountW-1:0] fifo_count;
     logic                          enq_take;
-    enq_req_t                      slot       [2];
-    logic       [             1:0] slot_valid;
-    logic                          shown;
-    logic                          fill;
-    logic                          fill_open;
-    logic                          fill_en;
     logic                          head_valid;
     enq_req_t                      head;
     port_mask_t                    remaining;
-    logic                          head_done;
+    logic                          head_free;
     logic                          load_input;
 
-    // Two head slots
-    // A flop picks the slot shown. The acknowledges arrive late in the cycle
-    // from the slice matches, so they only clear target bits and move it.
-    assign head_valid   = slot_valid[shown];
-    assign head         = slot[shown];
-    assign remaining    = head.targets & ~stream_ack[p];
-    assign head_done    = head_valid && (remaining == '0);
-
-    // Slot fill
-    assign fill         = slot_valid[shown] ? !shown : shown;
-    assign fill_open    = !slot_valid[fill];
     assign enq_ready[p] = !fifo_full;
     assign enq_take     = enq_valid[p] && !fifo_full;
-    assign fifo_pop     = fill_open && !fifo_empty;
-    assign load_input   = fill_open && fifo_empty && enq_take;
-    assign fill_en      = fifo_pop || load_input;
+    assign remaining    = head.targets & ~stream_ack[p];
+    assign head_free    = !head_valid || (remaining == '0);
+    assign fifo_pop     = head_free && !fifo_empty;
+    assign load_input   = head_free && fifo_empty && enq_take;
     assign fifo_push    = enq_take && !load_input;
 
     dtm_fifo #(
@@ -191,29 +175,19 @@ module dtm_replicator #(
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        slot_valid <= '0;
-        shown      <= 1'b0;
-      end else begin
-        for (int i = 0; i < 2; i++) begin
-          if (fill_en && fill == i[0]) begin
-            slot_valid[i] <= 1'b1;
-          end else if (head_done && shown == i[0]) begin
-            slot_valid[i] <= 1'b0;
-          end
-        end
-        if (head_done) begin
-          shown <= !shown;
-        end
+        head_valid <= 1'b0;
+      end else if (head_free) begin
+        head_valid <= fifo_pop || load_input;
       end
     end
 
     always_ff @(posedge clk) begin
-      for (int i = 0; i < 2; i++) begin
-        if (fill_en && fill == i[0]) begin
-          slot[i] <= fifo_pop ? fifo_head : enq_req[p];
-        end else if (shown == i[0]) begin
-          slot[i].targets <= remaining;
-        end
+      if (fifo_pop) begin
+        head <= fifo_head;
+      end else if (load_input) begin
+        head <= enq_req[p];
+      end else begin
+        head.targets <= remaining;
       end
     end
 
@@ -271,9 +245,7 @@ module dtm_replicator #(
 
     a_req_mcast :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_out_valid && req_out_mcast |-> !$onehot0(
-        req_out_targets
-    ))
+        req_out_valid && req_out_mcast |-> !$onehot0(req_out_targets))
     else $error("multicast request with fewer than two targets");
 
     a_ack_in_mask :
@@ -285,10 +257,6 @@ module dtm_replicator #(
     assert property (@(posedge clk) disable iff (!rst_n)
         hold_past |-> head_valid && head == head_expected)
     else $error("stream head changed before all copies were accepted");
-
-    a_slot_order :
-    assert property (@(posedge clk) disable iff (!rst_n) slot_valid[!shown] |-> slot_valid[shown])
-    else $error("waiting head slot valid behind an empty shown slot");
 
     a_push_room :
     assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> !fifo_full || fifo_pop)

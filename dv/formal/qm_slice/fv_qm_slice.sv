@@ -163,6 +163,7 @@ module fv_qm_slice (
   // ===========================================================================
 
   logic               a_acked;
+  logic               a_stream;
   logic               a_port;
   logic [CLASS_W-1:0] a_tc;
   logic               a_out;
@@ -173,39 +174,45 @@ module fv_qm_slice (
   logic               b_ack_now;
   logic               a_new;
   logic               b_new;
+  logic               a_stream_now;
+  logic               b_stream_now;
   logic               a_port_now;
   logic               b_port_now;
   logic [CLASS_W-1:0] a_tc_now;
   logic [CLASS_W-1:0] b_tc_now;
-  logic               a_deq_now  [2];
-  logic               b_deq_now  [2];
-  logic [CLASS_W-1:0] deq_tc_past[2];
+  logic               a_deq_now    [2];
+  logic               b_deq_now    [2];
+  logic [CLASS_W-1:0] deq_tc_past  [2];
 
   // Acknowledgements and offers of the marks in this cycle
   always_comb begin
-    a_ack_now  = 1'b0;
-    b_ack_now  = 1'b0;
-    a_new      = 1'b0;
-    b_new      = 1'b0;
-    a_port_now = 1'b0;
-    b_port_now = 1'b0;
-    a_tc_now   = '0;
-    b_tc_now   = '0;
+    a_ack_now    = 1'b0;
+    b_ack_now    = 1'b0;
+    a_new        = 1'b0;
+    b_new        = 1'b0;
+    a_stream_now = 1'b0;
+    b_stream_now = 1'b0;
+    a_port_now   = 1'b0;
+    b_port_now   = 1'b0;
+    a_tc_now     = '0;
+    b_tc_now     = '0;
     for (int s = 0; s < Ports; s++) begin
       if (stream_valid[s] && stream_head[s].desc.mark == MARK_A) begin
         a_new = a_new || !stream_left[s];
         if (stream_ack[s] != 2'b00) begin
-          a_ack_now  = 1'b1;
+          a_ack_now = 1'b1;
+          a_stream_now = s[0];
           a_port_now = stream_ack[s][1];
-          a_tc_now   = stream_head[s].desc.tc;
+          a_tc_now = stream_head[s].desc.tc;
         end
       end
       if (stream_valid[s] && stream_head[s].desc.mark == MARK_B) begin
         b_new = b_new || !stream_left[s];
         if (stream_ack[s] != 2'b00) begin
-          b_ack_now  = 1'b1;
+          b_ack_now = 1'b1;
+          b_stream_now = s[0];
           b_port_now = stream_ack[s][1];
-          b_tc_now   = stream_head[s].desc.tc;
+          b_tc_now = stream_head[s].desc.tc;
         end
       end
     end
@@ -254,12 +261,14 @@ module fv_qm_slice (
     end else begin
       if (a_ack_now) begin
         a_acked <= 1'b1;
+        a_stream <= a_stream_now;
         a_port  <= a_port_now;
         a_tc    <= a_tc_now;
       end
       if (b_ack_now) begin
-        b_acked   <= 1'b1;
-        b_after_a <= a_acked && a_port == b_port_now && a_tc == b_tc_now;
+        b_acked <= 1'b1;
+        b_after_a <= a_acked && a_stream == b_stream_now && a_port == b_port_now
+            && a_tc == b_tc_now;
       end
       if (a_deq_now[0] || a_deq_now[1]) begin
         a_out <= 1'b1;
@@ -278,7 +287,9 @@ module fv_qm_slice (
   // ===========================================================================
   // A dequeued descriptor belongs to the class asked for, a watched packet
   // leaves its own queue once and after its acknowledgement, a packet
-  // acknowledged after another of its queue leaves after it.
+  // acknowledged after another of its stream and queue leaves after it.
+  // Packets of two streams may leave in either order, because a copy that
+  // finds no lane is held in the slice while other streams go on.
 
   always_comb begin
     if (rst_n) begin

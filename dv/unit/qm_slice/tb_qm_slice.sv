@@ -59,8 +59,16 @@ module tb_qm_slice;
 
   typedef struct {
     desc_t       desc;
+    int unsigned id;
     int unsigned acked_at;
+    bit          placed;
+    int unsigned placed_at;
   } entry_t;
+
+  typedef struct {
+    int unsigned id;
+    int          queue;
+  } unplaced_t;
 
   string             test_name;
   int unsigned       seed;
@@ -79,8 +87,11 @@ module tb_qm_slice;
 
   // Queue model, local queue k * CLASSES + c
   entry_t            queue_list        [LocalQueues] [$];
+  unplaced_t         unplaced          [      Ports] [2] [$];
+  int unsigned       next_id;
   int unsigned       enq_count         [LocalQueues];
   int unsigned       deq_count         [LocalQueues];
+  int unsigned       head_due          [LocalQueues];
 
   // Scheduler model per local port
   int unsigned       deq_pct;
@@ -99,6 +110,7 @@ module tb_qm_slice;
   int unsigned       copies_in;
   int unsigned       copies_out;
   int unsigned       max_acks_cycle;
+  int unsigned       max_placed_cycle;
   int unsigned       max_visible;
   int unsigned       same_cycle_hits;
   int unsigned       foreign_heads;
@@ -172,6 +184,8 @@ module tb_qm_slice;
       head_left[p] = '0;
       head_wait[p] = 0;
       acked_now[p] = '0;
+      unplaced[p][0].delete();
+      unplaced[p][1].delete();
     end
   endtask
 
@@ -180,6 +194,7 @@ module tb_qm_slice;
       queue_list[q].delete();
       enq_count[q] = 0;
       deq_count[q] = 0;
+      head_due[q]  = 0;
     end
     for (int k = 0; k < 2; k++) begin
       deq_now[k]  = 1'b0;
@@ -218,6 +233,16 @@ module tb_qm_slice;
   // Checks
   // ---------------------------------------------------------------------------
 
+  // Order is kept per stream. Copies of different streams may enter a queue
+  // in another order than their acknowledgements, because a copy that finds
+  // no lane is held in the slice.
+  function automatic int first_of_stream(input int q, input int stream);
+    foreach (queue_list[q][i]) begin
+      if (int'(queue_list[q][i].desc.src) == stream) return i;
+    end
+    return -1;
+  endfunction
+
   task automatic check_dequeues();
     for (int k = 0; k < 2; k++) begin
       if (deq_desc_valid[k] !== deq_prev[k]) begin
@@ -230,31 +255,26 @@ module tb_qm_slice;
       end
       if (deq_prev[k]) begin
         int q;
-        int unsigned oldest;
         int found;
         q = k * CLASSES + int'(deq_prev_tc[k]);
         if (queue_list[q].size() == 0)
           fail($sformatf("dequeue from empty queue %0d/%0d", k, deq_prev_tc[k]));
-        oldest = queue_list[q][0].acked_at;
-        found  = -1;
-        foreach (queue_list[q][i]) begin
-          if (queue_list[q][i].acked_at == oldest && queue_list[q][i].desc == deq_desc[k]) begin
-            found = i;
-          end
-        end
-        if (found < 0) begin
+        found = first_of_stream(q, int'(deq_desc[k].src));
+        if (found < 0 || queue_list[q][found].desc != deq_desc[k]) begin
           int unsigned seen_seq;
           int unsigned head_seq;
           seen_seq = int'(deq_desc[k].head);
-          head_seq = int'(queue_list[q][0].desc.head);
+          head_seq = (found < 0) ? 0 : int'(queue_list[q][found].desc.head);
           fail($sformatf(
-               "port %0d class %0d delivered packet %0d, queue head packet %0d",
+               "port %0d class %0d delivered packet %0d of stream %0d, its oldest is %0d",
                k,
                deq_prev_tc[k],
                seen_seq,
+               deq_desc[k].src,
                head_seq
                ));
         end
+        if (!queue_list[q][found].placed) fail("packet dequeued before the slice placed it");
         if (deq_desc[k].len != LEN_W'(deq_prev_len[k])) begin
           fail($sformatf(
                "port %0d class %0d q_len was %0d, dequeued length %0d",
@@ -265,6 +285,7 @@ module tb_qm_slice;
                ));
         end
         queue_list[q].delete(found);
+        head_due[q] = cycle;
         if (trace) $display("cycle %0d dequeued port %0d class %0d", cycle, k, deq_prev_tc[k]);
         deq_count[q]++;
         copies_out++;
@@ -284,8 +305,9 @@ module tb_qm_slice;
             fail($sformatf("q_ready[%0d][%0d] with queue empty", k, c));
           len_ok = 1'b0;
           foreach (queue_list[q][i]) begin
-            if (queue_list[q][i].acked_at == queue_list[q][0].acked_at &&
-                queue_list[q][i].desc.len == q_len[k][c]) begin
+            if (first_of_stream(
+                    q, int'(queue_list[q][i].desc.src)
+                ) == i && queue_list[q][i].desc.len == q_len[k][c]) begin
               len_ok = 1'b1;
             end
           end
@@ -297,9 +319,24 @@ module tb_qm_slice;
                  q_len[k][c],
                  queue_list[q][0].desc.len
                  ));
-        end else if (queue_list[q].size() > 0) begin
+        end else begin
           int unsigned waited;
-          waited = cycle - queue_list[q][0].acked_at;
+          int unsigned due;
+          bit          any_placed;
+
+          // A packet behind others cannot be shown before they leave, so the
+          // wait starts at the later of the first placement and the last
+          // dequeue of the queue
+          any_placed = 1'b0;
+          due        = cycle;
+          foreach (queue_list[q][i]) begin
+            if (queue_list[q][i].placed && queue_list[q][i].placed_at < due) begin
+              due        = queue_list[q][i].placed_at;
+              any_placed = 1'b1;
+            end
+          end
+          if (head_due[q] > due) due = head_due[q];
+          waited = any_placed ? cycle - due : 0;
           if (waited > max_visible) max_visible = waited;
           if (waited > VisibleBound) begin
             fail($sformatf(
@@ -316,9 +353,7 @@ module tb_qm_slice;
   endtask
 
   task automatic check_acks();
-    bit          lane_taken[Lanes];
     int unsigned acks;
-    for (int l = 0; l < Lanes; l++) lane_taken[l] = 1'b0;
     acks = 0;
     for (int p = 0; p < Ports; p++) begin
       logic [1:0] ack;
@@ -334,31 +369,51 @@ module tb_qm_slice;
       end
       for (int k = 0; k < 2; k++) begin
         int q;
-        int lane;
         entry_t entry;
         if (!ack[k]) continue;
-        q    = k * CLASSES + int'(stream_fifo[p][0].desc.tc);
-        lane = enq_count[q] % Lanes;
-        if (lane_taken[lane]) fail($sformatf("two copies in lane %0d in one cycle", lane));
-        lane_taken[lane] = 1'b1;
+        q = k * CLASSES + int'(stream_fifo[p][0].desc.tc);
         if (trace) begin
-          $display("cycle %0d stream %0d copy for port %0d class %0d in lane %0d", cycle, p, k,
-                   stream_fifo[p][0].desc.tc, lane);
+          $display("cycle %0d stream %0d copy for port %0d class %0d", cycle, p, k,
+                   stream_fifo[p][0].desc.tc);
         end
         if (deq_now[k] && deq_class[k] == stream_fifo[p][0].desc.tc &&
             queue_list[q].size() == 1) begin
           same_cycle_hits++;
         end
         entry.desc     = stream_fifo[p][0].desc;
+        entry.id       = next_id++;
         entry.acked_at = cycle;
+        entry.placed   = 1'b0;
         queue_list[q].push_back(entry);
+        unplaced[p][k].push_back('{id: entry.id, queue: q});
         enq_count[q]++;
         acks++;
       end
       acked_now[p] = ack;
     end
-    if (acks > Lanes) fail($sformatf("%0d copies accepted in one cycle", acks));
     if (acks > max_acks_cycle) max_acks_cycle = acks;
+
+    // Lane placements are read from the slice, because held copies are
+    // placed after their acknowledgement
+    acks = 0;
+    for (int p = 0; p < Ports; p++) begin
+      for (int k = 0; k < 2; k++) begin
+        unplaced_t copy;
+        if (dut.accept[p][k] !== 1'b1) continue;
+        if (unplaced[p][k].size() == 0)
+          fail($sformatf("stream %0d placed a copy for port %0d it never acknowledged", p, k));
+        copy = unplaced[p][k].pop_front();
+        foreach (queue_list[copy.queue][i]) begin
+          if (queue_list[copy.queue][i].id == copy.id) begin
+            queue_list[copy.queue][i].placed    = 1'b1;
+            queue_list[copy.queue][i].placed_at = cycle;
+          end
+        end
+        acks++;
+      end
+    end
+    if (acks > Lanes) fail($sformatf("%0d copies placed in one cycle", acks));
+    if (acks > max_placed_cycle) max_placed_cycle = acks;
 
     // Owed copies must not wait for ever
     for (int p = 0; p < Ports; p++) begin
@@ -507,8 +562,8 @@ module tb_qm_slice;
       end
       if (round % 8 == 7) drain(2000);
     end
-    if (max_acks_cycle < Lanes)
-      fail($sformatf("at most %0d copies accepted per cycle", max_acks_cycle));
+    if (max_placed_cycle < Lanes)
+      fail($sformatf("at most %0d copies placed per cycle", max_placed_cycle));
     drain(4000);
   endtask
 
@@ -805,6 +860,7 @@ module tb_qm_slice;
     copies_in         = 0;
     copies_out        = 0;
     max_acks_cycle    = 0;
+    max_placed_cycle  = 0;
     max_visible       = 0;
     same_cycle_hits   = 0;
     foreign_heads     = 0;
@@ -825,8 +881,9 @@ module tb_qm_slice;
       default:        fail("unknown test");
     endcase
     if (copies_out == 0) fail("no copy delivered");
-    $display("%s: %0d copies delivered, up to %0d accepted per cycle, ready after %0d cycles",
-             name, copies_out, max_acks_cycle, max_visible);
+    $display(
+        "%s: %0d copies delivered, up to %0d acknowledged and %0d placed per cycle, ready after %0d cycles",
+        name, copies_out, max_acks_cycle, max_placed_cycle, max_visible);
     $display("TEST %s PASS", name);
   endtask
 
