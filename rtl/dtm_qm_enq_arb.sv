@@ -203,9 +203,8 @@ module dtm_qm_enq_arb #(
   // ---------------------------------------------------------------------------
 
   // A copy is accepted when it and every copy of its queue before it won
-  // their lanes, so the copies of a queue fill consecutive lanes. The accept
-  // leaves unregistered, because the replicator must drop the copy from its
-  // stream head at the end of this cycle.
+  // their lanes, so the copies of a queue fill consecutive lanes. The accepts
+  // leave unregistered and clear the slice's stream holds.
   logic [1:0] accept[Ports];
 
   always_comb begin
