@@ -106,6 +106,11 @@ Read grant (``rd_gnt``) at ``t``     ``bank_rd`` at ``t+1``. Pointer at the egre
                                      (``ptr_ret``) at ``t+3``. Data at the egress
                                      (``rd_data``) at ``t+5``. A freed row reaches the
                                      distributor with ``bank_rd`` at ``t+1``.
+Stream head copy taken by a slice    ``stream_ack`` at ``t``. From ``t+1`` the stream shows
+at ``t``                             the remaining copies, or its next entry if none
+                                     remain. A copy placed in a lane at ``t`` is pushed at
+                                     ``t+1``, and ``q_ready`` of an empty queue rises at
+                                     ``t+5``.
 Dequeue (``deq_valid``) at ``t``     ``deq_desc_valid`` at ``t+1``. ``q_ready`` and
                                      ``q_len`` describe the new head from ``t+1``.
 ===================================  ========================================================
@@ -311,7 +316,7 @@ Port                            Dir   Type             Function
 ``enq_ready[P]``
 ``stream_valid[P]``,            out   ``enq_req_t``    reg. Head of each stream with the targets whose
 ``stream_head[P]``                                     copies are still to be accepted
-``stream_ack[P]``               in    ``port_mask_t``  Copies accepted this cycle, one bit per target
+``stream_ack[P]``               in    ``port_mask_t``  Copies taken this cycle, one bit per target
                                                        port, from the slices
 ``gt_req_valid``, ``gt_req``    in    ``gt_req_t``     Group table write or read from control
 ``gt_rsp_valid``, ``gt_rsp``    out   ``port_mask_t``  reg. Entry read, 3 cycles after the read request
@@ -352,8 +357,10 @@ the settings of the cycle in which its first beat was accepted.
 
 A stream's head stays until every copy has been acknowledged, whatever the
 number of targets, and a target equal to the ingress port is handled like
-any other. The remaining target mask is updated in the cycle after an
-acknowledgement, so a slice never sees a copy it has acknowledged.
+any other. A copy acknowledged in cycle ``t`` leaves the target mask at the end
+of ``t``, so a slice never sees a copy it has acknowledged. When the last copy
+of a head is acknowledged, the next entry is shown in the following cycle, and
+a stream can give up one head per cycle.
 
 4.2.1 Reference counts (``dtm_mc_refcount``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -819,8 +826,9 @@ Port                           Dir   Type              Function
 =============================  ====  ================  ==================================================
 ``stream_valid[P]``,           in    ``enq_req_t``     Heads of all enqueue streams
 ``stream_head[P]``
-``stream_ack[P]``              out   ``logic [1:0]``   reg. Copies accepted: bit 0 for port ``2s``,
-                                                       bit 1 for ``2s+1``. One cycle after the offer
+``stream_ack[P]``              out   ``logic [1:0]``   Copies taken from the head in this cycle: bit 0
+                                                       for port ``2s``, bit 1 for ``2s+1``. The head's
+                                                       own copies whenever the stream holds none
 ``q_ready[2]``                 out   ``[8]``           reg. Queue of class ``c`` has a head
 ``q_len[2]``                   out   ``[8][LEN_W]``    reg. Its head packet's length
 ``q_backlog[2]``               out   ``[8]``           From flops. Queue of class ``c`` holds at least
@@ -839,9 +847,20 @@ consecutive lanes in stream priority order. One queue can be dequeued every 2
 cycles, which needs the next heads prefetched per queue. A copy waits when its
 lane has no free descriptor.
 
+Every stream has a hold register in the slice (``hold``, its own 2 copy bits,
+and ``hold_desc``). While the hold is empty, the slice takes every copy of the
+stream head that is meant for its ports and acknowledges it in the same cycle.
+The copies go to the enqueue match at once, and those that get no lane are
+kept in the hold. While the hold is not empty, the stream offers the held
+copies instead of its head and acknowledges nothing, so each stream's copies
+enter the match in stream order. ``stream_ack`` follows from the head and the
+hold flops through two gates, and the match sees its copies through a 2:1
+multiplexer whose select is the hold, so the acknowledgement never waits for
+the match. A stream can so give up one head per cycle to every slice, and a
+copy that loses its lane costs only its own slice a cycle.
+
 The enqueue match (``dtm_qm_enq_arb``) decides in one cycle which offered
-copies are accepted and registers the result. Its steps are listed in the
-table below.
+copies are placed in lanes. Its steps are listed in the table below.
 
 ==========  ===============================================================
 Step        Function
@@ -857,40 +876,41 @@ Accept      A copy is accepted when it and every copy of its queue ahead of
             lane, from ``enq_lane`` on, that the queue did not win.
 ==========  ===============================================================
 
-The accepted copies are registered as ``stream_ack``. The lane pushes are
+The accepted copies clear the hold at the end of the cycle. The lane pushes are
 formed in the next cycle from registers of the match (the winner of each lane
 and the enqueue lane of every queue before and after the match), and the lane
-pools take their descriptors then. Ranks, wanted lanes and enqueue lanes are
+pools take their descriptors then, from ``hold_desc``. That register follows
+the stream head while the hold is empty, so it always holds the descriptor of
+the last offer. Ranks, wanted lanes and enqueue lanes are
 kept one-hot, and the ranks are counted in a tree of one-hot counts rather
 than by an adder. The next enqueue lane is found from the lanes each queue
 won, not from the accepted copies, because the acceptance of a copy depends on
 every copy ahead of it and ends later in the cycle.
 
-A copy offered in cycle ``t`` is acknowledged in ``t+1``. Copies shown in the
-cycle of their ``stream_ack`` are masked, because the replicator removes them
-from the head only at the end of that cycle. An accepted head so leaves the
-replicator at the end of ``t+1``, and a stream offers its next head in ``t+2``.
-One stream takes one packet every other cycle (0.5 per cycle, against 0.28 for
-64-byte frames at 100 Gb/s), and a copy that is turned away is offered again
-in the next cycle. ``unit_qm_slice_stream_rate`` checks both rates, the second
-with fifteen streams sending to one queue and one stream to the other port.
+One stream takes one packet per cycle, and a copy that is turned away is
+offered again from the hold in the next cycle. ``unit_qm_slice_stream_rate``
+checks a lone stream at one head per cycle and, with fifteen streams sending to
+one queue and one stream to the other port, every stream at no less than 0.28
+heads per cycle (64-byte frames at 100 Gb/s).
 
 The leading stream of the order moves on by one every cycle. A stream that is
 turned away in every offer so leads within ``P`` cycles, and a leading copy 0
 has rank 0 and wins its lane whenever the lane has a free descriptor.
 
-Order holds for three reasons. A stream offers its next head only after every
-copy of the current head has been acknowledged. The copies accepted in one
-cycle take consecutive lanes of their queue in rank order, and copies of later
-cycles take the lanes after them, because ``enq_lane`` advances by exactly the
-copies accepted. The lane lists are read in the same lane order. Packets of one
-queue therefore leave in the order of their ``stream_ack`` cycles, and packets
-of one ingress, egress and class in the order of their arrival.
+Order holds for three reasons. A stream's copies reach the match in stream
+order, because the head is taken only while the hold is empty. The copies
+accepted in one cycle take consecutive lanes of their queue in rank order, and
+copies of later cycles take the lanes after them, because ``enq_lane`` advances
+by exactly the copies accepted. The lane lists are read in the same lane order.
+Packets of one queue therefore leave in the order of their placement, and
+packets of one ingress, egress and class in the order of their arrival. A held
+copy can be placed after a later copy of another stream to the same queue,
+which the interface specification, Section 4.2, leaves free.
 
 A packet passes through its lane RAMs into the prefetch flops (3 descriptors
-per queue), so ``q_ready`` of an empty queue rises 4 cycles after
-``stream_ack``. While a queue holds packets, ``q_ready`` is never low for more
-than 16 cycles after the ``stream_ack`` of its oldest packet, because the
+per queue), so ``q_ready`` of an empty queue rises 5 cycles after the
+placement. While a queue holds packets, ``q_ready`` is never low for more than
+16 cycles after the placement of its oldest packet, because the
 prefetch of a queue can wait for its lane RAM port behind other queues. A
 descriptor returns to its free list when it moves into the prefetch flops.
 

@@ -96,7 +96,7 @@ DR-18   A multicast frame written into one bank gives each  The banks holding a 
 3 Later findings
 ================
 
-Six more faults were found when the landed design was read against the plan
+Seven more faults were found when the landed design was read against the plan
 or traced from a failing test. All are of high severity and are listed below.
 
 =========  ==================================================  ==================================================  ==========================================
@@ -122,10 +122,18 @@ match      adds each queue's next lane, resolves 8 lanes and   is accepted when 
 timing     accepts a prefix per queue in one cycle, and        ahead of it won their lanes, the next enqueue lane  ``unit_qm_slice_stream_rate``,
            misses 1,876 ps by 860.9 ps when synthesized        follows from the lanes won, and the lane pushes     the slice proof,
            alone, so the block would run near 365 MHz.         and pool takes move one cycle later from flops.     ``top_pfc_slice_incast``,
-                                                               An accepted stream still offers every other cycle.  ``top_pfc_incast_64``.
+                                                                                                                   ``top_pfc_incast_64``.
 DR-23      A frame that starts with one cell held needs its    Start thresholds below 2 count as 2 (interface      ``top_start_zero``,
 start      second cell's data by the time the first cell's     specification, Section 4.3), which leaves the read  ``top_r_start_zero``.
 lead       last beat leaves, so one cycle of read-scheduler    one cell of lead.
            wait cuts it in an underrun although its ingress
            never stalled. Stored frames were cut the same way.
+DR-24      One-beat frames paced at one every second cycle     Each slice takes a stream head's copies for its     ``top_one_beat_ready`` (paced good
+stream     per port hold ``s_axis_tready`` low for over        ports in the cycle it sees them and acknowledges    phase), ``unit_qm_slice_stream_rate``,
+cadence    1,200 cycles on the full build. A stream head was   them in that cycle, without waiting for the match.  ``unit_qm_slice_lane_clash``,
+           accepted at most every second cycle, because the    Copies that find no lane wait in a hold register    the slice proof.
+           acknowledgement left a register one cycle after    per stream, which the stream offers before its
+           the match. Every copy that lost its lane to         head. The match sees the hold or the head through
+           another queue cost its stream an offer for good,    a 2:1 multiplexer selected by the hold.
+           and the staging buffers filled.
 =========  ==================================================  ==================================================  ==========================================
