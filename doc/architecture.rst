@@ -910,7 +910,8 @@ which the interface specification, Section 4.2, leaves free.
 A packet passes through its lane RAMs into the prefetch flops (3 descriptors
 per queue), so ``q_ready`` of an empty queue rises 5 cycles after the
 placement. While a queue holds packets, ``q_ready`` is never low for more than
-16 cycles after the placement of its oldest packet, because the
+16 cycles after the later of the placement of its oldest packet and the
+dequeue of the packet ahead of it, because the
 prefetch of a queue can wait for its lane RAM port behind other queues. A
 descriptor returns to its free list when it moves into the prefetch flops.
 
