@@ -130,7 +130,7 @@ lead       last beat leaves, so one cycle of read-scheduler    one cell of lead.
            never stalled. Stored frames were cut the same way.
 DR-24      One-beat frames paced at one every second cycle     Each slice takes a stream head's copies for its     ``top_one_beat_ready`` (paced good
 stream     per port hold ``s_axis_tready`` low for over        ports in the cycle it sees them and acknowledges    phase), ``unit_qm_slice_stream_rate``,
-cadence    1,200 cycles on the full build. A stream head was   them in that cycle, without waiting for the match.  ``unit_qm_slice_lane_clash``,
+cadence    1,200 cycles on the full build. A stream head was   them at once, without waiting for the match.        ``unit_qm_slice_lane_clash``,
            accepted at most every second cycle, because the    Copies that find no lane wait in a hold register    the slice proof.
            acknowledgement left a register one cycle after    per stream, which the stream offers before its
            the match. Every copy that lost its lane to         head. The match sees the hold or the head through
