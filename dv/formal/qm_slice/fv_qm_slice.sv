@@ -176,6 +176,10 @@ module fv_qm_slice (
 
   logic               a_acked;
   logic               a_port;
+  logic               a_stream;
+  logic               b_stream;
+  logic               a_stream_now;
+  logic               b_stream_now;
   logic [CLASS_W-1:0] a_tc;
   logic               a_out;
   logic               b_acked;
@@ -191,35 +195,39 @@ module fv_qm_slice (
   logic               b_port_now;
   logic [CLASS_W-1:0] a_tc_now;
   logic [CLASS_W-1:0] b_tc_now;
-  logic               a_deq_now  [2];
-  logic               b_deq_now  [2];
-  logic [CLASS_W-1:0] deq_tc_past[2];
+  logic               a_deq_now    [2];
+  logic               b_deq_now    [2];
+  logic [CLASS_W-1:0] deq_tc_past  [2];
 
   // Acknowledgements and offers of the marks in this cycle
   always_comb begin
-    a_ack_now  = 1'b0;
-    b_ack_now  = 1'b0;
-    a_new      = 1'b0;
-    b_new      = 1'b0;
-    a_port_now = 1'b0;
-    b_port_now = 1'b0;
-    a_tc_now   = '0;
-    b_tc_now   = '0;
+    a_ack_now    = 1'b0;
+    b_ack_now    = 1'b0;
+    a_new        = 1'b0;
+    b_new        = 1'b0;
+    a_port_now   = 1'b0;
+    b_port_now   = 1'b0;
+    a_stream_now = 1'b0;
+    b_stream_now = 1'b0;
+    a_tc_now     = '0;
+    b_tc_now     = '0;
     for (int s = 0; s < Ports; s++) begin
       if (stream_valid[s] && stream_head[s].desc.mark == MARK_A) begin
         a_new = a_new || !stream_left[s];
         if (stream_ack[s] != 2'b00) begin
-          a_ack_now  = 1'b1;
+          a_ack_now = 1'b1;
+          a_stream_now = s[0];
           a_port_now = stream_ack[s][1];
-          a_tc_now   = stream_head[s].desc.tc;
+          a_tc_now = stream_head[s].desc.tc;
         end
       end
       if (stream_valid[s] && stream_head[s].desc.mark == MARK_B) begin
         b_new = b_new || !stream_left[s];
         if (stream_ack[s] != 2'b00) begin
-          b_ack_now  = 1'b1;
+          b_ack_now = 1'b1;
+          b_stream_now = s[0];
           b_port_now = stream_ack[s][1];
-          b_tc_now   = stream_head[s].desc.tc;
+          b_tc_now = stream_head[s].desc.tc;
         end
       end
     end
@@ -269,13 +277,16 @@ module fv_qm_slice (
       if (a_ack_now) begin
         a_acked <= 1'b1;
         a_port  <= a_port_now;
+        a_stream <= a_stream_now;
         a_tc    <= a_tc_now;
       end
       if (b_ack_now) begin
-        b_acked   <= 1'b1;
-        b_port    <= b_port_now;
-        b_tc      <= b_tc_now;
-        b_after_a <= a_acked && a_port == b_port_now && a_tc == b_tc_now;
+        b_acked <= 1'b1;
+        b_port <= b_port_now;
+        b_stream <= b_stream_now;
+        b_tc <= b_tc_now;
+        b_after_a <= a_acked && a_stream == b_stream_now && a_port == b_port_now
+            && a_tc == b_tc_now;
       end
       if (a_deq_now[0] || a_deq_now[1]) begin
         a_out <= 1'b1;
@@ -286,6 +297,19 @@ module fv_qm_slice (
     end
     for (int k = 0; k < 2; k++) begin
       deq_tc_past[k] <= deq_tc[k];
+    end
+  end
+
+  // Copies accepted in the match cycle are pushed in the next
+  logic [1:0] ack_past[Ports];
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < Ports; s++) begin
+      if (!rst_n) begin
+        ack_past[s] <= '0;
+      end else begin
+        ack_past[s] <= dut.accept[s];
+      end
     end
   end
 
@@ -309,7 +333,9 @@ module fv_qm_slice (
   // ===========================================================================
   // A dequeued descriptor belongs to the class asked for, a watched packet
   // leaves its own queue once and after its acknowledgement, a packet
-  // acknowledged after another of its queue leaves after it.
+  // acknowledged after another of its stream and queue leaves after it.
+  // Packets of two streams may leave in either order, because a copy that
+  // finds no lane is held in the slice while other streams go on.
 
   always_comb begin
     if (rst_n) begin
@@ -370,6 +396,7 @@ module fv_qm_slice (
   localparam logic [AgeW-1:0] AgeRead = 5'd5;
   localparam logic [AgeW-1:0] AgeList = 5'd6;
   localparam logic [AgeW-1:0] AgePush = 5'd14;
+  localparam logic [AgeW-1:0] AgeHold = 5'd18;
 
   // ---------------------------------------------------------------------------
   // Unit state
@@ -520,21 +547,36 @@ module fv_qm_slice (
   // The place of a mark gives its queue and its age, which is lower the
   // nearer the mark is to the front of that queue.
 
-  logic [          6:0] mark_count[4];
-  logic [QueueNumW-1:0] mark_queue[4];
-  logic [     AgeW-1:0] mark_age  [4];
+  logic [          6:0] mark_count [4];
+  logic [QueueNumW-1:0] mark_queue [4];
+  logic [     AgeW-1:0] mark_age   [4];
+  logic                 mark_held  [4];
+  logic                 mark_stream[4];
 
   always_comb begin
     for (int m = 0; m < 4; m++) begin
       mark_count[m] = '0;
       mark_queue[m] = '0;
-      mark_age[m]   = '0;
+      mark_age[m] = '0;
+      mark_held[m] = 1'b0;
+      mark_stream[m] = 1'b0;
       if (m != MARK_NONE) begin
+        for (int s = 0; s < Ports; s++) begin
+          if (dut.hold[s] != 2'b00 && dut.hold_desc[s].mark == mark_e'(m)) begin
+            mark_count[m] += 1'b1;
+            mark_queue[m] = {dut.hold[s][1], dut.hold_desc[s].tc};
+            mark_age[m] = AgeHold;
+            mark_held[m] = 1'b1;
+            mark_stream[m] = s[0];
+          end
+        end
         for (int l = 0; l < Lanes; l++) begin
           if (dut.push_valid[l] && dut.push_desc[l].mark == mark_e'(m)) begin
             mark_count[m] += 1'b1;
             mark_queue[m] = dut.push_queue[l];
-            mark_age[m]   = AgePush + AgeW'(dut.push_rank[l]);
+            mark_age[m] = AgePush + AgeW'(dut.push_rank[l]);
+            mark_held[m] = 1'b1;
+            mark_stream[m] = dut.push_stream[l][0];
           end
           for (int q = 0; q < SliceQueues; q++) begin
             if (list_entries[q][l] >= 2'd1 && desc_mem[l][list_first[q][l]].mark == mark_e'(m)) begin
@@ -633,8 +675,7 @@ module fv_qm_slice (
               LaneW'(l) == dut.ref_lane[dut.push_queue[l]] +
                   LaneW'(dut.list_count[dut.push_queue[l]]) + dut.push_rank[l]);
           `fv_lemma((LaneW + 1)'(dut.push_rank[l]) < dut.push_count[dut.push_queue[l]]);
-          `fv_lemma(stream_left[dut.push_stream[l]]);
-          `fv_lemma(stream_next[dut.push_stream[l]].desc.tc == queue_tc[dut.push_queue[l]]);
+          `fv_lemma(dut.push_desc[l].tc == queue_tc[dut.push_queue[l]]);
         end
       end
 
@@ -684,11 +725,7 @@ module fv_qm_slice (
             lanes += (LaneW + 1)'(dut.push_valid[l] && dut.push_stream[l] == PortW'(s) &&
                                   dut.push_queue[l][CLASS_W] == k[0]);
           end
-          `fv_lemma(lanes == (LaneW + 1)'(dut.ack_q[s][k]));
-        end
-        if (dut.ack_q[s] != 2'b00) begin
-          `fv_lemma(stream_left[s]);
-          `fv_lemma((dut.ack_q[s] & ~stream_next[s].targets[1:0]) == 2'b00);
+          `fv_lemma(lanes == (LaneW + 1)'(ack_past[s][k]));
         end
       end
     end
@@ -717,6 +754,11 @@ module fv_qm_slice (
           `fv_lemma(pf_valid[q] == '0);
           `fv_lemma(dut.u_enq_arb.enq_last[q] == dut.u_enq_arb.enq_hot[q]);
           `fv_lemma(!dut.u_enq_arb.run_full[q]);
+        end
+      end
+      for (int s = 0; s < Ports; s++) begin
+        if (dut.hold[s] != 2'b00) begin
+          `fv_lemma(ClassesUsed[dut.hold_desc[s].tc]);
         end
       end
       for (int i = 0; i < Ports; i++) begin
@@ -770,8 +812,8 @@ module fv_qm_slice (
 
   always_comb begin
     if (rst_n) begin
-      assert (mark_count[MARK_A] == 7'((a_acked || a_ack_now) && !a_out));
-      assert (mark_count[MARK_B] == 7'((b_acked || b_ack_now) && !b_out));
+      assert (mark_count[MARK_A] == 7'(a_acked && !a_out));
+      assert (mark_count[MARK_B] == 7'(b_acked && !b_out));
       assert (!a_out || a_acked);
       assert (!b_out || b_acked);
       assert (!a_acked || a_seen);
@@ -782,8 +824,19 @@ module fv_qm_slice (
       if (b_acked && !b_out) begin
         assert (mark_queue[MARK_B] == {b_port, b_tc});
       end
+      for (int s = 0; s < Ports; s++) begin
+        if (dut.hold[s] != 2'b00 && dut.hold_desc[s].mark != MARK_NONE) begin
+          assert ($countones(dut.hold[s]) == 1);
+        end
+      end
+      if (mark_held[MARK_A]) begin
+        assert (mark_stream[MARK_A] == a_stream);
+      end
+      if (mark_held[MARK_B]) begin
+        assert (mark_stream[MARK_B] == b_stream);
+      end
       if (b_after_a) begin
-        assert (a_acked && b_acked && a_port == b_port && a_tc == b_tc);
+        assert (a_acked && b_acked && a_stream == b_stream && a_port == b_port && a_tc == b_tc);
         if (!a_out && !b_out) begin
           assert (mark_age[MARK_A] < mark_age[MARK_B]);
         end

@@ -284,6 +284,20 @@ module fv_qm_slice_invariants #(
 
   logic [Ports-1:0] ack_ok;
   logic [Ports-1:0] order_ok;
+  logic [      1:0] ack_past [Ports];
+
+  // Copies accepted in the match cycle are pushed in the next
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < Ports; s++) begin
+        ack_past[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < Ports; s++) begin
+        ack_past[s] <= dtm_qm_slice.accept[s];
+      end
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < Ports; s++) begin
@@ -294,7 +308,7 @@ module fv_qm_slice_invariants #(
           lanes += int'(dtm_qm_slice.push_valid[l] && dtm_qm_slice.push_stream[l] == PortW'(s)
                         && dtm_qm_slice.push_queue[l][ClassW] == k[0]);
         end
-        ack_ok[s] &= lanes == int'(dtm_qm_slice.ack_q[s][k]);
+        ack_ok[s] &= lanes == int'(ack_past[s][k]);
       end
 
       order_ok[s] = 1'b1;
