@@ -8,3 +8,4 @@ rtl/dtm_qm_enq_arb.sv
 rtl/dtm_qm_prefetch.sv
 rtl/dtm_qm_slice.sv
 dv/unit/qm_slice/tb_qm_slice.sv
+dv/formal/qm_slice/fv_qm_slice_bind.sv
