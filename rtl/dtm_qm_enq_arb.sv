@@ -72,21 +72,30 @@ module dtm_qm_enq_arb #(
   // Rank within the queue
   // ===========================================================================
 
+  // Largest count a node of the level can hold
+  function automatic int unsigned node_max(int unsigned level);
+    return ((Ports >> (level + 1)) < Lanes) ? (Ports >> (level + 1)) : Lanes;
+  endfunction
+
   // The copies ahead are counted in a tree of one-hot counts, which is
   // shallower than a binary adder followed by a compare. Position Lanes of a
-  // count stands for Lanes or more.
+  // count stands for Lanes or more. The loops of the rank are marked for
+  // unrolling in simulation, where they would otherwise run in every cycle.
   function automatic logic [Lanes:0] count_hot(logic [Ports-1:0] bits);
     logic [Lanes:0] node[2*Ports];
+    /*verilator unroll_full*/
     for (int i = 0; i < Ports; i++) begin
       node[Ports+i] = bits[i] ? (Lanes + 1)'(2) : (Lanes + 1)'(1);
     end
+    /*verilator unroll_full*/
     for (int level = PortW - 1; level >= 0; level--) begin
-      int unsigned half;
-      half = ((Ports >> (level + 1)) < Lanes) ? (Ports >> (level + 1)) : Lanes;
+      /*verilator unroll_full*/
       for (int n = 1 << level; n < 2 << level; n++) begin
         node[n] = '0;
-        for (int i = 0; i <= half; i++) begin
-          for (int j = 0; j <= half; j++) begin
+        /*verilator unroll_full*/
+        for (int i = 0; i <= node_max(level); i++) begin
+          /*verilator unroll_full*/
+          for (int j = 0; j <= node_max(level); j++) begin
             node[n][(i+j<Lanes)?i+j : Lanes] |= node[2*n][i] & node[2*n+1][j];
           end
         end
@@ -102,19 +111,25 @@ module dtm_qm_enq_arb #(
   logic [  LaneW-1:0] rank       [Ports] [2];
 
   always_comb begin
+    /*verilator unroll_full*/
     for (int s = 0; s < Ports; s++) begin
+      /*verilator unroll_full*/
       for (int c = 0; c < Classes; c++) begin
         tc_hot[s][c] = cand_tc[s] == c[ClassW-1:0];
       end
     end
+    /*verilator unroll_full*/
     for (int s = 0; s < Ports; s++) begin
+      /*verilator unroll_full*/
       for (int k = 0; k < 2; k++) begin
+        /*verilator unroll_full*/
         for (int j = 0; j < Ports; j++) begin
           queue_ahead[s][k][j] = cand[j][k] && cand_tc[j] == cand_tc[s] && ahead[s][j];
         end
         ahead_hot[s][k] = count_hot(queue_ahead[s][k]);
         rank_hot[s][k]  = cand[s][k] ? ahead_hot[s][k][Lanes-1:0] : '0;
         rank[s][k]      = '0;
+        /*verilator unroll_full*/
         for (int r = 0; r < Lanes; r++) begin
           rank[s][k] |= ahead_hot[s][k][r] ? r[LaneW-1:0] : '0;
         end

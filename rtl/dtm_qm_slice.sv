@@ -205,6 +205,9 @@ module dtm_qm_slice #(
             && credit[q] < PfCountW'(PfDepth);
       end
     end
+  end
+
+  always_comb begin
     refill_take = '0;
     for (int l = 0; l < Lanes; l++) begin
       refill_take |= refill_grant[l];
