@@ -277,6 +277,36 @@ module tb_read_sched;
       end
     end
 
+    // A plain grant must not leave the urgent request of the same port behind
+    // when no other port asks for that bank urgently
+    for (int p = 0; p < Ports; p++) begin
+      for (int r = 0; r < 2; r++) begin
+        int b;
+        bit rival;
+        if (!granted_port[p][r] || port_req[p][r].urgent) continue;
+        if (!port_valid[p][1-r] || !port_req[p][1-r].urgent) continue;
+        b     = int'(port_req[p][1-r].addr.bank);
+        rival = 1'b0;
+        for (int q = 0; q < Ports; q++) begin
+          for (int s = 0; s < 2; s++) begin
+            if (q != p && port_valid[q][s] && port_req[q][s].urgent &&
+                int'(port_req[q][s].addr.bank) == b) begin
+              rival = 1'b1;
+            end
+          end
+        end
+        if (!rival) begin
+          fail($sformatf(
+               "port %0d granted plain request %0d over its urgent request %0d on bank %0d",
+               p,
+               r,
+               1 - r,
+               b
+               ));
+        end
+      end
+    end
+
     // Walker rules
     for (int b = 0; b < Banks; b++) begin
       if (!walker_valid[b]) continue;
@@ -714,6 +744,71 @@ module tb_read_sched;
     if (turn_contests == 0) fail("no bank held both requests of a port");
   endtask
 
+  // The two requests of a port on different banks at different levels, each
+  // picked by its bank. The urgent one goes first, also when the plain one has
+  // the turn, and the plain one keeps its turn. Plain requests of the other
+  // ports crowd the bank of the urgent one.
+  task automatic test_urgent_turn();
+    int urgent_bank;
+    check_port_wait = 1'b0;
+    for (int round = 0; round < 64; round++) begin
+      int          p;
+      int          bank0;
+      int          bank1;
+      int unsigned start;
+      bit          turn_case;
+      int          urgent_slot;
+      p           = $urandom_range(Ports - 1);
+      bank0       = $urandom_range(Banks - 1);
+      bank1       = (bank0 + 1 + $urandom_range(Banks - 2)) % Banks;
+      turn_case   = (round % 2 == 0);
+      urgent_slot = turn_case ? 0 : 1;
+
+      // Give request 1 the turn by granting a lone request 0 first
+      if (turn_case) begin
+        port_valid[p][0] = 1'b1;
+        port_valid[p][1] = 1'b1;
+        port_req[p][0]   = random_req(1'b0, bank0);
+        port_req[p][1]   = random_req(1'b0, bank1);
+        step();
+        if (!granted_port[p][0] || !second_turn[p])
+          fail($sformatf("port %0d request 1 did not get the turn", p));
+      end
+
+      // Urgent request on one bank, plain request on the other
+      port_valid[p][0] = 1'b1;
+      port_valid[p][1] = 1'b1;
+      port_req[p][0] = random_req(turn_case, bank0);
+      port_req[p][1] = random_req(!turn_case, bank1);
+      urgent_bank = turn_case ? bank0 : bank1;
+      for (int q = 0; q < Ports; q++) begin
+        if (q == p) continue;
+        port_valid[q][0] = 1'b1;
+        port_req[q][0]   = random_req(1'b0, urgent_bank);
+      end
+      step();
+      if (!granted_port[p][urgent_slot]) begin
+        fail($sformatf(
+             "port %0d urgent request %0d not granted (%s)",
+             p,
+             urgent_slot,
+             turn_case ? "plain request 1 has the turn" : "no turn"
+             ));
+      end
+      if (turn_case && !second_turn[p]) fail($sformatf("port %0d request 1 lost its turn", p));
+
+      // The plain request is served within the calm bound
+      start = cycle;
+      while (port_valid[p][0] || port_valid[p][1]) begin
+        step();
+        if (cycle - start > RequestWaitLimit)
+          fail($sformatf("port %0d plain request not served after the urgent one", p));
+      end
+      clear_requests();
+      idle(2);
+    end
+  endtask
+
   task automatic test_random();
     check_port_wait = 1'b0;
     for (int c = 0; c < 20000; c++) begin
@@ -762,6 +857,7 @@ module tb_read_sched;
       "walker_age":    test_walker_age();
       "fairness":      test_fairness();
       "second_wait":   test_second_wait();
+      "urgent_turn":   test_urgent_turn();
       "random":        test_random();
       "reset":         test_reset();
       default:         fail("unknown test");
@@ -783,6 +879,7 @@ module tb_read_sched;
         "walker_age",
         "fairness",
         "second_wait",
+        "urgent_turn",
         "random",
         "reset"
     };
