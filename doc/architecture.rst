@@ -1003,11 +1003,9 @@ Port                           Dir   Type              Function
 Urgent requests win over others. Among requests of equal urgency ports are
 served round robin. The two requests of a port take turns. Request 0 goes
 first, but when it is granted while request 1 waits, request 1 has the turn
-until it is granted. The turn decides only between requests of one level, so
-an urgent request is granted ahead of a plain request of its port that has
-the turn, and the plain request keeps the turn. The walker gets a bank that
-no port requests, and a walker request that has waited 16 cycles wins its
-bank over non-urgent ports.
+until it is granted. The walker gets a bank that no port requests, and a
+walker request that has waited 16 cycles wins its bank over non-urgent
+ports.
 
 The turns are needed because the egress engines take packets in turn, so
 either request can carry the next cell of the frame being sent. A request
@@ -1021,8 +1019,8 @@ request of its port has the turn and asks for the same bank at the same
 level. The grant is on a same-cycle path from the egress request flops back
 into the egress. Each bank has its own round-robin pointer, which moves past
 every port it picks. When two banks pick the same port in one cycle, the
-port keeps the urgent request, or the request that has the turn if both are
-of one level, and the other bank stays idle for that cycle. For a walker grant,
+port keeps the request that has the turn and the other bank stays idle for
+that cycle. For a walker grant,
 ``bank_rd.walker`` is set, ``bank_rd.tag`` carries the chain index from the
 request, and ``bank_rd.port`` and ``release_cell.dst`` are 0.
 
