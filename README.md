@@ -201,7 +201,7 @@ The make targets and their place in CI are listed below.
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, a multiply driven or an undriven net | yes |
 | `make test` | Builds the full-build and reduced-build top-level testbenches and the six unit testbenches, and runs every entry of `dv/tests.list` | yes |
 | `make coverage` | Merges the line, branch and cover-point data that the unit and reduced-build runs of `make test` write, and fails below 90% or on a cover point never hit | yes |
-| `make formal` | SymbiYosys proofs of the distributor, queue-manager slice, reference counts, read scheduler and egress scheduler at small sizes, four of them unbounded | yes |
+| `make formal` | SymbiYosys proofs of the distributor, queue-manager slice, reference counts, read scheduler and egress scheduler at small sizes, all unbounded | yes |
 | `make mutants` | Applies each of the 30 mutants to a copy of the RTL and runs its tests, on the reduced build except M44, whose test needs the full build | yes |
 | `make synth` | Synthesizes every unit of the full build on its own on ASAP7 and times it with OpenSTA at 1,876 ps, slow corner | no |
 | `make pnr` | Places and routes the twelve units of the reduced build one at a time with the OpenROAD flow on ASAP7 at both corners, then runs `make gate` | no |
@@ -254,19 +254,19 @@ tests every port sends to a different output in each round.
 | Line rate at the smallest quantum (64 bytes), 9,216-byte frames | 100% | 99.999% | 100.000% | `make test` (`dwrr_jumbo_quantum`) |
 | One-beat errored frames at line rate on every port, discard jobs | pass | pass | pass | `make test` (`err_discard`) |
 | Start thresholds of 2, 1, 0, 8 and 9 cells, stored and cut through, cut-through start with exactly the cells needed | pass | pass | pass | `make test` (`start_zero`) |
-| Ingress frame rate with one-beat frames, paced and at line rate, no loss | pass | fails on seeds 1, 2 and 3, `s_axis_tready` low in the paced phase, no loss (Known issues, item 1) | pass on seeds 1, 2 and 3 | `make test` (`one_beat_ready`) |
+| Ingress frame rate with one-beat frames, paced and at line rate, no loss | pass | fails on seeds 1, 2 and 3, `s_axis_tready` low for 22,903 to 25,620 cycles in the paced errored phase and never in the paced good phase, no loss (Known issues, item 1) | pass on seeds 1, 2 and 3 | `make test` (`one_beat_ready`) |
 | Every class running empty and refilling, largest lag behind the ideal switch | 48 cycles | 32 | 32 | `make test` (`class_refill`) |
 | Round-robin classes running empty and refilling beside backlogged ones, worst share deviation | 1 point | 0.453 | 0.561 | `make test` (`dwrr_refill`) |
 | A busy port filled to its descriptor limit, copies over the limit refused | pass | pass | pass | `make test` (`desc_limit_busy`) |
-| Top-level tests | | 65 of 66 pass, the listed `one_beat_ready` fails | 63 of 66 pass, the 3 listed fail | `make test` |
-| Unit tests (six units) | | | 57 of 57 pass | `make test` |
+| Top-level tests | | 67 of 68 pass, the listed `one_beat_ready` fails | 65 of 68 pass, the 3 listed fail | `make test` |
+| Unit tests (six units) | | | 58 of 59 pass, the listed `urgent_turn` fails | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
 | Formal proofs, five units at small sizes | all pass | four units unbounded, the slice bounded at depth 12, all pass, 347 s of CPU time | | `make formal` |
 | RTL line and branch coverage, unit and reduced-build tests | 90% | | 99.43% of lines, 99.56% of branches | `make coverage` |
 | Cover points of the verification plan | all hit | | 5 of 5 hit | `make coverage` |
 | Mutants killed, deliberate one-line faults | 30 | 30 of 30 | | `make mutants` |
-| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | whole run with the earlier enqueue match: every unit met but the slice, -726.8 ps; slice with the new match alone +199.5 ps (see Synthesis) | | `make synth` |
+| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | whole run before the slice's stream holds and the walker's one-cell path: every unit met, worst +23.7 ps (control); slice and link memory with the changes alone +85.1 and +239.5 ps (see Synthesis) | | `make synth` |
 | Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 49.8 and 378.4 ps, 49.6 and 49.3 ps, second attempt, not rerun | `make pnr` |
 | Cell bank placed and routed (26,401 cells, 38 macros) | routed, slack 0 or more | | floorplan, macro placement and power grid pass, global placement not finished | `make pnr` |
 | Other units of the reduced build placed and routed | routed, slack 0 or more | | none routed, see Layout | `make pnr` |
@@ -286,39 +286,38 @@ input starts at the measured arrival of the unit output that drives it plus
 50 ps, iterated until the arrivals settle (architecture, Section 3.1). Chip
 inputs start at 150 ps and chip outputs are due at 938 ps. The top is the sum
 of its units. The table below comes from one whole run of `make synth` on
-the RTL before two later changes: the enqueue match of the queue-manager
-slice (see below) and the start threshold of the egress read engine (two
-comparisons). Neither was synthesized whole again. The run's synthesis took
-3,370 s with 4 jobs (the queue-manager slice alone 3,250 s). Its timing was
-interrupted once and restarted from the same netlists, and took 6,914 s with
-2 jobs on a machine shared with other builds.
+the RTL before two later changes, the stream holds of the queue-manager
+slice and the one-cell path of the free walker (see below). The run's
+synthesis took 3,430 s with 3 jobs (the cell buffer alone 2,976 s) and its
+timing 2,640 s, on a machine shared with other builds.
 
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Failing endpoints | Worst path |
 |---|---|---|---|---|---|---|---|---|
 | buffer | 1 | 1,039,914 | 89,136 | 16 | 133,354 | +796.3 | 0 | bank read data to a bank flop |
-| distributor | 1 | 48,360 | 3,969 | 16 | 6,121 | +89.8 | 0 | `wr_req` to a bank flop |
-| admission | 1 | 541,221 | 26,868 | 0 | 65,335 | +36.5 | 0 | counter flop to counter flop |
-| qm_slice | 8 | 74,297 | 7,064 | 24 | 9,098 | -726.8 | 252 | enqueue arbiter to a lane's ready FIFO |
-| link_memory | 1 | 77,092 | 7,172 | 16 | 9,669 | +272.8 | 0 | free walker flop to free walker flop |
+| distributor | 1 | 48,440 | 3,969 | 16 | 6,130 | +52.8 | 0 | `wr_req` to a bank flop |
+| admission | 1 | 541,159 | 26,868 | 0 | 65,484 | +44.5 | 0 | `charge_ret` to a counter flop |
+| qm_slice | 8 | 82,225 | 7,526 | 24 | 10,166 | +199.5 | 0 | enqueue arbiter flop to enqueue arbiter flop |
+| link_memory | 1 | 76,660 | 7,172 | 16 | 9,637 | +86.4 | 0 | free walker flop to free walker flop |
 | mc_refcount | 1 | 43,075 | 4,336 | 16 | 5,300 | +102.8 | 0 | input flop to a count |
-| egress | 16 | 7,646 | 1,149 | 1 | 1,009 | +586.2 | 0 | `rd_gnt` to the read engine |
+| egress | 16 | 7,665 | 1,149 | 1 | 1,012 | +586.2 | 0 | `rd_gnt` to the read engine |
 | ingress | 16 | 47,235 | 9,558 | 0 | 7,055 | +86.4 | 0 | intake flop to the cell queue |
 | egress_sched | 16 | 16,725 | 1,686 | 0 | 2,252 | +432.6 | 0 | scheduler flop to a maximum shaper |
-| replicator | 1 | 35,221 | 7,248 | 17 | 5,065 | +1,107.7 | 0 | `stream_ack` to a stream flop |
+| replicator | 1 | 35,221 | 7,248 | 17 | 5,065 | +1,113.5 | 0 | `stream_ack` to a stream flop |
 | read_sched | 1 | 40,804 | 688 | 0 | 4,245 | +516.6 | 0 | `rd_req_valid` to a grant flop |
-| control | 1 | 629,346 | 80,074 | 1 | 87,164 | +53.6 | 0 | queue counter flop to queue counter flop |
-| top | | 4,195,105 | 474,291 | 290 | 554,083 | -726.8 | | qm_slice |
+| control | 1 | 629,175 | 80,074 | 1 | 87,121 | +23.7 | 0 | queue counter flop to queue counter flop |
+| top | | 4,258,248 | 477,987 | 290 | 562,764 | +23.7 | 0 | control |
 
-Every unit but the queue-manager slice meets 1,876 ps at the slow corner
-with the settled port delays. The slice misses by 726.8 ps in its enqueue
-match. The match was then rebuilt to decide in one cycle from one-hot rank
-trees with the lane pushes one cycle later, and the slice with it,
-synthesized alone (`make build/syn/qm_slice/netlist.v` and
-`syn/sta_unit.tcl` with every input at 50 ps), meets 1,876 ps with
-+199.5 ps in 82,225 cells. Its worst path runs from an enqueue-lane flop
-through the next cycle's push, a pool's offered index and the lane choice
-back to an enqueue-lane flop. A whole run with the new match was not made
-(Known issues, item 6).
+Every unit meets 1,876 ps at the slow corner with the settled port delays.
+Two units changed after the run, and each was synthesized alone with `make
+build/syn/<unit>/netlist.v` and timed with `syn/sta_unit.tcl` with every
+input at 50 ps. The slice with its stream holds meets 1,876 ps with
++85.1 ps in 85,655 cells, its worst path running from a stream hold flop
+into an enqueue-match flop. The link memory with the one-cell walker path
+meets it with +239.5 ps in 99,593 cells. Chained by hand as `make synth`
+chains the units, the slice's `stream_ack`, which now passes two gates from
+the hold and stream-head flops, leaves the replicator about +960 ps of
+slack. A whole run with both changes had not finished when these figures
+were written (Known issues, item 6).
 
 The largest contributors of the three largest units are given in the table
 below, as cells and flops from Yosys `stat` on the kept hierarchy with the
@@ -335,14 +334,14 @@ from the earlier whole run.
 | Admission, WRED | 28,137 / 1,971 | 8,509 / 1,384 | | |
 | Admission, four deciders | 14,468 / 552 | 14,429 / 552 | | |
 | Admission, top and XOFF | 9,468 / 1,598 | 8,006 / 1,598 | | |
-| Admission, total | 91,739 / 7,167 | 63,444 / 5,920 | 684,970 / 31,494 | 541,221 / 26,868 |
+| Admission, total | 91,739 / 7,167 | 63,444 / 5,920 | 684,970 / 31,494 | 541,159 / 26,868 |
 | Control, queue counters | 39,534 / 7,117 | 33,365 / 4,444 | | |
 | Control, shadow registers | 47,374 / 9,133 | 43,237 / 9,133 | | |
 | Control, port counters | 19,475 / 3,335 | 19,364 / 3,335 | | |
 | Control, watermarks | 11,194 / 2,178 | 10,038 / 1,111 | | |
 | Control, ECC log | 4,292 / 514 | 4,251 / 518 | | |
-| Control, total | 123,645 / 22,597 | 112,031 / 18,861 | 652,248 / 87,471 | 629,346 / 80,074 |
-| Link memory, total | 74,761 / 13,544 | 75,072 / 13,692 | 259,208 / 36,868 | 77,092 / 7,172 |
+| Control, total | 123,645 / 22,597 | 112,031 / 18,861 | 652,248 / 87,471 | 629,175 / 80,074 |
+| Link memory, total | 74,761 / 13,544 | 75,072 / 13,692 | 259,208 / 36,868 | 76,660 / 7,172 |
 
 The reduced control "after" column was measured before the queue counter
 sums were registered again, which adds 7,072 flops in the full build (its
@@ -423,45 +422,45 @@ rework, far beyond one flow run on this machine.
 This is not a release. Every feature of the interface specification is in
 the RTL and wired to the top level of both builds, and every verdict that
 could have been a lost or corrupted frame has been traced to its cause (items
-1 to 3). The block still breaks one rule of the interface specification, the
-ingress frame rate of Section 3.4 on the full build (item 1), its units were
-not routed (item 7), and CI is expected to exceed its time limit on 2 cores
+1 to 3), but the checker can still miss a dropped or duplicated copy of a
+short payload in one case (item 2). The block still breaks two rules, the
+ingress frame rate of the interface specification, Section 3.4, for errored
+one-beat frames on the full build (item 1) and the precedence of urgent read
+requests of the architecture, Section 4.9 (item 17). Its units were not
+routed (item 7), and CI is expected to exceed its time limit on 2 cores
 (item 16). Each line below gives an open item and its reason. The tests
 named in `dv/known_failures.list` run in CI without failing it.
 
-1. `top_one_beat_ready` fails on the full build, on seeds 1, 2 and 3, because
-   `s_axis_tready` falls in the paced phase (for 1,288, 1,319 and 1,369
-   cycles), where Section 3.4 keeps it high for one frame every second cycle
-   per port. No frame is lost or reordered. The cause was traced: a stream
-   head of the replicator is accepted by the slice at most once every second
-   cycle, because the replicator shows the next head only after the cycle of
-   the acknowledgement, and a copy that loses its lane to a copy of another
-   queue costs its stream that offer for good. The paced phase offers exactly
-   one frame every second cycle, so each lost offer adds to a backlog, and
-   after about 20 to 30 lost offers per stream the staging buffer fills. A
-   change that takes the descriptor into the slice at the choice and lets
-   the replicator show its next entry in the acknowledgement cycle kept
-   `s_axis_tready` high on seed 3 in a trial, but it places the replicator's
-   head multiplexer in front of the enqueue match and was neither timed nor
-   landed. The reduced build passes on seeds 1, 2 and 3. In the paced errored
-   phase a lane of the free walker takes one discard job per cycle but can be
-   offered two, so `s_axis_tready` may also fall there (found by reasoning,
-   not measured).
+1. `top_one_beat_ready` fails on the full build, on seeds 1, 2 and 3, in its
+   third phase, where every port sends errored one-beat frames one every
+   second cycle and `s_axis_tready` falls for 24,166, 25,620 and 22,903
+   cycles, against Section 3.4. No frame is lost or reordered. Each such
+   frame becomes a one-cell discard job, which the free walker now takes
+   straight to the slot of the cell's bank, but a walker request gets a bank
+   only when no egress port reads it, and the egress ports are still
+   draining the backlog of the test's second, line-rate phase. With the
+   phases reordered in a scratch copy of the test, so that the errored phase
+   runs first, it kept `s_axis_tready` high on seeds 1, 2 and 3, so the
+   bank competition is the likely cause, but it was not traced. The first
+   phase, good frames one every second cycle, now keeps `s_axis_tready` high
+   (it fell for about 1,300 cycles before the slice took stream heads into
+   holds of its own, design review DR-24). The reduced build passes on seeds
+   1, 2 and 3.
 2. The earlier untraced verdicts of `one_beat_ready` (full build seeds 1 and
    3, frames 13411 and 14540 out of order; reduced build seeds 2 and 3, a
    counter one off and an unknown 9-byte frame) and frame 28018 were all the
-   reference model's matching of equal signatures: a frame of up to 7 bytes
+   reference model's matching of equal signatures. A frame of up to 7 bytes
    shares its signature with others of the same payload, and the scoreboard
    credited a delivery to the first flow whose head fit it. In every case the
-   design sent each frame once, intact and in order. The scoreboard now keeps
+   design sent each frame once, intact and in order. The scoreboard keeps
    such a delivery open until a later delivery or the end of traffic settles
-   it, as it does for flagged copies, and `one_byte_same_sig` passes on both
-   builds. Two weaknesses remain. Copies still undecided at the end widen
-   their queue and drop counters to ranges, so a dropped or duplicated copy
-   of such a payload can pass unseen when another queued copy has the same
-   byte. The exact sum of `RX_DROP` and `RX_ERR` can still fail a correct
-   design when two equal short frames of different ingress ports meet and
-   only one leaves.
+   it. Copies still undecided at the end keep the counters of a queue exact
+   where every remaining pairing sends the same copies to that queue, and
+   `RX_DROP` exact where every pairing drops the same frames of that ingress
+   port. Elsewhere the counters are ranges, so a dropped or duplicated copy
+   of such a payload can still pass unseen where the pairings differ per
+   queue. The sum of `RX_DROP` and `RX_ERR` is compared with a range for the
+   same reason (`short_twins` makes such an undecided pair).
 3. `start_zero` on the full build stopped on a frame of 5,981 bytes (frame
    15, ingress 14, cut through to port 13) sent as 128 bytes and an error
    beat. The ingress never stalled. With one cell held at the first beat the
@@ -483,15 +482,13 @@ named in `dv/known_failures.list` run in CI without failing it.
    Section 6.5). The reduced `pfc_incast` tests give the lossy stream's
    group a 16-cell minimum, because at the reduced reset of 2 cells that
    stream is starved by the lossless traffic.
-6. The clock is met by the enqueue match of the queue-manager slice only in
-   a single-unit run. The match now decides in one cycle from one-hot rank
-   trees, and the lane pushes move one cycle later. Synthesized alone with
-   every input at 50 ps the slice meets 1,876 ps with +199.5 ps (82,225
-   cells), and `perf_incast`, `pfc_incast_64`, `pfc_slice_incast`,
-   `mc_line_rate` and `perf_random_64` keep their figures on both builds.
-   The whole `make synth` run of the Synthesis section was made before this
-   change and gives the old match's -726.8 ps. A whole run with the new
-   match was not made.
+6. The whole `make synth` run of the Synthesis section meets 1,876 ps in
+   every unit, but it was made before the stream holds of the queue-manager
+   slice and the one-cell path of the free walker. Both units meet the clock
+   alone (+85.1 ps and +239.5 ps with every input at 50 ps), and the new
+   `stream_ack` path from the slice into the replicator was timed only by
+   adding the unit arrivals by hand. A whole run with both changes was
+   started but had not finished when this list was written.
 7. `make pnr` passes for the read scheduler only, from the second attempt.
    In the third attempt no unit finished detailed routing on a machine
    shared with other builds. The cell bank and the egress pass floorplan and
@@ -512,39 +509,45 @@ named in `dv/known_failures.list` run in CI without failing it.
    netlists as hierarchical blocks was stopped by the kernel at 5.04 GB on
    the shared machine. Icarus cannot run the testbench, which uses classes
    and DPI. The reset check from X on the same netlist passes.
-10. `make formal` proves the read scheduler, egress scheduler, distributor
-    and reference-count properties unbounded. The queue-manager slice proof
-    stays bounded at depth 12, which covers the shortest in-order enqueue and
-    dequeue of two packets through one queue (11 steps) but not a full turn
-    of the 16-queue refill arbiters. Depth 13, PDR and a k-induction harness
-    with 32 helper invariants did not finish within the limit (verification
-    plan, Section 6.4). `unit_qm_slice_random` fails with seed 4 (a queue
-    with packets shows no head for 24 cycles, against the slice's 16-cycle
-    bound), on the match before and after its rework. CI runs seed 1, which
-    passes, and the seed-4 case was not traced. An urgent read request 0 can
-    lose one pick to a plain request 1 that has the turn.
+10. `make formal` proves all five units unbounded. The queue-manager slice
+    is proved by k-induction with helper invariants only at 2 streams, 4
+    lanes of 2 descriptors and two classes (four queues). With all 16 queues
+    the invariant run did not finish within the limit, and at 2 descriptors a
+    lane's ready FIFO never fills, so that case is checked in the unit tests
+    only (verification plan, Section 6.4). The slice's bound of 16 cycles
+    until a queued packet is shown (`a_head_shown`) is checked in simulation
+    only, and by reasoning a head can wait up to 15 cycles for its lane's
+    refill turn and 3 for the read, which the random seeds never came near
+    (worst 8 cycles). `unit_qm_slice_random` failed with seed 4 because its
+    testbench counted the wait from the acknowledgement of a packet still
+    behind others. It now counts from the later of the placement and the
+    dequeue ahead, and seeds 1 to 20 pass.
 11. The scheduler does not hold its round-robin choice for a class whose head
     is not shown. The highest class below its minimum and the highest strict
     class still hold the decision until their head arrives, at most 16
     cycles per class. `class_refill` (largest lag 32 cycles against 48) and
-    `dwrr_refill` (refill classes sent every byte offered, backlogged classes
-    within 0.453 points on the full build) pass. Whether `dwrr_refill` would
-    catch a deficit lost while a head is fetched was not shown, because no
-    mutant of the egress scheduler was drawn for it.
-12. The model's allowances. Frames near a saturated threshold are still
-    counted as loose charges, because whether the design admitted such a
-    frame shows at the ports only when it or a later frame of its flow
-    leaves, and the cell-read time that would settle it is not seen at the
-    ports. The check that a copy must be refused by a descriptor limit now
-    counts, at the delivery of a lossy copy that only the shared rule could
-    admit, the copies of its port taken and not yet ended on the wire, less 7
-    for the chosen packets not yet started and the frame in progress
-    (`desc_limit_busy` fails with the limit raised in a scratch copy of the
-    RTL and passes on the design). It skips frames that might have used
-    their group minimum and cannot see an overshoot below 7 descriptors.
-    Flagged multicast copies are tied to their frame by the head word of the
-    first beat, and copies under 4 bytes by the bytes they carry. Under ECC
-    injection a copy with a corrupted head is still matched by length.
+    `dwrr_refill` pass, but neither sees a deficit lost while a head is
+    fetched. A scratch copy of the RTL that clears a backlogged class's
+    deficit whenever its head is not shown passed both on the reduced build
+    (worst share deviation 0.240 points, against 0.561 on the design).
+12. The model's allowances. A threshold is checked exactly only for frames
+    sent one at a time into paused queues. `adm_edge` fills a queue and a
+    group threshold one cell at a time, and fails with either compare off by
+    one in a scratch copy of the RTL, which `adm_drop` missed for the queue
+    threshold. In busy traffic a frame near a saturated threshold is still
+    counted as a loose charge, because whether the design admitted it shows
+    only when it or a later frame of its flow leaves, and the cells an
+    egress port has read ahead are not seen at the ports, so an admission a
+    few cells over the threshold cannot be told from a correct one. The
+    descriptor check at delivery skips copies that might have used their
+    group minimum, because that rule bypasses the descriptor limits and
+    nothing at the ports bounds the minimum in use, and at a busy port it
+    cannot see an overshoot below 7 descriptors, because the chosen packets
+    not yet started do not show on the wire. In a paused queue the limit is
+    exact (`adm_drop` fails with the limit raised by 3 in a scratch copy).
+    Under ECC injection a flagged copy with a corrupted head is still
+    matched by its length, because the interface specification (Section
+    4.4) leaves every byte of such a copy undefined.
 13. On the reduced build the distributor keeps a multicast packet's last
     `min(7, Banks/2)` = 2 cells out of its grants rather than 7, because four
     banks cannot hold seven distinct cells.
@@ -565,3 +568,25 @@ named in `dv/known_failures.list` run in CI without failing it.
     tests took 12,441 s, so on 2 cores it would need about 166 minutes
     against the limit of 120. Shorter full-build tests or fewer of them
     would drop checks, and were not made.
+17. The read scheduler breaks the rule that urgent requests win over others
+    (architecture, Section 4.9) when two banks pick the same port in one
+    cycle: the port's turn then decides between its two requests without
+    looking at urgency. `unit_read_sched_urgent_turn` fails on it (port 9
+    granted its plain request 1 over its urgent request 0 on bank 7) and is
+    listed. A change that let the urgent request go first passed every read
+    scheduler unit test, the unbounded read-scheduler proof and timing
+    alone (+542.7 ps), but `perf_random_64` on the full build fell to
+    99.960% and 99.967% on seeds 1 and 2, below its margin of 99.974%, so it
+    was taken back. A request is made urgent when it is created with the
+    output FIFO low, or later by `port_urgent`, but not when the FIFO runs
+    low while it waits, which would let a plain request carrying the next
+    cell of the frame in progress lose several picks. That this causes the
+    loss was found by reasoning and not tried.
+18. The free walker frees at most one cell per bank and cycle, and gets a
+    bank only when no egress port reads it there. Sixteen ports of errored
+    one-beat frames at one every second cycle offer 8 discard jobs per
+    cycle, and multicast releases add up to 5 cells per cycle in bursts, so
+    both at once with the egress ports busy cannot be served at that rate
+    (architecture, Section 4.6). The unit test `discard_pace` offers the
+    first with release bursts beside it, with every walker request granted
+    at once.
