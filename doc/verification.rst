@@ -1617,7 +1617,8 @@ time, and the 44 tests of five unit testbenches 534 s, two at a time.
 
 Every entry of the test list was run once on the final design with seed 1,
 from random flop and RAM values, by ``.ci/run`` in a clean clone, the
-reduced build with coverage. All 57 unit tests pass. The results of the
+reduced build with coverage. Of the 59 unit tests 58 pass, and
+``urgent_turn`` of the read scheduler fails as listed. The results of the
 top-level tests are listed in the table below, with the figure of every test
 that measures one: throughput in percent of the ideal output-queued switch,
 the cut-through latency in cycles, the XOFF delay of the lossless incasts,
@@ -1689,28 +1690,33 @@ Test                       Full  Figure   Reduced  Figure
 ``counter_flush``          PASS           PASS
 ``desc_limit_busy``        PASS           PASS
 ``dwrr_refill``            PASS  0.453    PASS     0.561
-``dwrr_weights_short``     PASS  0.127    PASS     0.107
+``dwrr_weights_short``     PASS  0.131    PASS     0.107
 ``err_discard``            PASS           PASS
 ``one_beat_ready``         FAIL           PASS
 ``one_byte_same_sig``      PASS           PASS
 ``shaper_min_strict``      PASS  0.066    PASS     0.073
 ``start_zero``             PASS           PASS
+``adm_edge``               PASS           PASS
+``short_twins``            PASS           PASS
 =========================  ====  =======  =======  =======
 
-The tests listed below were also run on seeds 1 to 3 with the final
-testbench on the design before the rework of the slice's enqueue match. Seed
-1 of both ran on the final design in ``.ci/run`` with the same verdicts.
+The tests listed below were also run on seeds 1 to 3 outside ``.ci/run``,
+``one_beat_ready`` on the final design and ``adm_edge`` and ``short_twins``
+on the design before the slice's stream holds and the walker's one-cell
+path.
 
 =========================  ================  =======================
 Test                       Full              Reduced
 =========================  ================  =======================
-``start_zero``             PASS on 1, 2, 3   PASS on 1, 2, 3
 ``one_beat_ready``         FAIL on 1, 2, 3   PASS on 1, 2, 3
+``adm_edge``               PASS on 1, 2, 3   PASS on 1, 2, 3
+``short_twins``            PASS on 1, 2, 3   PASS on 1, 2, 3
 =========================  ================  =======================
 
-On the full build every ``one_beat_ready`` run stops because
-``s_axis_tready`` is low in the paced phase for 1,288, 1,319 and 1,369
-cycles. No frame was lost, duplicated or reordered before that stop.
+On the full build every ``one_beat_ready`` run fails because
+``s_axis_tready`` is low in the paced errored phase for 24,166, 25,620 and
+22,903 cycles, while it stays high in the paced good phase. No frame was
+lost, duplicated or reordered.
 
 9 Gate-level simulation
 =======================

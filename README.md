@@ -114,84 +114,61 @@ below.
 | Each test run of a mutant | 1,200 s | `MUTANT_CPU_LIMIT` | ten times the limit |
 | Each proof, all its processes together | 600 s | `FORMAL_CPU_LIMIT` | ten times the limit (`FORMAL_WALL_LIMIT`) |
 
-The build and run figures below were measured one step at a time on the
-shared 8-core machine at load averages between 6 and 20. CPU time is user
-plus system time. The two `perf_random_64` runs at `-O1` and `-O2` ran side
-by side.
-
-| Step | Before | After | Target |
-|---|---|---|---|
-| Full-build testbench, verilation and compile | about 2,200 s (estimated from per-file compiles at `-Os`) | 985 s | `make sim` |
-| Reduced-build testbench with coverage | 780 s | 384 s | `make sim` |
-| Full-build `perf_random_64`, one run | 447 s at `-O1`, about 450 s at `-Os` | 363 s | `make test` |
-| Reduced-build `ct_seq_wrap` and `perf_perm_64` | 63 s and 65 s | 65 s and 66 s | `make test` |
-
 One `.ci/run` of the final tree, from a clean clone with an empty HOME on
-the 8-core machine with little other work on it, passed in 2,973 s of wall time
-and 19,880 s of CPU time. Its stages are given in the table below, beside
-those of the last CI run before these changes.
+an 8-core machine that also ran a whole `make synth` and one testbench
+build, passed. Its stages are given in the table below, beside those of the
+run before.
 
 | Stage | Wall before | CPU before | Wall after | CPU after |
 |---|---|---|---|---|
-| Builds (lint, elaboration, proofs, eight testbenches) | 3,491 s (loaded machine) | 4,232 s | 396 s | 2,675 s |
-| Tests and coverage | 1,754 s | 13,761 s | 1,869 s | 14,561 s |
-| Mutants | 1,993 s | 4,019 s | 705 s | 2,642 s |
-| Total | 4,378 s (last landing attempt) | about 22,000 s | 2,973 s | 19,880 s |
+| Builds (lint, elaboration, proofs, eight testbenches) | 396 s | 2,675 s | 552 s | 3,950 s |
+| Tests and coverage | 1,869 s | 14,561 s | 1,735 s | 11,685 s |
+| Mutants | 705 s | 2,642 s | 1,004 s | 3,652 s |
+| Total | 2,973 s | 19,880 s | 3,293 s | 19,290 s |
 
-The builds and the mutants now take far less, but the tests do not. The
-full-build entries took 12,441 s of CPU time in all, and a full-build
-throughput test took 460 to 630 s with eight runs side by side, against
-363 s alone, so the gain of the `-O2` build is lost to the shared memory
-bandwidth.
-
-A 45 s `perf record` sample of the full-build `perf_random_64`
-(`build/tb/Vdtm_tb` of `make sim`) puts 86% of the time into the
-evaluation of the design. The shares are given in the table below.
+A 45 s `perf record` sample of the full-build `perf_random_64` before the
+last changes put 86% of the time into the evaluation of the design. The
+shares are given in the table below.
 
 | Generated functions | Share | What they evaluate |
 |---|---|---|
-| `nba_comb` | 38% | Combinational logic. Seven functions with 21% in all evaluate mostly the rank block of `dtm_qm_enq_arb` (`queue_ahead` and the `count_hot` trees), which stays a set of loops over the 16 streams |
-| `act_sequent` | 26% | Sequential logic of the design that Verilator places in its active region |
+| `nba_comb` | 38% | Combinational logic, 21% of it in the rank loops of `dtm_qm_enq_arb` (`queue_ahead` and the `count_hot` trees) |
+| `act_sequent` | 26% | Sequential logic that Verilator places in its active region |
 | `nba_sequent` | 18% | The remaining sequential logic |
 | `eval_sample` | 4% | Sampled values of the concurrent assertions |
 | Reference model, maps and allocation | 6% | Scoreboard and the frame maps of the tests |
 | Scheduler and others | 9% | Triggers, coroutines and the C library |
 
-Each lever below was measured on its own on reduced-build `perf_perm_64`
-with seed 1. Every figure pair is one run of the changed build beside one
-run of the main build (`build/tb_reduced/Vdtm_tb` of `make sim`), so that
-both met the same load. The machine ran at load averages between 16 and 30
-and has no hardware counters, and the main build alone took between 64 s
-and 83 s of CPU time as the load changed. Only runs side by side are
-therefore compared. The results are given in the table below.
+The rank loops are now marked for unrolling in simulation
+(`/*verilator unroll_full*/`), which took the slice unit test `lane_full`
+from 119.3 s to 107.5 s of CPU time, the two builds run side by side. The
+other levers were measured on reduced-build `perf_perm_64` with seed 1, each
+changed build beside the unchanged one on a machine at load averages between
+16 and 30. They are given in the table below.
 
-| Lever | Main build | Changed build | Result |
+| Lever | Unchanged build | Changed build | Result |
 |---|---|---|---|
-| `--unroll-count 64 --unroll-stmts 30000` in place of 8 and 64 | 68.5 s, 77.7 s | 62.1 s, 70.4 s | 9% less CPU time |
-| C++ at `-O3` in place of `-O2` | 71.8 s, 83.4 s | 69.5 s, 80.3 s | 3% to 4% less CPU time |
-| `--no-sched-zero-delay` (every delay of the testbench is at least 1 ps) | 76.1 s | 80.5 s | no gain |
+| `--unroll-count 64 --unroll-stmts 30000` in place of 8 and 64 | 68.5 s, 77.7 s | 62.1 s, 70.4 s | 9% less CPU time, not taken |
+| C++ at `-O3` in place of `-O2` | 71.8 s, 83.4 s | 69.5 s, 80.3 s | 3% to 4% less CPU time, not taken |
+| `--no-sched-zero-delay` | 76.1 s | 80.5 s | no gain |
 
-No lever was taken into the Makefile, so the stage times above still hold.
-The larger unroll limits also unroll the loops of the testbench. The
-reduced build then took 484 s of CPU time to verilate and compile, against
-384 s for the main build in the table above at a lower load, which is about
-what its 66 entries would save. The generated C++ of
-the full build grows from 87 MB to 200 MB, with one function of 7.4 MB from
-the XOFF checks of the QoS tests, and its compile was stopped after 13
-minutes with 21 of its 281 files done. The `-O3` build compiled in 358 s
-of CPU time, but neither it nor a new full build could be rebuilt and
-checked against the test list on the loaded machine. Clang, a
-profile-guided build and `-march=x86-64-v2` were not measured.
+The larger unroll limits also unroll the loops of the testbench, and the
+full build's generated C++ grew from 87 MB to 200 MB, which did not compile
+within 13 minutes. The `-O3` build was not checked against the test list.
+Clang, a profile-guided build and `-march=x86-64-v2` were not measured. The
+measurement windows fill most of each long test. The longest stretch outside
+them is the end of `shaper_max`, about 65,000 of its 173,000 cycles,
+draining the queues at the shaped rates, which was kept because a shorter
+drain would change the traffic of the test.
 
-The measurement windows fill most of each long test. The longest stretch
-outside them is the end of `shaper_max`, where about 65,000 of its 173,000
-cycles follow the window, most of them draining the queues at the shaped
-rates. It was kept, because a shorter drain would change the traffic of the
-test.
-
-On 2 cores `make ci` would need at least half its CPU time, about 166
-minutes, so it is still expected to exceed the CI limit of 120 minutes
-(Known issues, item 16).
+The full-build entries took 9,791 s of CPU time, against 12,441 s in the
+run before, and a full-build throughput test 378 to 532 s. The builds and
+the mutants took more CPU time than before, 3,950 s and 3,652 s. The
+unrolled rank loops enlarge every generated build of the slice, and the
+machine also ran a whole `make synth` and another testbench build, and
+which of the two caused the rise was not measured. On 2 cores `make ci`
+would need at least half its CPU time, about 161 minutes, so it is still
+expected to exceed the CI limit of 120 minutes (Known issues, item 16).
 
 The make targets and their place in CI are listed below.
 
@@ -250,7 +227,7 @@ tests every port sends to a different output in each round.
 | DWRR byte shares, quanta 1:2:4:8, 64 to 9,216 bytes, worst deviation | 1 point | 0.470 | 0.472 | `make test` (`dwrr_weights`) |
 | Strict classes ahead, remainder shared 3:1, worst deviation | 1 point | 0.091 | 0.070 | `make test` (`strict_priority`) |
 | Minimum-rate class ahead of backlogged strict and round-robin classes, worst deviation | 1 point | 0.066 | 0.073 | `make test` (`shaper_min_strict`) |
-| DWRR byte shares with frames of 64 to 127 bytes, worst deviation | 1 point | 0.127 | 0.107 | `make test` (`dwrr_weights_short`) |
+| DWRR byte shares with frames of 64 to 127 bytes, worst deviation | 1 point | 0.131 | 0.107 | `make test` (`dwrr_weights_short`) |
 | Line rate at the smallest quantum (64 bytes), 9,216-byte frames | 100% | 99.999% | 100.000% | `make test` (`dwrr_jumbo_quantum`) |
 | One-beat errored frames at line rate on every port, discard jobs | pass | pass | pass | `make test` (`err_discard`) |
 | Start thresholds of 2, 1, 0, 8 and 9 cells, stored and cut through, cut-through start with exactly the cells needed | pass | pass | pass | `make test` (`start_zero`) |
@@ -262,18 +239,18 @@ tests every port sends to a different output in each round.
 | Unit tests (six units) | | | 58 of 59 pass, the listed `urgent_turn` fails | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
-| Formal proofs, five units at small sizes | all pass | four units unbounded, the slice bounded at depth 12, all pass, 347 s of CPU time | | `make formal` |
-| RTL line and branch coverage, unit and reduced-build tests | 90% | | 99.43% of lines, 99.56% of branches | `make coverage` |
+| Formal proofs, five units at small sizes | all pass | all five unbounded, all pass, 624 s of CPU time in all | | `make formal` |
+| RTL line and branch coverage, unit and reduced-build tests | 90% | | 99.44% of lines, 99.57% of branches | `make coverage` |
 | Cover points of the verification plan | all hit | | 5 of 5 hit | `make coverage` |
 | Mutants killed, deliberate one-line faults | 30 | 30 of 30 | | `make mutants` |
-| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | whole run before the slice's stream holds and the walker's one-cell path: every unit met, worst +23.7 ps (control); slice and link memory with the changes alone +85.1 and +239.5 ps (see Synthesis) | | `make synth` |
+| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | every unit meets, worst +38.5 ps (admission), whole run on the final RTL | | `make synth` |
 | Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 49.8 and 378.4 ps, 49.6 and 49.3 ps, second attempt, not rerun | `make pnr` |
 | Cell bank placed and routed (26,401 cells, 38 macros) | routed, slack 0 or more | | floorplan, macro placement and power grid pass, global placement not finished | `make pnr` |
 | Other units of the reduced build placed and routed | routed, slack 0 or more | | none routed, see Layout | `make pnr` |
 | Gate-level checks of unit netlists from X and against RTL | pass | | cell bank reset and comparison (9,570 reads) pass after the layout changes, read scheduler reset not rerun | `make gate` |
 | Reduced-build netlist (1,070,944 cells) from X through reset in Icarus | pass | | pass | `make gate` |
 | Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | not run, Verilator stopped by the kernel at 5.04 GB | `make gate` |
-| Continuous integration, `.ci/run` from a clean clone with an empty HOME, 8 cores | 30 min | 49.5 min, 19,880 s of CPU time, pass (Building and testing) | | `.ci/run` |
+| Continuous integration, `.ci/run` from a clean clone with an empty HOME, 8 cores | 30 min | 54.9 min, 19,290 s of CPU time, pass (Building and testing) | | `.ci/run` |
 
 ## Synthesis
 
@@ -286,38 +263,30 @@ input starts at the measured arrival of the unit output that drives it plus
 50 ps, iterated until the arrivals settle (architecture, Section 3.1). Chip
 inputs start at 150 ps and chip outputs are due at 938 ps. The top is the sum
 of its units. The table below comes from one whole run of `make synth` on
-the RTL before two later changes, the stream holds of the queue-manager
-slice and the one-cell path of the free walker (see below). The run's
-synthesis took 3,430 s with 3 jobs (the cell buffer alone 2,976 s) and its
-timing 2,640 s, on a machine shared with other builds.
+the final RTL. Its synthesis took about 1,800 s with 3 jobs (the cell buffer
+alone 1,324 s) and its timing about 3,650 s, 5,456 s in all, on a machine
+shared with a CI run and other builds.
 
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Failing endpoints | Worst path |
 |---|---|---|---|---|---|---|---|---|
 | buffer | 1 | 1,039,914 | 89,136 | 16 | 133,354 | +796.3 | 0 | bank read data to a bank flop |
-| distributor | 1 | 48,440 | 3,969 | 16 | 6,130 | +52.8 | 0 | `wr_req` to a bank flop |
-| admission | 1 | 541,159 | 26,868 | 0 | 65,484 | +44.5 | 0 | `charge_ret` to a counter flop |
-| qm_slice | 8 | 82,225 | 7,526 | 24 | 10,166 | +199.5 | 0 | enqueue arbiter flop to enqueue arbiter flop |
-| link_memory | 1 | 76,660 | 7,172 | 16 | 9,637 | +86.4 | 0 | free walker flop to free walker flop |
+| distributor | 1 | 48,194 | 3,969 | 16 | 6,112 | +82.6 | 0 | bank prefetch flop to a distributor flop |
+| admission | 1 | 541,230 | 26,868 | 0 | 65,341 | +38.5 | 0 | `charge_ret` to a counter flop |
+| qm_slice | 8 | 85,796 | 8,262 | 24 | 10,684 | +103.4 | 0 | slice flop to an enqueue-match flop |
+| link_memory | 1 | 99,593 | 8,308 | 16 | 12,035 | +234.9 | 0 | `walk_job` to a one-cell skid register |
 | mc_refcount | 1 | 43,075 | 4,336 | 16 | 5,300 | +102.8 | 0 | input flop to a count |
-| egress | 16 | 7,665 | 1,149 | 1 | 1,012 | +586.2 | 0 | `rd_gnt` to the read engine |
+| egress | 16 | 7,655 | 1,149 | 1 | 1,010 | +628.0 | 0 | `rd_gnt` to the read engine |
 | ingress | 16 | 47,235 | 9,558 | 0 | 7,055 | +86.4 | 0 | intake flop to the cell queue |
 | egress_sched | 16 | 16,725 | 1,686 | 0 | 2,252 | +432.6 | 0 | scheduler flop to a maximum shaper |
-| replicator | 1 | 35,221 | 7,248 | 17 | 5,065 | +1,113.5 | 0 | `stream_ack` to a stream flop |
-| read_sched | 1 | 40,804 | 688 | 0 | 4,245 | +516.6 | 0 | `rd_req_valid` to a grant flop |
-| control | 1 | 629,175 | 80,074 | 1 | 87,121 | +23.7 | 0 | queue counter flop to queue counter flop |
-| top | | 4,258,248 | 477,987 | 290 | 562,764 | +23.7 | 0 | control |
+| replicator | 1 | 35,221 | 7,248 | 17 | 5,065 | +960.2 | 0 | `stream_ack` to a stream flop |
+| read_sched | 1 | 40,945 | 688 | 0 | 4,256 | +523.1 | 0 | `rd_req_valid` to a grant flop |
+| control | 1 | 629,426 | 80,074 | 1 | 87,169 | +39.7 | 0 | queue counter flop to queue counter flop |
+| top | | 4,309,806 | 485,011 | 290 | 569,167 | +38.5 | 0 | admission |
 
-Every unit meets 1,876 ps at the slow corner with the settled port delays.
-Two units changed after the run, and each was synthesized alone with `make
-build/syn/<unit>/netlist.v` and timed with `syn/sta_unit.tcl` with every
-input at 50 ps. The slice with its stream holds meets 1,876 ps with
-+85.1 ps in 85,655 cells, its worst path running from a stream hold flop
-into an enqueue-match flop. The link memory with the one-cell walker path
-meets it with +239.5 ps in 99,593 cells. Chained by hand as `make synth`
-chains the units, the slice's `stream_ack`, which now passes two gates from
-the hold and stream-head flops, leaves the replicator about +960 ps of
-slack. A whole run with both changes had not finished when these figures
-were written (Known issues, item 6).
+Every unit meets 1,876 ps at the slow corner with the settled port delays,
+the stream holds of the queue-manager slice and the one-cell path of the
+free walker included. The run before these two changes gave +199.5 ps for
+the slice and +86.4 ps for the link memory, and +23.7 ps at worst (control).
 
 The largest contributors of the three largest units are given in the table
 below, as cells and flops from Yosys `stat` on the kept hierarchy with the
@@ -438,10 +407,12 @@ named in `dv/known_failures.list` run in CI without failing it.
    frame becomes a one-cell discard job, which the free walker now takes
    straight to the slot of the cell's bank, but a walker request gets a bank
    only when no egress port reads it, and the egress ports are still
-   draining the backlog of the test's second, line-rate phase. With the
-   phases reordered in a scratch copy of the test, so that the errored phase
-   runs first, it kept `s_axis_tready` high on seeds 1, 2 and 3, so the
-   bank competition is the likely cause, but it was not traced. The first
+   draining the backlog of the test's second, line-rate phase. In a
+   scratch copy of the test that waits for every expected frame to leave
+   before the errored phase, that phase kept `s_axis_tready` high on seeds
+   1, 2 and 3, so the competition for banks with the draining egress ports
+   is the cause. Section 3.4 does not exempt that case, and the bank
+   arbitration was not changed. The first
    phase, good frames one every second cycle, now keeps `s_axis_tready` high
    (it fell for about 1,300 cycles before the slice took stream heads into
    holds of its own, design review DR-24). The reduced build passes on seeds
@@ -482,13 +453,12 @@ named in `dv/known_failures.list` run in CI without failing it.
    Section 6.5). The reduced `pfc_incast` tests give the lossy stream's
    group a 16-cell minimum, because at the reduced reset of 2 cells that
    stream is starved by the lossless traffic.
-6. The whole `make synth` run of the Synthesis section meets 1,876 ps in
-   every unit, but it was made before the stream holds of the queue-manager
-   slice and the one-cell path of the free walker. Both units meet the clock
-   alone (+85.1 ps and +239.5 ps with every input at 50 ps), and the new
-   `stream_ack` path from the slice into the replicator was timed only by
-   adding the unit arrivals by hand. A whole run with both changes was
-   started but had not finished when this list was written.
+6. Timing is met unit by unit. The whole `make synth` run on the final RTL
+   meets 1,876 ps in every unit (worst +38.5 ps, admission), with each
+   unit's inputs starting at the settled arrivals of the units that drive
+   them plus 50 ps. The slice's `stream_ack` now passes two gates from its
+   hold flops into the replicator, and that path is timed only this way,
+   not in one flat netlist or after placement.
 7. `make pnr` passes for the read scheduler only, from the second attempt.
    In the third attempt no unit finished detailed routing on a machine
    shared with other builds. The cell bank and the egress pass floorplan and
@@ -560,14 +530,14 @@ named in `dv/known_failures.list` run in CI without failing it.
     overflow while only each port's previous cell can owe a pointer write,
     which holds for the distributor as built and is checked by an assertion,
     not by back-pressure.
-16. CI time is not within its limit on 2 cores. The full-build testbench is
-    now compiled at `-O2` with its large functions split and its test tasks
-    at `-O0`, the limits of tests, mutants and proofs are CPU time, and the
-    mutants start with the test that last killed them. One `.ci/run` on 8
-    cores took 2,973 s and 19,880 s of CPU time, of which the full-build
-    tests took 12,441 s, so on 2 cores it would need about 166 minutes
-    against the limit of 120. Shorter full-build tests or fewer of them
-    would drop checks, and were not made.
+16. CI time is not within its limit on 2 cores, after two attempts. The
+    best run, the `.ci/run` of the final tree on 8 cores, took 3,293 s and
+    19,290 s of CPU time, so on 2 cores it would need about 161 minutes
+    against the limit of 120. The full-build tests fell from 12,441 s to
+    9,791 s of CPU time with the rank loops of the enqueue match unrolled
+    in simulation, but they still take half the total, and 86% of a
+    full-build run is the evaluation of the design. Shorter full-build tests
+    or fewer of them would drop checks, and were not made.
 17. The read scheduler breaks the rule that urgent requests win over others
     (architecture, Section 4.9) when two banks pick the same port in one
     cycle: the port's turn then decides between its two requests without
