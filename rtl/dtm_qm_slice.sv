@@ -48,6 +48,7 @@ module dtm_qm_slice #(
   logic  [       1:0] hold     [Ports];
   desc_t              hold_desc[Ports];
   logic  [ Ports-1:0] held;
+  desc_t              offer_desc[Ports];
   logic  [       1:0] cand     [Ports];
   logic  [ClassW-1:0] cand_tc  [Ports];
   logic  [       1:0] accept   [Ports];
@@ -59,7 +60,8 @@ module dtm_qm_slice #(
       held[s]       = hold[s] != 2'b00;
       stream_ack[s] = (stream_valid[s] && !held[s]) ? own : 2'b00;
       cand[s]       = held[s] ? hold[s] : stream_ack[s];
-      cand_tc[s]    = held[s] ? hold_desc[s].tc : stream_head[s].desc.tc;
+      offer_desc[s] = held[s] ? hold_desc[s] : stream_head[s].desc;
+      cand_tc[s]    = offer_desc[s].tc;
     end
   end
 
@@ -603,14 +605,6 @@ module dtm_qm_slice #(
   // acknowledgement.
 
   localparam int unsigned HeadWaitBound = 16;
-
-  desc_t offer_desc[Ports];
-
-  always_comb begin
-    for (int s = 0; s < Ports; s++) begin
-      offer_desc[s] = held[s] ? hold_desc[s] : stream_head[s].desc;
-    end
-  end
 
   typedef struct {
     desc_t       desc;
