@@ -1984,6 +1984,17 @@ package dtm_tb_pkg;
       return 1'b1;
     endfunction
 
+    // Marks every key whose count differs between two pairings
+    function void mark_varies(int unsigned first[int unsigned], int unsigned now[int unsigned],
+                              ref bit varies[int unsigned]);
+      foreach (now[k]) begin
+        if (!first.exists(k) || first[k] != now[k]) varies[k] = 1'b1;
+      end
+      foreach (first[k]) begin
+        if (!now.exists(k)) varies[k] = 1'b1;
+      end
+    endfunction
+
     // Every valid assignment of the open frames of a port to distinct copies
     // in FIFO order. Marks the options that occur in one, counts the uses of
     // each copy and keeps the first assignment.
@@ -2054,22 +2065,8 @@ package dtm_tb_pkg;
             first_queue = queue_count;
             first_src   = src_count;
           end else begin
-            foreach (queue_count[q]) begin
-              if (!first_queue.exists(q) || first_queue[q] != queue_count[q]) begin
-                solve_queue_varies[q] = 1'b1;
-              end
-            end
-            foreach (first_queue[q]) begin
-              if (!queue_count.exists(q)) solve_queue_varies[q] = 1'b1;
-            end
-            foreach (src_count[i]) begin
-              if (!first_src.exists(i) || first_src[i] != src_count[i]) begin
-                solve_src_varies[i] = 1'b1;
-              end
-            end
-            foreach (first_src[i]) begin
-              if (!src_count.exists(i)) solve_src_varies[i] = 1'b1;
-            end
+            mark_varies(first_queue, queue_count, solve_queue_varies);
+            mark_varies(first_src, src_count, solve_src_varies);
           end
         end
       end
