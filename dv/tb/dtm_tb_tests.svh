@@ -1901,6 +1901,7 @@ task automatic run_test(string name);
     "adm_edge":          test_adm_edge();
     "short_twins":       test_short_twins();
     "dwrr_refill":       test_dwrr_refill();
+    "dwrr_fetch":        test_dwrr_fetch();
     default: begin
       bit found;
       run_test_qos(name, found);

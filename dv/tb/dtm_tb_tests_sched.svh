@@ -13,13 +13,16 @@
 // so the class stays backlogged without filling the buffer. A feed with a
 // rate is paced by its own byte credit, preamble and gap included.
 localparam int unsigned FEEDS = 32;
+localparam int unsigned FETCH_MIN_LEN = 32;
+localparam int unsigned FETCH_MAX_LEN = 47;
 
 typedef enum {
   LENGTH_MIXED,
   LENGTH_STANDARD,
   LENGTH_JUMBO,
   LENGTH_1500,
-  LENGTH_SHORT
+  LENGTH_SHORT,
+  LENGTH_FETCH
 } feed_length_e;
 
 typedef struct {
@@ -51,6 +54,7 @@ function automatic int unsigned feed_length(feed_length_e lengths);
     LENGTH_JUMBO: return MAX_FRAME;
     LENGTH_1500: return 1500;
     LENGTH_SHORT: return 64 + $urandom % (short_max_len - 63);
+    LENGTH_FETCH: return FETCH_MIN_LEN + $urandom % (FETCH_MAX_LEN - FETCH_MIN_LEN + 1);
     LENGTH_STANDARD: return 64 + $urandom % 1455;
     default: begin
       if (roll < 40) return 64 + $urandom % 448;
@@ -1379,5 +1383,117 @@ task automatic test_dwrr_refill();
   end
   $display("RESULT dwrr_refill %.3f target %.3f", 100.0 * worst, 100.0 * SHARE_TOLERANCE);
   if (problem != "") fail(problem);
+  finish_pass();
+endtask
+
+// =============================================================================
+// Deficit kept while a head is fetched
+// =============================================================================
+
+// Class 1 of each measured port has a quantum far above the other members and
+// is paced at 80% of the line with frames of 32 to 47 bytes. Its frames are
+// placed at most 4 cycles apart, less than the 5 cycles a placed packet takes
+// to be shown, so its queue never runs empty. Each visit first sends what
+// arrived during the other visits and then sends every frame as it is shown,
+// so almost every dequeue leaves the next head still being fetched while most
+// of the quantum is unspent. Classes 4 and 6 are kept backlogged by deep feeds.
+localparam int unsigned FETCH_CLASS = 1;
+localparam int unsigned FETCH_RATE_PCT = 80;
+localparam int unsigned FETCH_WINDOW = 40000;
+localparam int unsigned FETCH_TAIL = 10000;
+
+// A visit of class 1 starts within one round, about 1,000 cycles
+localparam int unsigned FETCH_ROUND_SLACK = 2000;
+localparam int unsigned FETCH_PROMPT = 40;
+
+// First frame start of a class 1 visit at or after a cycle
+function automatic longint unsigned fetch_visit_start(int unsigned port, longint unsigned after);
+  int previous;
+  previous = -1;
+  foreach (egress_log[port][k]) begin
+    egress_rec_t rec;
+    rec = egress_log[port][k];
+    if (rec.start >= after && rec.tc == int'(FETCH_CLASS) && previous >= 0 &&
+        previous != int'(FETCH_CLASS)) begin
+      return rec.start;
+    end
+    previous = rec.tc;
+  end
+  fail($sformatf(
+       "dwrr_fetch port %0d: no visit of class %0d after cycle %0d", port, FETCH_CLASS, after));
+  return 0;
+endfunction
+
+// Class 1 visits in the window and frames that left soon after arriving
+function automatic void fetch_visits(int unsigned port, longint unsigned from, longint unsigned to,
+                                     output int unsigned visits, output int unsigned frames,
+                                     output int unsigned prompt_frames);
+  int previous;
+  previous      = -1;
+  visits        = 0;
+  frames        = 0;
+  prompt_frames = 0;
+  foreach (egress_log[port][k]) begin
+    egress_rec_t rec;
+    rec = egress_log[port][k];
+    if (rec.start < from || rec.start >= to) continue;
+    if (rec.tc == int'(FETCH_CLASS)) begin
+      if (previous != int'(FETCH_CLASS)) visits++;
+      frames++;
+      if (rec.start - tracked[key_of(rec.id)].first_cycle <= FETCH_PROMPT) prompt_frames++;
+    end
+    previous = rec.tc;
+  end
+endfunction
+
+// The window opens at a class 1 visit, where the reference model also starts
+task automatic test_dwrr_fetch();
+  int unsigned                   quantum [CLASSES];
+  logic            [CLASSES-1:0] members;
+  longint unsigned               nominal;
+  real                           worst;
+  sched_setup();
+  for (int c = 0; c < CLASSES; c++) quantum[c] = 2048;
+  quantum[FETCH_CLASS] = 8192;
+  quantum[4]           = 256;
+  quantum[6]           = 512;
+  members              = '0;
+  members[FETCH_CLASS] = 1'b1;
+  members[4]           = 1'b1;
+  members[6]           = 1'b1;
+  for (int c = 0; c < CLASSES; c++) set_quantum(c, quantum[c]);
+  commit();
+
+  for (int e = 0; e < sched_ports(); e++) begin
+    void'(add_feed(
+        4 * e, e, FETCH_CLASS, LENGTH_FETCH, 64, 64, FETCH_RATE_PCT * RATE_100G_MILLI / 100
+    ));
+    void'(add_feed(4 * e + 1, e, 4, LENGTH_SHORT, 24, 24));
+    void'(add_feed(4 * e + 2, e, 6, LENGTH_SHORT, 24, 24));
+  end
+  nominal = tb_cycle + SCHED_WARMUP;
+  feed_window(SCHED_WARMUP, FETCH_WINDOW + FETCH_ROUND_SLACK);
+  cycles(FETCH_TAIL);
+  feeds_stop();
+  wait_feeds_empty();
+
+  worst = 0.0;
+  for (int e = 0; e < sched_ports(); e++) begin
+    longint unsigned from;
+    real             deviation;
+    int unsigned     visits;
+    int unsigned     frames;
+    int unsigned     prompt_frames;
+    from = fetch_visit_start(e, nominal);
+    fetch_visits(e, from, from + FETCH_WINDOW, visits, frames, prompt_frames);
+    $display(
+        "INFO dwrr_fetch port %0d: window from cycle %0d, %0d visits of class %0d, %.1f frames each, %0d of %0d frames left within %0d cycles of arriving, port at %.3f%% of its line rate",
+        e, from, visits, FETCH_CLASS, real'(frames) / real'(visits), prompt_frames, frames,
+        FETCH_PROMPT, 100.0 * wire_fraction(e, from, from + FETCH_WINDOW));
+    deviation = check_dwrr_shares($sformatf("dwrr_fetch port %0d", e), e, members, quantum, from,
+                                  from + FETCH_WINDOW);
+    if (deviation > worst) worst = deviation;
+  end
+  $display("RESULT dwrr_fetch %.3f target %.3f", 100.0 * worst, 100.0 * SHARE_TOLERANCE);
   finish_pass();
 endtask
