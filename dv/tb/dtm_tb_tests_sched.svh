@@ -1391,12 +1391,12 @@ endtask
 // =============================================================================
 
 // Class 1 of each measured port has a quantum far above the other members and
-// is paced at 80% of the line with frames of 32 to 47 bytes. Its frames are
-// placed at most 4 cycles apart, less than the 5 cycles a placed packet takes
-// to be shown, so its queue never runs empty. Each visit first sends what
-// arrived during the other visits and then sends every frame as it is shown,
-// so almost every dequeue leaves the next head still being fetched while most
-// of the quantum is unspent. Classes 4 and 6 are kept backlogged by deep feeds.
+// is paced at 80% of the line with frames of 32 to 47 bytes. Its frames arrive
+// at most 4 cycles apart, less than the 5 cycles a placed packet takes to be
+// shown, so its queue never runs empty. Each visit first sends what arrived
+// during the other visits and then sends every frame as it is shown, so most
+// dequeues leave the next head still being fetched while much of the quantum
+// is unspent. Classes 4 and 6 are kept backlogged by deep feeds.
 localparam int unsigned FETCH_CLASS = 1;
 localparam int unsigned FETCH_RATE_PCT = 80;
 localparam int unsigned FETCH_WINDOW = 40000;
