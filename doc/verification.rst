@@ -884,6 +884,14 @@ Test                         Stimulus and checks                                
                              refill class sends the bytes it was offered, classes 4 and 1
                              split the rest as the reference model does within 1% of the
                              round-robin bytes, the port at line rate (Section 5.5)
+``dwrr_fetch``               Round-robin class 1 (quantum 8,192 bytes) paced at 80% of the     5.1
+                             line with frames of 32 to 47 bytes, classes 4 and 6 (quanta
+                             256 and 512 bytes) backlogged by feeds of 64 to 127-byte
+                             frames. Class 1 sends most of each visit as its frames
+                             arrive, each next head still being fetched. Checks over a
+                             40,000-cycle window that opens at a class 1 visit: every
+                             byte share within 1% of the reference model and of the
+                             quantum share (Section 5.5)
 ``shaper_change``            A backlogged class from 4.0 to 9.5 bytes per cycle by a           5.2, 10.3
                              commit, then its burst cut from 16,384 to 1,000 bytes while
                              it is paused with a full bucket
@@ -1021,6 +1029,28 @@ backlogged classes share the rest in proportion to their quanta, and the
 reference model serves their frames in departure order over the bytes they
 sent. The test prints the longest time a refill frame took from its first
 beat in to its first beat out.
+
+In ``dwrr_fetch`` the frames of class 1 arrive at most 4 cycles apart (a
+47-byte frame at 80% of 100 Gb/s takes 3.57 cycles), and a packet placed in
+an empty queue is shown 5 cycles later (Debrecen-TM Architecture, Section
+4.7). Once a visit has sent what arrived during the other visits, most
+dequeues of class 1 leave its next packet placed but not yet shown, and the
+queue never runs empty. By Interface Specification Section 5.1 the class
+keeps its deficit and its turn while that head is fetched, so the port runs
+below its line rate and the three classes still share it by their quanta.
+The window opens at the first frame of a class 1 visit, where the reference
+model also starts its round. A design that drops the deficit of a class
+whose head is not shown ends each class 1 visit once the class has caught
+up with its arrivals. A scratch copy of the RTL with that fault gave class 1
+76.4% to 76.5% of the round-robin bytes on the reduced build with seeds 1 to
+3, against its quantum share of 91.4%. The test relies on that fetch time,
+because with heads shown sooner than the frames arrive the queue would run
+empty between frames and lose its deficit by rule. With class 1 paced at
+65% the design still passed (reduced build, seed 3), and at 50%, with frames
+up to 5.7 cycles apart, class 1 took 48.4%, as expected of a queue that runs
+empty between frames. It prints the visits of
+class 1 and how many of its frames left within 40 cycles of their first
+beat in.
 
 In ``strict_priority`` the bytes of a strict class that start in the window
 must equal, within 1% of the port's bytes, the bytes of that class whose first
