@@ -1043,7 +1043,9 @@ model also starts its round. A design that drops the deficit of a class
 whose head is not shown ends each class 1 visit once the class has caught
 up with its arrivals. A scratch copy of the RTL with that fault gave class 1
 76.4% to 76.5% of the round-robin bytes on the reduced build with seeds 1 to
-3, against its quantum share of 91.4%. The test relies on that fetch time,
+3, against its quantum share of 91.4%, while the design's worst deviation
+was 0.101 to 0.122 points on the reduced build with seeds 1 to 8 and 0.118
+to 0.125 points on the full build with seeds 1 to 3. The test relies on that fetch time,
 because with heads shown sooner than the frames arrive the queue would run
 empty between frames and lose its deficit by rule. With class 1 paced at
 65% the design still passed (reduced build, seed 3), and at 50%, with frames
