@@ -36,6 +36,8 @@ module dtm_free_walker #(
   localparam int unsigned DirectSources = Ports + 1;
   localparam int unsigned DirectW = (DirectSources <= 2) ? 1 : $clog2(DirectSources);
   localparam int unsigned ChainSkips = 3;
+  localparam int unsigned DirectDepth = 16;
+  localparam int unsigned DirectCountW = $clog2(DirectDepth + 1);
   localparam int unsigned SkipW = $clog2(ChainSkips + 1);
   localparam int unsigned JobDepth = 8;
   localparam int unsigned JobCountW = $clog2(JobDepth + 1);
@@ -159,8 +161,9 @@ module dtm_free_walker #(
   // from a one-cell job of a port or of the bank's own release source.
   // One-cell jobs go first, because each one holds up its port's job FIFO,
   // but a waiting chain gets the slot after ChainSkips of them. One-cell jobs
-  // pass a skid register on the way, so that walk_ready and rel_ready do not
-  // depend on the same-cycle grant of the read scheduler.
+  // wait in a FIFO of the bank, whose room does not depend on the same-cycle
+  // grant of the read scheduler. It is DirectDepth deep, so that a run of
+  // urgent egress reads on the bank does not stall the ports behind it.
 
   logic                          slot_valid [Banks];
   logic                          slot_direct[Banks];
@@ -177,6 +180,9 @@ module dtm_free_walker #(
   logic                          direct_room[Banks];
   logic                          direct_out [Banks];
   walk_job_t                     direct_head[Banks];
+  logic                          direct_full[Banks];
+  logic                          direct_none[Banks];
+  logic      [ DirectCountW-1:0] direct_size[Banks];
   logic      [        SkipW-1:0] chain_skip [Banks];
   logic                          take_direct[Banks];
   logic                          take_chain [Banks];
@@ -232,18 +238,23 @@ module dtm_free_walker #(
         .grant_valid(direct_any[b])
     );
 
-    dtm_skid #(
-        .T(walk_job_t)
-    ) u_direct_skid (
+    dtm_fifo #(
+        .T    (walk_job_t),
+        .DEPTH(DirectDepth)
+    ) u_direct_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (direct_any[b]),
-        .in_ready (direct_room[b]),
-        .in_data  (direct_job[direct_idx[b]]),
-        .out_valid(direct_out[b]),
-        .out_ready(take_direct[b]),
-        .out_data (direct_head[b])
+        .push     (direct_in[b]),
+        .push_data(direct_job[direct_idx[b]]),
+        .pop      (take_direct[b]),
+        .head     (direct_head[b]),
+        .empty    (direct_none[b]),
+        .full     (direct_full[b]),
+        .count    (direct_size[b])
     );
+
+    assign direct_room[b] = !direct_full[b];
+    assign direct_out[b]  = !direct_none[b];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -512,10 +523,11 @@ module dtm_free_walker #(
         rel_valid[b] && rel_single[b] |-> rel_job[b].head.bank == BankW'(b))
     else $error("one-cell release job of bank %0d names bank %0d", b, rel_job[b].head.bank);
 
-    a_skid_count :
+    a_direct_count :
     assert property (@(posedge clk) disable iff (!rst_n)
-        direct_held[b] <= 2 && (direct_held[b] != 0) == direct_out[b])
-    else $error("bank %0d skid holds %0d one-cell jobs", b, direct_held[b]);
+        direct_held[b] == int'(direct_size[b]) && (direct_held[b] != 0) == direct_out[b])
+    else
+      $error("bank %0d FIFO holds %0d one-cell jobs, not %0d", b, direct_size[b], direct_held[b]);
 
     a_chain_turn :
     assert property (@(posedge clk) disable iff (!rst_n)

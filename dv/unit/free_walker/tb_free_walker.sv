@@ -19,8 +19,8 @@ module tb_free_walker;
   localparam int unsigned ChainSkips = 3;
 
   // A one-cell job can wait behind the other 16 one-cell sources of its bank
-  // and the 2 jobs of its skid. A chain load comes at most once per
-  // ChainSkips one-cell loads and can hold the skid input one more cycle.
+  // and 2 pops of its FIFO. A chain load comes at most once per ChainSkips
+  // one-cell loads and can hold the FIFO one more cycle.
   localparam int unsigned DirectWait = Ports + 2 + 2 * ((Ports + 2 + ChainSkips) / ChainSkips);
 
   // ---------------------------------------------------------------------------
