@@ -17,10 +17,11 @@ module tb_free_walker;
   // up to 16 one-beat frames in its staging buffer before s_axis_tready falls
   localparam int unsigned PortJobLimit = 2 + 16;
   localparam int unsigned ChainSkips = 3;
+  localparam int unsigned UrgentRun = 8;
 
   // A one-cell job can wait behind the other 16 one-cell sources of its bank
-  // and 2 pops of its FIFO. A chain load comes at most once per ChainSkips
-  // one-cell loads and can hold the FIFO one more cycle.
+  // and 2 cycles for room in its FIFO. A chain load comes at most once per
+  // ChainSkips one-cell loads and can hold the FIFO one more cycle.
   localparam int unsigned DirectWait = Ports + 2 + 2 * ((Ports + 2 + ChainSkips) / ChainSkips);
 
   // ---------------------------------------------------------------------------
@@ -154,6 +155,8 @@ module tb_free_walker;
   int unsigned  port_load_pct;
   int unsigned  rel_pct;
   int unsigned  port_read_pct;
+  int unsigned  urgent_run_pct;
+  int unsigned  urgent_left    [      Banks];
 
   // Link word test: one bank, ingress port tails and the rows' last events
   typedef enum int {
@@ -212,6 +215,7 @@ module tb_free_walker;
         free_rows[b].push_back(r);
       end
       walker_wait[b] = 0;
+      urgent_left[b] = 0;
       next_rd[b]     = '0;
       port_busy[b]   = 1'b0;
     end
@@ -366,6 +370,16 @@ module tb_free_walker;
     for (int b = 0; b < Banks; b++) begin
       port_busy[b] = ($urandom_range(99) < port_load_pct);
       wk_gnt[b]    = wk_req_valid[b] && (!port_busy[b] || walker_wait[b] >= WalkerAge);
+    end
+
+    // Runs of urgent egress reads, which the walker never wins
+    for (int b = 0; b < Banks; b++) begin
+      if (urgent_left[b] != 0) begin
+        urgent_left[b]--;
+      end else if ($urandom_range(99) < urgent_run_pct) begin
+        urgent_left[b] = UrgentRun;
+      end
+      if (urgent_left[b] != 0) wk_gnt[b] = 1'b0;
     end
   endtask
 
@@ -1000,6 +1014,58 @@ module tb_free_walker;
     end
   endtask
 
+  // Every port offers a one-cell discard job every second cycle while each
+  // bank is taken by runs of urgent egress reads of UrgentRun cycles, about
+  // one cycle in five, as when the ports drain a backlog of short frames.
+  // The walker waits out each run, and no port may hold more jobs than its
+  // ingress can keep with s_axis_tready high.
+  task automatic test_discard_busy();
+    localparam int unsigned Cycles = 12000;
+    int unsigned offset[Ports];
+    int unsigned discards;
+    int unsigned freed_start;
+    int unsigned start;
+    int unsigned busy_cycles;
+    port_load_pct  = 0;
+    port_read_pct  = 0;
+    urgent_run_pct = 3;
+    discards       = 0;
+    busy_cycles    = 0;
+    freed_start    = cells_freed;
+    start          = cycle;
+    foreach (offset[p]) offset[p] = $urandom_range(1);
+    for (int c = 0; c < int'(Cycles); c++) begin
+      int banks[$];
+      for (int b = 0; b < Banks; b++) begin
+        if (free_rows[b].size() != 0 && cycle >= row_freed[b][free_rows[b][0]] + ReuseGap &&
+            flag_queue[b].size() == 0) begin
+          banks.push_back(b);
+        end
+        if (urgent_left[b] != 0) busy_cycles++;
+      end
+      banks.shuffle();
+      for (int p = 0; p < Ports; p++) begin
+        if ((c + offset[p]) % 2 != 0) continue;
+        if (banks.size() == 0) fail("no bank free for a discard cell");
+        if (!create_job(1, 1, 0, 0, banks.pop_front(), p)) fail("no row for a discard job");
+        discards++;
+      end
+      step();
+    end
+    urgent_run_pct = 0;
+    drain(4000);
+    $display("%0d discard jobs, %0d freed in %0d cycles, banks busy %0d%% of the cycles", discards,
+             cells_freed - freed_start, cycle - start, 100 * busy_cycles / (Cycles * Banks));
+    $display("longest wait %0d cycles at a port, %0d jobs queued at a port", max_port_wait,
+             max_port_queue);
+    if (cells_freed - freed_start != discards) begin
+      fail($sformatf("%0d discard jobs, %0d cells freed", discards, cells_freed - freed_start));
+    end
+    if (max_port_queue > PortJobLimit) begin
+      fail($sformatf("a port held %0d discard jobs, limit %0d", max_port_queue, PortJobLimit));
+    end
+  endtask
+
   // Last flags and pointers share a RAM word per row. Bursts in which every
   // port with a cell waiting on the bank ends its frame there fill all
   // pending slots, and random traffic reads rows while their flag is pending
@@ -1089,6 +1155,7 @@ module tb_free_walker;
     next_job       = 0;
     port_load_pct  = 30;
     port_read_pct  = 30;
+    urgent_run_pct = 0;
     rel_pct        = 50;
     link_mode      = 1'b0;
     apply_reset(4);
@@ -1099,6 +1166,7 @@ module tb_free_walker;
       "rate":         run_rate(50, 6, 400, 20000, 256);
       "peak":         test_peak();
       "discard_pace": test_discard_pace();
+      "discard_busy": test_discard_busy();
       "reset":        test_reset();
       "link_flags":   test_link_flags();
       default:        fail("unknown test");
@@ -1117,6 +1185,7 @@ module tb_free_walker;
         "rate",
         "peak",
         "discard_pace",
+        "discard_busy",
         "reset",
         "link_flags"
     };
