@@ -766,10 +766,10 @@ of the bank's own release source, each round robin. A release job always names
 a cell of its own bank. The one-cell arbiter goes first, because a waiting
 one-cell job holds up every later job of its port, but a waiting chain wins
 after 3 one-cell loads. A one-cell job is acknowledged when it enters a
-2-entry skid register of its bank, whose ready does not depend on the grant of
-the same cycle, and reaches the slot from there. A grant frees the row. When
-the cell count is reached the chain goes idle at the grant and can start a new
-job in the next cycle. Otherwise it waits for the pointer, which returns 3
+16-entry FIFO of its bank (``dtm_fifo``), whose room does not depend on the
+grant of the same cycle, and reaches the slot from there. A grant frees the
+row. When the cell count is reached the chain goes idle at the grant and can
+start a new job in the next cycle. Otherwise it waits for the pointer, which returns 3
 cycles after the grant, and offers the next cell to its slot in the same
 cycle. A chain therefore loops from grant to grant in 4 cycles, and 32 chains
 free up to 8 cells per cycle. A returned flag ends the chain even if cells are
@@ -808,11 +808,20 @@ Sixteen ports of one-beat errored frames with first beats 2 cycles apart
 Each bank commits at most one cell per cycle, so the one-cell jobs of a bank
 arrive at most at the rate its slot can take them, and they use no lane and no
 chain. A one-cell job whose slot is granted whenever it is offered is taken
-within 32 cycles. At most 16 other one-cell jobs and the 2 in the skid
-register are served ahead of it, and each chain load, at most one per 3
-one-cell loads, can hold the skid input for one more cycle. The walker frees
-at most one cell per bank and cycle, so the two cases together fit only while
-the ports leave enough bank cycles to the walker.
+within 32 cycles. At most 16 other one-cell jobs enter the FIFO ahead of it,
+it may wait 2 cycles for room, and each chain load, at most one per 3
+one-cell loads, can hold the FIFO for one more cycle. The walker frees at most
+one cell per bank and cycle, so the two cases together fit only while the
+ports leave enough bank cycles to the walker.
+
+Urgent egress reads win a bank over the walker at any age (Section 4.9).
+While the egress ports drain a backlog of short frames, nearly every egress
+read is urgent, and a bank can be taken from the walker for runs of cycles.
+The one-cell jobs of that bank collect in its FIFO meanwhile. A FIFO that
+fills stops the port whose next job lies in that bank, and every later job of
+that port waits behind it although other banks are free for the walker. The
+ports then fall behind the 8 jobs per cycle of the errored case and lower
+``s_axis_tready``. The FIFO is 16 entries deep to absorb these runs.
 
 ``dtm_desc_pool`` is one lane's descriptor pool: a descriptor RAM and a
 next-descriptor RAM of ``lane_descs`` words, and a free list in a FIFO RAM fed
@@ -1053,7 +1062,8 @@ served round robin. The two requests of a port take turns. Request 0 goes
 first, but when it is granted while request 1 waits, request 1 has the turn
 until it is granted. The walker gets a bank that no port requests, and a
 walker request that has waited 16 cycles wins its bank over non-urgent
-ports.
+ports. Urgent port requests win over the walker at any age, and the walker
+holds the one-cell jobs of a bank in a FIFO while they do (Section 4.6).
 
 The turns are needed because the egress engines take packets in turn, so
 either request can carry the next cell of the frame being sent. A request
