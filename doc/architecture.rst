@@ -81,7 +81,6 @@ Module                 Function
                        write pointer takes ``push_data`` in every cycle and
                        ``push`` moves only the pointer. A push is then allowed
                        only when the FIFO is not full.
-``dtm_skid``           Valid and ready register slice with one skid entry.
 ``dtm_rr_arb``         Round-robin arbiter, one-hot grant, pointer advanced by
                        ``advance``.
 ``dtm_reset_sync``     Reset synchronizer, asynchronous assertion.

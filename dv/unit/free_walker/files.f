@@ -2,7 +2,6 @@ rtl/dtm_pkg.sv
 rtl/dtm_ram_1r1w.sv
 rtl/dtm_fifo.sv
 rtl/dtm_rr_arb.sv
-rtl/dtm_skid.sv
 rtl/dtm_free_walker.sv
 rtl/dtm_free_walker_lane.sv
 rtl/dtm_link_memory.sv
