@@ -58,7 +58,7 @@ all: lint elab test
 CI_STAGE  := bash -c 'TIMEFORMAT="ci stage $$0: %0R s wall, %0U s user, %0S s system"; time "$$@"'
 
 ci:
-	$(CI_STAGE) builds $(MAKE) -j$(CORES) lint elab sim formal FORMAL_JOBS=$(FORMAL_CI_JOBS)
+	$(CI_STAGE) builds $(MAKE) -j$(CORES) lint elab sim sim-forms formal FORMAL_JOBS=$(FORMAL_CI_JOBS)
 	$(CI_STAGE) tests $(MAKE) coverage
 	$(CI_STAGE) mutants $(MAKE) mutants
 
@@ -126,6 +126,33 @@ FORMAL_CI_JOBS   := $(shell echo $$(( $(CORES) > 4 ? 2 : 1 )))
 # that share the cores with the builds are not cut short.
 formal:
 	dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_JOBS)
+
+# -----------------------------------------------------------------------------
+# Simulation forms: word-wide logic of the simulation against the gate form
+# -----------------------------------------------------------------------------
+# A module may give Verilator a faster form of its logic under `ifdef
+# VERILATOR. Yosys proves it equal to the form that synthesis reads, for both
+# configurations, so the simulations test the synthesized logic.
+
+SIM_FORMS := dtm_qm_enq_arb
+SIM_CFGS  := FULL_CFG REDUCED_CFG
+
+.PHONY: sim-forms
+sim-forms:
+	mkdir -p $(BUILD)/sim_forms
+	for module in $(SIM_FORMS); do \
+	  for cfg in $(SIM_CFGS); do \
+	    read="read_slang --unroll-limit=100000 -DSYNTHESIS -G CFG=dtm_pkg::$$cfg \
+	          rtl/dtm_pkg.sv rtl/$$module.sv --top $$module"; \
+	    TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/sim_forms/$${module}_$$cfg.log -p \
+	      "$$read; proc; opt_clean; rename -top gold; design -stash gold; \
+	       $$read -DVERILATOR; proc; opt_clean; rename -top gate; design -stash gate; \
+	       design -copy-from gold -as gold gold; design -copy-from gate -as gate gate; \
+	       async2sync; equiv_make gold gate equiv; hierarchy -top equiv; \
+	       equiv_simple; equiv_induct; equiv_status -assert" || exit 1; \
+	    grep -A2 "Executing EQUIV_STATUS" $(BUILD)/sim_forms/$${module}_$$cfg.log | tail -1; \
+	  done; \
+	done
 
 # -----------------------------------------------------------------------------
 # Coverage: line, branch and cover points of the unit and reduced testbenches

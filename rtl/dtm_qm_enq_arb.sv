@@ -81,7 +81,18 @@ module dtm_qm_enq_arb #(
   // shallower than a binary adder followed by a compare. Position Lanes of a
   // count stands for Lanes or more. The loops of the rank are marked for
   // unrolling in simulation, where they would otherwise run in every cycle.
+  //
+  // Simulation builds the match from whole words instead (the VERILATOR
+  // branches below), because the bit-wise form dominated the full-build
+  // simulation time. Synthesis reads the bit-wise form. The two forms are the
+  // same function for every input, proven with Yosys equiv_simple and
+  // equiv_induct on both build configurations.
   function automatic logic [Lanes:0] count_hot(logic [Ports-1:0] bits);
+`ifdef VERILATOR
+    int unsigned count;
+    count = $countones(bits);
+    return (Lanes + 1)'(1) << ((count < Lanes) ? count : Lanes);
+`else
     logic [Lanes:0] node[2*Ports];
     /*verilator unroll_full*/
     for (int i = 0; i < Ports; i++) begin
@@ -102,13 +113,30 @@ module dtm_qm_enq_arb #(
       end
     end
     return node[1];
+`endif
   endfunction
+
+`ifdef VERILATOR
+  // Lane l of the result takes lane l - shift (up) or l + shift (down)
+  function automatic logic [Lanes-1:0] rotate_up(logic [Lanes-1:0] lanes, int unsigned shift);
+    return Lanes'({lanes, lanes} >> (Lanes - shift));
+  endfunction
+
+  function automatic logic [Lanes-1:0] rotate_down(logic [Lanes-1:0] lanes, int unsigned shift);
+    return Lanes'({lanes, lanes} >> shift);
+  endfunction
+`endif
 
   logic [Classes-1:0] tc_hot     [Ports];
   logic [  Ports-1:0] queue_ahead[Ports] [2];
   logic [    Lanes:0] ahead_hot  [Ports] [2];
   logic [  Lanes-1:0] rank_hot   [Ports] [2];
   logic [  LaneW-1:0] rank       [Ports] [2];
+
+`ifdef VERILATOR
+  logic [Ports-1:0] class_streams[Classes];
+  logic [Ports-1:0] copy_streams[2];
+`endif
 
   always_comb begin
     /*verilator unroll_full*/
@@ -118,14 +146,30 @@ module dtm_qm_enq_arb #(
         tc_hot[s][c] = cand_tc[s] == c[ClassW-1:0];
       end
     end
+`ifdef VERILATOR
+    for (int c = 0; c < Classes; c++) begin
+      for (int j = 0; j < Ports; j++) begin
+        class_streams[c][j] = tc_hot[j][c];
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      for (int j = 0; j < Ports; j++) begin
+        copy_streams[k][j] = cand[j][k];
+      end
+    end
+`endif
     /*verilator unroll_full*/
     for (int s = 0; s < Ports; s++) begin
       /*verilator unroll_full*/
       for (int k = 0; k < 2; k++) begin
+`ifdef VERILATOR
+        queue_ahead[s][k] = copy_streams[k] & class_streams[cand_tc[s]] & ahead[s];
+`else
         /*verilator unroll_full*/
         for (int j = 0; j < Ports; j++) begin
           queue_ahead[s][k][j] = cand[j][k] && cand_tc[j] == cand_tc[s] && ahead[s][j];
         end
+`endif
         ahead_hot[s][k] = count_hot(queue_ahead[s][k]);
         rank_hot[s][k]  = cand[s][k] ? ahead_hot[s][k][Lanes-1:0] : '0;
         rank[s][k]      = '0;
@@ -177,6 +221,11 @@ module dtm_qm_enq_arb #(
           first[s][k] |= tc_hot[s][c] ? enq_hot[{k[0], c[ClassW-1:0]}] : '0;
         end
         want[s][k] = '0;
+`ifdef VERILATOR
+        for (int r = 0; r < Lanes; r++) begin
+          if (rank_hot[s][k][r]) want[s][k] |= rotate_up(first[s][k], r);
+        end
+`else
         for (int l = 0; l < Lanes; l++) begin
           for (int r = 0; r < Lanes; r++) begin
             logic [LaneW-1:0] from;
@@ -184,6 +233,7 @@ module dtm_qm_enq_arb #(
             want[s][k][l] |= rank_hot[s][k][r] && first[s][k][from];
           end
         end
+`endif
       end
     end
   end
@@ -251,6 +301,16 @@ module dtm_qm_enq_arb #(
         won_lane[q] |= tc_hot[s][q[ClassW-1:0]] ? take[s][q[ClassW]] : '0;
       end
       enq_hot_next[q] = (&won_lane[q]) ? enq_hot[q] : '0;
+`ifdef VERILATOR
+      begin
+        logic [Lanes-1:0] run;
+        run = '1;
+        for (int d = 0; d < Lanes; d++) begin
+          enq_hot_next[q] |= rotate_up(enq_hot[q] & run, d) & ~won_lane[q];
+          run &= rotate_down(won_lane[q], d);
+        end
+      end
+`else
       for (int l = 0; l < Lanes; l++) begin
         for (int d = 0; d < Lanes; d++) begin
           logic [LaneW-1:0] start;
@@ -263,6 +323,7 @@ module dtm_qm_enq_arb #(
           enq_hot_next[q][l] |= held && !won_lane[q][l];
         end
       end
+`endif
     end
   end
 
