@@ -19,9 +19,13 @@ OBJCACHE  ?= $(if $(shell command -v ccache),ccache)
 
 UNITS     := distributor admission qm_slice read_sched free_walker mc_refcount
 
+# Flops start from random values (--x-initial unique and +verilator+rand+reset+2
+# at run time). X assignments get fixed values, because --x-assign unique made
+# the start values of the assertions' $past registers into scheduling
+# triggers and added a fifth to the C++ compile time.
 SIM_BASE  := --timing --assert -Wno-fatal -Wno-lint -Wno-style \
              --unroll-count 8 --unroll-stmts 64 --timescale 1ps/1ps \
-             --x-initial unique --x-assign unique -Irtl -CFLAGS -I$(CURDIR)/sw
+             --x-initial unique --x-assign fast -Irtl -CFLAGS -I$(CURDIR)/sw
 SIM_FLAGS := --binary $(SIM_BASE) --build -j $(JOBS) -MAKEFLAGS OPT_FAST=$(GATE_OPT)
 
 # Testbenches are verilated first and then compiled by a sub-make. Under a
