@@ -6,12 +6,12 @@
 # A mutant is killed when its test fails, its cycle watchdog included. A build
 # error or a time-out is not a kill.
 #
-# Mutant testbenches are compiled without coverage or C++ optimization and
-# through the compiler cache of the build folder. An unmutated copy of every
-# testbench that several rows share is built first, so each mutant recompiles
-# only the generated files that its changed line touches. Without
-# optimization the largest generated file takes under a minute of user time
-# instead of about 8 minutes.
+# Mutant testbenches are compiled through the compiler cache of the build
+# folder, so each mutant recompiles only the generated files that its changed
+# line touches. The full-build testbench is compiled as make sim compiles it,
+# so its other files come from the cache entries of the main build. The other
+# testbenches are compiled without coverage or C++ optimization, and an
+# unmutated copy of every one that several rows share is built first.
 set -u
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -19,8 +19,8 @@ table=dv/mutants/mutants.tsv
 work=$root/build/mutants
 mkdir -p "$work"
 
-export CCACHE_DIR=$root/build/ccache
-export CCACHE_BASEDIR=$root
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 export CCACHE_NOHASHDIR=1
 export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 export CCACHE_MAXSIZE=4G
@@ -65,9 +65,19 @@ fresh_copy() {
 }
 
 build_copy() {
-  # shellcheck disable=SC2086
-  make -C "$1" BUILD=build JOBS="${MUTANT_BUILD_JOBS:-2}" CXX_OPT=-O0 UNIT_OPT=-O0 TASK_OPT= COV= $2 \
-    >"$1/build.log" 2>&1
+  local binary full=() other=()
+  for binary in $2; do
+    if [ "$binary" = build/tb/Vdtm_tb ]; then full+=("$binary"); else other+=("$binary"); fi
+  done
+  {
+    if [ ${#full[@]} -gt 0 ]; then
+      make -C "$1" BUILD=build JOBS="${MUTANT_BUILD_JOBS:-2}" "${full[@]}" || return 1
+    fi
+    if [ ${#other[@]} -gt 0 ]; then
+      make -C "$1" BUILD=build JOBS="${MUTANT_BUILD_JOBS:-2}" CXX_OPT=-O0 UNIT_OPT=-O0 TASK_OPT= \
+        COV= "${other[@]}" || return 1
+    fi
+  } >"$1/build.log" 2>&1
 }
 
 # The test that killed the mutant in the last recorded run goes first, so a
