@@ -138,24 +138,25 @@ formal:
 # VERILATOR. Yosys proves it equal to the form that synthesis reads, for both
 # configurations, so the simulations test the synthesized logic.
 
-SIM_FORMS := dtm_qm_enq_arb
-SIM_CFGS  := FULL_CFG REDUCED_CFG
+# Each entry is a module, with the configuration to build it for after a colon
+SIM_FORMS := dtm_qm_enq_arb:FULL_CFG dtm_qm_enq_arb:REDUCED_CFG dtm_secded_dec
 
 .PHONY: sim-forms
 sim-forms:
 	mkdir -p $(BUILD)/sim_forms
-	for module in $(SIM_FORMS); do \
-	  for cfg in $(SIM_CFGS); do \
-	    read="read_slang --unroll-limit=100000 -DSYNTHESIS -G CFG=dtm_pkg::$$cfg \
-	          rtl/dtm_pkg.sv rtl/$$module.sv --top $$module"; \
-	    TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/sim_forms/$${module}_$$cfg.log -p \
-	      "$$read; proc; opt_clean; rename -top gold; design -stash gold; \
-	       $$read -DVERILATOR; proc; opt_clean; rename -top gate; design -stash gate; \
-	       design -copy-from gold -as gold gold; design -copy-from gate -as gate gate; \
-	       async2sync; equiv_make gold gate equiv; hierarchy -top equiv; \
-	       equiv_simple; equiv_induct; equiv_status -assert" || exit 1; \
-	    grep -A2 "Executing EQUIV_STATUS" $(BUILD)/sim_forms/$${module}_$$cfg.log | tail -1; \
-	  done; \
+	for form in $(SIM_FORMS); do \
+	  module=$${form%%:*}; \
+	  params=$$(case $$form in *:*) echo "-G CFG=dtm_pkg::$${form#*:}";; esac); \
+	  log=$(BUILD)/sim_forms/$$(echo $$form | tr : _).log; \
+	  read="read_slang --unroll-limit=100000 -DSYNTHESIS $$params -f rtl/dtm_full.f \
+	        --top $$module"; \
+	  TMPDIR=/tmp $(YOSYS) -q -l $$log -p \
+	    "$$read; proc; opt_clean; rename -top gold; design -stash gold; \
+	     $$read -DVERILATOR; proc; opt_clean; rename -top gate; design -stash gate; \
+	     design -copy-from gold -as gold gold; design -copy-from gate -as gate gate; \
+	     async2sync; equiv_make gold gate equiv; hierarchy -top equiv; \
+	     equiv_simple; equiv_induct; equiv_status -assert" || exit 1; \
+	  echo "$$form: $$(grep -A2 'Executing EQUIV_STATUS' $$log | tail -1)"; \
 	done
 
 # -----------------------------------------------------------------------------

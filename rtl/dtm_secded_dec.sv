@@ -51,11 +51,35 @@ module dtm_secded_dec #(
   logic             check_hit;
   logic             odd_weight;
 
+`ifdef VERILATOR
+  // Simulation looks the flipped bit up by syndrome instead of comparing the
+  // syndrome with all 64 columns, which was the largest part of the
+  // full-build simulation after the enqueue match. Synthesis reads the
+  // compares. Both forms are proven equal by make sim-forms.
+  typedef logic [DataW-1:0] flip_table_t[2**CheckW];
+
+  function automatic flip_table_t flip_table();
+    flip_table_t             table_rows;
+    logic        [DataW-1:0] row;
+    for (int unsigned value = 0; value < 2 ** CheckW; value++) begin
+      for (int unsigned bit_index = 0; bit_index < DataW; bit_index++) begin
+        row[bit_index] = (CheckW'(value) == Column[bit_index]);
+      end
+      table_rows[value] = row;
+    end
+    return table_rows;
+  endfunction
+
+  localparam flip_table_t FlipOf = flip_table();
+
+  assign flip = FlipOf[syndrome];
+`else
   always_comb begin
     for (int unsigned bit_index = 0; bit_index < DataW; bit_index++) begin
       flip[bit_index] = (syndrome == Column[bit_index]);
     end
   end
+`endif
 
   assign check_hit  = (syndrome != '0) && ((syndrome & (syndrome - 1'b1)) == '0);
   assign odd_weight = ^syndrome;
