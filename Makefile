@@ -19,9 +19,13 @@ OBJCACHE  ?= $(if $(shell command -v ccache),ccache)
 
 UNITS     := distributor admission qm_slice read_sched free_walker mc_refcount
 
+# Flops start from random values (--x-initial unique and +verilator+rand+reset+2
+# at run time). X assignments get fixed values, because --x-assign unique made
+# the start values of the assertions' $past registers into scheduling
+# triggers and added a fifth to the C++ compile time.
 SIM_BASE  := --timing --assert -Wno-fatal -Wno-lint -Wno-style \
              --unroll-count 8 --unroll-stmts 64 --timescale 1ps/1ps \
-             --x-initial unique --x-assign unique -Irtl -CFLAGS -I$(CURDIR)/sw
+             --x-initial unique --x-assign fast -Irtl -CFLAGS -I$(CURDIR)/sw
 SIM_FLAGS := --binary $(SIM_BASE) --build -j $(JOBS) -MAKEFLAGS OPT_FAST=$(GATE_OPT)
 
 # Testbenches are verilated first and then compiled by a sub-make. Under a
@@ -58,7 +62,7 @@ all: lint elab test
 CI_STAGE  := bash -c 'TIMEFORMAT="ci stage $$0: %0R s wall, %0U s user, %0S s system"; time "$$@"'
 
 ci:
-	$(CI_STAGE) builds $(MAKE) -j$(CORES) lint elab sim formal FORMAL_JOBS=$(FORMAL_CI_JOBS)
+	$(CI_STAGE) builds $(MAKE) -j$(CORES) lint elab sim sim-forms formal FORMAL_JOBS=$(FORMAL_CI_JOBS)
 	$(CI_STAGE) tests $(MAKE) coverage
 	$(CI_STAGE) mutants $(MAKE) mutants
 
@@ -126,6 +130,34 @@ FORMAL_CI_JOBS   := $(shell echo $$(( $(CORES) > 4 ? 2 : 1 )))
 # that share the cores with the builds are not cut short.
 formal:
 	dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_JOBS)
+
+# -----------------------------------------------------------------------------
+# Simulation forms: word-wide logic of the simulation against the gate form
+# -----------------------------------------------------------------------------
+# A module may give Verilator a faster form of its logic under `ifdef
+# VERILATOR. Yosys proves it equal to the form that synthesis reads, for both
+# configurations, so the simulations test the synthesized logic.
+
+# Each entry is a module, with the configuration to build it for after a colon
+SIM_FORMS := dtm_qm_enq_arb:FULL_CFG dtm_qm_enq_arb:REDUCED_CFG dtm_secded_dec
+
+.PHONY: sim-forms
+sim-forms:
+	mkdir -p $(BUILD)/sim_forms
+	for form in $(SIM_FORMS); do \
+	  module=$${form%%:*}; \
+	  params=$$(case $$form in *:*) echo "-G CFG=dtm_pkg::$${form#*:}";; esac); \
+	  log=$(BUILD)/sim_forms/$$(echo $$form | tr : _).log; \
+	  read="read_slang --unroll-limit=100000 -DSYNTHESIS $$params -f rtl/dtm_full.f \
+	        --top $$module"; \
+	  TMPDIR=/tmp $(YOSYS) -q -l $$log -p \
+	    "$$read; proc; opt_clean; rename -top gold; design -stash gold; \
+	     $$read -DVERILATOR; proc; opt_clean; rename -top gate; design -stash gate; \
+	     design -copy-from gold -as gold gold; design -copy-from gate -as gate gate; \
+	     async2sync; equiv_make gold gate equiv; hierarchy -top equiv; \
+	     equiv_simple; equiv_induct; equiv_status -assert" || exit 1; \
+	  echo "$$form: $$(grep -A2 'Executing EQUIV_STATUS' $$log | tail -1)"; \
+	done
 
 # -----------------------------------------------------------------------------
 # Coverage: line, branch and cover points of the unit and reduced testbenches
