@@ -74,6 +74,7 @@ package dtm_tb_pkg;
   localparam int unsigned REASON_WRED = 3;
   localparam int unsigned REASON_LOSSLESS = 4;
   localparam int unsigned REASONS = 5;
+  localparam string REASON_NAMES[REASONS] = '{"SHARED", "QUEUE", "DESC", "WRED", "LOSSLESS"};
 
   // ---------------------------------------------------------------------------
   // Reset values of each build
@@ -385,6 +386,12 @@ package dtm_tb_pkg;
 
   localparam int unsigned FLAG_SEARCH_LIMIT = 1000000;
 
+  // Bounds of the pairings played out at the end of traffic: distinct
+  // pairings over all ports in one settlement, and combinations kept over
+  // the settlements of a test. A test that exceeds either fails.
+  localparam int unsigned PAIRING_TRIALS = 64;
+  localparam int unsigned PAIRING_LIMIT = 256;
+
   localparam int unsigned RULE_NONE = 0;
   localparam int unsigned RULE_MIN = 1;
   localparam int unsigned RULE_SHARED = 2;
@@ -405,6 +412,35 @@ package dtm_tb_pkg;
     longint unsigned first_cycle;
     longint unsigned done_cycle;
   } done_t;
+
+  // Counters of Section 10.4 as read at the end of a test
+  typedef struct {
+    longint unsigned rx_pkts          [MAX_PORTS];
+    longint unsigned rx_bytes         [MAX_PORTS];
+    longint unsigned rx_drop          [MAX_PORTS];
+    longint unsigned rx_err           [MAX_PORTS];
+    longint unsigned tx_pkts          [MAX_PORTS];
+    longint unsigned tx_bytes         [MAX_PORTS];
+    longint unsigned tx_err           [MAX_PORTS];
+    longint unsigned tx_underrun      [MAX_PORTS];
+    longint unsigned tx_discard       [MAX_PORTS];
+    longint unsigned pg_lossless_drop [MAX_PORTS][PGS];
+    longint unsigned q_enq_pkts       [MAX_QUEUES];
+    longint unsigned q_enq_bytes      [MAX_QUEUES];
+    longint unsigned q_deq_pkts       [MAX_QUEUES];
+    longint unsigned q_deq_bytes      [MAX_QUEUES];
+    longint unsigned q_drop           [MAX_QUEUES][REASONS];
+    longint unsigned q_ecn            [MAX_QUEUES];
+  } counter_read_t;
+
+  // One pairing of undecided deliveries, as offsets of the counter bounds
+  // from those of the first pairing, by position in the counter list
+  typedef struct {
+    longint lo[int unsigned];
+    longint hi[int unsigned];
+  } pairing_shift_t;
+
+  typedef struct {int choice[$];} solution_t;
 
   typedef struct {
     longint unsigned first_cycle;
@@ -488,6 +524,15 @@ package dtm_tb_pkg;
     int                     solution_first      [          $];
     bit                     option_ok           [int unsigned];
     int unsigned            copy_uses           [longint unsigned];
+
+    // Pairings of the deliveries left undecided at the end of traffic. A
+    // trial copy of the model plays one of them out and keeps its failures.
+    pairing_shift_t         pairings            [          $];
+    solution_t              solution_list       [          $];
+    bit                     solution_keys       [     string];
+    bit                     collect_solutions;
+    bit                     trial;
+    string                  trial_error;
 
     // Frames whose copies may carry the error flag, by their head word
     int unsigned            flag_head_id        [logic [31:0]];
@@ -577,6 +622,12 @@ package dtm_tb_pkg;
       reset_state();
     endfunction
 
+    // A trial copy records its first failure instead of ending the test
+    function void fail(string reason);
+      if (!trial) dtm_tb_pkg::fail(reason);
+      else if (trial_error == "") trial_error = reason;
+    endfunction
+
     // -------------------------------------------------------------------------
     // Reset and configuration
     // -------------------------------------------------------------------------
@@ -636,6 +687,7 @@ package dtm_tb_pkg;
     endfunction
 
     function void reset_state();
+      pairing_shift_t no_shift;
       for (int i = 0; i < MAX_PORTS; i++) begin
         for (int g = 0; g < PGS; g++) begin
           min_used[i][g]         = 0;
@@ -705,6 +757,8 @@ package dtm_tb_pkg;
       queue_varies.delete();
       src_varies.delete();
       loose_reasons.delete();
+      pairings.delete();
+      pairings.push_back(no_shift);
       group_used.delete();
       group_entry.delete();
       reset_config();
@@ -2044,6 +2098,7 @@ package dtm_tb_pkg;
         if (musts && !assignment_valid(ids, choice, final_pass)) continue;
         solutions++;
         if (solutions == 1) solution_first = choice;
+        if (collect_solutions) keep_solution(ids, choice);
         begin
           int unsigned queue_count [int unsigned];
           int unsigned src_count   [int unsigned];
@@ -2071,6 +2126,31 @@ package dtm_tb_pkg;
         end
       end
       return solutions;
+    endfunction
+
+    // Pairings are told apart by the copy each delivery takes and by what
+    // the counters see of that delivery
+    function void keep_solution(int unsigned ids[$], int choice[$]);
+      string     parts[$];
+      string     key;
+      solution_t found;
+      foreach (ids[j]) begin
+        flag_rec_t rec;
+        rec = open_flags[ids[j]];
+        parts.push_back($sformatf("%0d/%0d/%0d/%0d", rec.options[choice[j]].seq, rec.good, rec.ecn,
+                                  rec.bytes));
+      end
+      parts.sort();
+      key = "";
+      foreach (parts[k]) key = {key, parts[k], " "};
+      if (solution_keys.exists(key)) return;
+      solution_keys[key] = 1'b1;
+      found.choice = choice;
+      solution_list.push_back(found);
+      if (solution_list.size() > PAIRING_TRIALS) begin
+        fail($sformatf("port %0d has more than %0d distinct pairings of its undecided deliveries",
+                       open_flags[ids[0]].port, PAIRING_TRIALS));
+      end
     endfunction
 
     // Ties an open flagged frame to one of its copies. The copies ahead of it
@@ -2457,7 +2537,266 @@ package dtm_tb_pkg;
     // End of test
     // -------------------------------------------------------------------------
 
+    // Deliveries still undecided at the end are settled by their first
+    // pairing, with counter ranges that hold for every pairing. Each distinct
+    // pairing is also played out on a trial copy of the model, and its
+    // counters are kept as a shift from the first, so that the counters read
+    // later must match one pairing as a whole (pairing_mismatch).
     function void resolve_remaining();
+      dtm_scoreboard trials[$];
+      if (!trial) make_trials(trials);
+      settle_remaining();
+      foreach (trials[t]) trials[t].settle_remaining();
+      if (trials.size() != 0) add_pairings(trials);
+    endfunction
+
+    function void make_trials(ref dtm_scoreboard trials[$]);
+      int unsigned ids     [MAX_PORTS][$];
+      solution_t   choices [MAX_PORTS][$];
+      int unsigned combos;
+      combos = 1;
+      for (int p = 0; p < ports; p++) begin
+        foreach (open_flags[r]) begin
+          if (open_flags[r].port == p) ids[p].push_back(r);
+        end
+        if (ids[p].size() == 0) continue;
+        solution_list.delete();
+        solution_keys.delete();
+        collect_solutions = 1'b1;
+        void'(solve_flags(ids[p], 1'b1));
+        collect_solutions = 1'b0;
+        choices[p] = solution_list;
+        if (choices[p].size() < 2) continue;
+        combos *= choices[p].size();
+        if (combos > PAIRING_TRIALS) begin
+          fail($sformatf({"the undecided deliveries have more than %0d pairings over the ports, ",
+                          "too many to play out"}, PAIRING_TRIALS));
+        end
+      end
+      solution_list.delete();
+      solution_keys.delete();
+      if (combos < 2) return;
+
+      for (int n = 0; n < int'(combos); n++) begin
+        dtm_scoreboard copy;
+        int unsigned   rest;
+        copy             = new this;
+        copy.trial       = 1'b1;
+        copy.trial_error = "";
+        rest             = n;
+        for (int p = 0; p < ports; p++) begin
+          if (choices[p].size() < 2) continue;
+          copy.force_pairing(ids[p], choices[p][rest%choices[p].size()].choice);
+          rest /= choices[p].size();
+        end
+        trials.push_back(copy);
+      end
+    endfunction
+
+    // Leaves each open delivery of a port with its copy in one pairing
+    function void force_pairing(int unsigned ids[$], int choice[$]);
+      longint unsigned released[$];
+      foreach (ids[j]) begin
+        expect_t kept;
+        kept = open_flags[ids[j]].options[choice[j]];
+        foreach (open_flags[ids[j]].options[o]) begin
+          if (o != choice[j]) released.push_back(open_flags[ids[j]].options[o].seq);
+        end
+        open_flags[ids[j]].options.delete();
+        open_flags[ids[j]].options.push_back(kept);
+      end
+      foreach (released[k]) release_parked(released[k]);
+      update_must();
+    endfunction
+
+    // Keeps the counter shift of every trial that broke no rule, combined
+    // with the pairings of earlier settlements
+    function void add_pairings(dtm_scoreboard trials[$]);
+      range_t         base      [$];
+      string          names     [$];
+      pairing_shift_t found     [$];
+      pairing_shift_t combined  [$];
+      bit             seen      [string];
+      string          first_error;
+      first_error = "";
+      flatten_model(base, names);
+      foreach (trials[t]) begin
+        range_t         played [$];
+        string          unused [$];
+        pairing_shift_t shift;
+        string          key;
+        if (trials[t].trial_error != "") begin
+          if (first_error == "") first_error = trials[t].trial_error;
+          continue;
+        end
+        trials[t].flatten_model(played, unused);
+        key = "";
+        foreach (played[k]) begin
+          if (played[k].lo == base[k].lo && played[k].hi == base[k].hi) continue;
+          shift.lo[k] = longint'(played[k].lo) - longint'(base[k].lo);
+          shift.hi[k] = longint'(played[k].hi) - longint'(base[k].hi);
+          key = {key, $sformatf("%0d:%0d:%0d ", k, shift.lo[k], shift.hi[k])};
+        end
+        if (seen.exists(key)) continue;
+        seen[key] = 1'b1;
+        found.push_back(shift);
+      end
+      if (found.size() == 0) begin
+        fail($sformatf("every pairing of the undecided deliveries breaks a rule, first: %s",
+                       first_error));
+      end
+
+      seen.delete();
+      foreach (pairings[a]) begin
+        foreach (found[b]) begin
+          pairing_shift_t sum;
+          string          key;
+          sum = pairings[a];
+          foreach (found[b].lo[k]) begin
+            sum.lo[k] = (sum.lo.exists(k) ? sum.lo[k] : 0) + found[b].lo[k];
+            sum.hi[k] = (sum.hi.exists(k) ? sum.hi[k] : 0) + found[b].hi[k];
+          end
+          key = "";
+          foreach (sum.lo[k]) key = {key, $sformatf("%0d:%0d:%0d ", k, sum.lo[k], sum.hi[k])};
+          if (seen.exists(key)) continue;
+          seen[key] = 1'b1;
+          combined.push_back(sum);
+        end
+      end
+      if (combined.size() > PAIRING_LIMIT) begin
+        fail($sformatf("more than %0d pairings of undecided deliveries kept in one test",
+                       PAIRING_LIMIT));
+      end
+      pairings = combined;
+    endfunction
+
+    // Expected counters in one list, in the order of flatten_reads
+    function void flatten_model(ref range_t bounds[$], ref string names[$]);
+      bounds.delete();
+      names.delete();
+      for (int p = 0; p < ports; p++) begin
+        bounds.push_back('{rx_pkts[p], rx_pkts[p]});
+        names.push_back($sformatf("RX_PKTS[%0d]", p));
+        bounds.push_back('{rx_bytes[p], rx_bytes[p]});
+        names.push_back($sformatf("RX_BYTES[%0d]", p));
+        bounds.push_back(rx_drop[p]);
+        names.push_back($sformatf("RX_DROP[%0d]", p));
+        bounds.push_back(rx_err[p]);
+        names.push_back($sformatf("RX_ERR[%0d]", p));
+        bounds.push_back(rx_drop_err[p]);
+        names.push_back($sformatf("RX_DROP[%0d] + RX_ERR[%0d]", p, p));
+        bounds.push_back('{tx_pkts[p], tx_pkts[p]});
+        names.push_back($sformatf("TX_PKTS[%0d]", p));
+        bounds.push_back(tx_bytes[p]);
+        names.push_back($sformatf("TX_BYTES[%0d]", p));
+        bounds.push_back('{tx_err[p], tx_err[p]});
+        names.push_back($sformatf("TX_ERR[%0d]", p));
+        bounds.push_back(tx_underrun[p]);
+        names.push_back($sformatf("TX_UNDERRUN[%0d]", p));
+        bounds.push_back(tx_discard[p]);
+        names.push_back($sformatf("TX_DISCARD[%0d]", p));
+        for (int g = 0; g < PGS; g++) begin
+          bounds.push_back(pg_lossless_drop[p][g]);
+          names.push_back($sformatf("PG_LOSSLESS_DROP[%0d][%0d]", p, g));
+        end
+      end
+      for (int q = 0; q < ports * CLASSES; q++) begin
+        bounds.push_back(q_enq_pkts[q]);
+        names.push_back($sformatf("Q_ENQ_PKTS[%0d]", q));
+        bounds.push_back(q_enq_bytes[q]);
+        names.push_back($sformatf("Q_ENQ_BYTES[%0d]", q));
+        bounds.push_back(q_deq_pkts[q]);
+        names.push_back($sformatf("Q_DEQ_PKTS[%0d]", q));
+        bounds.push_back(q_deq_bytes[q]);
+        names.push_back($sformatf("Q_DEQ_BYTES[%0d]", q));
+        for (int r = 0; r < REASONS; r++) begin
+          bounds.push_back(q_drop[q][r]);
+          names.push_back($sformatf("Q_DROP_%s[%0d]", REASON_NAMES[r], q));
+        end
+        bounds.push_back(q_drop_total[q]);
+        names.push_back($sformatf("Q_DROP_* of queue %0d", q));
+        bounds.push_back(q_ecn[q]);
+        names.push_back($sformatf("Q_ECN_MARKED[%0d]", q));
+      end
+    endfunction
+
+    function void flatten_reads(counter_read_t reads, ref longint unsigned values[$]);
+      values.delete();
+      for (int p = 0; p < ports; p++) begin
+        values.push_back(reads.rx_pkts[p]);
+        values.push_back(reads.rx_bytes[p]);
+        values.push_back(reads.rx_drop[p]);
+        values.push_back(reads.rx_err[p]);
+        values.push_back(reads.rx_drop[p] + reads.rx_err[p]);
+        values.push_back(reads.tx_pkts[p]);
+        values.push_back(reads.tx_bytes[p]);
+        values.push_back(reads.tx_err[p]);
+        values.push_back(reads.tx_underrun[p]);
+        values.push_back(reads.tx_discard[p]);
+        for (int g = 0; g < PGS; g++) values.push_back(reads.pg_lossless_drop[p][g]);
+      end
+      for (int q = 0; q < ports * CLASSES; q++) begin
+        longint unsigned drops;
+        values.push_back(reads.q_enq_pkts[q]);
+        values.push_back(reads.q_enq_bytes[q]);
+        values.push_back(reads.q_deq_pkts[q]);
+        values.push_back(reads.q_deq_bytes[q]);
+        drops = 0;
+        for (int r = 0; r < REASONS; r++) begin
+          values.push_back(reads.q_drop[q][r]);
+          drops += reads.q_drop[q][r];
+        end
+        values.push_back(drops);
+        values.push_back(reads.q_ecn[q]);
+      end
+    endfunction
+
+    // Counters read at the end against every kept pairing as a whole. Empty
+    // when one pairing holds them all, otherwise the counters that the
+    // nearest pairing misses.
+    function string pairing_mismatch(counter_read_t reads);
+      range_t          bounds [$];
+      string           names  [$];
+      longint unsigned values [$];
+      int              fewest;
+      string           nearest;
+      flatten_model(bounds, names);
+      flatten_reads(reads, values);
+      fewest = -1;
+      foreach (pairings[a]) begin
+        int    misses;
+        string listed;
+        misses = 0;
+        listed = "";
+        foreach (values[k]) begin
+          longint lo;
+          longint hi;
+          lo = longint'(bounds[k].lo) + (pairings[a].lo.exists(k) ? pairings[a].lo[k] : 0);
+          hi = longint'(bounds[k].hi) + (pairings[a].hi.exists(k) ? pairings[a].hi[k] : 0);
+          if (longint'(values[k]) >= lo && longint'(values[k]) <= hi) continue;
+          misses++;
+          if (misses > 4) continue;
+          listed = {listed, (misses == 1) ? ": " : ", ", names[k], $sformatf(" read %0d", values[k])};
+          if (lo == hi) listed = {listed, $sformatf(", expected %0d", lo)};
+          else listed = {listed, $sformatf(", expected %0d to %0d", lo, hi)};
+        end
+        if (misses == 0) return "";
+        if (fewest < 0 || misses < fewest) begin
+          fewest  = misses;
+          nearest = listed;
+        end
+      end
+      return $sformatf({"the counters match no pairing of the undecided deliveries (%0d kept), ",
+                        "the nearest misses %0d%s"}, pairings.size(), fewest, nearest);
+    endfunction
+
+    function void check_pairing(counter_read_t reads);
+      string why;
+      why = pairing_mismatch(reads);
+      if (why != "") fail(why);
+    endfunction
+
+    function void settle_remaining();
       for (int p = 0; p < ports; p++) settle_flags(p, 1'b1);
       if (parked.size() != 0) begin
         fail($sformatf("%0d passed-over copies left after the flagged frames were settled",

@@ -17,6 +17,8 @@ task automatic test_one_byte_same_sig();
   frame_t                   follower;
   logic        [       7:0] held_byte;
   logic        [BEAT_W-1:0] beat;
+  counter_read_t            counts;
+  logic        [      31:0] word;
   watchdog_limit = 200000;
   dst            = 0;
   held_src       = P - 1;
@@ -45,6 +47,39 @@ task automatic test_one_byte_same_sig();
 
   request_pause(dst, 8'h00);
   drain();
+
+  // Every counter against the pairings of the equal frames as a whole
+  for (int p = 0; p < P; p++) begin
+    read_counter64(reg_stat(p, OFS_RX_PKTS), counts.rx_pkts[p]);
+    read_counter64(reg_stat(p, OFS_RX_BYTES), counts.rx_bytes[p]);
+    read_counter64(reg_stat(p, OFS_RX_DROP), counts.rx_drop[p]);
+    read_counter64(reg_stat(p, OFS_RX_ERR), counts.rx_err[p]);
+    read_counter64(reg_stat(p, OFS_TX_PKTS), counts.tx_pkts[p]);
+    read_counter64(reg_stat(p, OFS_TX_BYTES), counts.tx_bytes[p]);
+    read_reg(reg_stat(p, OFS_TX_ERR), word);
+    counts.tx_err[p] = word;
+    read_reg(reg_stat(p, OFS_TX_UNDERRUN), word);
+    counts.tx_underrun[p] = word;
+    read_reg(reg_stat(p, OFS_TX_DISCARD), word);
+    counts.tx_discard[p] = word;
+    for (int g = 0; g < PGS; g++) begin
+      read_reg(reg_pg_port(REG_PG_LOSSLESS_DROP, p, g), word);
+      counts.pg_lossless_drop[p][g] = word;
+    end
+  end
+  for (int q = 0; q < Q; q++) begin
+    read_counter64(reg_queue(q, OFS_Q_ENQ_PKTS), counts.q_enq_pkts[q]);
+    read_counter64(reg_queue(q, OFS_Q_ENQ_BYTES), counts.q_enq_bytes[q]);
+    read_counter64(reg_queue(q, OFS_Q_DEQ_PKTS), counts.q_deq_pkts[q]);
+    read_counter64(reg_queue(q, OFS_Q_DEQ_BYTES), counts.q_deq_bytes[q]);
+    for (int r = 0; r < REASONS; r++) begin
+      read_reg(reg_queue(q, OFS_Q_DROP_SHARED + 4 * r), word);
+      counts.q_drop[q][r] = word;
+    end
+    read_reg(reg_queue(q, OFS_Q_ECN_MARKED), word);
+    counts.q_ecn[q] = word;
+  end
+  sb.check_pairing(counts);
   finish_pass($sformatf("frames %0d and %0d share payload byte %02h", held.id, twin.id, held_byte));
 endtask
 
@@ -138,6 +173,8 @@ task automatic test_short_twins();
   frame_t              nudge;
   logic   [       7:0] first_byte;
   logic   [BEAT_W-1:0] beat;
+  counter_read_t       counts;
+  logic   [      31:0] word;
   watchdog_limit = 200000;
 
   // Queue threshold of 32 cells, filled to 31
@@ -172,7 +209,42 @@ task automatic test_short_twins();
   request_pause(DST, 8'h00);
   request_pause(2, 8'h00);
   drain();
+
+  // Every counter against the pairings of the equal frames as a whole
+  for (int p = 0; p < P; p++) begin
+    read_counter64(reg_stat(p, OFS_RX_PKTS), counts.rx_pkts[p]);
+    read_counter64(reg_stat(p, OFS_RX_BYTES), counts.rx_bytes[p]);
+    read_counter64(reg_stat(p, OFS_RX_DROP), counts.rx_drop[p]);
+    read_counter64(reg_stat(p, OFS_RX_ERR), counts.rx_err[p]);
+    read_counter64(reg_stat(p, OFS_TX_PKTS), counts.tx_pkts[p]);
+    read_counter64(reg_stat(p, OFS_TX_BYTES), counts.tx_bytes[p]);
+    read_reg(reg_stat(p, OFS_TX_ERR), word);
+    counts.tx_err[p] = word;
+    read_reg(reg_stat(p, OFS_TX_UNDERRUN), word);
+    counts.tx_underrun[p] = word;
+    read_reg(reg_stat(p, OFS_TX_DISCARD), word);
+    counts.tx_discard[p] = word;
+    for (int g = 0; g < PGS; g++) begin
+      read_reg(reg_pg_port(REG_PG_LOSSLESS_DROP, p, g), word);
+      counts.pg_lossless_drop[p][g] = word;
+    end
+  end
+  for (int q = 0; q < Q; q++) begin
+    read_counter64(reg_queue(q, OFS_Q_ENQ_PKTS), counts.q_enq_pkts[q]);
+    read_counter64(reg_queue(q, OFS_Q_ENQ_BYTES), counts.q_enq_bytes[q]);
+    read_counter64(reg_queue(q, OFS_Q_DEQ_PKTS), counts.q_deq_pkts[q]);
+    read_counter64(reg_queue(q, OFS_Q_DEQ_BYTES), counts.q_deq_bytes[q]);
+    for (int r = 0; r < REASONS; r++) begin
+      read_reg(reg_queue(q, OFS_Q_DROP_SHARED + 4 * r), word);
+      counts.q_drop[q][r] = word;
+    end
+    read_reg(reg_queue(q, OFS_Q_ECN_MARKED), word);
+    counts.q_ecn[q] = word;
+  end
+  sb.check_pairing(counts);
+
   restore_defaults();
-  finish_pass($sformatf("frames %0d and %0d share payload byte %02h, %0d copies left undecided",
-                        first.id, second.id, first_byte, sb.loose_fate.num()));
+  finish_pass($sformatf(
+              "frames %0d and %0d share payload byte %02h, %0d copies left undecided, %0d pairings",
+              first.id, second.id, first_byte, sb.loose_fate.num(), sb.pairings.size()));
 endtask
