@@ -295,15 +295,36 @@ delivery is kept open as a flagged frame is (below), with every fitting copy
 as a candidate, until later deliveries, a drop count or the end of traffic
 settle it. A copy that had to be admitted may be passed over only when an
 open delivery takes it, and after traffic has drained every such copy among
-the candidates must be taken. When copies are still undecided at the end,
-the model compares the assignments that remain. A queue that sends the same
-number of copies in every assignment keeps exact ``Q_ENQ_*``, ``Q_DEQ_*``
-and ``Q_DROP_*`` totals, and only the split of its drops between reasons is
-a range. Otherwise its counters widen to ranges. An ingress port whose
-number of sent copies is the same in every assignment keeps an exact
-``RX_DROP``, unless one of its undecided frames is multicast. A flagged copy
-under 4 bytes must carry the bytes of the head it is matched to, except
-while ECC errors are injected.
+the candidates must be taken. A flagged copy under 4 bytes must carry the
+bytes of the head it is matched to, except while ECC errors are injected.
+
+Deliveries still open at the end of traffic are settled by pairings. A
+pairing gives every open delivery of a port its own candidate, keeps FIFO
+order and takes every candidate that had to be admitted. Equal frames carry
+no other identity on the wire (Interface Specification, Section 4.1), and
+the order of different ingress ports in one queue is free (Section 4.2), so
+the model cannot tell which pairing the design followed. Each distinct
+pairing is played out on a trial copy of the model, which applies every rule
+of the model to it and yields exact counters for it. Pairings that differ
+only in which of two equal deliveries takes a copy count as one. A pairing
+that breaks a rule of the model is left out, and the test fails when every
+pairing breaks one. The pairings of all ports are combined, and so are
+those of the drains of one test. The counters read at the end must equal
+those of one combination, every counter of the table below at once. A
+settlement with more than 64 combinations, or a test with more than 256
+kept, fails. The model also settles the open deliveries by their first
+pairing and widens each counter to a range that holds for every pairing,
+for the harness's check of each counter on its own.
+
+Two things stay ranges within a pairing. The split of a queue's refused
+copies between the ``Q_DROP_*`` reasons is a range, because the admission
+counters lag (Interface Specification, Section 6.2) and the first check a
+copy failed is not known, while the sum is exact. Errored cut-through
+copies keep their ranges of ``TX_DISCARD``, ``TX_UNDERRUN`` and the queue
+packet counts, because the egress may send them flagged or discard them.
+The joint comparison is called by ``short_twins`` and ``one_byte_same_sig``
+only. The end-of-test check of the harness compares each counter with its
+range.
 
 A flagged frame has no signature, because the bytes of an errored frame are
 not defined (Interface Specification, Section 4.4), but its first cell is
@@ -357,12 +378,10 @@ the first assignment while another pairing remained.
 
 At the end of every functional test the counters below are read over
 AXI4-Lite and compared with the model. Each either-way copy widens the
-accepted range of the counters it may land in. ``RX_DROP`` plus ``RX_ERR``
-is compared with the model total exactly. An undecided delivery between
-frames of different ingress ports leaves that total uncertain by one at
-each of those ports, so a correct design can fail the comparison. The model
-keeps the sum as a range for this case (``rx_drop_err``), which the
-comparison in the harness does not use yet.
+accepted range of the counters it may land in. The sum of ``RX_DROP`` and
+``RX_ERR`` of a port is compared with a range of its own, which is exact
+unless a frame of that port was either way or undecided, and which is exact
+within each pairing of undecided deliveries.
 
 ==========================  ============================================================
 Register                    Expected
@@ -456,8 +475,8 @@ Test                   Stimulus and checks                                      
 ``short_twins``        Two one-byte frames of equal payload from two ingress      6.2, 10.4
                        ports into a paused queue with room for one cell, three
                        cycles apart and both either way. The design refuses
-                       the second, and the one delivery fits both. The queue
-                       counters of the undecided pair must come out exact
+                       the second, and the one delivery fits both. Every
+                       counter must match one pairing of the undecided pair
 ``adm_drop``           Spaced frames into paused queues with lowered thresholds,  6
                        in four phases: queue threshold (``SHARED_SIZE`` 400,
                        ``QUEUE_DT`` 2), group threshold of a lossless class
