@@ -386,9 +386,9 @@ package dtm_tb_pkg;
 
   localparam int unsigned FLAG_SEARCH_LIMIT = 1000000;
 
-  // Bounds of the pairings played out at the end of traffic: distinct
-  // pairings over all ports in one settlement, and combinations kept over
-  // the settlements of a test. A test that exceeds either fails.
+  // Pairings of undecided deliveries played out at one settlement, and
+  // combinations kept over the settlements of a test. A test that needs more
+  // fails rather than pass on a partial search.
   localparam int unsigned PAIRING_TRIALS = 64;
   localparam int unsigned PAIRING_LIMIT = 256;
 
@@ -413,7 +413,7 @@ package dtm_tb_pkg;
     longint unsigned done_cycle;
   } done_t;
 
-  // Counters of Section 10.4 as read at the end of a test
+  // Counters as read over AXI4-Lite at the end of a test
   typedef struct {
     longint unsigned rx_pkts          [MAX_PORTS];
     longint unsigned rx_bytes         [MAX_PORTS];
@@ -2668,6 +2668,8 @@ package dtm_tb_pkg;
                        PAIRING_LIMIT));
       end
       pairings = combined;
+      $display("INFO %0d pairings of undecided deliveries played out, %0d distinct, %0d kept",
+               trials.size(), found.size(), pairings.size());
     endfunction
 
     // Expected counters in one list, in the order of flatten_reads
@@ -2776,7 +2778,7 @@ package dtm_tb_pkg;
           if (longint'(values[k]) >= lo && longint'(values[k]) <= hi) continue;
           misses++;
           if (misses > 4) continue;
-          listed = {listed, (misses == 1) ? ": " : ", ", names[k], $sformatf(" read %0d", values[k])};
+          listed = {listed, (misses == 1) ? ": " : "; ", names[k], $sformatf(" read %0d", values[k])};
           if (lo == hi) listed = {listed, $sformatf(", expected %0d", lo)};
           else listed = {listed, $sformatf(", expected %0d to %0d", lo, hi)};
         end
