@@ -475,8 +475,11 @@ Test                   Stimulus and checks                                      
 ``short_twins``        Two one-byte frames of equal payload from two ingress      6.2, 10.4
                        ports into a paused queue with room for one cell, three
                        cycles apart and both either way. The design refuses
-                       the second, and the one delivery fits both. Every
-                       counter must match one pairing of the undecided pair
+                       the second, and the one delivery fits both. A second
+                       pair goes to two classes of that port with one cell
+                       left in the shared pool (``SHARED_SIZE`` 1), so its
+                       pairings differ per queue. Every counter must match
+                       one pairing of each pair
 ``adm_drop``           Spaced frames into paused queues with lowered thresholds,  6
                        in four phases: queue threshold (``SHARED_SIZE`` 400,
                        ``QUEUE_DT`` 2), group threshold of a lossless class

@@ -162,11 +162,14 @@ endtask
 // Two one-byte frames with the same payload byte, from two ingress ports to
 // one paused queue with room for one more cell. A frame to another port just
 // before them puts both in the band, and the second follows the first by
-// three cycles, so the design refuses it. The one delivery fits both, and the
-// queue counters must still come out exact.
+// three cycles, so the design refuses it. The one delivery fits both. A
+// second pair goes to two classes of one port with one cell left in the
+// shared pool, so its pairings differ per queue. Every counter must match
+// one pairing of each pair.
 task automatic test_short_twins();
   localparam int unsigned DST = 1;
   localparam int unsigned TC = 2;
+  localparam int unsigned OTHER_TC = 5;
   localparam int unsigned PG = 1;
   frame_t              first;
   frame_t              second;
@@ -209,6 +212,37 @@ task automatic test_short_twins();
   request_pause(DST, 8'h00);
   request_pause(2, 8'h00);
   drain();
+  if (sb.pairings.size() < 2) fail("the twins in one queue were settled, no pairing left open");
+
+  // Twins into two classes, one cell left in the shared pool
+  request_pause(DST, 8'(1 << TC | 1 << OTHER_TC));
+  request_pause(2, 8'hff);
+  cycles(10);
+  set_shared_size(1);
+  set_pg(PG, 0, 0);
+  set_class(TC, 1'b0, 1'b0, 0);
+  set_class(OTHER_TC, 1'b0, 1'b0, 0);
+  commit();
+  first      = make_frame(2, DST, 1, TC, PG);
+  beat       = payload_beat(first.id, 0);
+  first_byte = beat[7:0];
+  do begin
+    second = make_frame(3, DST, 1, OTHER_TC, PG);
+    beat   = payload_beat(second.id, 0);
+  end while (beat[7:0] != first_byte);
+  nudge      = make_frame(1, 2, 64, 0, 0);
+  first.gap  = 2;
+  second.gap = 5;
+  send(nudge);
+  send(first);
+  send(second);
+  wait_sources();
+  cycles(100);
+
+  request_pause(DST, 8'h00);
+  request_pause(2, 8'h00);
+  drain();
+  if (sb.pairings.size() < 4) fail("the twins in two classes were settled, no pairing left open");
 
   // Every counter against the pairings of the equal frames as a whole
   for (int p = 0; p < P; p++) begin
@@ -244,7 +278,6 @@ task automatic test_short_twins();
   sb.check_pairing(counts);
 
   restore_defaults();
-  finish_pass($sformatf(
-              "frames %0d and %0d share payload byte %02h, %0d copies left undecided, %0d pairings",
-              first.id, second.id, first_byte, sb.loose_fate.num(), sb.pairings.size()));
+  finish_pass($sformatf("%0d copies left undecided, %0d pairings kept", sb.loose_fate.num(),
+                        sb.pairings.size()));
 endtask
