@@ -322,9 +322,9 @@ counters lag (Interface Specification, Section 6.2) and the first check a
 copy failed is not known, while the sum is exact. Errored cut-through
 copies keep their ranges of ``TX_DISCARD``, ``TX_UNDERRUN`` and the queue
 packet counts, because the egress may send them flagged or discard them.
-The joint comparison is called by ``short_twins`` and ``one_byte_same_sig``
-only. The end-of-test check of the harness compares each counter with its
-range.
+The joint comparison is made by ``short_twins``, ``one_byte_same_sig`` and
+``one_beat_ready``, which read every counter once more for it. The
+end-of-test check of the harness compares each counter with its range.
 
 A flagged frame has no signature, because the bytes of an errored frame are
 not defined (Interface Specification, Section 4.4), but its first cell is

@@ -1854,6 +1854,8 @@ task automatic test_one_beat_ready();
                      phase_name[phase]));
     end
   end
+  drain(drain_limit);
+  check_pairings();
   finish_pass();
 endtask
 
