@@ -2,6 +2,44 @@
 // dtm_tb_tests_egress.svh : egress delivery-order tests
 // =============================================================================
 
+// Every counter read once more and matched against the pairings of the
+// undecided deliveries as a whole
+task automatic check_pairings();
+  counter_read_t counts;
+  logic   [31:0] word;
+  for (int p = 0; p < P; p++) begin
+    read_counter64(reg_stat(p, OFS_RX_PKTS), counts.rx_pkts[p]);
+    read_counter64(reg_stat(p, OFS_RX_BYTES), counts.rx_bytes[p]);
+    read_counter64(reg_stat(p, OFS_RX_DROP), counts.rx_drop[p]);
+    read_counter64(reg_stat(p, OFS_RX_ERR), counts.rx_err[p]);
+    read_counter64(reg_stat(p, OFS_TX_PKTS), counts.tx_pkts[p]);
+    read_counter64(reg_stat(p, OFS_TX_BYTES), counts.tx_bytes[p]);
+    read_reg(reg_stat(p, OFS_TX_ERR), word);
+    counts.tx_err[p] = word;
+    read_reg(reg_stat(p, OFS_TX_UNDERRUN), word);
+    counts.tx_underrun[p] = word;
+    read_reg(reg_stat(p, OFS_TX_DISCARD), word);
+    counts.tx_discard[p] = word;
+    for (int g = 0; g < PGS; g++) begin
+      read_reg(reg_pg_port(REG_PG_LOSSLESS_DROP, p, g), word);
+      counts.pg_lossless_drop[p][g] = word;
+    end
+  end
+  for (int q = 0; q < Q; q++) begin
+    read_counter64(reg_queue(q, OFS_Q_ENQ_PKTS), counts.q_enq_pkts[q]);
+    read_counter64(reg_queue(q, OFS_Q_ENQ_BYTES), counts.q_enq_bytes[q]);
+    read_counter64(reg_queue(q, OFS_Q_DEQ_PKTS), counts.q_deq_pkts[q]);
+    read_counter64(reg_queue(q, OFS_Q_DEQ_BYTES), counts.q_deq_bytes[q]);
+    for (int r = 0; r < REASONS; r++) begin
+      read_reg(reg_queue(q, OFS_Q_DROP_SHARED + 4 * r), word);
+      counts.q_drop[q][r] = word;
+    end
+    read_reg(reg_queue(q, OFS_Q_ECN_MARKED), word);
+    counts.q_ecn[q] = word;
+  end
+  sb.check_pairing(counts);
+endtask
+
 // Two one-byte frames with the same payload byte reach one port from
 // different ingresses and classes. The older one waits on a paused class, so
 // the younger is sent first, and a longer frame of the younger's flow
@@ -45,6 +83,8 @@ task automatic test_one_byte_same_sig();
 
   request_pause(dst, 8'h00);
   drain();
+
+  check_pairings();
   finish_pass($sformatf("frames %0d and %0d share payload byte %02h", held.id, twin.id, held_byte));
 endtask
 
@@ -127,11 +167,14 @@ endtask
 // Two one-byte frames with the same payload byte, from two ingress ports to
 // one paused queue with room for one more cell. A frame to another port just
 // before them puts both in the band, and the second follows the first by
-// three cycles, so the design refuses it. The one delivery fits both, and the
-// queue counters must still come out exact.
+// three cycles, so the design refuses it. The one delivery fits both. A
+// second pair goes to two classes of one port with one cell left in the
+// shared pool, so its pairings differ per queue. Every counter must match
+// one pairing of each pair.
 task automatic test_short_twins();
   localparam int unsigned DST = 1;
   localparam int unsigned TC = 2;
+  localparam int unsigned OTHER_TC = 5;
   localparam int unsigned PG = 1;
   frame_t              first;
   frame_t              second;
@@ -172,7 +215,41 @@ task automatic test_short_twins();
   request_pause(DST, 8'h00);
   request_pause(2, 8'h00);
   drain();
+  if (sb.pairings.size() < 2) fail("the twins in one queue were settled, no pairing left open");
+
+  // Twins into two classes, one cell left in the shared pool
+  request_pause(DST, 8'(1 << TC | 1 << OTHER_TC));
+  request_pause(2, 8'hff);
+  cycles(10);
+  set_shared_size(1);
+  set_pg(PG, 0, 0);
+  set_class(TC, 1'b0, 1'b0, 0);
+  set_class(OTHER_TC, 1'b0, 1'b0, 0);
+  commit();
+  first      = make_frame(2, DST, 1, TC, PG);
+  beat       = payload_beat(first.id, 0);
+  first_byte = beat[7:0];
+  do begin
+    second = make_frame(3, DST, 1, OTHER_TC, PG);
+    beat   = payload_beat(second.id, 0);
+  end while (beat[7:0] != first_byte);
+  nudge      = make_frame(1, 2, 64, 0, 0);
+  first.gap  = 2;
+  second.gap = 5;
+  send(nudge);
+  send(first);
+  send(second);
+  wait_sources();
+  cycles(100);
+
+  request_pause(DST, 8'h00);
+  request_pause(2, 8'h00);
+  drain();
+  if (sb.pairings.size() < 4) fail("the twins in two classes were settled, no pairing left open");
+
+  check_pairings();
+
   restore_defaults();
-  finish_pass($sformatf("frames %0d and %0d share payload byte %02h, %0d copies left undecided",
-                        first.id, second.id, first_byte, sb.loose_fate.num()));
+  finish_pass($sformatf("%0d copies left undecided, %0d pairings kept", sb.loose_fate.num(),
+                        sb.pairings.size()));
 endtask
