@@ -1900,6 +1900,8 @@ task automatic run_test(string name);
     "desc_limit_busy":   test_desc_limit_busy();
     "adm_edge":          test_adm_edge();
     "short_twins":       test_short_twins();
+    "walker_mix":        test_walker_mix();
+    "urgent_read":       test_urgent_read();
     "dwrr_refill":       test_dwrr_refill();
     default: begin
       bit found;

@@ -176,3 +176,287 @@ task automatic test_short_twins();
   finish_pass($sformatf("frames %0d and %0d share payload byte %02h, %0d copies left undecided",
                         first.id, second.id, first_byte, sb.loose_fate.num()));
 endtask
+
+// First cycle in which each ingress held a beat off
+longint unsigned first_hold_cycle[MAX_PORTS];
+
+always @(posedge clk) begin
+  for (int p = 0; p < P; p++) begin
+    if (rst_n && s_axis_tvalid[p] && !s_axis_tready[p] && first_hold_cycle[p] == 0) begin
+      first_hold_cycle[p] = tb_cycle;
+    end
+  end
+end
+
+function automatic bit errored_sent();
+  for (int p = 0; p < P; p += 2) begin
+    if (src_queue[p].size() != 0 || src_active[p]) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+// Even ports send errored one-beat frames one every second cycle, so each
+// becomes a one-cell discard job. Odd ports send 129-byte frames at line rate
+// to two ports each, whose releases reach the walker as two-cell chains. The
+// two copy streams fill every egress port at its line rate. Every frame has
+// its first beats at least 2 cycles apart and the registers keep their reset
+// values, so no port may see s_axis_tready low.
+task automatic test_walker_mix();
+  localparam int unsigned ERRORED_FRAMES = 10000;
+  longint unsigned        errored_stalls;
+  longint unsigned        mcast_stalls;
+  longint unsigned        mcast_frames;
+  int unsigned            worst_port;
+  logic            [31:0] free_cells;
+  watchdog_limit = 400000;
+  drain_limit    = 150000;
+  clear_stats();
+
+  // Errored one-beat frames
+  for (int n = 0; n < ERRORED_FRAMES; n++) begin
+    for (int p = 0; p < P; p += 2) begin
+      frame_t frame;
+      frame = make_frame(p, $urandom % P, 1 + $urandom % BEAT_BYTES, $urandom % CLASSES,
+                         $urandom % PGS);
+      frame.err = 1'b1;
+      frame.gap = 1;
+      send(frame);
+    end
+  end
+
+  // Multicast copies at line rate until the errored frames are in
+  while (!errored_sent()) begin
+    for (int p = 1; p < P; p += 2) begin
+      while (src_queue[p].size() < 2) begin
+        logic [15:0] targets;
+        targets = (16'(1) << ((p + 1) % P)) | (16'(1) << ((p + 2) % P));
+        send(bitmap_frame(p, targets, 129, $urandom % CLASSES, $urandom % PGS));
+      end
+    end
+    @(posedge clk);
+  end
+  wait_sources();
+
+  // Ready of every port
+  errored_stalls = 0;
+  mcast_stalls   = 0;
+  worst_port     = 0;
+  for (int p = 0; p < P; p++) begin
+    if (p % 2 == 0) errored_stalls += src_stall_cycles[p];
+    else mcast_stalls += src_stall_cycles[p];
+    if (src_stall_cycles[p] > src_stall_cycles[worst_port]) worst_port = p;
+  end
+  $display(
+      "INFO walker_mix: s_axis_tready low for %0d cycles on errored ports, %0d on multicast ports",
+      errored_stalls, mcast_stalls);
+  $display("INFO walker_mix: %0d copies dropped, %0d either-way copies dropped",
+           sb.verdicts[VERDICT_DROP], sb.either_dropped);
+  if (errored_stalls + mcast_stalls != 0) begin
+    fail($sformatf(
+         "s_axis_tready held low for %0d cycles, %0d of them on ingress %0d from cycle %0d",
+         errored_stalls + mcast_stalls,
+         src_stall_cycles[worst_port],
+         worst_port,
+         first_hold_cycle[worst_port]
+         ));
+  end
+
+  // Free cells once the copies have left
+  drain();
+  read_reg(REG_FREE_CELLS, free_cells);
+  if (free_cells != TOTAL_CELLS) begin
+    fail($sformatf("FREE_CELLS read %0d after the drain, expected %0d", free_cells, TOTAL_CELLS));
+  end
+  mcast_frames = 0;
+  for (int p = 1; p < P; p += 2) mcast_frames += src_frames_sent[p];
+  finish_pass($sformatf(
+              "%0d errored and %0d multicast frames", ERRORED_FRAMES * (P / 2), mcast_frames));
+endtask
+
+// -----------------------------------------------------------------------------
+// Cut-through start under bank contention
+// -----------------------------------------------------------------------------
+
+bit                     start_watch_armed = 1'b0;
+bit                     start_watch              [MAX_PORTS];
+int unsigned            start_watch_cells        [MAX_PORTS];
+logic            [31:0] start_in_head            [MAX_PORTS];
+int unsigned            start_in_beats           [MAX_PORTS];
+int unsigned            start_in_needed          [MAX_PORTS];
+bit                     start_out_busy           [MAX_PORTS];
+longint unsigned        start_ready_cycle        [logic       [31:0]];
+bit                     start_in_flight          [logic       [31:0]];
+int unsigned            start_seen;
+int unsigned            start_cut;
+longint unsigned        start_slack;
+string                  start_problem;
+
+// A watched egress port is fed by the ingress of the same number only, and
+// the head word names the frame on both sides
+always @(posedge clk) begin
+  if (!rst_n) begin
+    for (int p = 0; p < MAX_PORTS; p++) begin
+      start_in_beats[p] = 0;
+      start_out_busy[p] = 1'b0;
+    end
+  end else if (start_watch_armed) begin
+    for (int p = 0; p < P; p++) begin
+      if (!start_watch[p]) continue;
+
+      // Ingress side
+      if (s_axis_tvalid[p] && s_axis_tready[p]) begin
+        if (start_in_beats[p] == 0) begin
+          int unsigned len;
+          int unsigned cells;
+          len   = s_axis_tuser[p].sb.len;
+          cells = cells_of(len);
+          if (cells > start_watch_cells[p] + 1) cells = start_watch_cells[p] + 1;
+          start_in_needed[p] = cells * (CELL_BYTES / BEAT_BYTES);
+          if (start_in_needed[p] > (len + BEAT_BYTES - 1) / BEAT_BYTES) begin
+            start_in_needed[p] = (len + BEAT_BYTES - 1) / BEAT_BYTES;
+          end
+          start_in_head[p] = s_axis_tdata[p][31:0];
+          start_in_flight[start_in_head[p]] = 1'b1;
+        end
+        start_in_beats[p]++;
+        if (start_in_beats[p] == start_in_needed[p]) begin
+          start_ready_cycle[start_in_head[p]] = tb_cycle;
+        end
+        if (s_axis_tlast[p]) begin
+          start_in_flight.delete(start_in_head[p]);
+          start_in_beats[p] = 0;
+        end
+      end
+
+      // Egress side
+      if (m_axis_tvalid[p] && !start_out_busy[p]) begin
+        logic [31:0] head;
+        head              = m_axis_tdata[p][31:0];
+        start_out_busy[p] = 1'b1;
+        start_seen++;
+        if (start_in_flight.exists(head)) start_cut++;
+        if (start_ready_cycle.exists(head) && start_ready_cycle[head] < tb_cycle) begin
+          if (tb_cycle - start_ready_cycle[head] < start_slack) begin
+            start_slack = tb_cycle - start_ready_cycle[head];
+          end
+        end else begin
+          if (start_problem == "") begin
+            start_problem = $sformatf(
+                "egress %0d started the frame of head word %08h in cycle %0d before its start cells had arrived",
+                p,
+                head,
+                tb_cycle
+            );
+          end
+        end
+        start_ready_cycle.delete(head);
+      end
+      if (m_axis_tvalid[p] && m_axis_tready[p] && m_axis_tlast[p]) start_out_busy[p] = 1'b0;
+    end
+  end
+end
+
+// The low ports carry frames at line rate from ingress p to egress p with no
+// source stall, the first half cut through and the second half stored, so
+// neither an underrun nor a cut frame is allowed. The high ports send one-beat
+// frames one every second cycle to one or two other high ports, which keeps
+// every bank read by the egress ports and freed by the walker. The starts are
+// at their lowest effective value of 2, but for the second cut-through port
+// of the full build at 3.
+task automatic test_urgent_read();
+  localparam int unsigned RUN_CYCLES = 25000;
+  localparam int unsigned WHOLE_FRAME = 127;
+  int unsigned            pairs;
+  int unsigned            written     [2] = '{0, 3};
+  int unsigned            load_ports  [$];
+  longint unsigned        stop;
+  longint unsigned        load_stalls;
+  logic            [31:0] word;
+  watchdog_limit = 400000;
+  drain_limit    = 150000;
+  pairs          = (P > 4) ? 4 : 2;
+  for (int p = pairs; p < P; p++) load_ports.push_back(p);
+
+  // Watched pairs and their starts
+  set_egr_start(1);
+  for (int p = 0; p < pairs; p++) begin
+    start_watch[p] = 1'b1;
+    if (p < pairs / 2) begin
+      set_cut_through(p, 16'(1) << p);
+      set_ct_start(p, written[p]);
+      start_watch_cells[p] = effective_start(written[p]);
+    end else begin
+      start_watch_cells[p] = WHOLE_FRAME;
+    end
+  end
+  commit();
+  clear_stats();
+  start_seen        = 0;
+  start_cut         = 0;
+  start_slack       = '1;
+  start_problem     = "";
+  start_watch_armed = 1'b1;
+
+  // Traffic
+  stop              = tb_cycle + RUN_CYCLES;
+  while (tb_cycle < stop) begin
+    for (int p = 0; p < pairs; p++) begin
+      if (src_queue[p].size() < 2) begin
+        int unsigned len;
+        if ($urandom % 2 == 0 || P <= 4) len = 257 + $urandom % 1262;
+        else len = 1519 + $urandom % (MAX_FRAME - 1518);
+        send(make_frame(p, p, len, $urandom % CLASSES, $urandom % PGS));
+      end
+    end
+    foreach (load_ports[k]) begin
+      int unsigned p;
+      p = load_ports[k];
+      if (src_queue[p].size() < 2) begin
+        logic   [15:0] targets;
+        frame_t        frame;
+        targets = 16'(1) << load_ports[$urandom%load_ports.size()];
+        if ($urandom % 2 == 0) targets |= 16'(1) << load_ports[$urandom%load_ports.size()];
+        frame     = bitmap_frame(p, targets, 8 + $urandom % 19, $urandom % CLASSES, $urandom % PGS);
+        frame.gap = 1;
+        send(frame);
+      end
+    end
+    @(posedge clk);
+  end
+  wait_sources();
+  drain();
+  start_watch_armed = 1'b0;
+
+  // An ingress held off may underrun by rule, and the check would be void
+  load_stalls = 0;
+  for (int p = 0; p < P; p++) begin
+    if (p < pairs && src_stall_cycles[p] != 0) begin
+      fail($sformatf(
+           "watched ingress %0d held off for %0d cycles from cycle %0d",
+           p,
+           src_stall_cycles[p],
+           first_hold_cycle[p]
+           ));
+    end
+    if (p >= pairs) load_stalls += src_stall_cycles[p];
+  end
+
+  // Underruns and flags
+  for (int p = 0; p < P; p++) begin
+    read_reg(reg_stat(p, OFS_TX_UNDERRUN), word);
+    if (word != 0) fail($sformatf("TX_UNDERRUN[%0d] read %0d", p, word));
+    read_reg(reg_stat(p, OFS_TX_ERR), word);
+    if (word != 0) fail($sformatf("TX_ERR[%0d] read %0d", p, word));
+    if (mac_flagged[p] != 0) fail($sformatf("egress %0d flagged %0d frames", p, mac_flagged[p]));
+  end
+
+  // Starts
+  if (start_problem != "") fail(start_problem);
+  if (start_cut == 0) fail("no watched frame started before its last beat arrived");
+  $display("INFO urgent_read: %0d watched starts, %0d before the last beat", start_seen, start_cut);
+  $display("INFO urgent_read: first beats at least %0d cycles after the start cells", start_slack);
+  $display("INFO urgent_read: s_axis_tready low for %0d cycles on the load ports", load_stalls);
+  set_egr_start(2);
+  restore_defaults();
+  finish_pass();
+endtask
