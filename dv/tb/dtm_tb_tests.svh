@@ -1902,6 +1902,8 @@ task automatic run_test(string name);
     "desc_limit_busy":   test_desc_limit_busy();
     "adm_edge":          test_adm_edge();
     "short_twins":       test_short_twins();
+    "walker_mix":        test_walker_mix();
+    "urgent_read":       test_urgent_read();
     "dwrr_refill":       test_dwrr_refill();
     "dwrr_fetch":        test_dwrr_fetch();
     default: begin
