@@ -56,6 +56,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     :=
 
+# The slice's enqueue match nests four loops past slang's default unroll limit
+# of 4,000, the same limit the project's other slang runs raise.
+export SYNTH_SLANG_ARGS   = --unroll-limit=100000
+
 # The cell-path FIFOs are four entries of a whole cell (4,132 bits at most)
 # and are meant to be flops. Any array beyond this bound stops synthesis.
 export SYNTH_MEMORY_MAX_BITS = 8192
