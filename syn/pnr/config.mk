@@ -101,6 +101,12 @@ export CORE_MARGIN       = 2.16
 export PLACE_DENSITY    ?= 0.60
 export PRE_FLOORPLAN_TCL = $(PNR_DIR)/die_size.tcl
 
+# Ports are placed on every track instead of every second one. At two tracks
+# the die of a unit with 4,700 ports or more grew to 6 to 8 times its cell
+# area, and detailed routing of the egress scheduler passed 7 GB at 40% of its
+# first pass on such a die.
+export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
+
 # Reset timing is released after detailed placement, once the reset net has
 # been buffered.
 export PRE_CTS_TCL = $(PNR_DIR)/reset_timing.tcl

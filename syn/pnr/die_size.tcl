@@ -13,14 +13,14 @@ set dbu [$block getDbUnitsPerMicron]
 # -----------------------------------------------------------------------------
 # Port positions
 # -----------------------------------------------------------------------------
-# The pin placer keeps two tracks between ports on its layers, M4 on the side
-# edges and M5 on the top and bottom of this platform (the layer variables are
-# not kept for the floorplan stage). A tenth is added for the corners.
+# Ports stand one track apart (PLACE_PINS_ARGS), on M4 along the side edges and
+# M5 along the top and bottom of this platform. The layer variables are not
+# kept for the floorplan stage. A tenth is added for the corners.
 
 set port_count [llength [$block getBTerms]]
 set pitch_h [expr { [[$tech findLayer M4] getPitch] / double($dbu) }]
 set pitch_v [expr { [[$tech findLayer M5] getPitch] / double($dbu) }]
-set port_spacing [expr { 2 * max($pitch_h, $pitch_v) }]
+set port_spacing [expr { max($pitch_h, $pitch_v) }]
 set perimeter_needed [expr { 1.1 * $port_count * $port_spacing }]
 
 # -----------------------------------------------------------------------------
