@@ -1467,13 +1467,21 @@ cell bank has only integer parameters and is placed directly with 256 rows.
 
 The die is sized from the utilization (40%, 30% for the cell bank) and the
 aspect ratio (1, 0.3 for the cell bank and the egress), unless the ports
-need more. The pin placer keeps two tracks (0.096 um) between ports, so a
-floorplan hook lowers the utilization until the die perimeter holds 1.1
-times the ports at that spacing. This sets the die of the ingress,
-admission, control, the replicator, the egress and the egress scheduler,
-which take 4,708 to 6,520 ports each. The core starts 2.16 um inside the
-die, a common multiple of the site width (0.054 um), the row height
-(0.27 um) and the M4 and M5 track pitch (0.048 um).
+need more. Ports are placed on every track of M4 (side edges) and M5 (top
+and bottom edges), 0.048 um apart, and a floorplan hook lowers the
+utilization until the die perimeter holds 1.1 times the ports at that
+spacing. The replicator (5,280 ports) and the egress scheduler (4,708
+ports) fit the die of 40% utilization at this spacing. At two tracks their
+dies had been set by the ports, at 12.8% and 17.3% utilization. The core
+starts 2.16 um inside the die, a common multiple of the site width
+(0.054 um), the row height (0.27 um) and the M4 and M5 track pitch
+(0.048 um).
+
+The die area also bounds the memory of detailed routing. The router works
+on windows of 7 by 7 routing cells in batches of a quarter of the die, and
+every window of a batch keeps its state until the whole batch is done.
+Memory therefore grows with the die area rather than with the cell count,
+and a run on the project's machine is stopped when it passes 7 GB.
 
 8.1 RAM macros
 --------------
@@ -1576,48 +1584,56 @@ then on.
 -----------
 
 The runs of this configuration and SDC are listed below (``make pnr``, one
-unit at a time through the flow script of the target, two cores each).
-``syn/pnr/check.sh`` reads the figures from the run's reports and fails a
-unit on any missing report, section or number. For a unit that did not
-finish, the figures are those of its last finished stage, and its slack is
-the worse of the two corners. Run time is the sum of the stage logs, peak
-memory the largest stage's. The machine was shared with other builds at a
-load of 25 to 60 on its 8 cores.
+unit at a time through the flow script of the target, two cores each, two
+units at a time on the machine). ``syn/pnr/check.sh`` reads the figures from
+the run's reports and fails a unit on any missing report, section or number.
+For a unit that did not finish, the figures are those of its last finished
+stage, and its slack is the worse of the two corners. Run time is the sum of
+the stage logs, peak memory the largest stage's, in MB of 1,048,576 bytes.
+The machine was shared with other builds at a load of about 20 on its 8
+cores.
 
-================  ======  ======  ========  ==================  ==================  ======================  ======  ===================================
-Unit              Cells   Macros  Die um2   Setup slack         Hold slack          Run time                Memory  Result
-================  ======  ======  ========  ==================  ==================  ======================  ======  ===================================
-Read scheduler    2,227   0                 49.8 / 378.4 ps     49.6 / 49.3 ps      886 s                           pass, second attempt, not rerun
-Distributor       50,347  0       18,057    394.2 ps, detailed  38.9 ps, detailed   1,828 s to detailed     958 MB  stopped in clock tree synthesis
-                                            placement           placement           placement                       to free its run slot
-Reference counts  23,122  0       8,392     573.3 ps, global    44.9 ps, global     4,132 s to global       815 MB  in detailed routing at the end
-                                            routing             routing             routing
-Replicator        18,826  0                                                         151 s to pin placement  409 MB  fail in pin placement (PPL-0024)
-Cell bank         26,401  38      50,453                                            1,251 s to pin          438 MB  global placement stopped
-                                                                                    placement                       after 78 min
-Egress            7,066   23      19,026    359.1 ps, global    8.7 ps, global      3,399 s to global       840 MB  in detailed routing at the end
-                                            routing             routing             routing
-================  ======  ======  ========  ==================  ==================  ======================  ======  ===================================
+================  ======  =======  ==============  ===============  ===============  ==============  =======  ======  ==========================
+Unit              Cells   Die um2  Last stage      Setup slack      Hold slack       DRC             Run      Memory  Result
+                                                                                                      time     MB
+================  ======  =======  ==============  ===============  ===============  ==============  =======  ======  ==========================
+Read scheduler    2,227   886      routed          50.8 / 377.9 ps  53.4 / 46.7 ps   0               1,168 s  1,752   pass
+Reference counts  23,122  8,451    global routing  613.7 ps         45.6 ps          4,892 after     4,702 s  6,926   stopped in detailed
+                                                                                     the first pass                   routing, memory limit
+Egress scheduler  19,044  15,526   global routing  21.7 ps          35.3 ps          778 at 40% of   4,281 s  7,318   stopped in detailed
+(two tracks)                                                                         the first pass                   routing, memory limit
+Queue-manager                      none                                                                               fail in synthesis, loop
+slice                                                                                                                 unroll limit of slang
+================  ======  =======  ==============  ===============  ===============  ==============  =======  ======  ==========================
 
 Slack is given as WC / BC for a routed unit and as the worse corner after
-the named stage otherwise. No unit of this attempt finished detailed
-routing, so no DRC count was read. The ingress, admission, control, the link
-memory, the queue-manager slice and the egress scheduler were not run.
+the named stage otherwise. The reference counts routed globally without
+overflow (9.8% of the resources) and met timing there, but the first pass
+of detailed routing left 4,892 violations and took 6,926 MB, and the run
+was stopped early in the second pass. The egress scheduler ran before the port
+spacing was halved, on a die of 15,526 um2 at 17.3% utilization. The
+queue-manager slice stopped in elaboration, because its enqueue match
+unrolls more than slang's default limit of 4,000 iterations. The limit is
+now raised to 100,000, as in the project's other slang runs.
 
-The cell bank passes floorplan, macro placement and power-grid insertion on
-a die of 405.1 by 124.6 um, with channels of at least 11.66 um. Its global
-placement in routability mode reverted and inflated the cells 24 times in
-78 minutes while the weighted congestion fell only from 1.36 to 1.21, and
-was stopped. It now places by density (0.45) without routability mode, and
-that run has not been made, so whether detailed routing reaches the
-read-data pins of the rows, and within 16 GB, is still open. The egress
-passes power-grid insertion and global routing without overflow. The
-reference counts and the replicator ran with the previous configuration
-(core margin 2 um, die not sized from the ports), and the distributor
-started before the core margin changed. The replicator stopped with 5,280
-ports for 3,288 positions. With the die sized from its ports (139.4 um
-square) the pin placer finds 5,744 positions, which was checked on its
-synthesized netlist outside the flow.
+The replicator, the egress scheduler with ports on every track and the
+queue-manager slice were rerun with the current configuration, followed by
+the ingress, the distributor, the link memory and admission. The
+replicator placed on a die of 40% utilization, built its clock tree and
+routed globally without overflow (17.8% of the resources). None of these
+runs had finished when the table was made. The link memory (83,315 cells,
+11,100 um2 of cells) and the distributor (a die of 18,057 um2 in the
+previous attempt) need two to three times the die of the reference counts,
+and admission more, so they are not expected to route within 7 GB.
+
+The cell bank and the egress were not run with this configuration. In the
+previous attempt the cell bank passed floorplan, macro placement and
+power-grid insertion on a die of 405.1 by 124.6 um, with channels of at
+least 11.66 um, and its global placement in routability mode was stopped
+after 78 minutes. It now places by density (0.45) instead. The egress
+passed power-grid insertion and global routing without overflow on a die
+of 246.8 by 77.1 um set by its 6,125 ports, and its detailed routing was
+stopped at 10% of the first pass with 3,287 violations and 8.1 GB.
 
 8.4 Gate-level checks
 ---------------------
