@@ -1602,6 +1602,8 @@ Reference counts  23,122  8,451    global routing  613.7 ps         45.6 ps     
                                                                                      the first pass                   routing, memory limit
 Egress scheduler  19,044  15,526   global routing  21.7 ps          35.3 ps          778 at 40% of   4,281 s  7,318   stopped in detailed
 (two tracks)                                                                         the first pass                   routing, memory limit
+Replicator        18,826  6,519    global routing  499.5 ps         33.8 ps                          2,723 s  832     detailed routing not
+                                                                                                                      finished
 Queue-manager                      none                                                                               fail in synthesis, loop
 slice                                                                                                                 unroll limit of slang
 ================  ======  =======  ==============  ===============  ===============  ==============  =======  ======  ==========================
@@ -1620,8 +1622,9 @@ The replicator, the egress scheduler with ports on every track and the
 queue-manager slice were rerun with the current configuration, followed by
 the ingress, the distributor, the link memory and admission. The
 replicator placed on a die of 40% utilization, built its clock tree and
-routed globally without overflow (17.8% of the resources). None of these
-runs had finished when the table was made. The link memory (83,315 cells,
+routed globally without overflow (17.8% of the resources), and its row
+gives the figures of that stage. None of these runs had finished detailed
+routing when the table was made. The link memory (83,315 cells,
 11,100 um2 of cells) and the distributor (a die of 18,057 um2 in the
 previous attempt) need two to three times the die of the reference counts,
 and admission more, so they are not expected to route within 7 GB.
