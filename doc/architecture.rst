@@ -1478,10 +1478,10 @@ starts 2.16 um inside the die, a common multiple of the site width
 (0.048 um).
 
 The die area also bounds the memory of detailed routing. The router works
-on windows of 7 by 7 routing cells in batches of a quarter of the die, and
-every window of a batch keeps its state until the whole batch is done.
-Memory therefore grows with the die area rather than with the cell count,
-and a run on the project's machine is stopped when it passes 7 GB.
+on windows of 7 by 7 GCells, taken in batches that each cover a quarter of
+the die, and every window of a batch keeps its state until the whole batch
+is done. Memory therefore grows with the die area rather than with the cell
+count. A run on the project's machine is stopped when it passes 7 GB.
 
 8.1 RAM macros
 --------------
