@@ -1623,8 +1623,11 @@ queue-manager slice were rerun with the current configuration, followed by
 the ingress, the distributor, the link memory and admission. The
 replicator placed on a die of 40% utilization, built its clock tree and
 routed globally without overflow (17.8% of the resources), and its row
-gives the figures of that stage. None of these runs had finished detailed
-routing when the table was made. The link memory (83,315 cells,
+gives the figures of that stage. At 30% of its first detailed-routing pass
+it held 1,178 violations and 4,145 MB, against 5,150 MB for the reference
+counts at the same point. The egress scheduler now has a die of 6,959 um2,
+and its worse setup slack after detailed placement is 18.4 ps. None of
+these runs had finished detailed routing when the table was made. The link memory (83,315 cells,
 11,100 um2 of cells) and the distributor (a die of 18,057 um2 in the
 previous attempt) need two to three times the die of the reference counts,
 and admission more, so they are not expected to route within 7 GB.
