@@ -56,6 +56,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     :=
 
+# The slice's enqueue match nests four loops past slang's default unroll limit
+# of 4,000, the same limit the project's other slang runs raise.
+export SYNTH_SLANG_ARGS   = --unroll-limit=100000
+
 # The cell-path FIFOs are four entries of a whole cell (4,132 bits at most)
 # and are meant to be flops. Any array beyond this bound stops synthesis.
 export SYNTH_MEMORY_MAX_BITS = 8192
@@ -96,6 +100,12 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       = 2.16
 export PLACE_DENSITY    ?= 0.60
 export PRE_FLOORPLAN_TCL = $(PNR_DIR)/die_size.tcl
+
+# Ports are placed on every track instead of every second one. At two tracks
+# the die of a unit with 4,700 ports or more grew to 6 to 8 times its cell
+# area, and detailed routing of the egress scheduler passed 7 GB at 40% of its
+# first pass on such a die.
+export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 
 # Reset timing is released after detailed placement, once the reset net has
 # been buffered.
