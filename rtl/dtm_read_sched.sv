@@ -218,11 +218,13 @@ module dtm_read_sched #(
   // ---------------------------------------------------------------------------
   // One grant per port
   // ---------------------------------------------------------------------------
-  // A port picked by two banks keeps the request whose turn it is. The bank
-  // that picked the other one stays idle for the cycle.
+  // A port picked by two banks keeps its urgent request over a plain one, and
+  // the request whose turn it is when both are at one level. The bank that
+  // picked the other one stays idle for the cycle.
 
   logic [Slots-1:0] picked;
   logic [Slots-1:0] granted;
+  logic [Ports-1:0] keep_second;
   logic             bank_port_win[Banks];
 
   always_comb begin
@@ -231,8 +233,13 @@ module dtm_read_sched #(
       picked |= slot_pick[b];
     end
     for (int p = 0; p < Ports; p++) begin
-      granted[2*p]   = picked[2*p] && !(picked[2*p+1] && second_turn[p]);
-      granted[2*p+1] = picked[2*p+1] && !(picked[2*p] && !second_turn[p]);
+      if (rd_req[p][0].urgent != rd_req[p][1].urgent) begin
+        keep_second[p] = rd_req[p][1].urgent;
+      end else begin
+        keep_second[p] = second_turn[p];
+      end
+      granted[2*p]   = picked[2*p] && !(picked[2*p+1] && keep_second[p]);
+      granted[2*p+1] = picked[2*p+1] && !(picked[2*p] && !keep_second[p]);
     end
   end
 
@@ -348,6 +355,11 @@ module dtm_read_sched #(
     a_one_per_port :
     assert property (@(posedge clk) disable iff (!rst_n) !(rd_gnt[p][0] && rd_gnt[p][1]))
     else $error("two grants to one port");
+    a_port_urgent_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        picked[2*p] && picked[2*p+1] && (rd_req[p][0].urgent != rd_req[p][1].urgent) |->
+        rd_gnt[p][0] == rd_req[p][0].urgent && rd_gnt[p][1] == rd_req[p][1].urgent)
+    else $error("port %0d kept a plain request over its urgent one", p);
     for (genvar r = 0; r < 2; r++) begin : g_req
       a_grant_valid :
       assert property (@(posedge clk) disable iff (!rst_n) rd_gnt[p][r] |-> rd_req_valid[p][r])
