@@ -258,6 +258,12 @@ module dtm_egress_read #(
 
   assign create = engine_create[0] || engine_create[1];
 
+  // Urgency follows the FIFO level and port_urgent in every cycle, also while
+  // a request waits, so the two requests of a port are always at one level.
+  logic urgent_now;
+
+  assign urgent_now = (filled_count < CountW'(cfg.egr_low_mark)) || port_urgent;
+
   logic create_engine;
 
   assign create_engine = engine_create[1];
@@ -332,18 +338,16 @@ module dtm_egress_read #(
         engine_first[e] <= create_first[e];
       end
       if (engine_create[e]) begin
-        engine_first[e]     <= 1'b0;
-        request_q[e]        <= '0;
-        request_q[e].addr   <= create_addr[e];
-        request_q[e].tag    <= TAG_W'(alloc_slot);
-        request_q[e].free   <= !create_packet[e].mcast;
-        request_q[e].urgent <= (filled_count < CountW'(cfg.egr_low_mark)) || port_urgent;
-        request_q[e].src    <= create_packet[e].src;
-        request_q[e].pg     <= create_packet[e].pg;
-        request_q[e].tc     <= create_packet[e].tc;
-      end else if (port_urgent) begin
-        request_q[e].urgent <= 1'b1;
+        engine_first[e]   <= 1'b0;
+        request_q[e]      <= '0;
+        request_q[e].addr <= create_addr[e];
+        request_q[e].tag  <= TAG_W'(alloc_slot);
+        request_q[e].free <= !create_packet[e].mcast;
+        request_q[e].src  <= create_packet[e].src;
+        request_q[e].pg   <= create_packet[e].pg;
+        request_q[e].tc   <= create_packet[e].tc;
       end
+      request_q[e].urgent <= urgent_now;
       if (engine_create[e] && create_first[e]) begin
         engine_sop_slot[e] <= alloc_slot;
       end
@@ -476,14 +480,22 @@ module dtm_egress_read #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_req_valid[1] && !rd_gnt[1] |=> rd_req_valid[1] && request_fixed[1] == request_last[1])
   else $error("port %0d: request withdrawn or changed before its grant", PORT);
-  a_urgent_kept_0 :
+  a_urgent_level :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req_valid[0] && !rd_gnt[0] && rd_req[0].urgent |=> rd_req[0].urgent)
-  else $error("port %0d: urgent request lost its urgency", PORT);
-  a_urgent_kept_1 :
+      rd_req_valid[0] && rd_req_valid[1] |-> rd_req[0].urgent == rd_req[1].urgent)
+  else $error("port %0d: requests at different urgency", PORT);
+  a_urgent_low_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req_valid[1] && !rd_gnt[1] && rd_req[1].urgent |=> rd_req[1].urgent)
-  else $error("port %0d: urgent request lost its urgency", PORT);
+      rd_req_valid[0] |-> rd_req[0].urgent == $past(
+      urgent_now
+  ))
+  else $error("port %0d: request urgency does not follow the FIFO level", PORT);
+  a_urgent_low_1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid[1] |-> rd_req[1].urgent == $past(
+      urgent_now
+  ))
+  else $error("port %0d: request urgency does not follow the FIFO level", PORT);
   a_mcast_kept_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_req_valid[0] |-> rd_req[0].free == !engine_packet[0].mcast)
@@ -522,6 +534,63 @@ module dtm_egress_read #(
   assert property (@(posedge clk) disable iff (!rst_n)
       engine_load[0] && desc_head.ct |-> !engine_create[0])
   else $error("port %0d: cut-through packet read before its progress was seen", PORT);
+`endif
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Read statistics
+  // ---------------------------------------------------------------------------
+  // Printed at the end of a run given +read_stats. The lead request is the
+  // pending one whose slot was reserved first, so it carries the next cell
+  // still to be read in output order.
+
+  logic            [SlotW-1:0] slot_age        [2];
+  logic                        lead_second;
+  logic                        lead_waits;
+  logic                        trail_valid;
+  longint unsigned             stat_waits;
+  longint unsigned             stat_lead_waits;
+  longint unsigned             stat_dry_waits;
+  longint unsigned             stat_overtaken;
+  longint unsigned             stat_inverted;
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      slot_age[e] = alloc_slot - SlotW'(request_q[e].tag) - 1'b1;
+    end
+    if (rd_req_valid[0] && rd_req_valid[1]) begin
+      lead_second = slot_age[1] > slot_age[0];
+    end else begin
+      lead_second = rd_req_valid[1];
+    end
+    lead_waits  = rd_req_valid[lead_second] && !rd_gnt[lead_second];
+    trail_valid = rd_req_valid[0] && rd_req_valid[1];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_waits      <= 0;
+      stat_lead_waits <= 0;
+      stat_dry_waits  <= 0;
+      stat_overtaken  <= 0;
+      stat_inverted   <= 0;
+    end else begin
+      stat_waits <= stat_waits + longint'(rd_req_valid[0] && !rd_gnt[0]) +
+          longint'(rd_req_valid[1] && !rd_gnt[1]);
+      stat_lead_waits <= stat_lead_waits + longint'(lead_waits);
+      stat_dry_waits <= stat_dry_waits + longint'(lead_waits && filled_count == '0);
+      stat_overtaken <= stat_overtaken + longint'(lead_waits && trail_valid && rd_gnt[!lead_second]);
+      stat_inverted <= stat_inverted + longint'(trail_valid && !rd_req[lead_second].urgent &&
+                                                rd_req[!lead_second].urgent);
+    end
+  end
+
+  final begin
+    if ($test$plusargs("read_stats")) begin
+      $display("INFO port %2d reads: waits %0d lead %0d dry %0d overtaken %0d inverted %0d", PORT,
+               stat_waits, stat_lead_waits, stat_dry_waits, stat_overtaken, stat_inverted);
+    end
+  end
 `endif
 
 endmodule
