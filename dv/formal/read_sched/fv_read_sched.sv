@@ -105,19 +105,30 @@ module fv_read_sched (
   // ===========================================================================
   // Environment
   // ===========================================================================
-  // Requests are held unchanged until granted, as the egress and the walker
-  // register them. Urgency is left free except in the bound checks.
+  // Requests are held until granted, as the egress and the walker register
+  // them. Urgency is left free in every cycle, because the egress sets it from
+  // its FIFO level also while a request waits.
 
   logic    port_waited[Ports][2];
+  rd_req_t port_fixed [Ports][2];
   rd_req_t port_held  [Ports][2];
   logic    walk_waited[Banks];
   rd_req_t walk_held  [Banks];
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      for (int r = 0; r < 2; r++) begin
+        port_fixed[p][r]        = rd_req[p][r];
+        port_fixed[p][r].urgent = 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < Ports; p++) begin
       for (int r = 0; r < 2; r++) begin
         port_waited[p][r] <= rst_n && rd_req_valid[p][r] && !rd_gnt[p][r];
-        port_held[p][r]   <= rd_req[p][r];
+        port_held[p][r]   <= port_fixed[p][r];
       end
     end
     for (int b = 0; b < Banks; b++) begin
@@ -131,7 +142,7 @@ module fv_read_sched (
       for (int p = 0; p < Ports; p++) begin
         for (int r = 0; r < 2; r++) begin
           if (port_waited[p][r]) begin
-            assume (rd_req_valid[p][r] && rd_req[p][r] == port_held[p][r]);
+            assume (rd_req_valid[p][r] && port_fixed[p][r] == port_held[p][r]);
           end
         end
       end
@@ -195,6 +206,43 @@ module fv_read_sched (
         assert (!(rd_gnt[p][0] && rd_gnt[p][1]));
         for (int r = 0; r < 2; r++) begin
           assert (!rd_gnt[p][r] || rd_req_valid[p][r]);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Urgent requests first
+  // ===========================================================================
+  // A plain request of a port is granted over its urgent one only when
+  // another port asks for the urgent one's bank urgently.
+
+  logic urgent_rival[Ports][2];
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      for (int r = 0; r < 2; r++) begin
+        urgent_rival[p][r] = 1'b0;
+        for (int q = 0; q < Ports; q++) begin
+          for (int s = 0; s < 2; s++) begin
+            if (q != p && rd_req_valid[q][s] && rd_req[q][s].urgent &&
+                rd_req[q][s].addr.bank == rd_req[p][r].addr.bank) begin
+              urgent_rival[p][r] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int p = 0; p < Ports; p++) begin
+        for (int r = 0; r < 2; r++) begin
+          if (rd_gnt[p][r] && !rd_req[p][r].urgent && rd_req_valid[p][1-r] &&
+              rd_req[p][1-r].urgent) begin
+            assert (urgent_rival[p][1-r]);
+          end
         end
       end
     end
