@@ -1067,8 +1067,10 @@ request of its port has the turn and asks for the same bank at the same
 level. The grant is on a same-cycle path from the egress request flops back
 into the egress. Each bank has its own round-robin pointer, which moves past
 every port it picks. When two banks pick the same port in one cycle, the
-port keeps the request that has the turn and the other bank stays idle for
-that cycle. For a walker grant,
+port keeps its urgent request over a plain one, and the request that has the
+turn when both are at the same level. The other bank stays idle for that
+cycle. An urgent request 0 granted this way gives a waiting request 1 the
+turn, as any grant of request 0 does. For a walker grant,
 ``bank_rd.walker`` is set, ``bank_rd.tag`` carries the chain index from the
 request, and ``bank_rd.port`` and ``release_cell.dst`` are 0.
 
@@ -1116,10 +1118,12 @@ asked for its last cell. An engine follows its chain with a loop of 4 cycles
 (grant, pointer read, ``ptr_ret``, new request).
 
 A read sets ``free`` for a unicast packet and never for a multicast one. A
-request is urgent when the FIFO holds fewer than ``EGR_LOW`` cells whose data
-has arrived, judged when the request is registered, or while ``port_urgent``
-is high. A waiting request becomes urgent when ``port_urgent`` rises and
-otherwise stays unchanged until its grant.
+request is urgent while the FIFO holds fewer than ``EGR_LOW`` cells whose data
+has arrived or ``port_urgent`` is high. The urgent bit of both request
+registers is loaded from this condition in every cycle, for a new and a
+waiting request alike, so it lags the FIFO by one cycle and a waiting request
+can also become plain again. The two requests of a port are therefore always
+at the same level, and urgency decides only between ports.
 
 A chain ends at the cell whose last-cell flag returns on ``ptr_ret``, or at the
 cell count of the descriptor, whichever comes first. A cut-through frame that
