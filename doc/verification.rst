@@ -1278,8 +1278,9 @@ table below.
 ================  ==========================================  ====================================================
 Unit              Size                                        Assumptions
 ================  ==========================================  ====================================================
-Read scheduler    4 ports, 4 banks                            Port and walker requests held unchanged until
-                                                              granted, a walker request names its own bank
+Read scheduler    4 ports, 4 banks                            Port and walker requests held until granted, with
+                                                              the urgency of a port request free in every
+                                                              cycle, a walker request names its own bank
 Egress scheduler  Port 0 of a 2-port build, all 18 shapers    None
 Distributor       2 ports, 2 banks of 8 rows                  Write requests held until granted, a free names an
                                                               allocated row
@@ -1334,6 +1335,8 @@ Read scheduler    At most one read per bank per cycle, and ``bank_rd`` follows  
                   While no port request is urgent, each request of a port        ``a_first_wait``,
                   waits at most ``2P - 1 + ceil(2P / 16)`` cycles (8 at 4        ``a_second_wait``,
                   ports, 33 at 16) and a walker request at most 16               ``a_walker_wait``
+                  A plain request of a port is granted while its other request   ``a_port_urgent_first``
+                  is urgent only when another port asks for that bank urgently
 Egress scheduler  A class whose ``pause`` is high in cycle ``t`` is not           ``a_pause_bound``
                   dequeued in cycle ``t+2``
                   Dequeues at least 2 cycles apart, each of a class that had a   ``a_spacing``,
