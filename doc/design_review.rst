@@ -127,13 +127,27 @@ DR-23      A frame that starts with one cell held needs its    Start thresholds 
 start      second cell's data by the time the first cell's     specification, Section 4.3), which leaves the read  ``top_r_start_zero``.
 lead       last beat leaves, so one cycle of read-scheduler    one cell of lead.
            wait cuts it in an underrun although its ingress
-           never stalled. Stored frames were cut the same way.
+           never stalled. Stored frames were cut the same
+           way.
 DR-24      One-beat frames paced at one every second cycle     Each slice takes a stream head's copies for its     ``top_one_beat_ready`` (paced good
 stream     per port hold ``s_axis_tready`` low for over        ports in the cycle it sees them and acknowledges    phase), ``unit_qm_slice_stream_rate``,
 cadence    1,200 cycles on the full build. A stream head was   them at once, without waiting for the match.        ``unit_qm_slice_lane_clash``,
            accepted at most every second cycle, because the    Copies that find no lane wait in a hold register    the slice proof.
-           acknowledgement left a register one cycle after    per stream, which the stream offers before its
-           the match. Every copy that lost its lane to         head. The match sees the hold or the head through
+           acknowledgement left a register one cycle           per stream, which the stream offers before its
+           after the match. Every copy that lost its lane to   head. The match sees the hold or the head through
            another queue cost its stream an offer for good,    a 2:1 multiplexer selected by the hold.
            and the staging buffers filled.
+DR-25      Paced errored one-beat frames after a line-rate     One-cell jobs wait for their bank in a 16-entry     ``top_one_beat_ready``,
+walker     phase hold ``s_axis_tready`` low for over 22,000    FIFO per bank, whose room depends only on its own   ``top_walker_mix``,
+skid       cycles on the full build. The egress ports drain    count. Urgent port reads still win over the         ``unit_free_walker_discard_busy``.
+           the backlog with urgent reads, which win the banks  walker.
+           in runs, so a bank's 2-entry skid register of
+           one-cell walker jobs fills, and every later job of
+           the port waits behind the one that found it full.
+DR-26      A read request kept the urgency it was created      Both requests of a port take their urgency from     ``unit_read_sched_urgent_turn``,
+read       with, so a plain request carrying the next cell of  the output FIFO level in every cycle, so they are   the read-scheduler proof,
+urgency    a frame could wait behind an urgent later request   always at one level, and a port picked by two       ``top_perf_random_64``.
+           of its port. Letting urgent requests win when two   banks keeps its urgent request.
+           banks pick one port then cost 0.02% of full-build
+           64-byte throughput.
 =========  ==================================================  ==================================================  ==========================================

@@ -466,6 +466,21 @@ Test                   Stimulus and checks                                      
                        Checks: ``s_axis_tready`` never low in the paced
                        phases, every frame that must be admitted sent once
                        and in order, no errored frame sent
+``walker_mix``         Even ports send 10,000 errored one-beat frames (1 to 32     3.4, 4.2, 11
+                       bytes) each, first beats 2 cycles apart. Odd ports send
+                       129-byte frames at line rate to two ports each, so every
+                       egress port runs at line rate and every frame leaves a
+                       two-cell release. Checks: ``s_axis_tready`` never low on
+                       any port, every good copy sent once and in order,
+                       ``FREE_CELLS`` equal to the buffer after the drain
+``urgent_read``        The low ports (4 full, 2 reduced) send frames at line      4.3, 4.4, 8
+                       rate to their own egress port, cut through at starts of
+                       2 (written as 0) and 3, then stored with ``EGR_START``
+                       written as 1, while the other ports send 8 to 26-byte
+                       one-beat frames every second cycle to one or two of the
+                       low ports. Checks: ``TX_UNDERRUN`` and ``TX_ERR`` zero,
+                       no flagged frame, no frame started before its start
+                       cells arrived, at least one started before its last beat
 ``adm_edge``           One-cell frames spaced into paused queues with             6.2
                        ``SHARED_SIZE`` 160, until the queue threshold
                        (``QUEUE_DT`` 2) and then the group threshold
@@ -1252,6 +1267,15 @@ history a property needs is held in flops of the harness. The RTL is read with
 Every property is also a concurrent assertion in the assertion block of its
 unit, so the unit and top-level tests check it at the sizes of both builds.
 
+Two modules give Verilator a word-wide form of their logic in place of the
+bit-wise form that synthesis reads: the enqueue match (``dtm_qm_enq_arb``)
+and the SECDED decoder (``dtm_secded_dec``), because the bit-wise forms took
+most of the full-build simulation time. ``make sim-forms`` proves with Yosys
+(``equiv_make``, ``equiv_simple``, ``equiv_induct``) that each word-wide form
+equals its synthesis form, the match for both build configurations, and
+fails on any unproven cell. It runs in CI, so every simulation checks the
+function that is synthesized.
+
 Every proof is unbounded and uses either the PDR engine of ABC or k-induction
 (SymbiYosys ``smtbmc``). A k-induction proof adds helper invariants to the
 harness, which tie the state of the unit together and make the properties
@@ -1674,8 +1698,7 @@ time, and the 44 tests of five unit testbenches 534 s, two at a time.
 
 Every entry of the test list was run once on the final design with seed 1,
 from random flop and RAM values, by ``.ci/run`` in a clean clone, the
-reduced build with coverage. Of the 59 unit tests 58 pass, and
-``urgent_turn`` of the read scheduler fails as listed. The results of the
+reduced build with coverage. All 60 unit tests pass. The results of the
 top-level tests are listed in the table below, with the figure of every test
 that measures one: throughput in percent of the ideal output-queued switch,
 the cut-through latency in cycles, the XOFF delay of the lossless incasts,
@@ -1687,93 +1710,95 @@ reasons in the known-issues list of the README and in
 =========================  ====  =======  =======  =======
 Test                       Full  Figure   Reduced  Figure
 =========================  ====  =======  =======  =======
-``sf_directed``            PASS           PASS
-``uc_random``              PASS           PASS
-``mac_backpressure``       PASS           PASS
-``err_frames``             PASS           PASS
-``len_mismatch``           PASS           PASS
-``adm_drop``               PASS           PASS
-``reset_traffic``          PASS           PASS
-``reset_full``             PASS           PASS
-``reset_first_cycle``      PASS           PASS
-``pause``                  PASS           PASS
-``pause_worst``            PASS           PASS
-``regs``                   PASS           PASS
-``perf_random_64``         PASS  99.99    FAIL     99.30
-``perf_random_mixed``      PASS  99.98    FAIL     91.24
+``sf_directed``            PASS           PASS     
+``uc_random``              PASS           PASS     
+``mac_backpressure``       PASS           PASS     
+``err_frames``             PASS           PASS     
+``len_mismatch``           PASS           PASS     
+``adm_drop``               PASS           PASS     
+``reset_traffic``          PASS           PASS     
+``reset_full``             PASS           PASS     
+``reset_first_cycle``      PASS           PASS     
+``pause``                  PASS           PASS     
+``pause_worst``            PASS           PASS     
+``regs``                   PASS           PASS     
+``perf_random_64``         PASS  100.00   FAIL     99.30
+``perf_random_mixed``      PASS  99.98    FAIL     91.41
 ``perf_perm_64``           PASS  100.00   PASS     100.00
 ``perf_perm_mixed``        PASS  100.00   PASS     99.99
 ``perf_perm_one_class``    PASS  100.00   PASS     100.00
 ``perf_perm_jumbo``        PASS  100.00   PASS     100.00
 ``perf_incast``            PASS  99.99    PASS     99.99
-``mc_groups``              PASS           PASS
-``mc_pause``               PASS           PASS
-``mc_err``                 PASS           PASS
-``mc_reset``               PASS           PASS
+``mc_groups``              PASS           PASS     
+``mc_pause``               PASS           PASS     
+``mc_err``                 PASS           PASS     
+``mc_reset``               PASS           PASS     
 ``mc_line_rate``           PASS  100.00   PASS     100.00
-``mc_jumbo``               PASS           PASS
-``mc_group_b2b``           PASS           PASS
+``mc_jumbo``               PASS           PASS     
+``mc_group_b2b``           PASS           PASS     
 ``ct_latency``             PASS  37       PASS     37
-``ct_link_conflict``       PASS           PASS
-``ct_speed_up``            PASS           PASS
-``ct_short``               PASS           PASS
-``ct_seq_wrap``            PASS           PASS
-``ct_underrun``            PASS           PASS
-``ct_mixed``               PASS           PASS
-``speeds``                 PASS           PASS
+``ct_link_conflict``       PASS           PASS     
+``ct_speed_up``            PASS           PASS     
+``ct_short``               PASS           PASS     
+``ct_seq_wrap``            PASS           PASS     
+``ct_underrun``            PASS           PASS     
+``ct_mixed``               PASS           PASS     
+``speeds``                 PASS           PASS     
 ``perf_write_sf``          PASS  100.00   PASS     100.00
 ``perf_write_ct``          PASS  100.00   PASS     100.00
 ``pfc_incast_64``          PASS  0        PASS     0
 ``pfc_incast_129``         PASS  0        PASS     0
-``pfc_incast_jumbo``       PASS  0        FAIL
-``pfc_slice_incast``       PASS           PASS
-``pfc_hysteresis``         PASS           PASS
-``pfc_mixed``              PASS           PASS
-``lossy_incast_partner``   PASS           PASS
-``lossless_drop``          PASS           PASS
-``wred_ecn``               PASS           PASS
-``shaper_max``             PASS           PASS
-``shaper_min``             PASS           PASS
-``shaper_change``          PASS           PASS
-``shaper_min_backlogged``  PASS           PASS
+``pfc_incast_jumbo``       PASS  0        FAIL     
+``pfc_slice_incast``       PASS           PASS     
+``pfc_hysteresis``         PASS           PASS     
+``pfc_mixed``              PASS           PASS     
+``lossy_incast_partner``   PASS           PASS     
+``lossless_drop``          PASS           PASS     
+``wred_ecn``               PASS           PASS     
+``shaper_max``             PASS           PASS     
+``shaper_min``             PASS           PASS     
+``shaper_change``          PASS           PASS     
+``shaper_min_backlogged``  PASS           PASS     
 ``dwrr_weights``           PASS  0.470    PASS     0.472
 ``strict_priority``        PASS  0.091    PASS     0.070
 ``dwrr_jumbo_quantum``     PASS  99.999   PASS     100.000
-``commit_line_rate``       PASS           PASS
-``ecc``                    PASS           PASS
-``counters``               PASS           PASS
-``counter_carry``          PASS           PASS
+``commit_line_rate``       PASS           PASS     
+``ecc``                    PASS           PASS     
+``counters``               PASS           PASS     
+``counter_carry``          PASS           PASS     
 ``class_refill``           PASS  32       PASS     32
-``counter_flush``          PASS           PASS
-``desc_limit_busy``        PASS           PASS
+``counter_flush``          PASS           PASS     
+``desc_limit_busy``        PASS           PASS     
 ``dwrr_refill``            PASS  0.453    PASS     0.561
 ``dwrr_weights_short``     PASS  0.131    PASS     0.107
-``err_discard``            PASS           PASS
-``one_beat_ready``         FAIL           PASS
-``one_byte_same_sig``      PASS           PASS
+``err_discard``            PASS           PASS     
+``one_beat_ready``         PASS           PASS     
+``one_byte_same_sig``      PASS           PASS     
 ``shaper_min_strict``      PASS  0.066    PASS     0.073
-``start_zero``             PASS           PASS
-``adm_edge``               PASS           PASS
-``short_twins``            PASS           PASS
+``start_zero``             PASS           PASS     
+``adm_edge``               PASS           PASS     
+``short_twins``            PASS           PASS     
+``dwrr_fetch``             PASS  0.118    PASS     0.118
+``urgent_read``            PASS           PASS     
+``walker_mix``             PASS           PASS     
 =========================  ====  =======  =======  =======
 
 The tests listed below were also run on seeds 1 to 3 outside ``.ci/run``,
-``one_beat_ready`` on the final design and ``adm_edge`` and ``short_twins``
-on the design before the slice's stream holds and the walker's one-cell
-path.
+on the final design, and ``adm_edge`` and ``short_twins`` on the design
+before the slice's stream holds and the walker's one-cell path.
 
 =========================  ================  =======================
 Test                       Full              Reduced
 =========================  ================  =======================
-``one_beat_ready``         FAIL on 1, 2, 3   PASS on 1, 2, 3
+``one_beat_ready``         PASS on 1, 2, 3   PASS on 1, 2, 3
+``walker_mix``             PASS on 1, 2, 3   PASS on 1, 2, 3
+``perf_random_64``         PASS on 1, 2      not run
 ``adm_edge``               PASS on 1, 2, 3   PASS on 1, 2, 3
 ``short_twins``            PASS on 1, 2, 3   PASS on 1, 2, 3
 =========================  ================  =======================
 
-On the full build every ``one_beat_ready`` run fails because
-``s_axis_tready`` is low in the paced errored phase for 24,166, 25,620 and
-22,903 cycles, while it stays high in the paced good phase. No frame was
-lost, duplicated or reordered.
+``one_beat_ready`` keeps ``s_axis_tready`` high in both paced phases on
+every run, and ``perf_random_64`` reaches 99.997% on seeds 1 and 2.
 
 9 Gate-level simulation
 =======================
