@@ -1615,8 +1615,9 @@ Reference counts  23,122  8,451    global routing  613.7 ps         45.6 ps     
                                                                                      the first pass                   routing, memory limit
 Egress scheduler  19,044  15,526   global routing  21.7 ps          35.3 ps          778 at 40% of   4,281 s  7,318   stopped in detailed
 (two tracks)                                                                         the first pass                   routing, memory limit
-Replicator        18,826  6,519    global routing  499.5 ps         33.8 ps                          2,723 s  832     detailed routing not
-                                                                                                                      finished
+Egress scheduler  19,044  6,959    routed          82.0 / 803.7 ps  40.8 / 40.6 ps   0               5,839 s  6,396   pass
+Replicator        18,826  6,519    routed          498.6 / 956.0    47.9 / 32.3 ps   0               8,037 s  6,185   pass
+                                                   ps
 Queue-manager                      none                                                                               fail in synthesis, loop
 slice                                                                                                                 unroll limit of slang
 ================  ======  =======  ==============  ===============  ===============  ==============  =======  ======  ==========================
@@ -1631,19 +1632,17 @@ queue-manager slice stopped in elaboration, because its enqueue match
 unrolls more than slang's default limit of 4,000 iterations. The limit is
 now raised to 100,000, as in the project's other slang runs.
 
-The replicator, the egress scheduler with ports on every track and the
-queue-manager slice were rerun with the current configuration, followed by
-the ingress, the distributor, the link memory and admission. The
-replicator placed on a die of 40% utilization, built its clock tree and
-routed globally without overflow (17.8% of the resources), and its row
-gives the figures of that stage. At 30% of its first detailed-routing pass
-it held 1,178 violations and 4,145 MB, against 5,150 MB for the reference
-counts at the same point. The egress scheduler now has a die of 6,959 um2,
-and its worse setup slack after detailed placement is 18.4 ps. None of
-these runs had finished detailed routing when the table was made. The link memory (83,315 cells,
-11,100 um2 of cells) and the distributor (a die of 18,057 um2 in the
-previous attempt) need two to three times the die of the reference counts,
-and admission more, so they are not expected to route within 7 GB.
+The replicator and the egress scheduler were rerun with ports on every
+track, on dies of 40% utilization, and both routed without violations and
+met both corners. At 30% of its first detailed-routing pass the replicator
+held 1,178 violations and 4,145 MB, against 5,150 MB for the reference
+counts at the same point. The queue-manager slice and the ingress were
+still in placement and clock tree synthesis when the table was made, and
+the distributor, the link memory and admission were not reached. The link
+memory (83,315 cells, 11,100 um2 of cells) and the distributor (a die of
+18,057 um2 in the previous attempt) need two to three times the die of the
+reference counts, and admission more, so they are not expected to route
+within 7 GB.
 
 The cell bank and the egress were not run with this configuration. In the
 previous attempt the cell bank passed floorplan, macro placement and
