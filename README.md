@@ -246,10 +246,11 @@ shared with a CI run and other builds.
 
 Every unit meets 1,876 ps at the slow corner with the settled port delays,
 the stream holds of the queue-manager slice and the one-cell path of the
-free walker included. The link memory and the read scheduler changed after
+free walker included. The run before the stream holds and the one-cell path
+gave +199.5 ps for the slice and +86.4 ps for the link memory, and +23.7 ps
+at worst (control). The link memory and the read scheduler changed after
 this run, and their single-unit figures are given under Known issues
-(item 6). The run before these two changes gave +199.5 ps for
-the slice and +86.4 ps for the link memory, and +23.7 ps at worst (control).
+(item 6).
 
 The largest contributors of the three largest units are given in the table
 below, as cells and flops from Yosys `stat` on the kept hierarchy with the
