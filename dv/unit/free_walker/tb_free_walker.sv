@@ -940,6 +940,31 @@ module tb_free_walker;
     drain(4000);
   endtask
 
+  // Banks without a pending write whose oldest free row may be taken, in
+  // random order
+  function automatic void discard_banks(output int banks[$]);
+    banks = {};
+    for (int b = 0; b < Banks; b++) begin
+      if (free_rows[b].size() != 0 && cycle >= row_freed[b][free_rows[b][0]] + ReuseGap &&
+          flag_queue[b].size() == 0) begin
+        banks.push_back(b);
+      end
+    end
+    banks.shuffle();
+  endfunction
+
+  // One discard job per port every second cycle, each on its own bank
+  task automatic offer_discards(input int c, input int unsigned offset[Ports], ref int banks[$],
+                                output int unsigned jobs);
+    jobs = 0;
+    for (int p = 0; p < Ports; p++) begin
+      if ((c + offset[p]) % 2 != 0) continue;
+      if (banks.size() == 0) fail("no bank free for a discard cell");
+      if (!create_job(1, 1, 0, 0, banks.pop_front(), p)) fail("no row for a discard job");
+      jobs++;
+    end
+  endtask
+
   // Every port offers a one-cell discard job every second cycle, next to
   // 2-cell release jobs at 5 cells per cycle in bursts and 0.6 between them.
   // No port takes a bank, so the walker is granted every request in the cycle
@@ -963,25 +988,12 @@ module tb_free_walker;
     start         = cycle;
     foreach (offset[p]) offset[p] = $urandom_range(1);
     for (int c = 0; c < int'(Cycles); c++) begin
-      int banks[$];
-
-      // Banks without a pending write whose oldest free row may be taken
-      for (int b = 0; b < Banks; b++) begin
-        if (free_rows[b].size() != 0 && cycle >= row_freed[b][free_rows[b][0]] + ReuseGap &&
-            flag_queue[b].size() == 0) begin
-          banks.push_back(b);
-        end
-      end
-      banks.shuffle();
-
-      // One discard job per port every second cycle
-      for (int p = 0; p < Ports; p++) begin
-        if ((c + offset[p]) % 2 != 0) continue;
-        if (banks.size() == 0) fail("no bank free for a discard cell");
-        if (!create_job(1, 1, 0, 0, banks.pop_front(), p)) fail("no row for a discard job");
-        discards++;
-        offered++;
-      end
+      int          banks[$];
+      int unsigned jobs;
+      discard_banks(banks);
+      offer_discards(c, offset, banks, jobs);
+      discards += jobs;
+      offered += jobs;
 
       // Release jobs, first cells on the banks left
       credit += ((c / Phase) % 2 == 0) ? 50 : 6;
@@ -1035,21 +1047,12 @@ module tb_free_walker;
     start          = cycle;
     foreach (offset[p]) offset[p] = $urandom_range(1);
     for (int c = 0; c < int'(Cycles); c++) begin
-      int banks[$];
-      for (int b = 0; b < Banks; b++) begin
-        if (free_rows[b].size() != 0 && cycle >= row_freed[b][free_rows[b][0]] + ReuseGap &&
-            flag_queue[b].size() == 0) begin
-          banks.push_back(b);
-        end
-        if (urgent_left[b] != 0) busy_cycles++;
-      end
-      banks.shuffle();
-      for (int p = 0; p < Ports; p++) begin
-        if ((c + offset[p]) % 2 != 0) continue;
-        if (banks.size() == 0) fail("no bank free for a discard cell");
-        if (!create_job(1, 1, 0, 0, banks.pop_front(), p)) fail("no row for a discard job");
-        discards++;
-      end
+      int          banks[$];
+      int unsigned jobs;
+      foreach (urgent_left[b]) if (urgent_left[b] != 0) busy_cycles++;
+      discard_banks(banks);
+      offer_discards(c, offset, banks, jobs);
+      discards += jobs;
       step();
     end
     urgent_run_pct = 0;
