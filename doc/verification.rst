@@ -56,6 +56,12 @@ the same testbench compiled with ``+define+DTM_TB_REDUCED`` and with
 coverage. Every test runs on both builds and scales its traffic to the number
 of ports and the buffer size.
 
+The full-build runs of the tests that measure a target of Section 4 or 5 over
+long windows are listed in ``dv/tests_full.list`` instead and run by ``make
+test-full``, outside CI, because they take about two thirds of the CPU time of
+the full-build tests and CI must finish within its limit on two cores. CI runs
+each of them on the reduced build, and every functional test on both builds.
+
 2 Models
 ========
 
