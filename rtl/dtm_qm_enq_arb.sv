@@ -15,9 +15,6 @@ module dtm_qm_enq_arb #(
     input  logic                        rst_n,
     input  logic [                 1:0] cand       [      Ports],
     input  logic [dtm_pkg::CLASS_W-1:0] cand_tc    [      Ports],
-`ifndef SYNTHESIS
-    input  logic [           LaneW-1:0] enq_lane   [SliceQueues],
-`endif
     input  logic [           Lanes-1:0] lane_open,
     output logic [                 1:0] ack        [      Ports],
     output logic [           Lanes-1:0] push_valid,
@@ -416,6 +413,29 @@ module dtm_qm_enq_arb #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Binary enqueue lane, advanced by the push counts that the lane lists are
+  // given, for the checks of the one-hot lanes below
+  logic [LaneW-1:0] enq_lane_base[SliceQueues];
+  logic [LaneW-1:0] enq_lane     [SliceQueues];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < SliceQueues; q++) begin
+        enq_lane_base[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < SliceQueues; q++) begin
+        enq_lane_base[q] <= enq_lane[q];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < SliceQueues; q++) begin
+      enq_lane[q] = enq_lane_base[q] + push_count[q][LaneW-1:0];
+    end
+  end
+
   // Lanes taken by accepted copies, and the pushes they must give one cycle
   // later
   logic        [Lanes-1:0] lane_accepted;

@@ -96,10 +96,6 @@ module dtm_qm_slice #(
   logic [       IdxW-1:0] push_idx        [      Lanes];
   logic [        LaneW:0] push_count      [SliceQueues];
 
-`ifndef SYNTHESIS
-  logic [LaneW-1:0] enq_lane[SliceQueues];
-`endif
-
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
       lane_open[l] = pool_alloc_valid[l];
@@ -113,9 +109,6 @@ module dtm_qm_slice #(
       .rst_n      (rst_n),
       .cand       (cand),
       .cand_tc    (cand_tc),
-`ifndef SYNTHESIS
-      .enq_lane   (enq_lane),
-`endif
       .lane_open  (lane_open),
       .ack        (accept),
       .push_valid (push_valid),
@@ -138,6 +131,7 @@ module dtm_qm_slice #(
 `ifndef SYNTHESIS
   // Binary enqueue lane for the assertions, counting the pushes in flight
   logic [LaneW-1:0] enq_lane_base[SliceQueues];
+  logic [LaneW-1:0] enq_lane     [SliceQueues];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
