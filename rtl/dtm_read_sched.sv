@@ -25,34 +25,42 @@ module dtm_read_sched #(
   localparam int unsigned PortW = dtm_pkg::port_w(CFG);
   localparam int unsigned BankW = dtm_pkg::bank_w(CFG);
   localparam int unsigned WalkerPatience = 16;
-  localparam int unsigned AgeW = $clog2(WalkerPatience + 1);
+  localparam int unsigned WalkerDeadline = 32;
+  localparam int unsigned AgeW = $clog2(WalkerDeadline + 1);
 
   // ---------------------------------------------------------------------------
   // Walker ageing
   // ---------------------------------------------------------------------------
+  // Both flags are flops, loaded one cycle ahead of the age they mark, so the
+  // bank pick only sees a register. walk_old lets the walker ahead of plain
+  // requests. walk_due takes the bank from urgent requests too, and is set
+  // after WalkerDeadline cycles of waiting.
 
   logic [AgeW-1:0] walk_age[Banks];
   logic            walk_old[Banks];
+  logic            walk_due[Banks];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int b = 0; b < Banks; b++) begin
         walk_age[b] <= '0;
+        walk_old[b] <= 1'b0;
+        walk_due[b] <= 1'b0;
       end
     end else begin
       for (int b = 0; b < Banks; b++) begin
         if (!wk_req_valid[b] || wk_gnt[b]) begin
           walk_age[b] <= '0;
-        end else if (!walk_old[b]) begin
-          walk_age[b] <= walk_age[b] + 1'b1;
+          walk_old[b] <= 1'b0;
+          walk_due[b] <= 1'b0;
+        end else begin
+          if (!walk_due[b]) begin
+            walk_age[b] <= walk_age[b] + 1'b1;
+          end
+          walk_old[b] <= walk_old[b] || (walk_age[b] == AgeW'(WalkerPatience - 1));
+          walk_due[b] <= walk_due[b] || (walk_age[b] == AgeW'(WalkerDeadline - 1));
         end
       end
-    end
-  end
-
-  always_comb begin
-    for (int b = 0; b < Banks; b++) begin
-      walk_old[b] = (walk_age[b] == AgeW'(WalkerPatience));
     end
   end
 
@@ -81,8 +89,8 @@ module dtm_read_sched #(
   // Bank pickers
   // ---------------------------------------------------------------------------
   // Port requests come in two levels, urgent and plain. An aged walker request
-  // sits between them, and a fresh one below both. The walker offers at most
-  // one request per bank.
+  // sits between them, and a fresh one below both. A due walker request is
+  // above all of them. The walker offers at most one request per bank.
   //
   // The grant is on the path from the egress request flops back into the
   // egress, so each bank picks among the 2P requests as one vector and picks
@@ -129,11 +137,13 @@ module dtm_read_sched #(
     logic             any_port;
     logic             walk_first;
 
-    // Requests for this bank, slot 2p + r
+    // Requests for this bank, slot 2p + r. A due walker hides every port
+    // request at the bank match, which keeps it off the pick path.
     always_comb begin
       for (int p = 0; p < Ports; p++) begin
         for (int r = 0; r < 2; r++) begin
-          slot_hit[2*p+r]        = rd_req_valid[p][r] && (rd_req[p][r].addr.bank == BankW'(b));
+          slot_hit[2*p+r]        = rd_req_valid[p][r] && (rd_req[p][r].addr.bank == BankW'(b)) &&
+                                   !walk_due[b];
           slot_hit_urgent[2*p+r] = slot_hit[2*p+r] && rd_req[p][r].urgent;
         end
       end
@@ -191,7 +201,7 @@ module dtm_read_sched #(
       end
     end
 
-    // Walker on an idle bank, or aged
+    // Walker on an idle bank, aged or due
     assign walk_valid[b] = walk_first || (!any_port && wk_req_valid[b]);
 
 `ifndef SYNTHESIS
@@ -212,6 +222,9 @@ module dtm_read_sched #(
     assert property (@(posedge clk) disable iff (!rst_n)
         walk_valid[b] && any_port |-> !any_urgent && walk_old[b])
     else $error("walker took a port bank without ageing");
+    a_walk_due :
+    assert property (@(posedge clk) disable iff (!rst_n) walk_due[b] |-> wk_gnt[b])
+    else $error("due walker request on bank %0d not granted", b);
 `endif
   end
 
@@ -393,24 +406,39 @@ module dtm_read_sched #(
   // ---------------------------------------------------------------------------
   // Waiting bounds
   // ---------------------------------------------------------------------------
-  // Counted only while no port request is urgent, because an urgent request
-  // starves plain ones by design. A port request sees every other port twice
-  // and loses one pick to the other request of its port. Aged walker reads
-  // are at least 17 cycles apart, so they add one cycle per 16 of the window.
+  // The plain bounds are counted only while no port request is urgent,
+  // because an urgent request holds off plain ones by design. A port request
+  // sees every other port twice and loses one pick to the other request of
+  // its port. Walker reads that win a requested bank are at least 17 cycles
+  // apart, so they add one cycle per 16 of the window. An urgent request has
+  // the same round among the urgent ones, and a due walker read, at least 33
+  // cycles after the last walker read of the bank, takes one more cycle.
 
   localparam int unsigned PortWaitBound = 2 * Ports - 1 +
       (2 * Ports + WalkerPatience - 1) / WalkerPatience;
+  localparam int unsigned UrgentWaitBound = 2 * Ports - 1 +
+      (2 * Ports + WalkerDeadline) / (WalkerDeadline + 1);
   localparam int unsigned WalkerWaitBound = WalkerPatience;
+  localparam int unsigned WalkerDueBound = WalkerDeadline;
 
   logic        any_urgent_req;
+  logic        urgent_at_bank [Banks];
   int unsigned port_wait      [Ports] [2];
+  int unsigned urgent_wait    [Ports] [2];
   int unsigned walker_wait    [Banks];
+  int unsigned walker_due_wait[Banks];
 
   always_comb begin
     any_urgent_req = 1'b0;
+    for (int b = 0; b < Banks; b++) begin
+      urgent_at_bank[b] = 1'b0;
+    end
     for (int p = 0; p < Ports; p++) begin
       for (int r = 0; r < 2; r++) begin
-        any_urgent_req = any_urgent_req || (rd_req_valid[p][r] && rd_req[p][r].urgent);
+        if (rd_req_valid[p][r] && rd_req[p][r].urgent) begin
+          any_urgent_req = 1'b1;
+          urgent_at_bank[rd_req[p][r].addr.bank] = 1'b1;
+        end
       end
     end
   end
@@ -418,11 +446,14 @@ module dtm_read_sched #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < Ports; p++) begin
-        port_wait[p][0] <= 0;
-        port_wait[p][1] <= 0;
+        for (int r = 0; r < 2; r++) begin
+          port_wait[p][r]   <= 0;
+          urgent_wait[p][r] <= 0;
+        end
       end
       for (int b = 0; b < Banks; b++) begin
-        walker_wait[b] <= 0;
+        walker_wait[b]     <= 0;
+        walker_due_wait[b] <= 0;
       end
     end else begin
       for (int p = 0; p < Ports; p++) begin
@@ -432,6 +463,11 @@ module dtm_read_sched #(
           end else begin
             port_wait[p][r] <= port_wait[p][r] + 1;
           end
+          if (!rd_req_valid[p][r] || rd_gnt[p][r] || !rd_req[p][r].urgent) begin
+            urgent_wait[p][r] <= 0;
+          end else begin
+            urgent_wait[p][r] <= urgent_wait[p][r] + 1;
+          end
         end
       end
       for (int b = 0; b < Banks; b++) begin
@@ -439,6 +475,11 @@ module dtm_read_sched #(
           walker_wait[b] <= 0;
         end else begin
           walker_wait[b] <= walker_wait[b] + 1;
+        end
+        if (!wk_req_valid[b] || wk_gnt[b]) begin
+          walker_due_wait[b] <= 0;
+        end else begin
+          walker_due_wait[b] <= walker_due_wait[b] + 1;
         end
       end
     end
@@ -451,17 +492,33 @@ module dtm_read_sched #(
     a_second_wait :
     assert property (@(posedge clk) disable iff (!rst_n) port_wait[p][1] <= PortWaitBound)
     else $error("port %0d request 1 waited %0d cycles", p, port_wait[p][1]);
+    a_first_urgent_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) urgent_wait[p][0] <= UrgentWaitBound)
+    else $error("port %0d urgent request 0 waited %0d cycles", p, urgent_wait[p][0]);
+    a_second_urgent_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) urgent_wait[p][1] <= UrgentWaitBound)
+    else $error("port %0d urgent request 1 waited %0d cycles", p, urgent_wait[p][1]);
+    c_urgent_crowded :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        urgent_wait[p][0] >= Ports || urgent_wait[p][1] >= Ports);
   end
 
   for (genvar b = 0; b < Banks; b++) begin : g_walker_wait
     a_walker_wait :
     assert property (@(posedge clk) disable iff (!rst_n) walker_wait[b] <= WalkerWaitBound)
     else $error("bank %0d walker request waited %0d cycles", b, walker_wait[b]);
+    a_walker_due_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) walker_due_wait[b] <= WalkerDueBound)
+    else $error("bank %0d walker request waited %0d cycles beside urgent reads", b,
+                walker_due_wait[b]);
   end
 
   for (genvar b = 0; b < Banks; b++) begin : g_walker_cover
     c_walker_aged :
     cover property (@(posedge clk) disable iff (!rst_n) walk_old[b] && wk_gnt[b] && g_bank[b].any_port);
+    c_walker_due :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        walk_due[b] && wk_gnt[b] && urgent_at_bank[b]);
   end
 `endif
 
