@@ -9,11 +9,17 @@ module tb_read_sched;
   `include "dtm_types.svh"
 
   localparam int unsigned WalkerAge = 16;
+  localparam int unsigned WalkerDeadline = 32;
   localparam int unsigned PortWaitLimit = 4 * Ports;
 
   // Two rounds of the other ports, one pick lost to the other request of the
   // port, and an aged walker read for every 16 cycles of that window
   localparam int unsigned RequestWaitLimit = 2 * Ports - 1 + (2 * Ports + WalkerAge - 1) / WalkerAge;
+
+  // The same round among urgent requests, and a due walker read for every 33
+  // cycles of that window
+  localparam int unsigned UrgentWaitLimit = 2 * Ports - 1 +
+      (2 * Ports + WalkerDeadline) / (WalkerDeadline + 1);
 
   // ---------------------------------------------------------------------------
   // Clock, reset and unit
@@ -71,9 +77,11 @@ module tb_read_sched;
   int unsigned port_wait        [Ports];
   bit          check_port_wait;
 
-  // Turn of each port and calm waiting of each request
+  // Turn of each port, calm and urgent waiting of each request
   bit          second_turn      [Ports];
   int unsigned request_wait     [Ports] [2];
+  int unsigned urgent_wait      [Ports] [2];
+  int unsigned longest_urgent_wait;
   int unsigned turn_contests;
 
   // Grants seen in the current cycle
@@ -88,6 +96,7 @@ module tb_read_sched;
   int unsigned total_grants;
   int unsigned walker_grants;
   int unsigned aged_walker_wins;
+  int unsigned due_walker_wins;
   int unsigned urgent_contests;
 
   // ---------------------------------------------------------------------------
@@ -271,6 +280,7 @@ module tb_read_sched;
         if (!port_valid[p][r] || !port_req[p][r].urgent) continue;
         b = int'(port_req[p][r].addr.bank);
         if (bank_owner[b] != -1) urgent_contests++;
+        if (bank_walker[b] && walker_age[b] >= WalkerDeadline) continue;
         if (bank_owner[b] != -1 && (bank_walker[b] || !bank_urgent[b])) begin
           fail($sformatf("urgent port %0d lost bank %0d to a non-urgent request", p, b));
         end
@@ -278,7 +288,7 @@ module tb_read_sched;
     end
 
     // A plain grant must not leave the urgent request of the same port behind
-    // when no other port asks for that bank urgently
+    // when no other port asks for that bank urgently and the walker is not due
     for (int p = 0; p < Ports; p++) begin
       for (int r = 0; r < 2; r++) begin
         int b;
@@ -286,7 +296,7 @@ module tb_read_sched;
         if (!granted_port[p][r] || port_req[p][r].urgent) continue;
         if (!port_valid[p][1-r] || !port_req[p][1-r].urgent) continue;
         b     = int'(port_req[p][1-r].addr.bank);
-        rival = 1'b0;
+        rival = bank_walker[b] && walker_age[b] >= WalkerDeadline;
         for (int q = 0; q < Ports; q++) begin
           for (int s = 0; s < 2; s++) begin
             if (q != p && port_valid[q][s] && port_req[q][s].urgent &&
@@ -331,6 +341,12 @@ module tb_read_sched;
                ));
         end
         if (granted_walker[b] && port_wants[b]) aged_walker_wins++;
+      end
+      if (walker_age[b] >= WalkerDeadline) begin
+        if (!granted_walker[b]) begin
+          fail($sformatf("walker waited %0d cycles and was not granted bank %0d", walker_age[b], b));
+        end
+        if (urgent_wants[b]) due_walker_wins++;
       end
     end
 
@@ -404,6 +420,22 @@ module tb_read_sched;
       end
     end
 
+    // Waiting time per request while it stays urgent, whatever the others do
+    for (int p = 0; p < Ports; p++) begin
+      for (int r = 0; r < 2; r++) begin
+        if (port_valid[p][r] && port_req[p][r].urgent && !granted_port[p][r]) begin
+          urgent_wait[p][r]++;
+          if (urgent_wait[p][r] > longest_urgent_wait) longest_urgent_wait = urgent_wait[p][r];
+          if (urgent_wait[p][r] > UrgentWaitLimit) begin
+            fail($sformatf(
+                 "port %0d urgent request %0d waited more than %0d cycles", p, r, UrgentWaitLimit));
+          end
+        end else begin
+          urgent_wait[p][r] = 0;
+        end
+      end
+    end
+
     // Next turns
     for (int p = 0; p < Ports; p++) begin
       second_turn[p] = port_valid[p][1] && !granted_port[p][1] &&
@@ -442,6 +474,7 @@ module tb_read_sched;
         for (int r = 0; r < 2; r++) begin
           granted_port[p][r] = 1'b0;
           request_wait[p][r] = 0;
+          urgent_wait[p][r]  = 0;
         end
         port_wait[p]   = 0;
         second_turn[p] = 1'b0;
@@ -618,12 +651,17 @@ module tb_read_sched;
           end
         end
       end
+      // A waiting request is held and only turns urgent, as at the egress
       if ($urandom_range(99) < 30) begin
         int p;
         p = $urandom_range(Ports - 1);
         for (int r = 0; r < 2; r++) begin
-          port_valid[p][r] = 1'b1;
-          port_req[p][r]   = random_req(1'b1, $urandom_range(3));
+          if (port_valid[p][r]) begin
+            port_req[p][r].urgent = 1'b1;
+          end else begin
+            port_valid[p][r] = 1'b1;
+            port_req[p][r]   = random_req(1'b1, $urandom_range(3));
+          end
         end
       end
       step();
@@ -678,14 +716,16 @@ module tb_read_sched;
     end
     if (aged_walker_wins == 0) fail("walker never had to win by age");
 
-    // Urgent ports keep the bank from an aged walker
+    // Urgent ports keep the bank from an aged walker until it is due
     begin
       int bank;
+      int waited;
       bank               = $urandom_range(Banks - 1);
       walker_valid[bank] = 1'b1;
       walker_req[bank]   = walker_request(bank);
       walker_age[bank]   = 0;
-      for (int c = 0; c < 3 * WalkerAge; c++) begin
+      waited             = 0;
+      for (int c = 0; c < 4 * (WalkerDeadline + 1); c++) begin
         for (int p = 0; p < Ports; p++) begin
           if (!port_valid[p][0]) begin
             port_valid[p][0] = 1'b1;
@@ -693,8 +733,19 @@ module tb_read_sched;
           end
         end
         step();
-        if (granted_walker[bank]) fail("aged walker won over urgent ports");
+        if (granted_walker[bank]) begin
+          if (waited != WalkerDeadline) begin
+            fail($sformatf("walker granted after %0d cycles beside urgent ports", waited));
+          end
+          walker_valid[bank] = 1'b1;
+          walker_req[bank]   = walker_request(bank);
+          walker_age[bank]   = 0;
+          waited             = 0;
+        end else begin
+          waited++;
+        end
       end
+      if (due_walker_wins != 4) fail($sformatf("%0d due walker grants in 4 deadlines", due_walker_wins));
       clear_requests();
       idle(2);
     end
@@ -707,6 +758,8 @@ module tb_read_sched;
       refill_random(90, (c < 2000) ? 0 : 100, 0, 3);
       step();
     end
+    $display("longest urgent wait %0d cycles, bound %0d", longest_urgent_wait, UrgentWaitLimit);
+    if (longest_urgent_wait < Ports) fail("urgent requests never crowded a bank");
   endtask
 
   // Request 0 of port 0 is granted as soon as it is presented, on another bank
@@ -844,7 +897,9 @@ module tb_read_sched;
     total_grants     = 0;
     walker_grants    = 0;
     aged_walker_wins = 0;
+    due_walker_wins  = 0;
     urgent_contests  = 0;
+    longest_urgent_wait = 0;
     turn_contests    = 0;
     check_port_wait  = 1'b0;
     apply_reset(4);
