@@ -18,11 +18,15 @@ module fv_read_sched (
   import dtm_pkg::*;
   `include "dtm_types.svh"
 
-  // Most cycles a port or walker request waits with no urgent port. A port
-  // request sees the other ports twice each, loses one pick to the other
-  // request of its port and sees one aged walker read.
+  // Most cycles a port or walker request waits. A plain request and the
+  // aged walker are counted with no urgent port. A port request sees the
+  // other ports twice each, loses one pick to the other request of its port
+  // and sees one walker read. An urgent request has the same bound among the
+  // urgent ones. A due walker request waits for nobody, whatever the urgency.
   localparam int unsigned PortBound = 2 * (Ports - 1) + 2;
+  localparam int unsigned UrgentBound = 2 * (Ports - 1) + 2;
   localparam int unsigned WalkerBound = 16;
+  localparam int unsigned WalkerDueBound = 32;
   localparam int unsigned WaitW = 6;
 
   // ===========================================================================
@@ -195,6 +199,7 @@ module fv_read_sched (
     end
   end
 
+`ifndef FV_DEADLINE
   always_comb begin
     if (rst_n) begin
       for (int b = 0; b < Banks; b++) begin
@@ -210,12 +215,14 @@ module fv_read_sched (
       end
     end
   end
+`endif
 
   // ===========================================================================
   // Urgent requests first
   // ===========================================================================
   // A plain request of a port is granted over its urgent one only when
-  // another port asks for the urgent one's bank urgently.
+  // another port asks for the urgent one's bank urgently, or the walker takes
+  // that bank.
 
   logic urgent_rival[Ports][2];
 
@@ -235,27 +242,32 @@ module fv_read_sched (
     end
   end
 
+`ifndef FV_DEADLINE
   always_comb begin
     if (rst_n) begin
       for (int p = 0; p < Ports; p++) begin
         for (int r = 0; r < 2; r++) begin
           if (rd_gnt[p][r] && !rd_req[p][r].urgent && rd_req_valid[p][1-r] &&
               rd_req[p][1-r].urgent) begin
-            assert (urgent_rival[p][1-r]);
+            assert (urgent_rival[p][1-r] || wk_gnt[rd_req[p][1-r].addr.bank]);
           end
         end
       end
     end
   end
+`endif
 
   // ===========================================================================
   // Waiting bounds
   // ===========================================================================
-  // Counted while no port request is urgent. An urgent request starves plain
-  // ones by design, so the bounds hold for one level of urgency.
+  // Plain requests are counted while no port request is urgent, because an
+  // urgent request holds them off by design. An urgent request is counted
+  // while it stays urgent, and a walker request in every cycle.
 
-  logic [WaitW-1:0] port_wait  [Ports] [2];
-  logic [WaitW-1:0] walker_wait[Banks];
+  logic [WaitW-1:0] port_wait      [Ports] [2];
+  logic [WaitW-1:0] urgent_wait    [Ports] [2];
+  logic [WaitW-1:0] walker_wait    [Banks];
+  logic [WaitW-1:0] walker_due_wait[Banks];
   logic             calm;
 
   assign calm = !any_urgent;
@@ -268,6 +280,11 @@ module fv_read_sched (
         end else if (port_wait[p][r] != '1) begin
           port_wait[p][r] <= port_wait[p][r] + 1'b1;
         end
+        if (!rst_n || !rd_req_valid[p][r] || rd_gnt[p][r] || !rd_req[p][r].urgent) begin
+          urgent_wait[p][r] <= '0;
+        end else if (urgent_wait[p][r] != '1) begin
+          urgent_wait[p][r] <= urgent_wait[p][r] + 1'b1;
+        end
       end
     end
     for (int b = 0; b < Banks; b++) begin
@@ -276,11 +293,27 @@ module fv_read_sched (
       end else if (walker_wait[b] != '1) begin
         walker_wait[b] <= walker_wait[b] + 1'b1;
       end
+      if (!rst_n || !wk_req_valid[b] || wk_gnt[b]) begin
+        walker_due_wait[b] <= '0;
+      end else if (walker_due_wait[b] != '1) begin
+        walker_due_wait[b] <= walker_due_wait[b] + 1'b1;
+      end
     end
   end
 
+  // The deadline proof takes the urgent and due bounds alone, because
+  // PDR settles the two sets apart in less CPU time than together.
   always_comb begin
     if (rst_n) begin
+`ifdef FV_DEADLINE
+      for (int p = 0; p < Ports; p++) begin
+        assert (urgent_wait[p][0] <= WaitW'(UrgentBound));
+        assert (urgent_wait[p][1] <= WaitW'(UrgentBound));
+      end
+      for (int b = 0; b < Banks; b++) begin
+        assert (walker_due_wait[b] <= WaitW'(WalkerDueBound));
+      end
+`else
       for (int p = 0; p < Ports; p++) begin
         assert (port_wait[p][0] <= WaitW'(PortBound));
         assert (port_wait[p][1] <= WaitW'(PortBound));
@@ -288,6 +321,7 @@ module fv_read_sched (
       for (int b = 0; b < Banks; b++) begin
         assert (walker_wait[b] <= WaitW'(WalkerBound));
       end
+`endif
     end
   end
 
