@@ -813,14 +813,47 @@ one-cell loads, can hold the FIFO for one more cycle. The walker frees at most
 one cell per bank and cycle, so the two cases together fit only while the
 ports leave enough bank cycles to the walker.
 
-Urgent egress reads win a bank over the walker at any age (Section 4.9).
-While the egress ports drain a backlog of short frames, nearly every egress
-read is urgent, and a bank can be taken from the walker for runs of cycles.
-The one-cell jobs of that bank collect in its FIFO meanwhile. A FIFO that
-fills stops the port whose next job lies in that bank, and every later job of
-that port waits behind it although other banks are free for the walker. The
-ports then fall behind the 8 jobs per cycle of the errored case and lower
-``s_axis_tready``. The FIFO is 16 entries deep to absorb these runs.
+Urgent egress reads hold a bank from the walker for at most 32 cycles
+(Section 4.9). While the egress ports drain a backlog of short frames, nearly
+every egress read is urgent, and a bank can be taken from the walker for runs
+of cycles. The one-cell jobs of that bank collect in its FIFO meanwhile. A
+FIFO that fills stops the port whose next job lies in that bank, and every
+later job of that port waits behind it although other banks are free for the
+walker. The port's discard-job queue then fills and ``s_axis_tready`` falls.
+
+The depths are sized from the figures below. A bank commits at most one cell
+per cycle, so at most one one-cell job per cycle reaches its FIFO. The
+errored case brings 8 jobs per cycle to 16 banks, 0.5 per bank on average.
+The release jobs of line-rate multicast are mostly chains and reach the FIFO
+only for one-cell packets. During a run of urgent reads the slot of the bank
+is granted once in every 33 cycles. With the slot holding the waiting job,
+the FIFO absorbs the runs given in the table below without stopping a port.
+
+=====================  ======================  ==============================
+Jobs per cycle         Longest run absorbed    Run absorbed by a FIFO of 32
+into the bank          (16 entries)            entries, for comparison
+=====================  ======================  ==============================
+1 (every commit)       16 cycles               33 cycles
+0.5 (errored average)  34 cycles               68 cycles
+=====================  ======================  ==============================
+
+A run is absorbed when its length ``R`` meets
+``ceil(R a) - floor(R / 33) <= D``, ``a`` being the jobs per cycle and ``D``
+the depth. The walker's floor of one job in 33 cycles is far below both
+rates, so no depth absorbs a run of unbounded length, and doubling the depth
+only doubles the run absorbed. The depth therefore stays at 16 entries.
+The bound of Section 4.9 limits the wait of each walker request, not the
+length of a run of urgent reads. What it does give is progress. A full FIFO
+frees an entry within 33 cycles, or 66 cycles when a waiting chain takes the
+slot first, so a stopped port always moves on.
+
+The discard-job queue of an ingress stays at 2 entries. A one-cell job
+waits for the one-cell arbiter of its bank only behind jobs of other ports
+for the same bank, and these arrive no faster than the bank commits cells,
+one per cycle, so the arbiter keeps up with them while the FIFO has room. A
+deeper queue would cover a full FIFO only for the 2 cycles per entry in
+which the port sends its next frame, which is again a fixed run, not a
+bound.
 
 ``dtm_desc_pool`` is one lane's descriptor pool: a descriptor RAM and a
 next-descriptor RAM of ``lane_descs`` words, and a free list in a FIFO RAM fed
@@ -1059,10 +1092,62 @@ Port                           Dir   Type              Function
 Urgent requests win over others. Among requests of equal urgency ports are
 served round robin. The two requests of a port take turns. Request 0 goes
 first, but when it is granted while request 1 waits, request 1 has the turn
-until it is granted. The walker gets a bank that no port requests, and a
-walker request that has waited 16 cycles wins its bank over non-urgent
-ports. Urgent port requests win over the walker at any age, and the walker
-holds the one-cell jobs of a bank in a FIFO while they do (Section 4.6).
+until it is granted. The walker gets a bank that no port requests. A walker
+request that has waited 16 cycles (aged) wins its bank over plain requests,
+and one that has waited 32 cycles (due) wins it over urgent requests as well.
+The levels of a bank are listed below, highest first.
+
+=========================  ==================================================
+Level                      Requests
+=========================  ==================================================
+Due walker                 Walker request that has waited 32 cycles
+Urgent                     Port requests with ``urgent`` set
+Aged walker                Walker request that has waited 16 cycles
+Plain                      Port requests with ``urgent`` clear
+Walker                     Walker request on a bank no port requests
+=========================  ==================================================
+
+The waiting bounds that follow from these levels are given in the table
+below, for ``P`` ports. A wait is counted in the cycles in which the request
+is valid and not granted. The urgent bound holds while the request stays
+urgent, whatever the other ports do. The plain bound holds while no port
+request is urgent. At 4 ports the walker and urgent bounds are proved in the
+read-scheduler deadline proof and the others in the read-scheduler proof, and
+all are asserted in the unit.
+
+======================  ==============================  ==========  ==========
+Request                 Most cycles waited              4 ports     16 ports
+======================  ==============================  ==========  ==========
+Walker                  32                              32          32
+Walker, no urgent port  16                              16          16
+Urgent port request     ``2P - 1 + ceil(2P / 33)``      8           32
+Plain port request      ``2P - 1 + ceil(2P / 16)``      8           33
+======================  ==============================  ==========  ==========
+
+An urgent request sees each other port at most twice in the bank's round
+and can lose one pick to the other request of its port, which makes ``2P``
+picks at most. The due walker read adds one cycle, because a bank's walker
+reads are at least 33 cycles apart while urgent requests hold the bank. The
+deadline of 32 is at least ``2P`` at 16 ports, so no urgent request meets two
+due walker reads of its bank, and the walker still frees at least one cell
+per bank in every 33 cycles.
+
+A plain request has no bound of its own while urgent requests compete. Its
+port turns urgent once the output FIFO holds fewer than ``EGR_LOW`` cells
+whose data has arrived (Section 4.10.1), and from then on the urgent bound
+applies. A port whose FIFO does not run low is not at risk of an underrun, so
+the plain request then only waits for bank cycles that it does not need yet.
+
+The due walker read costs an egress port at most one cycle per read, and the
+reads of one chain meet it at most once per bank in 33 cycles. A start of 2
+cells leaves the read of the next cell one cell of lead (4 beats), which
+covers the cycle. A chain whose every read met a due walker read would
+still be read at one cell per 5 cycles, faster than a 100 Gb/s port sends a
+128-byte cell (5.46 cycles). The due walker read is therefore a smaller
+delay than one more urgent port in the bank's round. Note that the urgent
+bound itself (32 cycles at 16 ports) is longer than the 8 beats that the
+default ``EGR_LOW`` of 3 cells leaves, so an egress port can still underrun
+when many urgent ports crowd one bank. The walker does not add to that.
 
 The turns are needed because the egress engines take packets in turn, so
 either request can carry the next cell of the frame being sent. A request
@@ -1071,7 +1156,10 @@ leave that frame to underrun.
 
 Each bank picks from the ``2P`` requests as one vector, with the urgent and
 the plain level picked side by side, so the grant of a request is an OR over
-the banks' picks. A request is left out of a bank's pick when the other
+the banks' picks. The aged and due flags of each bank are flops, loaded one
+cycle ahead from the walker's age counter. A due flag hides every port
+request of its bank at the bank match, beside the bank compare, so the pick
+itself is unchanged. A request is left out of a bank's pick when the other
 request of its port has the turn and asks for the same bank at the same
 level. The grant is on a same-cycle path from the egress request flops back
 into the egress. Each bank has its own round-robin pointer, which moves past

@@ -145,9 +145,18 @@ it arrived with.
 ---------
 
 ``s_axis_tready`` is low while the block is in reset (Section 9). Otherwise it
-is high, except while the port's staging buffer is full or its enqueue stream
-is full. The enqueue stream fills only while a queue-manager lane has no free
-descriptor, which admission prevents for lossy traffic.
+is high, except while the port's staging buffer is full, its enqueue stream
+is full or its discard jobs wait. The enqueue stream fills only while a
+queue-manager lane has no free descriptor, which admission prevents for lossy
+traffic.
+
+The cells of a discarded frame are freed in the bank that holds them, and the
+egress ports' urgent reads of a bank go ahead of that for up to 32 cycles at
+a time. A port that receives errored frames while the egress ports drain a
+backlog of short frames from the same banks can therefore see
+``s_axis_tready`` fall, when such reads hold one bank for more than 16 cycles
+in a row. The block frees at least one waiting cell of the bank in every 33
+cycles, so the port always resumes (Debrecen-TM Architecture, Section 4.6).
 
 A port writes at most one cell every second cycle, so it takes at most one
 frame every second cycle. With the default registers the staging buffer does
@@ -359,7 +368,8 @@ not negative. A port is below its minimum while its minimum shaper is on, its
 bucket is not negative and it has a packet in progress. The read requests of
 such a port are urgent at the bank read ports, where all ports compete
 (Debrecen-TM Architecture, Section 4.9), so it keeps its minimum rate when the
-banks are congested.
+banks are congested. The only request above them is a buffer release that
+has waited 32 cycles, which takes its bank for one cycle.
 
 The bytes a port or class sends in any interval of ``T`` cycles are at most
 ``T`` times its maximum rate plus its burst plus one maximum frame. A
