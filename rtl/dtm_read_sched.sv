@@ -138,7 +138,7 @@ module dtm_read_sched #(
     logic             walk_first;
 
     // Requests for this bank, slot 2p + r. A due walker hides every port
-    // request at the bank match, which keeps it off the pick path.
+    // request at the bank match.
     always_comb begin
       for (int p = 0; p < Ports; p++) begin
         for (int r = 0; r < 2; r++) begin
