@@ -145,18 +145,12 @@ it arrived with.
 ---------
 
 ``s_axis_tready`` is low while the block is in reset (Section 9). Otherwise it
-is high, except while the port's staging buffer is full, its enqueue stream
-is full or its discard jobs wait. The enqueue stream fills only while a
-queue-manager lane has no free descriptor, which admission prevents for lossy
-traffic.
-
-The cells of a discarded frame are freed in the bank that holds them, and the
-egress ports' urgent reads of a bank go ahead of that for up to 32 cycles at
-a time. A port that receives errored frames while the egress ports drain a
-backlog of short frames from the same banks can therefore see
-``s_axis_tready`` fall, when such reads hold one bank for more than 16 cycles
-in a row. The block frees at least one waiting cell of the bank in every 33
-cycles, so the port always resumes (Debrecen-TM Architecture, Section 4.6).
+is high, except while the port's staging buffer is full or its enqueue stream
+is full. The enqueue stream fills only while a queue-manager lane has no free
+descriptor, which admission prevents for lossy traffic. The staging buffer
+fills when frames arrive faster than the rule below allows, or while the
+cells of the port's discarded frames wait to be freed, as described at the
+end of this section.
 
 A port writes at most one cell every second cycle, so it takes at most one
 frame every second cycle. With the default registers the staging buffer does
@@ -181,6 +175,14 @@ Shorter frames at line rate arrive more often than every second cycle. The
 port then holds ``s_axis_tready`` low for part of the time and takes one frame
 every second cycle. Such frames are never lost or reordered, and each has the
 outcome of Section 3.3.
+
+The cells of a discarded frame are freed in the bank that holds them, and the
+egress ports' urgent reads of a bank go ahead of that for up to 32 cycles at
+a time. A port that receives errored frames while the egress ports drain a
+backlog of short frames from the same banks can therefore see
+``s_axis_tready`` fall, when such reads hold one bank for more than 16 cycles
+in a row. The block frees at least one waiting cell of the bank in every 33
+cycles, so the port always resumes (Debrecen-TM Architecture, Section 4.6).
 
 4 Egress
 ========
