@@ -150,11 +150,11 @@ urgency    a frame could wait behind an urgent later request   always at one lev
            of its port. Letting urgent requests win when two   banks keeps its urgent request.
            banks pick one port then cost 0.02% of full-build
            64-byte throughput.
-DR-27      Urgent egress reads held a bank from the walker     A walker request that has waited 32 cycles takes    ``unit_read_sched_walker_age``,
-walker     without bound. The bank's one-cell FIFO filled,     its bank for one cycle over urgent reads, from a    ``unit_read_sched_fairness``
-deadline   the discard-job queue of the port whose next job    registered due flag that hides the bank's port      (urgent bound reached), the
-           lay in that bank filled, and ``s_axis_tready``      requests. Urgent requests are bounded to            read-scheduler proof,
-           fell with no bound on how long. The cells waiting   ``2P - 1 + ceil(2P / 33)`` cycles (32 at 16         ``top_r_walker_mix``,
-           to be freed were lost buffer meanwhile.             ports), and the depths are sized from the walker    ``top_r_one_beat_ready``,
-                                                               bound (architecture, Section 4.6).                  ``top_r_err_discard``.
+DR-27      Urgent egress reads held a bank from the walker     A walker request that has waited 32 cycles takes    ``unit_read_sched_walker_age``
+walker     without bound. The bank's one-cell FIFO filled,     its bank for one cycle over urgent reads, from a    (due grants over urgent ports),
+deadline   the discard-job queue of the port whose next job    registered due flag that hides the bank's port      ``unit_read_sched_fairness``
+           lay in that bank filled, and ``s_axis_tready``      requests. Urgent requests are bounded to            (urgent bound reached), the
+           fell with no bound on how long. The cells waiting   ``2P - 1 + ceil(2P / 33)`` cycles (32 at 16         read-scheduler deadline proof. No
+           to be freed were lost buffer meanwhile.             ports), and the depths are sized from the walker    top-level test reaches a due grant.
+                                                               bound (architecture, Section 4.6).
 =========  ==================================================  ==================================================  ==========================================
