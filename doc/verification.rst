@@ -34,6 +34,7 @@ File                          Contents
                               tests
 ``dtm_tb_tests_sched.svh``    Class scheduling and minimum shaper tests
 ``dtm_tb_tests_mutant.svh``   Counter carry test
+``dtm_tb_tests_walker.svh``   Free walker tests under urgent egress reads
 ``dtm_sched_model.svh``       Deficit round robin reference of one port
 ``dtm_regs_dpi.c``            Register table of ``sw/dtm_regs.h`` through DPI-C
 ``tb.f``                      File list, paths relative to the repository root
@@ -481,6 +482,29 @@ Test                   Stimulus and checks                                      
                        low ports. Checks: ``TX_UNDERRUN`` and ``TX_ERR`` zero,
                        no flagged frame, no frame started before its start
                        cells arrived, at least one started before its last beat
+``urgent_hold``        Three rounds. Each fills paused queues (classes 0 to 6)    3.4, 4.1, 4.3, 8
+                       with frames of 1,519 to 9,216 bytes, about 150 cells per
+                       egress port, then lifts the pause while every ingress
+                       sends errored one-beat frames (1 to 32 bytes, class and
+                       group 7) with first beats 2 cycles apart. The first
+                       round keeps ``EGR_CFG`` at its reset value, the others
+                       write ``EGR_LOW`` 15 so that every read is urgent.
+                       Checks: ``s_axis_tready`` high in every cycle, no
+                       flagged frame and no underrun beat, ``TX_UNDERRUN``,
+                       ``TX_ERR`` and ``INT_STATUS`` bit 3 zero after each
+                       round, egress at 80% of line rate or more while the
+                       backlogs drain, every good frame intact and in order
+``discard_fill``       Six rounds. Ingress 0 fills paused queues with one-beat    3.4, 4.1, 7, 8
+                       frames to every port (48 copies per port at the reset
+                       values, then 150 with ``SLICE_DESC_LIMIT`` 320 and
+                       ``PORT_DESC_LIMIT`` 160), then the pause is lifted
+                       while every ingress sends errored one-beat frames as in
+                       ``urgent_hold``. The four ports read each cell in turn
+                       with urgent reads, which fills the one-cell job FIFO of
+                       a bank and the discard-job queue of an ingress. Checks
+                       as in ``urgent_hold`` but the rate, and ``FREE_CELLS``
+                       equal to the buffer at the end. With mutant M44 the
+                       walk FIFO overflow assertion of an ingress fires
 ``adm_edge``           One-cell frames spaced into paused queues with             6.2
                        ``SHARED_SIZE`` 160, until the queue threshold
                        (``QUEUE_DT`` 2) and then the group threshold
@@ -1795,6 +1819,8 @@ Test                       Full              Reduced
 ``perf_random_64``         PASS on 1, 2      not run
 ``adm_edge``               PASS on 1, 2, 3   PASS on 1, 2, 3
 ``short_twins``            PASS on 1, 2, 3   PASS on 1, 2, 3
+``urgent_hold``            not run           PASS on 1, 2, 3
+``discard_fill``           not run           FAIL on 1, PASS on 2, 3
 =========================  ================  =======================
 
 ``one_beat_ready`` keeps ``s_axis_tready`` high in both paced phases on

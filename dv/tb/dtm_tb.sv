@@ -789,6 +789,7 @@ module dtm_tb
   `include "dtm_tb_tests_qos.svh"
   `include "dtm_tb_tests.svh"
   `include "dtm_tb_tests_egress.svh"
+  `include "dtm_tb_tests_walker.svh"
 
   // ===========================================================================
   // Test selection

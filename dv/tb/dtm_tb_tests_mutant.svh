@@ -78,6 +78,6 @@ task automatic run_test_mutant(string name, output bit found);
     "counter_carry": test_counter_carry();
     "counter_flush": test_counter_flush();
 `endif
-    default:         found = 1'b0;
+    default:         run_test_walker(name, found);
   endcase
 endtask

@@ -1,0 +1,243 @@
+// =============================================================================
+// dtm_tb_tests_walker.svh : free walker against urgent egress reads
+// =============================================================================
+
+// =============================================================================
+// Ready and underrun monitors
+// =============================================================================
+
+bit              walker_watch = 1'b0;
+longint unsigned walker_ready_low    [MAX_PORTS];
+longint unsigned walker_first_low    [MAX_PORTS];
+longint unsigned walker_underrun_beats[MAX_PORTS];
+
+// s_axis_tready is watched in every cycle, with or without a beat offered
+always @(posedge clk) begin
+  if (rst_n && walker_watch) begin
+    for (int p = 0; p < P; p++) begin
+      if (!s_axis_tready[p]) begin
+        if (walker_ready_low[p] == 0) walker_first_low[p] = tb_cycle;
+        walker_ready_low[p]++;
+      end
+      if (m_axis_tvalid[p] && m_axis_tready[p] && m_axis_tlast[p] && m_axis_tuser[p].err &&
+          m_axis_tkeep[p] == '1) begin
+        walker_underrun_beats[p]++;
+      end
+    end
+  end
+end
+
+task automatic walker_watch_start();
+  for (int p = 0; p < MAX_PORTS; p++) begin
+    walker_ready_low[p]      = 0;
+    walker_first_low[p]      = 0;
+    walker_underrun_beats[p] = 0;
+  end
+  walker_watch = 1'b1;
+endtask
+
+// =============================================================================
+// Traffic helpers
+// =============================================================================
+
+task automatic set_egr_cfg(int unsigned start, int unsigned low);
+  cfg_write(REG_EGR_CFG, 32'((start << 4) | low));
+  sb.shadow.egr_start = start;
+endtask
+
+// Errored one-beat frames on every port, first beats 2 cycles apart. Class
+// and group 7 are left free of backlog, so admission takes these frames and
+// each becomes a discard job.
+localparam int unsigned ERRORED_CLASS = CLASSES - 1;
+
+task automatic send_errored(int unsigned per_port);
+  for (int n = 0; n < per_port; n++) begin
+    for (int p = 0; p < P; p++) begin
+      frame_t frame;
+      frame     = make_frame(p, $urandom % P, 1 + $urandom % BEAT_BYTES, ERRORED_CLASS,
+                             PGS - 1);
+      frame.err = 1'b1;
+      frame.gap = 1;
+      send(frame);
+    end
+  end
+endtask
+
+// Ready, underrun and flag checks shared by both tests
+task automatic check_walker_run(string what);
+  logic [31:0] word;
+  for (int p = 0; p < P; p++) begin
+    if (walker_ready_low[p] != 0) begin
+      fail($sformatf("%s: s_axis_tready[%0d] low for %0d cycles from cycle %0d, %0d with a beat held off",
+                     what, p, walker_ready_low[p], walker_first_low[p], src_stall_cycles[p]));
+    end
+    if (src_stall_cycles[p] != 0) begin
+      fail($sformatf("%s: ingress %0d held a beat off for %0d cycles", what, p,
+                     src_stall_cycles[p]));
+    end
+    if (walker_underrun_beats[p] != 0) begin
+      fail($sformatf("%s: egress %0d sent %0d underrun beats", what, p, walker_underrun_beats[p]));
+    end
+    if (mac_flagged[p] != 0) fail($sformatf("%s: egress %0d flagged %0d frames", what, p,
+                                            mac_flagged[p]));
+    read_reg(reg_stat(p, OFS_TX_UNDERRUN), word);
+    if (word != 0) fail($sformatf("%s: TX_UNDERRUN[%0d] read %0d", what, p, word));
+    read_reg(reg_stat(p, OFS_TX_ERR), word);
+    if (word != 0) fail($sformatf("%s: TX_ERR[%0d] read %0d", what, p, word));
+  end
+  read_reg(REG_INT_STATUS, word);
+  if (word[3]) fail($sformatf("%s: INT_STATUS bit 3 (underrun) set", what));
+endtask
+
+// =============================================================================
+// Urgent reads beside line-rate discards
+// =============================================================================
+
+// Each round fills paused queues with large frames, then lifts the pause on
+// every port while every ingress sends errored one-beat frames every second
+// cycle. The egress ports drain at line rate, so their FIFOs stay low and
+// their reads urgent, while each errored frame becomes a one-cell discard job.
+// The first round keeps the reset value of EGR_CFG. The later rounds write
+// EGR_LOW at 15, above the FIFO depth, so every read of the drain is urgent.
+task automatic test_urgent_hold();
+  localparam int unsigned ROUNDS = 3;
+  localparam int unsigned BACKLOG_CELLS = 150;
+  localparam int unsigned LINE_BYTES_MILLI = RATE_100G_MILLI;
+  int unsigned     low_mark  [ROUNDS] = '{3, 15, 15};
+  longint unsigned busy_bytes;
+  longint unsigned busy_cycles;
+  watchdog_limit = 400000;
+  drain_limit    = 150000;
+  clear_stats();
+  walker_watch_start();
+  busy_bytes  = 0;
+  busy_cycles = 0;
+
+  for (int round = 0; round < ROUNDS; round++) begin
+    int unsigned     cells     [MAX_PORTS];
+    int unsigned     drain_cycles;
+    longint unsigned release_cycle;
+    longint unsigned sent_before[MAX_PORTS];
+
+    set_egr_cfg(2, low_mark[round]);
+    commit();
+
+    // Backlog of large frames in paused queues
+    set_pause_all('1);
+    for (int p = 0; p < P; p++) cells[p] = 0;
+    for (int n = 0; n < 64; n++) begin
+      bit placed;
+      placed = 1'b0;
+      for (int p = 0; p < P; p++) begin
+        int unsigned dst;
+        int unsigned len;
+        dst = (p + 1 + n) % P;
+        if (cells[dst] >= BACKLOG_CELLS) continue;
+        len = 1519 + $urandom % (MAX_FRAME - 1518);
+        send(make_frame(p, dst, len, $urandom % ERRORED_CLASS, $urandom % (PGS - 1)));
+        cells[dst] += cells_of(len);
+        placed = 1'b1;
+      end
+      if (!placed) break;
+    end
+    wait_sources();
+    cycles(200);
+
+    // Drain at line rate beside the discards
+    drain_cycles = BACKLOG_CELLS * CELL_BYTES * 1000 / LINE_BYTES_MILLI;
+    for (int p = 0; p < P; p++) sent_before[p] = mac_window_bytes[p];
+    release_cycle = tb_cycle;
+    window_start  = release_cycle + 100;
+    window_end    = release_cycle + drain_cycles / 2;
+    set_pause_all('0);
+    send_errored(drain_cycles / 2 + 100);
+    wait_sources();
+    for (int p = 0; p < P; p++) busy_bytes += mac_window_bytes[p] - sent_before[p];
+    busy_cycles += longint'(P) * (window_end - window_start);
+    drain();
+    check_walker_run($sformatf("round %0d", round));
+  end
+
+  // The backlog must have kept the egress ports near line rate
+  $display("INFO urgent_hold: egress at %.1f%% of line rate while the backlogs drained",
+           100.0 * real'(busy_bytes) * 1000.0 / (real'(busy_cycles) * real'(LINE_BYTES_MILLI)));
+  if (real'(busy_bytes) * 1000.0 < 0.8 * real'(busy_cycles) * real'(LINE_BYTES_MILLI)) begin
+    fail("egress ports below 80% of line rate while their backlogs drained");
+  end
+
+  set_egr_cfg(2, 3);
+  restore_defaults();
+  walker_watch = 1'b0;
+  finish_pass();
+endtask
+
+// =============================================================================
+// Discard-job queue of an ingress
+// =============================================================================
+
+// Ingress 0 fills paused queues with good one-beat frames sent to every
+// port, then every port drains them while every ingress sends errored
+// one-beat frames every second cycle. The egress ports read the same cells in
+// nearly the same order, so the four urgent reads of a cell hold its bank for
+// runs of cycles, and each egress dequeues a one-cell copy every second cycle,
+// the most its scheduler gives. Each bank also takes about one discard job
+// every second cycle and the releases of the copies, which can be more than
+// the cycles the reads leave to the walker. The job FIFO of a bank then
+// fills, and with it the discard-job queue of an ingress whose next job lies
+// in that bank. Every
+// ingress keeps to one frame every second cycle, so s_axis_tready must stay
+// high. The first rounds keep the reset values, which allow 48 queued copies
+// per port. The later rounds raise the descriptor limits to queue 150.
+task automatic test_discard_fill();
+  localparam int unsigned ROUNDS = 6;
+  int unsigned backlog;
+  watchdog_limit = 400000;
+  drain_limit    = 150000;
+  clear_stats();
+  walker_watch_start();
+
+  for (int round = 0; round < ROUNDS; round++) begin
+    if (round == ROUNDS / 2) begin
+      set_slice_desc_limit(320);
+      set_port_desc_limit(160);
+      commit();
+    end
+    backlog = (round < ROUNDS / 2) ? 48 : 150;
+
+    // Backlog of one-cell copies in paused queues
+    set_pause_all('1);
+    for (int n = 0; n < backlog; n++) begin
+      frame_t frame;
+      frame     = bitmap_frame(0, all_ports(), 1 + $urandom % BEAT_BYTES,
+                               $urandom % ERRORED_CLASS, $urandom % (PGS - 1));
+      frame.gap = 1;
+      send(frame);
+    end
+    wait_sources();
+    cycles(100);
+
+    // Drain beside the discards
+    set_pause_all('0);
+    send_errored(backlog + 50);
+    wait_sources();
+    drain();
+    check_walker_run($sformatf("round %0d", round));
+  end
+
+  walker_watch = 1'b0;
+  restore_defaults();
+  finish_pass();
+endtask
+
+// =============================================================================
+// Dispatch
+// =============================================================================
+
+task automatic run_test_walker(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "urgent_hold":  test_urgent_hold();
+    "discard_fill": test_discard_fill();
+    default:        found = 1'b0;
+  endcase
+endtask
