@@ -57,11 +57,12 @@ the same testbench compiled with ``+define+DTM_TB_REDUCED`` and with
 coverage. Every test runs on both builds and scales its traffic to the number
 of ports and the buffer size.
 
-The full-build runs of the tests that measure a target of Section 4 or 5 over
-long windows are listed in ``dv/tests_full.list`` instead and run by ``make
-test-full``, outside CI, because they take about two thirds of the CPU time of
-the full-build tests and CI must finish within its limit on two cores. CI runs
-each of them on the reduced build, and every functional test on both builds.
+The full-build runs of the 14 longest tests, the throughput measurements over
+200,000 cycles and the longest shaper and quantum measurements, are listed in ``dv/tests_full.list`` instead and run
+by ``make test-full``, outside CI, because they take about three quarters of
+the CPU time of the full-build tests and CI must finish within its limit on
+two cores. CI runs each of them on the reduced build, and every other test on
+both builds.
 
 2 Models
 ========
