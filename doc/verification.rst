@@ -1367,6 +1367,12 @@ Read scheduler    At most one read per bank per cycle, and ``bank_rd`` follows  
                   ports, 33 at 16) and a walker request at most 16               ``a_walker_wait``
                   A plain request of a port is granted while its other request   ``a_port_urgent_first``
                   is urgent only when another port asks for that bank urgently
+                  or a due walker request takes it
+                  A port request waits at most ``2P - 1 + ceil(2P / 33)``        ``a_first_urgent_wait``,
+                  cycles while it stays urgent (8 at 4 ports, 32 at 16)          ``a_second_urgent_wait``
+                  A walker request waits at most 32 cycles whatever the          ``a_walker_due_wait``,
+                  urgency of the port requests, and a request whose due flag     ``a_walk_due``
+                  is set is granted in that cycle
 Egress scheduler  A class whose ``pause`` is high in cycle ``t`` is not           ``a_pause_bound``
                   dequeued in cycle ``t+2``
                   Dequeues at least 2 cycles apart, each of a class that had a   ``a_spacing``,
@@ -1470,11 +1476,21 @@ with it compiled in are given in Section 6.4.
 
 The port bound counts two picks of every other port, one pick lost to the
 other request of the port and one aged walker read for every 16 cycles. It is
-exact at 4 ports, where PDR finds a trace of 8 cycles. ``a_head_shown`` (a
-queue holding packets shows a head within 16 cycles) is checked in simulation
-only, because the slice harness keeps no count of cycles. ``a_copies_expected``
-checks in simulation what the reference-count harness assumes, that no
-completion exceeds the copies of its set.
+exact at 4 ports, where PDR finds a trace of 8 cycles. The urgent bound counts
+the same picks and one due walker read, because the due reads of a bank are at
+least 33 cycles apart.
+
+The read scheduler has two proofs of one harness. The deadline proof
+(``read_sched_deadline``) defines ``FV_DEADLINE`` and asserts only the urgent
+and walker bounds of the last two read-scheduler rows, and ``read_sched``
+asserts the other rows. The walker bound holds in every cycle, so it also
+covers what ``a_walk_due`` checks in simulation, where the due flag is
+visible.
+
+``a_head_shown`` (a queue holding packets shows a head within 16 cycles) is
+checked in simulation only, because the slice harness keeps no count of
+cycles. ``a_copies_expected`` checks in simulation what the reference-count
+harness assumes, that no completion exceeds the copies of its set.
 
 6.3 Cover points of the proofs
 ------------------------------
@@ -1497,8 +1513,9 @@ slice             acknowledged to one queue in one cycle, and a full turn of
 6.4 Results
 -----------
 
-The results of ``make formal FORMAL_JOBS=2``, run on the shared 8-core
-machine at a load of about 22, are given in the table below. Every run passed.
+The results of ``make formal FORMAL_JOBS=2``, run on 6 cores of the shared
+8-core machine at a load of about 11, are given in the table below. Every run
+passed.
 The CPU column is the user and system time of all processes of the proof, as
 ``dv/formal/run_formal.sh`` reports it, and is the figure the limit of 600
 seconds applies to. For a k-induction proof the depth column gives the
@@ -1508,23 +1525,26 @@ properties and assumptions one cycle earlier.
 ================  ===============================  =====  =======  ========
 Unit              Proof                            Depth  CPU (s)  Wall (s)
 ================  ===============================  =====  =======  ========
-Read scheduler    Unbounded (PDR)                         98       145
-Egress scheduler  Unbounded (PDR)                         15       22
-Distributor       Unbounded (k-induction,          1      101      170
+Read scheduler    Unbounded (PDR)                         91       114
+                  Unbounded, deadline (PDR)               43       49
+Egress scheduler  Unbounded (PDR)                         9        12
+Distributor       Unbounded (k-induction,          1      52       81
                   ``bitwuzla``)
-                  Cover                            18     19       28
-Reference counts  Unbounded (k-induction,          1      6        11
+                  Cover                            18     10       13
+Reference counts  Unbounded (k-induction,          1      3        3
                   ``yices``)
-                  Cover                            16     3        4
-Queue manager     Unbounded, invariants            1      70       128
+                  Cover                            16     1        2
+Queue manager     Unbounded, invariants            1      53       86
 slice             (k-induction, ``bitwuzla``)
-                  Unbounded, properties            1      63       95
+                  Unbounded, properties            1      34       51
                   (k-induction, ``bitwuzla``)
-                  Cover                            18     159      264
+                  Cover                            18     155      220
 ================  ===============================  =====  =======  ========
 
-The target used 534 seconds of CPU time in all. CPU time grows with the load
-of the machine. A run of the slice harness alone
+The target used 451 seconds of CPU time in all. CPU time grows with the load
+of the machine. An earlier run of the target at a load of about 22, before
+the deadline proof was added, used 534 seconds, of which 98 went to the
+read-scheduler proof. A run of the slice harness alone
 (``FORMAL_UNITS=qm_slice dv/formal/run_formal.sh build/formal 2``) at a load
 of about 25 took 91, 56 and 186 seconds for the invariants, the properties and
 the cover run. In an earlier run, the read scheduler proof alone, pinned to 2
@@ -1614,8 +1634,8 @@ run with coverage, because the reduced build compiles the same source files.
 
 Lines and branches inside ``ifndef SYNTHESIS`` blocks are excluded, because
 these blocks hold only assertions and the models they use. Any other
-exclusion must be listed with its reason in ``dv/coverage/exclusions.list``,
-which is empty. The run fails when any of the following holds:
+exclusion must be listed with its reason in ``dv/coverage/exclusions.list``.
+The run fails when any of the following holds:
 
 * line or branch coverage over all RTL is below 90%;
 * a test fails that is not listed in ``dv/known_failures.list``;
@@ -1634,7 +1654,12 @@ Reference counts      ``c_merged_release``      A count reaches zero by one decr
                                                 than one completion
 Queue manager slice   ``c_same_queue_burst``    Two streams acknowledged to one queue in one
                                                 cycle
-Read scheduler        ``c_walker_aged``         An aged walker request wins bank 0 over a port
+Read scheduler        ``c_walker_aged``         An aged walker request wins its bank over a
+                                                plain port request
+                      ``c_walker_due``          A due walker request wins its bank over an
+                                                urgent port request
+                      ``c_urgent_crowded``      An urgent port request has waited ``P``
+                                                cycles or more
 Egress scheduler      ``c_pause_late_choice``   A class dequeued one cycle into its pause
 ====================  ========================  ==============================================
 
@@ -1672,6 +1697,25 @@ A write of an ``MC_GROUP`` entry with partial byte strobes, which merges the
 old bitmap, is never made. The choice of a class below its minimum rate is
 taken in ``shaper_min_strict``, and ``start_zero`` sets ``EGR_START`` and
 ``PORT_CT_START`` to 0.
+
+The figures above were taken before the walker deadline of the read
+scheduler, and its two cover points were then checked with the 11
+``unit_read_sched`` tests alone on seed 1. All passed. The hits of the three
+read-scheduler cover points are given in the table below.
+
+======================  ======  ==============================================
+Cover point             Hits    Tests that hit it
+======================  ======  ==============================================
+``c_walker_aged``       2,981   ``random``, ``reset``, ``walker_age``
+``c_walker_due``        4       ``walker_age``
+``c_urgent_crowded``    13,800  ``fairness``, ``walker_age``
+======================  ======  ==============================================
+
+In that run the read scheduler had 118 of 118 lines and 51 of 52 branches.
+The branch left is the one that holds the age of a due walker request that
+was not granted, which cannot be taken because a due request is always
+granted (``a_walk_due``). The longest urgent wait in ``fairness`` was 31
+cycles against the bound of 32.
 
 7.2 Cost of coverage
 --------------------
