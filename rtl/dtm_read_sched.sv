@@ -54,9 +54,7 @@ module dtm_read_sched #(
           walk_old[b] <= 1'b0;
           walk_due[b] <= 1'b0;
         end else begin
-          if (!walk_due[b]) begin
-            walk_age[b] <= walk_age[b] + 1'b1;
-          end
+          walk_age[b] <= walk_age[b] + 1'b1;
           walk_old[b] <= walk_old[b] || (walk_age[b] == AgeW'(WalkerPatience - 1));
           walk_due[b] <= walk_due[b] || (walk_age[b] == AgeW'(WalkerDeadline - 1));
         end
