@@ -312,9 +312,9 @@ pairing breaks one. The pairings of all ports are combined, and so are
 those of the drains of one test. The counters read at the end must equal
 those of one combination, every counter of the table below at once. A
 settlement with more than 64 combinations, or a test with more than 256
-kept, fails. The model also settles the open deliveries by their first
-pairing and widens each counter to a range that holds for every pairing,
-for the harness's check of each counter on its own.
+kept, fails. The model itself settles the open deliveries by their first
+pairing, and every kept combination is stored as the offsets of its
+counters from those of the first.
 
 Two things stay ranges within a pairing. The split of a queue's refused
 copies between the ``Q_DROP_*`` reasons is a range, because the admission
@@ -322,9 +322,11 @@ counters lag (Interface Specification, Section 6.2) and the first check a
 copy failed is not known, while the sum is exact. Errored cut-through
 copies keep their ranges of ``TX_DISCARD``, ``TX_UNDERRUN`` and the queue
 packet counts, because the egress may send them flagged or discard them.
-The joint comparison is made by ``short_twins``, ``one_byte_same_sig`` and
-``one_beat_ready``, which read every counter once more for it. The
-end-of-test check of the harness compares each counter with its range.
+Every end-of-test check of the harness makes this joint comparison on the
+counters it reads, so it costs no register reads of its own. A dropped or
+duplicated copy of a short payload therefore fails wherever its counters
+fit no single pairing, also when each counter alone lies within the bounds
+of some pairing.
 
 A flagged frame has no signature, because the bytes of an errored frame are
 not defined (Interface Specification, Section 4.4), but its first cell is
@@ -377,11 +379,12 @@ is tied to a copy, in that copy's class. It is not applied to a frame tied by
 the first assignment while another pairing remained.
 
 At the end of every functional test the counters below are read over
-AXI4-Lite and compared with the model. Each either-way copy widens the
-accepted range of the counters it may land in. The sum of ``RX_DROP`` and
-``RX_ERR`` of a port is compared with a range of its own, which is exact
-unless a frame of that port was either way or undecided, and which is exact
-within each pairing of undecided deliveries.
+AXI4-Lite and compared with the model, all of them against one kept pairing
+at a time. Each either-way copy widens the accepted range of the counters it
+may land in. The sum of ``RX_DROP`` and ``RX_ERR`` of a port is compared
+with a range of its own, which is exact within each pairing unless a frame
+of that port was either way.
+``Q_DEPTH``, ``FREE_CELLS`` and the ECC counters are compared on their own.
 
 ==========================  ============================================================
 Register                    Expected
@@ -1799,6 +1802,29 @@ Test                       Full              Reduced
 
 ``one_beat_ready`` keeps ``s_axis_tready`` high in both paced phases on
 every run, and ``perf_random_64`` reaches 99.997% on seeds 1 and 2.
+
+The runs after the joint counter comparison was moved into every end-of-test
+check (Section 2.5) are given in the table below. They were made on the
+reduced build only, and the full build was not run with it. The three tests
+that read every counter once more for that comparison now end about 3,780 cycles
+sooner (``one_beat_ready`` at 17,189 cycles in place of 20,969).
+
+=======================================================  ======  ====================================
+Run                                                      Seeds   Result
+=======================================================  ======  ====================================
+Every reduced-build entry of the test list               1       68 pass, the three listed failures
+                                                                 fail as before
+``short_twins``                                          1 to 5  PASS
+``one_byte_same_sig``                                    1 to 5  PASS
+``one_beat_ready``                                       1 to 5  PASS
+``uc_random``                                            1 to 5  PASS
+``short_twins``, scratch copy reading ``RX_DROP[2]`` +1  1       FAIL, where a range per counter
+                                                                 passes
+=======================================================  ======  ====================================
+
+With ``RX_DROP[2]`` one high both twins of the first pair read as dropped.
+Each counter alone lies within the bounds of one pairing, but no pairing
+drops both.
 
 9 Gate-level simulation
 =======================

@@ -637,68 +637,51 @@ module dtm_tb
     return '{value, value};
   endfunction
 
-  // Counters of Section 10.4 against the model, then the Section 11 invariants
+  // Counters of Section 10.4 against the model, then the Section 11 invariants.
+  // The counters are matched as a whole against each kept pairing of the
+  // undecided deliveries, because ranges checked one counter at a time would
+  // pass a count that belongs to one pairing beside one of another.
   task automatic check_counters_body();
-    longint unsigned drop_value;
-    longint unsigned err_value;
-    longint unsigned value;
-    logic     [31:0] word;
+    counter_read_t counts;
+    logic   [31:0] word;
+
+    // Port counters
     for (int p = 0; p < P; p++) begin
-      expect_counter64(reg_stat(p, OFS_RX_PKTS), exact(sb.rx_pkts[p]), $sformatf("RX_PKTS[%0d]", p),
-                       value);
-      expect_counter64(reg_stat(p, OFS_RX_BYTES), exact(sb.rx_bytes[p]),
-                       $sformatf("RX_BYTES[%0d]", p), value);
-      expect_counter64(reg_stat(p, OFS_RX_DROP), sb.rx_drop[p], $sformatf("RX_DROP[%0d]", p),
-                       drop_value);
-      expect_counter64(reg_stat(p, OFS_RX_ERR), sb.rx_err[p], $sformatf("RX_ERR[%0d]", p),
-                       err_value);
-      if (drop_value + err_value < sb.rx_drop_err[p].lo ||
-          drop_value + err_value > sb.rx_drop_err[p].hi) begin
-        fail($sformatf("RX_DROP[%0d] + RX_ERR[%0d] is %0d, expected %0d to %0d", p, p,
-                       drop_value + err_value, sb.rx_drop_err[p].lo, sb.rx_drop_err[p].hi));
-      end
-      expect_counter64(reg_stat(p, OFS_TX_PKTS), exact(sb.tx_pkts[p]), $sformatf("TX_PKTS[%0d]", p),
-                       value);
-      expect_counter64(reg_stat(p, OFS_TX_BYTES), sb.tx_bytes[p], $sformatf("TX_BYTES[%0d]", p),
-                       value);
-      expect_reg(reg_stat(p, OFS_TX_ERR), sb.tx_err[p], sb.tx_err[p], $sformatf("TX_ERR[%0d]", p));
-      expect_reg(reg_stat(p, OFS_TX_UNDERRUN), sb.tx_underrun[p].lo, sb.tx_underrun[p].hi,
-                 $sformatf("TX_UNDERRUN[%0d]", p));
-      expect_reg(reg_stat(p, OFS_TX_DISCARD), sb.tx_discard[p].lo, sb.tx_discard[p].hi,
-                 $sformatf("TX_DISCARD[%0d]", p));
+      read_counter64(reg_stat(p, OFS_RX_PKTS), counts.rx_pkts[p]);
+      read_counter64(reg_stat(p, OFS_RX_BYTES), counts.rx_bytes[p]);
+      read_counter64(reg_stat(p, OFS_RX_DROP), counts.rx_drop[p]);
+      read_counter64(reg_stat(p, OFS_RX_ERR), counts.rx_err[p]);
+      read_counter64(reg_stat(p, OFS_TX_PKTS), counts.tx_pkts[p]);
+      read_counter64(reg_stat(p, OFS_TX_BYTES), counts.tx_bytes[p]);
+      read_reg(reg_stat(p, OFS_TX_ERR), word);
+      counts.tx_err[p] = word;
+      read_reg(reg_stat(p, OFS_TX_UNDERRUN), word);
+      counts.tx_underrun[p] = word;
+      read_reg(reg_stat(p, OFS_TX_DISCARD), word);
+      counts.tx_discard[p] = word;
       for (int g = 0; g < PGS; g++) begin
-        expect_reg(reg_pg_port(REG_PG_LOSSLESS_DROP, p, g), sb.pg_lossless_drop[p][g].lo,
-                   sb.pg_lossless_drop[p][g].hi, $sformatf("PG_LOSSLESS_DROP[%0d][%0d]", p, g));
+        read_reg(reg_pg_port(REG_PG_LOSSLESS_DROP, p, g), word);
+        counts.pg_lossless_drop[p][g] = word;
       end
     end
+
+    // Queue counters
     for (int q = 0; q < Q; q++) begin
-      longint unsigned drops;
       expect_reg(reg_queue(q, OFS_Q_DEPTH), 0, 0, $sformatf("Q_DEPTH[%0d]", q));
-      expect_counter64(reg_queue(q, OFS_Q_ENQ_PKTS), sb.q_enq_pkts[q],
-                       $sformatf("Q_ENQ_PKTS[%0d]", q), value);
-      expect_counter64(reg_queue(q, OFS_Q_ENQ_BYTES), sb.q_enq_bytes[q],
-                       $sformatf("Q_ENQ_BYTES[%0d]", q), value);
-      expect_counter64(reg_queue(q, OFS_Q_DEQ_PKTS), sb.q_deq_pkts[q],
-                       $sformatf("Q_DEQ_PKTS[%0d]", q), value);
-      expect_counter64(reg_queue(q, OFS_Q_DEQ_BYTES), sb.q_deq_bytes[q],
-                       $sformatf("Q_DEQ_BYTES[%0d]", q), value);
-      drops = 0;
+      read_counter64(reg_queue(q, OFS_Q_ENQ_PKTS), counts.q_enq_pkts[q]);
+      read_counter64(reg_queue(q, OFS_Q_ENQ_BYTES), counts.q_enq_bytes[q]);
+      read_counter64(reg_queue(q, OFS_Q_DEQ_PKTS), counts.q_deq_pkts[q]);
+      read_counter64(reg_queue(q, OFS_Q_DEQ_BYTES), counts.q_deq_bytes[q]);
       for (int r = 0; r < REASONS; r++) begin
-        string names[REASONS] = '{"SHARED", "QUEUE", "DESC", "WRED", "LOSSLESS"};
         read_reg(reg_queue(q, OFS_Q_DROP_SHARED + 4 * r), word);
-        if (word < sb.q_drop[q][r].lo || word > sb.q_drop[q][r].hi) begin
-          fail($sformatf("Q_DROP_%s[%0d] read %0d, expected %0d to %0d", names[r], q, word,
-                         sb.q_drop[q][r].lo, sb.q_drop[q][r].hi));
-        end
-        drops += word;
+        counts.q_drop[q][r] = word;
       end
-      if (drops < sb.q_drop_total[q].lo || drops > sb.q_drop_total[q].hi) begin
-        fail($sformatf("Q_DROP_* of queue %0d add up to %0d, expected %0d to %0d", q, drops,
-                       sb.q_drop_total[q].lo, sb.q_drop_total[q].hi));
-      end
-      expect_reg(reg_queue(q, OFS_Q_ECN_MARKED), sb.q_ecn[q].lo, sb.q_ecn[q].hi,
-                 $sformatf("Q_ECN_MARKED[%0d]", q));
+      read_reg(reg_queue(q, OFS_Q_ECN_MARKED), word);
+      counts.q_ecn[q] = word;
     end
+    sb.check_pairing(counts);
+
+    // Quiet buffer
     expect_reg(REG_FREE_CELLS, TOTAL_CELLS, TOTAL_CELLS, "FREE_CELLS");
     if (!sb.ecc_flags_allowed) begin
       expect_reg(REG_ECC_SBE_COUNT, 0, 0, "ECC_SBE_COUNT");

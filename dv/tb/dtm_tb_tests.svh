@@ -1855,7 +1855,6 @@ task automatic test_one_beat_ready();
     end
   end
   drain(drain_limit);
-  check_pairings();
   finish_pass();
 endtask
 

@@ -2,44 +2,6 @@
 // dtm_tb_tests_egress.svh : egress delivery-order tests
 // =============================================================================
 
-// Every counter read once more and matched against the pairings of the
-// undecided deliveries as a whole
-task automatic check_pairings();
-  counter_read_t counts;
-  logic   [31:0] word;
-  for (int p = 0; p < P; p++) begin
-    read_counter64(reg_stat(p, OFS_RX_PKTS), counts.rx_pkts[p]);
-    read_counter64(reg_stat(p, OFS_RX_BYTES), counts.rx_bytes[p]);
-    read_counter64(reg_stat(p, OFS_RX_DROP), counts.rx_drop[p]);
-    read_counter64(reg_stat(p, OFS_RX_ERR), counts.rx_err[p]);
-    read_counter64(reg_stat(p, OFS_TX_PKTS), counts.tx_pkts[p]);
-    read_counter64(reg_stat(p, OFS_TX_BYTES), counts.tx_bytes[p]);
-    read_reg(reg_stat(p, OFS_TX_ERR), word);
-    counts.tx_err[p] = word;
-    read_reg(reg_stat(p, OFS_TX_UNDERRUN), word);
-    counts.tx_underrun[p] = word;
-    read_reg(reg_stat(p, OFS_TX_DISCARD), word);
-    counts.tx_discard[p] = word;
-    for (int g = 0; g < PGS; g++) begin
-      read_reg(reg_pg_port(REG_PG_LOSSLESS_DROP, p, g), word);
-      counts.pg_lossless_drop[p][g] = word;
-    end
-  end
-  for (int q = 0; q < Q; q++) begin
-    read_counter64(reg_queue(q, OFS_Q_ENQ_PKTS), counts.q_enq_pkts[q]);
-    read_counter64(reg_queue(q, OFS_Q_ENQ_BYTES), counts.q_enq_bytes[q]);
-    read_counter64(reg_queue(q, OFS_Q_DEQ_PKTS), counts.q_deq_pkts[q]);
-    read_counter64(reg_queue(q, OFS_Q_DEQ_BYTES), counts.q_deq_bytes[q]);
-    for (int r = 0; r < REASONS; r++) begin
-      read_reg(reg_queue(q, OFS_Q_DROP_SHARED + 4 * r), word);
-      counts.q_drop[q][r] = word;
-    end
-    read_reg(reg_queue(q, OFS_Q_ECN_MARKED), word);
-    counts.q_ecn[q] = word;
-  end
-  sb.check_pairing(counts);
-endtask
-
 // Two one-byte frames with the same payload byte reach one port from
 // different ingresses and classes. The older one waits on a paused class, so
 // the younger is sent first, and a longer frame of the younger's flow
@@ -83,8 +45,6 @@ task automatic test_one_byte_same_sig();
 
   request_pause(dst, 8'h00);
   drain();
-
-  check_pairings();
   finish_pass($sformatf("frames %0d and %0d share payload byte %02h", held.id, twin.id, held_byte));
 endtask
 
@@ -246,8 +206,6 @@ task automatic test_short_twins();
   request_pause(2, 8'h00);
   drain();
   if (sb.pairings.size() < 4) fail("the twins in two classes were settled, no pairing left open");
-
-  check_pairings();
 
   restore_defaults();
   finish_pass($sformatf("%0d copies left undecided, %0d pairings kept", sb.loose_fate.num(),
