@@ -167,18 +167,20 @@ time into paused queues:
 * the cells of frames whose first beats fell within the previous 4 cycles,
   because the counters lag by up to two cycles and decisions in one cycle do
   not see each other, and one descriptor for each of their copies;
-* 16 cells and 4 descriptors for every egress port that holds unpaused
-  traffic, because an egress port reads up to its FIFO of 8 cells and its
-  reads in flight ahead of the beats the sink sees;
+* 16 cells for every egress port that holds unpaused traffic, because an
+  egress port reads up to its FIFO of 8 cells and its reads in flight ahead
+  of the beats the sink sees, and 4 descriptors for each such port in the
+  descriptor checks of that port and of its slice only;
 * the cells of frames discarded within the previous 2,048 cycles, because
   the free walker returns their cells at a time the testbench cannot see;
 * the cells and descriptors of errored cut-through copies not yet flagged or
   discarded at their egress.
 
-In the lowered view every egress port that holds unpaused traffic counts 10
-descriptors in place of 4. ``port_descs`` counts the descriptors queued for a
-port (Interface Specification, Section 6.1), and a packet leaves its queue
-when the scheduler chooses it. The block therefore returns the descriptor at
+In the lowered view an egress port that holds unpaused traffic counts 10
+descriptors in place of 4, but never more than the copies it still has to
+send, again only in the checks of its own port and slice. ``port_descs``
+counts the descriptors queued for a port (Interface Specification, Section
+6.1), and a packet leaves its queue when the scheduler chooses it. The block therefore returns the descriptor at
 that choice, while the model returns it when the sink has taken the last
 beat. A port holds up to 6 chosen packets that have not started besides the
 frame in progress (Interface Specification, Section 5.3). The block decides
@@ -190,14 +192,20 @@ A lossy copy that only the shared rule could admit is checked again when it
 is delivered, because the delivery proves it was admitted. The copies of its
 port decided at least 4 cycles before it, taken by the block (delivered, or
 certain by their verdict) and not ended on the wire 8 cycles after its first
-beat, less 7 for the chosen packets not yet started and the frame in
-progress, must stay below ``PORT_DESC_LIMIT``, and those of the two ports of
-its slice below ``SLICE_DESC_LIMIT``. A copy that might have used its group
+beat, less those the port may have chosen by the decision, must stay below
+``PORT_DESC_LIMIT``, and those of the two ports of its slice below
+``SLICE_DESC_LIMIT``. A port starts its chosen packets in the order it chose
+them, so a packet chosen by the decision is the frame then in progress or
+one of the first frames to start after it. Only the counted copies that
+started no later than the eighth frame to start from 6 cycles after the
+first beat are taken off, at most 7, and a stored copy only when its last
+beat had arrived by the decision. A copy that might have used its group
 minimum is not checked this way, because the minimum rule skips the
-descriptor limits. An overshoot of fewer than 7 descriptors is not seen at
-a busy port, because the chosen packets not yet started do not show on the
-wire. It is seen in a paused queue, where no packet is chosen and the
-verdicts at the first beat are certain (``adm_drop``).
+descriptor limits. Where the port keeps 6 chosen packets waiting, an
+overshoot of fewer than 7 descriptors is still not seen, because those
+packets do not show on the wire before they start. It is seen in a paused
+queue, where no packet is chosen and the verdicts at the first beat are
+certain (``adm_drop``).
 
 A threshold is checked exactly only where the band is zero and no open
 frame is unsure, that is, for frames sent one at a time into paused queues.
@@ -1825,6 +1833,26 @@ Every reduced-build entry of the test list               1       68 pass, the th
 With ``RX_DROP[2]`` one high both twins of the first pair read as dropped.
 Each counter alone lies within the bounds of one pairing, but no pairing
 drops both.
+
+The descriptor allowances of Section 2.4 were then counted per port and from
+the frames each port starts, and the same runs pass with the same verdicts.
+That model takes 9 of the reduced-build tests closer to certain verdicts
+(``shaper_max`` from 10,167 either-way admissions to 910). The scratch
+copies of the table below give the design a reset ``PORT_DESC_LIMIT`` other
+than the model's, so that the design refuses or admits copies at the wrong
+count.
+
+==========================================  =====================  ==============  ==============
+Scratch copy, seed 1                        Test                   Per-port model  Earlier model
+==========================================  =====================  ==============  ==============
+Design refuses 8 descriptors under limit    ``shaper_max``         FAIL            PASS
+Design admits 8 descriptors over limit      ``desc_limit_busy``    FAIL            FAIL
+Design admits 3 descriptors over limit      ``desc_limit_busy``,   PASS            PASS
+                                            ``shaper_max``
+==========================================  =====================  ==============  ==============
+
+An admission 3 over the limit still passes, because in both tests the port
+keeps chosen packets waiting behind the frame in progress.
 
 9 Gate-level simulation
 =======================

@@ -411,6 +411,8 @@ package dtm_tb_pkg;
   typedef struct {
     longint unsigned first_cycle;
     longint unsigned done_cycle;
+    longint unsigned present_cycle;
+    longint unsigned queued_cycle;
   } done_t;
 
   // Counters as read over AXI4-Lite at the end of a test
@@ -553,6 +555,9 @@ package dtm_tb_pkg;
     int unsigned            admit_open          [  MAX_PORTS]          [longint unsigned];
     int unsigned            admit_open_total    [  MAX_PORTS];
     done_t                  done_log            [  MAX_PORTS]          [$];
+    longint unsigned        wire_starts         [  MAX_PORTS]          [$];
+    int unsigned            ahead_descs         [  MAX_PORTS];
+    int unsigned            chosen_descs        [  MAX_PORTS];
     int unsigned            either_pending;
 
     // Expected register counters
@@ -714,6 +719,7 @@ package dtm_tb_pkg;
         admit_open[i].delete();
         admit_open_total[i] = 0;
         done_log[i].delete();
+        wire_starts[i].delete();
       end
       for (int q = 0; q < MAX_QUEUES; q++) begin
         queue_cells[q]  = 0;
@@ -792,6 +798,35 @@ package dtm_tb_pkg;
       return count;
     endfunction
 
+    // Descriptors each busy egress port may have returned before the model.
+    // A port returns a descriptor when it chooses the packet, so it cannot
+    // have returned more than the copies it still has to send.
+    function void egress_slack();
+      for (int p = 0; p < ports; p++) begin
+        int unsigned copies;
+        bit          busy;
+        copies = 0;
+        busy   = 1'b0;
+        for (int c = 0; c < CLASSES; c++) begin
+          copies += pending[p][c];
+          if (pending[p][c] != 0 && !paused[p][c]) busy = 1'b1;
+        end
+        ahead_descs[p]  = busy ? EGRESS_AHEAD_DESCS : 0;
+        chosen_descs[p] = !busy ? 0 : (copies < EGRESS_HELD_DESCS) ? copies : EGRESS_HELD_DESCS;
+      end
+    endfunction
+
+    function int port_slack(int unsigned p, bit held);
+      return int'(held ? chosen_descs[p] : ahead_descs[p]);
+    endfunction
+
+    function int slice_slack(int unsigned p, bit held);
+      int unsigned first;
+      first = p & ~32'd1;
+      if (first + 1 >= ports) return port_slack(first, held);
+      return port_slack(first, held) + port_slack(first + 1, held);
+    endfunction
+
     function void age_bands();
       while (recent.size() != 0 && recent[0].cycle + CONCURRENT_CYCLES <= tb_cycle) begin
         void'(recent.pop_front());
@@ -813,10 +848,11 @@ package dtm_tb_pkg;
     endfunction
 
     // One view of the rules, every counter moved by delta cells and every
-    // descriptor count by desc_delta. An uncertain WRED test refuses in the
-    // strict view only.
+    // descriptor count by desc_delta, and the descriptor counts of a port and
+    // its slice by the slack of those ports times egress_sign. An uncertain
+    // WRED test refuses in the strict view only.
     function decision_t evaluate(frame_t frame, logic [15:0] targets, int delta, int desc_delta,
-                                 bit strict);
+                                 int egress_sign, bit strict);
       decision_t   d;
       int unsigned n;
       int          free_cells;
@@ -856,10 +892,11 @@ package dtm_tb_pkg;
           if (clip(queue_cells[q] + delta + (strict ? loose_queue_cells[q] : 0)) + n >
               (free_cells >> act.queue_dt[c])) begin
             d.reason[p] = REASON_QUEUE;
-          end else if (clip(slice_descs[p/2] + desc_delta + (strict ? loose_slice_descs[p/2] : 0)) +
-                       1 > act.slice_desc_limit ||
-                       clip(port_descs[p] + desc_delta + (strict ? loose_port_descs[p] : 0)) + 1 >
-                       act.port_desc_limit) begin
+          end else if (clip(slice_descs[p/2] + desc_delta +
+                            egress_sign * slice_slack(p, egress_sign < 0) +
+                            (strict ? loose_slice_descs[p/2] : 0)) + 1 > act.slice_desc_limit ||
+                       clip(port_descs[p] + desc_delta + egress_sign * port_slack(p, egress_sign < 0) +
+                            (strict ? loose_port_descs[p] : 0)) + 1 > act.port_desc_limit) begin
             d.reason[p] = REASON_DESC;
           end else if (strict && (act.ecn[c] ? queue_peak[q] >= int'(act.wred_max[c]) &&
                                                act.wred_max[c] != 0 : !wred_certain_pass(q, c)))
@@ -892,7 +929,7 @@ package dtm_tb_pkg;
     // pass. The three views alone would miss a check that fails only in
     // between, such as the queue threshold just after the group test passes.
     function void possible_reasons(frame_t frame, logic [15:0] targets, int band, int desc_band,
-                                   int low_desc_band, output int unsigned reasons[MAX_PORTS]);
+                                   output int unsigned reasons[MAX_PORTS]);
       int          n;
       int unsigned i;
       int unsigned g;
@@ -942,14 +979,17 @@ package dtm_tb_pkg;
           reasons[p] |= 1 << REASON_QUEUE;
         end
         if (clip(queue_cells[q] - band) + n > low_limit) continue;
-        if (clip(slice_descs[p/2] + desc_band + loose_slice_descs[p/2]) + 1 >
+        if (clip(slice_descs[p/2] + desc_band + slice_slack(p, 1'b0) + loose_slice_descs[p/2]) + 1 >
             int'(act.slice_desc_limit) ||
-            clip(port_descs[p] + desc_band + loose_port_descs[p]) + 1 > int'(act.port_desc_limit))
+            clip(port_descs[p] + desc_band + port_slack(p, 1'b0) + loose_port_descs[p]) + 1 >
+            int'(act.port_desc_limit))
         begin
           reasons[p] |= 1 << REASON_DESC;
         end
-        if (clip(slice_descs[p/2] - low_desc_band) + 1 > int'(act.slice_desc_limit) ||
-            clip(port_descs[p] - low_desc_band) + 1 > int'(act.port_desc_limit)) begin
+        if (clip(slice_descs[p/2] - desc_band - slice_slack(p, 1'b1)) + 1 >
+            int'(act.slice_desc_limit) ||
+            clip(port_descs[p] - desc_band - port_slack(p, 1'b1)) + 1 >
+            int'(act.port_desc_limit)) begin
           continue;
         end
         if (act.ecn[c] ? queue_peak[q] >= int'(act.wred_max[c]) && act.wred_max[c] != 0 :
@@ -1129,7 +1169,6 @@ package dtm_tb_pkg;
       int unsigned reasons      [MAX_PORTS];
       int          band;
       int          desc_band;
-      int          low_desc_band;
       int unsigned active;
       bit          ct;
 
@@ -1158,24 +1197,24 @@ package dtm_tb_pkg;
       end
 
       age_bands();
+      egress_slack();
       active    = active_egress_ports();
       band      = int'(active * EGRESS_AHEAD_CELLS) + limbo_cells;
-      desc_band = int'(active * EGRESS_AHEAD_DESCS) + limbo_descs + $countones(targets) - 1;
+      desc_band = limbo_descs + $countones(targets) - 1;
       foreach (recent[k]) begin
         band += int'(recent[k].cells);
         desc_band += int'(recent[k].descs);
       end
       foreach (walker[k]) band += int'(walker[k].cells);
-      low_desc_band = desc_band + int'(active * (EGRESS_HELD_DESCS - EGRESS_AHEAD_DESCS));
 
-      strict_view  = evaluate(frame, targets, band, desc_band, 1'b1);
-      nominal_view = evaluate(frame, targets, 0, 0, 1'b0);
+      strict_view  = evaluate(frame, targets, band, desc_band, 1, 1'b1);
+      nominal_view = evaluate(frame, targets, 0, 0, 0, 1'b0);
 
       // Frames with no certain copy may have been refused by the design, which
       // then holds none of their charges, so the lenient view leaves them out.
-      lenient_view = evaluate(frame, targets, -band - unsure_cells, -low_desc_band - unsure_descs,
+      lenient_view = evaluate(frame, targets, -band - unsure_cells, -desc_band - unsure_descs, -1,
                               1'b0);
-      possible_reasons(frame, targets, band, desc_band, low_desc_band, reasons);
+      possible_reasons(frame, targets, band, desc_band, reasons);
       ct = cut_through(frame.src, targets);
 
       // A flagged copy is known by its head word where the frame has one
@@ -1200,7 +1239,7 @@ package dtm_tb_pkg;
         copy.decided_queue_cells = queue_cells[q];
         copy.decided_port_descs  = port_descs[p];
         copy.decided_band        = band;
-        copy.decided_desc_band   = desc_band;
+        copy.decided_desc_band   = desc_band + port_slack(p, 1'b0);
         copy.lossy        = !act.lossless[frame.tc];
         copy.desc_limited = copy.lossy && lenient_view.rule != RULE_MIN;
         copy.port_limit   = act.port_desc_limit;
@@ -1225,7 +1264,8 @@ package dtm_tb_pkg;
                "and %0d descriptors, %0d unsure cells, reasons %b"},
               tb_cycle, rec.cells, frame.pg, min_used[frame.src][frame.pg],
               shared_used[frame.src][frame.pg], headroom_used[frame.src][frame.pg], shared_total,
-              act.shared_size, queue_cells[q], port_descs[p], band, desc_band, unsure_cells,
+              act.shared_size, queue_cells[q], port_descs[p], band, desc_band + port_slack(p, 1'b0),
+              unsure_cells,
               copy.reasons);
         end
         copy.charged = nominal_view.admitted[p];
@@ -1524,6 +1564,7 @@ package dtm_tb_pkg;
       int unsigned src;
       int unsigned tc;
       expect_t     entry;
+      note_wire_start(port, present_cycle);
       if (sig_where.exists(sig)) begin
         foreach (sig_where[sig][w]) begin
           int unsigned i;
@@ -1582,6 +1623,11 @@ package dtm_tb_pkg;
       settle_flags(port, 1'b0);
     endfunction
 
+    function void note_wire_start(int unsigned port, longint unsigned present_cycle);
+      wire_starts[port].push_back(present_cycle);
+      if (wire_starts[port].size() > DONE_LOG_DEPTH) void'(wire_starts[port].pop_front());
+    endfunction
+
     static function bit must_deliver(expect_t entry);
       return entry.verdict == VERDICT_ADMIT && !entry.bad;
     endfunction
@@ -1621,7 +1667,9 @@ package dtm_tb_pkg;
       pending[port][entry.frame.tc]--;
       if (!entry.bad) check_descs(entry);
       if (!entry.bad && entry.lossy) begin
-        done_log[port].push_back('{entry.first_cycle, done_cycle});
+        done_log[port].push_back('{entry.first_cycle, done_cycle, present_cycle,
+                                   (entry.ct || entry.last_cycle == 0) ? entry.first_cycle :
+                                                                         entry.last_cycle});
         if (done_log[port].size() > DONE_LOG_DEPTH) void'(done_log[port].pop_front());
       end
       if (must_deliver(entry)) begin
@@ -1673,19 +1721,38 @@ package dtm_tb_pkg;
     // ended on the wire by its decision, less those the port may have chosen.
     function int held_descs(int unsigned port, longint unsigned first_cycle);
       longint unsigned key;
+      longint unsigned last_chosen;
       int              count;
-      count = -int'(EGRESS_CHOSEN_DESCS);
+      int              chosen;
+      int              rank;
+      count = 0;
       if (tb_cycle > first_cycle + DECISION_CYCLES && admit_open[port].first(key)) begin
         do begin
           if (key + CONCURRENT_CYCLES > first_cycle) break;
           count += int'(admit_open[port][key]);
         end while (admit_open[port].next(key));
       end
+
+      // Chosen packets start on the wire in the order they were chosen, so
+      // those chosen by the decision are among the first frames to start
+      // after it. One more is allowed for either decision cycle.
+      last_chosen = '1;
+      rank        = wire_starts[port].size();
+      while (rank > 0 && wire_starts[port][rank-1] >= first_cycle + DECISION_CYCLES - 2) rank--;
+      rank += int'(PAUSE_LATE_STARTS) + 1;
+      if (rank < wire_starts[port].size()) last_chosen = wire_starts[port][rank];
+
+      chosen = 0;
       for (int k = done_log[port].size() - 1; k >= 0; k--) begin
         if (done_log[port][k].done_cycle <= first_cycle + DECISION_CYCLES) break;
-        if (done_log[port][k].first_cycle + CONCURRENT_CYCLES <= first_cycle) count++;
+        if (done_log[port][k].first_cycle + CONCURRENT_CYCLES > first_cycle) continue;
+        count++;
+        if (done_log[port][k].present_cycle <= last_chosen &&
+            done_log[port][k].queued_cycle < first_cycle + DECISION_CYCLES) begin
+          chosen++;
+        end
       end
-      return count;
+      return count - ((chosen < int'(EGRESS_CHOSEN_DESCS)) ? chosen : int'(EGRESS_CHOSEN_DESCS));
     endfunction
 
     // Section 6.2: a lossy copy admitted in the shared pool found its port
@@ -1699,8 +1766,7 @@ package dtm_tb_pkg;
       port    = entry.port;
       partner = port ^ 1;
       if (!entry.desc_limited) return;
-      if (admit_open_total[port] + done_log[port].size() + 1 >
-          entry.port_limit + EGRESS_CHOSEN_DESCS) begin
+      if (admit_open_total[port] + done_log[port].size() + 1 > entry.port_limit) begin
         held = held_descs(port, entry.first_cycle);
         if (held + 1 > int'(entry.port_limit)) begin
           fail($sformatf({"port %0d took frame %0d from ingress %0d over PORT_DESC_LIMIT %0d, ",
@@ -1711,7 +1777,7 @@ package dtm_tb_pkg;
       end
       if (partner >= ports) return;
       if (admit_open_total[port] + done_log[port].size() + admit_open_total[partner] +
-          done_log[partner].size() + 1 > entry.slice_limit + 2 * EGRESS_CHOSEN_DESCS) begin
+          done_log[partner].size() + 1 > entry.slice_limit) begin
         slice_held = held_descs(port, entry.first_cycle) + held_descs(partner, entry.first_cycle);
         if (slice_held + 1 > int'(entry.slice_limit)) begin
           fail($sformatf({"port %0d took frame %0d from ingress %0d over SLICE_DESC_LIMIT %0d, ",
@@ -1764,6 +1830,7 @@ package dtm_tb_pkg;
       bit              errored_only;
       expect_t         options[$];
       int unsigned     head_id;
+      note_wire_start(port, present_cycle);
       head_id      = flag_head_id.exists(egress_head_word[port]) ? flag_head_id[egress_head_word[port]] : 0;
       best_src     = -1;
       best_skips   = 2 ** 30;
