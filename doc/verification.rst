@@ -175,18 +175,20 @@ time into paused queues:
 * the cells of frames whose first beats fell within the previous 4 cycles,
   because the counters lag by up to two cycles and decisions in one cycle do
   not see each other, and one descriptor for each of their copies;
-* 16 cells and 4 descriptors for every egress port that holds unpaused
-  traffic, because an egress port reads up to its FIFO of 8 cells and its
-  reads in flight ahead of the beats the sink sees;
+* 16 cells for every egress port that holds unpaused traffic, because an
+  egress port reads up to its FIFO of 8 cells and its reads in flight ahead
+  of the beats the sink sees, and 4 descriptors for each such port in the
+  descriptor checks of that port and of its slice only;
 * the cells of frames discarded within the previous 2,048 cycles, because
   the free walker returns their cells at a time the testbench cannot see;
 * the cells and descriptors of errored cut-through copies not yet flagged or
   discarded at their egress.
 
-In the lowered view every egress port that holds unpaused traffic counts 10
-descriptors in place of 4. ``port_descs`` counts the descriptors queued for a
-port (Interface Specification, Section 6.1), and a packet leaves its queue
-when the scheduler chooses it. The block therefore returns the descriptor at
+In the lowered view an egress port that holds unpaused traffic counts 10
+descriptors in place of 4, but never more than the copies it still has to
+send, again only in the checks of its own port and slice. ``port_descs``
+counts the descriptors queued for a port (Interface Specification, Section
+6.1), and a packet leaves its queue when the scheduler chooses it. The block therefore returns the descriptor at
 that choice, while the model returns it when the sink has taken the last
 beat. A port holds up to 6 chosen packets that have not started besides the
 frame in progress (Interface Specification, Section 5.3). The block decides
@@ -198,14 +200,20 @@ A lossy copy that only the shared rule could admit is checked again when it
 is delivered, because the delivery proves it was admitted. The copies of its
 port decided at least 4 cycles before it, taken by the block (delivered, or
 certain by their verdict) and not ended on the wire 8 cycles after its first
-beat, less 7 for the chosen packets not yet started and the frame in
-progress, must stay below ``PORT_DESC_LIMIT``, and those of the two ports of
-its slice below ``SLICE_DESC_LIMIT``. A copy that might have used its group
+beat, less those the port may have chosen by the decision, must stay below
+``PORT_DESC_LIMIT``, and those of the two ports of its slice below
+``SLICE_DESC_LIMIT``. A port starts its chosen packets in the order it chose
+them, so a packet chosen by the decision is the frame then in progress or
+one of the first frames to start after it. Only the counted copies that
+started no later than the eighth frame to start from 6 cycles after the
+first beat are taken off, at most 7, and a stored copy only when its last
+beat had arrived by the decision. A copy that might have used its group
 minimum is not checked this way, because the minimum rule skips the
-descriptor limits. An overshoot of fewer than 7 descriptors is not seen at
-a busy port, because the chosen packets not yet started do not show on the
-wire. It is seen in a paused queue, where no packet is chosen and the
-verdicts at the first beat are certain (``adm_drop``).
+descriptor limits. Where the port keeps 6 chosen packets waiting, an
+overshoot of fewer than 7 descriptors is still not seen, because those
+packets do not show on the wire before they start. It is seen in a paused
+queue, where no packet is chosen and the verdicts at the first beat are
+certain (``adm_drop``).
 
 A threshold is checked exactly only where the band is zero and no open
 frame is unsure, that is, for frames sent one at a time into paused queues.
@@ -320,9 +328,9 @@ pairing breaks one. The pairings of all ports are combined, and so are
 those of the drains of one test. The counters read at the end must equal
 those of one combination, every counter of the table below at once. A
 settlement with more than 64 combinations, or a test with more than 256
-kept, fails. The model also settles the open deliveries by their first
-pairing and widens each counter to a range that holds for every pairing,
-for the harness's check of each counter on its own.
+kept, fails. The model itself settles the open deliveries by their first
+pairing, and every kept combination is stored as the offsets of its
+counters from those of the first.
 
 Two things stay ranges within a pairing. The split of a queue's refused
 copies between the ``Q_DROP_*`` reasons is a range, because the admission
@@ -330,9 +338,11 @@ counters lag (Interface Specification, Section 6.2) and the first check a
 copy failed is not known, while the sum is exact. Errored cut-through
 copies keep their ranges of ``TX_DISCARD``, ``TX_UNDERRUN`` and the queue
 packet counts, because the egress may send them flagged or discard them.
-The joint comparison is made by ``short_twins``, ``one_byte_same_sig`` and
-``one_beat_ready``, which read every counter once more for it. The
-end-of-test check of the harness compares each counter with its range.
+Every end-of-test check of the harness makes this joint comparison on the
+counters it reads, so it costs no register reads of its own. A dropped or
+duplicated copy of a short payload therefore fails wherever its counters
+fit no single pairing, also when each counter alone lies within the bounds
+of some pairing.
 
 A flagged frame has no signature, because the bytes of an errored frame are
 not defined (Interface Specification, Section 4.4), but its first cell is
@@ -385,11 +395,12 @@ is tied to a copy, in that copy's class. It is not applied to a frame tied by
 the first assignment while another pairing remained.
 
 At the end of every functional test the counters below are read over
-AXI4-Lite and compared with the model. Each either-way copy widens the
-accepted range of the counters it may land in. The sum of ``RX_DROP`` and
-``RX_ERR`` of a port is compared with a range of its own, which is exact
-unless a frame of that port was either way or undecided, and which is exact
-within each pairing of undecided deliveries.
+AXI4-Lite and compared with the model, all of them against one kept pairing
+at a time. Each either-way copy widens the accepted range of the counters it
+may land in. The sum of ``RX_DROP`` and ``RX_ERR`` of a port is compared
+with a range of its own, which is exact within each pairing unless a frame
+of that port was either way.
+``Q_DEPTH``, ``FREE_CELLS`` and the ECC counters are compared on their own.
 
 ==========================  ============================================================
 Register                    Expected
@@ -1876,6 +1887,49 @@ Test                       Full              Reduced
 
 ``one_beat_ready`` keeps ``s_axis_tready`` high in both paced phases on
 every run, and ``perf_random_64`` reaches 99.997% on seeds 1 and 2.
+
+The runs after the joint counter comparison was moved into every end-of-test
+check (Section 2.5) are given in the table below. They were made on the
+reduced build only, and the full build was not run with it. The three tests
+that read every counter once more for that comparison now end about 3,780 cycles
+sooner (``one_beat_ready`` at 17,189 cycles in place of 20,969).
+
+=======================================================  ======  ====================================
+Run                                                      Seeds   Result
+=======================================================  ======  ====================================
+Every reduced-build entry of the test list               1       68 pass, the three listed failures
+                                                                 fail as before
+``short_twins``                                          1 to 5  PASS
+``one_byte_same_sig``                                    1 to 5  PASS
+``one_beat_ready``                                       1 to 5  PASS
+``uc_random``                                            1 to 5  PASS
+``short_twins``, scratch copy reading ``RX_DROP[2]`` +1  1       FAIL, where a range per counter
+                                                                 passes
+=======================================================  ======  ====================================
+
+With ``RX_DROP[2]`` one high both twins of the first pair read as dropped.
+Each counter alone lies within the bounds of one pairing, but no pairing
+drops both.
+
+The descriptor allowances of Section 2.4 were then counted per port and from
+the frames each port starts, and the same runs pass with the same verdicts.
+That model takes 9 of the reduced-build tests closer to certain verdicts
+(``shaper_max`` from 10,167 either-way admissions to 910). The scratch
+copies of the table below give the design a reset ``PORT_DESC_LIMIT`` other
+than the model's, so that the design refuses or admits copies at the wrong
+count.
+
+==========================================  =====================  ==============  ==============
+Scratch copy, seed 1                        Test                   Per-port model  Earlier model
+==========================================  =====================  ==============  ==============
+Design refuses 8 descriptors under limit    ``shaper_max``         FAIL            PASS
+Design admits 8 descriptors over limit      ``desc_limit_busy``    FAIL            FAIL
+Design admits 3 descriptors over limit      ``desc_limit_busy``,   PASS            PASS
+                                            ``shaper_max``
+==========================================  =====================  ==============  ==============
+
+An admission 3 over the limit still passes, because in both tests the port
+keeps chosen packets waiting behind the frame in progress.
 
 9 Gate-level simulation
 =======================
