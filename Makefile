@@ -172,9 +172,11 @@ coverage: test
 # Mutants: deliberate one-line faults, each run on a copy against its tests
 # -----------------------------------------------------------------------------
 
+# The copies are built with the flags of make sim and reuse the cache entries
+# of these builds, so each fault recompiles only what it reaches.
 .PHONY: mutants
-mutants:
-	dv/mutants/run.sh
+mutants: $(BUILD)/tb_reduced/Vdtm_tb $(foreach unit,$(UNITS),$(BUILD)/unit_$(unit)/Vtb)
+	BUILD=$(BUILD) dv/mutants/run.sh
 
 # -----------------------------------------------------------------------------
 # Synthesis: every unit of the full build on its own, timed at the slow corner

@@ -1,32 +1,26 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run.sh : apply each mutant to a copy and run its test
+# run.sh : apply each mutant to a copy and run its tests
 # =============================================================================
 # Usage: dv/mutants/run.sh [ID...]   (default: every row marked "ci")
-# A mutant is killed when its test fails, its cycle watchdog included. A build
-# error or a time-out is not a kill.
+# A mutant is killed when one of its tests fails, its cycle watchdog included.
+# A build error or a time-out is never a kill.
 #
-# Mutant testbenches are compiled through the compiler cache of the build
-# folder, so each mutant recompiles only the generated files that its changed
-# line touches. The full-build testbench is compiled as make sim compiles it,
-# so its other files come from the cache entries of the main build. The other
-# testbenches are compiled without coverage or C++ optimization, and an
-# unmutated copy of every one that several rows share is built first.
+# Each copy is built with the flags of make sim, so the generated files that
+# its fault does not reach come from the cache entries of the main build.
 set -u
 cd "$(dirname "$0")/../.."
 root=$PWD
+build=${BUILD:-build}
 table=dv/mutants/mutants.tsv
-work=$root/build/mutants
+work=$root/$build/mutants
 mkdir -p "$work"
 
-export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+export CCACHE_DIR=${CCACHE_DIR:-$root/$build/ccache}
 export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 export CCACHE_NOHASHDIR=1
 export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
-export CCACHE_MAXSIZE=4G
-if command -v ccache >/dev/null; then
-  export OBJCACHE=ccache
-fi
+export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-4G}
 
 # CPU-time limit of each test run, with a wall-clock backstop for a hang
 cpu_limit=${MUTANT_CPU_LIMIT:-1200}
@@ -36,6 +30,10 @@ ids=("$@")
 if [ ${#ids[@]} -eq 0 ]; then
   mapfile -t ids < <(awk -F'\t' '$1 ~ /^M/ && $9 == "ci" { print $1 }' "$table")
 fi
+
+# -----------------------------------------------------------------------------
+# Tests and testbenches of a row
+# -----------------------------------------------------------------------------
 
 # List entries named by a row's test column, with commas and shell patterns.
 # A test of dv/known_failures.list fails without any mutant, so it is left
@@ -53,31 +51,8 @@ test_names() {
 binaries_of() {
   local name
   for name in "$@"; do
-    awk -v n="$name" '$1 == n { print "build/" $2 }' "$root/dv/tests.list"
+    awk -v n="$name" -v b="$build" '$1 == n { print b "/" $2 }' "$root/dv/tests.list"
   done | sort -u
-}
-
-fresh_copy() {
-  rm -rf "$1"
-  mkdir -p "$1"
-  # Copy the committed sources, so edits in the work tree do not leak in
-  git -C "$root" archive HEAD rtl dv sw syn Makefile | tar xf - -C "$1"
-}
-
-build_copy() {
-  local binary full=() other=()
-  for binary in $2; do
-    if [ "$binary" = build/tb/Vdtm_tb ]; then full+=("$binary"); else other+=("$binary"); fi
-  done
-  {
-    if [ ${#full[@]} -gt 0 ]; then
-      make -C "$1" BUILD=build JOBS="${MUTANT_BUILD_JOBS:-2}" "${full[@]}" || return 1
-    fi
-    if [ ${#other[@]} -gt 0 ]; then
-      make -C "$1" BUILD=build JOBS="${MUTANT_BUILD_JOBS:-2}" CXX_OPT=-O0 UNIT_OPT=-O0 TASK_OPT= \
-        COV= "${other[@]}" || return 1
-    fi
-  } >"$1/build.log" 2>&1
 }
 
 # The test that killed the mutant in the last recorded run goes first, so a
@@ -91,6 +66,39 @@ killer_first() {
   for name in "$@"; do
     [ "$name" = "$killer" ] || echo "$name"
   done
+}
+
+# -----------------------------------------------------------------------------
+# Mutant copies
+# -----------------------------------------------------------------------------
+
+fresh_copy() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  # Copy the committed sources, so edits in the work tree do not leak in
+  git -C "$root" archive HEAD rtl dv sw syn Makefile | tar xf - -C "$1"
+}
+
+# The copy keeps the build folder name of the main build, because the
+# compiler cache rewrites paths relative to the compile folder. Its sub-make
+# gets one job, as the copies themselves run one per core.
+build_copy() {
+  # shellcheck disable=SC2086
+  make -C "$1" BUILD="$build" JOBS="${MUTANT_BUILD_JOBS:-1}" $2 >"$1/build.log" 2>&1
+}
+
+# Generated files of the copy that differ from those of the main build
+changed_files() {
+  local copy=$1 binary folder file changed=0 total=0
+  for binary in $2; do
+    folder=$(dirname "$binary")
+    [ -d "$root/$folder" ] || { echo "no main build"; return; }
+    for file in "$copy/$folder"/*.cpp "$copy/$folder"/*.h; do
+      total=$((total + 1))
+      cmp -s "$file" "$root/$folder/${file##*/}" || changed=$((changed + 1))
+    done
+  done
+  echo "$changed of $total generated files changed"
 }
 
 # Arguments: the row's id and then its test names
@@ -116,17 +124,21 @@ run_mutant() {
   awk -v n="$line" -v text="$new" 'NR == n { match($0, /^ */); $0 = substr($0, 1, RLENGTH) text } { print }' \
     "$copy/$file" >"$copy/$file.new" && mv "$copy/$file.new" "$copy/$file"
 
-  local names
+  local names binaries changed
   mapfile -t names < <(killer_first "${result#killed by }" "$@")
   if [ ${#names[@]} -eq 0 ]; then
     echo "$id no-test"
     return
   fi
-  if ! build_copy "$copy" "$(binaries_of "${names[@]}" | tr '\n' ' ')"; then
+  binaries=$(binaries_of "${names[@]}" | tr '\n' ' ')
+  if ! build_copy "$copy" "$binaries"; then
     echo "$id no-build"
     return
   fi
+  changed=$(changed_files "$copy" "$binaries")
 
+  # The testbenches are built with coverage, so each run writes its data
+  # into the copy rather than the work tree.
   local name entry binary plusargs testarg code
   for name in "${names[@]}"; do
     entry=$(awk -v n="$name" '$1 == n' "$root/dv/tests.list")
@@ -134,65 +146,51 @@ run_mutant() {
     testarg=$(sed -n 's/.*+test=\([^ ]*\).*/\1/p' <<<"$plusargs")
     # shellcheck disable=SC2086
     "$root/dv/cpu_limit.sh" "$cpu_limit" "$wall_limit" \
-      "$copy/build/$binary" $plusargs +verilator+rand+reset+2 >"$copy/$name.log" 2>&1
+      "$copy/$build/$binary" $plusargs +verilator+rand+reset+2 \
+      "+verilator+coverage+file+$copy/$name.dat" >"$copy/$name.log" 2>&1
     code=$?
     case $code in
       124 | 152)
-        echo "$id timeout $name"
+        echo "$id timeout $name ($changed)"
         return
         ;;
     esac
     if [ $code -ne 0 ] || ! grep -q "^TEST $testarg PASS" "$copy/$name.log"; then
-      echo "$id killed $name"
-      rm -rf "$copy/build"
+      echo "$id killed $name ($changed)"
+      rm -rf "${copy:?}/$build"
       return
     fi
   done
-  rm -rf "$copy/build"
-  echo "$id survived"
+  rm -rf "${copy:?}/$build"
+  echo "$id survived ($changed)"
 }
-export -f run_mutant binaries_of fresh_copy build_copy killer_first
-export root work cpu_limit wall_limit
+export -f run_mutant binaries_of fresh_copy build_copy changed_files killer_first
+export root build work cpu_limit wall_limit
 
-# Test names of each row
+# -----------------------------------------------------------------------------
+# Rows, one per core
+# -----------------------------------------------------------------------------
+
 declare -A row_names
 for id in "${ids[@]}"; do
   row_names[$id]=$(test_names "$(awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$table")" |
     tr '\n' ' ')
 done
 
-# Warm the cache with the unmutated testbenches that two or more rows need.
-# A testbench of a single row is left to that row's copy, where a warm-up
-# would only compile it twice.
-shared=$(for id in "${ids[@]}"; do
-  # shellcheck disable=SC2086
-  binaries_of ${row_names[$id]}
-done | sort | uniq -c | awk '$1 > 1 { print $2 }' | tr '\n' ' ')
-if [ -n "$shared" ]; then
-  fresh_copy "$work/base"
-  if ! MUTANT_BUILD_JOBS=${MUTANT_BASE_JOBS:-$(nproc)} build_copy "$work/base" "$shared"; then
-    echo "unmutated copy does not build, see $work/base/build.log"
-    exit 1
-  fi
-fi
-
-# Rows that build a testbench of their own start first, as they take longest
-first=()
-rest=()
+# Rows of the top-level testbenches start first, as they take longest to
+# verilate, compile and run
+top=()
+unit=()
 for id in "${ids[@]}"; do
-  own=0
   # shellcheck disable=SC2086
-  for binary in $(binaries_of ${row_names[$id]}); do
-    [[ " $shared " == *" $binary "* ]] || own=1
-  done
-  if [ $own -eq 1 ]; then first+=("$id"); else rest+=("$id"); fi
+  if binaries_of ${row_names[$id]} | grep -q 'Vdtm_tb$'; then top+=("$id"); else unit+=("$id"); fi
 done
 
 # One row per line, joined from words, because xargs -L runs a line that
 # ends in a blank on into the next one
 # shellcheck disable=SC2086
-results=$(for id in "${first[@]}" "${rest[@]}"; do echo "$id" ${row_names[$id]}; done |
-  xargs -P "${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}" -L 1 bash -c 'run_mutant "$@"' _)
+results=$(for id in "${top[@]}" "${unit[@]}"; do echo "$id" ${row_names[$id]}; done |
+  xargs -P "${MUTANT_JOBS:-$(nproc)}" -L 1 bash -c 'run_mutant "$@"' _)
 echo "$results" | sort
 killed=$(grep -c ' killed ' <<<"$results" || true)
 others=$(grep -vc ' killed ' <<<"$results" || true)
