@@ -325,21 +325,27 @@ expected to exceed its time limit on 2 cores (item 16). Each line below
 gives an open item and its reason. The tests named in
 `dv/known_failures.list` run in CI without failing it.
 
-1. The free walker frees at most one cell per bank and cycle, and gets a
-   bank only when no port requests it or after its request has waited 16
-   cycles, and never over an urgent port request. One-cell discard and
-   release jobs wait for their bank in a 16-entry FIFO per bank, which
-   absorbs the runs of urgent reads that the egress ports make while they
-   drain a backlog (architecture, Section 4.6). With it `one_beat_ready`
-   keeps `s_axis_tready` high in all three phases on both builds, seeds 1,
-   2 and 3, where the 2-entry skid register before it let the third phase
-   fall for 22,903 to 25,620 cycles on the full build, and `walker_mix`
-   (errored one-beat frames beside line-rate multicast with two-cell
-   releases) passes on both builds, seeds 1 to 3. Nothing bounds the
-   walker's wait when urgent reads hold a bank for longer than its FIFO can
-   absorb, so `s_axis_tready` can still fall in such traffic. The unit test
-   `discard_busy` covers runs of 8 urgent cycles on about 19% of the bank
-   cycles.
+1. The free walker frees at most one cell per bank and cycle. It gets a
+   bank when no port requests it, after its request has waited 16 cycles
+   while only plain requests compete, and after 32 cycles over urgent
+   requests as well (architecture, Section 4.9, design review DR-27), which
+   the read-scheduler deadline proof shows with port urgency left free.
+   One-cell discard and release jobs wait for their bank in a 16-entry FIFO
+   per bank. During a run of urgent reads on one bank the walker frees one
+   cell in 33 cycles, so the FIFO absorbs a run of 16 cycles at one job per
+   cycle and 34 cycles at the 0.5 jobs per cycle of errored line-rate
+   traffic (architecture, Section 4.6). No FIFO depth covers a longer run,
+   whose length the read scheduler does not bound, so `s_axis_tready` can
+   still fall, but a full FIFO frees an entry within 66 cycles.
+   `discard_fill` shows it on the reduced build: while every port drains
+   one-cell multicast copies and every ingress sends errored one-beat frames
+   every second cycle, `s_axis_tready[0]` falls for 86 cycles with 3 beats
+   held off in the fifth round (descriptor limits raised) on seed 4
+   (`top_r_discard_fill_seed4`, listed in `dv/known_failures.list`). Seeds
+   1, 2, 3, 5 and 6 pass, seed 1 only since the walker deadline. No
+   top-level test reaches a due walker grant (the unit test `walker_age`
+   does). `urgent_hold`, `one_beat_ready`, `walker_mix` and `err_discard`
+   keep `s_axis_tready` high on the reduced build, seeds 1, 2 and 3.
 2. The earlier untraced verdicts of `one_beat_ready` (full build seeds 1 and
    3, frames 13411 and 14540 out of order; reduced build seeds 2 and 3, a
    counter one off and an unknown 9-byte frame) and frame 28018 were all the
@@ -353,12 +359,11 @@ gives an open item and its reason. The tests named in
    played out on a trial copy of the reference model, and the counters read
    at the end must equal those of one pairing, all counters at once, the sum
    of `RX_DROP` and `RX_ERR` included (`short_twins` leaves one such pair in
-   one queue and one across two classes and two ingress ports). This joint
-   check runs only in `short_twins`, `one_byte_same_sig` and
-   `one_beat_ready`, which read the counters again for it. The end-of-test
-   check of every other test still compares each counter with a range that
-   covers all pairings, so there a dropped or duplicated copy of such a
-   payload can still pass where the pairings differ per queue. A test whose
+   one queue and one across two classes and two ingress ports). Every
+   end-of-test check compares the counters it reads with each kept pairing
+   as a whole, so a count that belongs to one pairing beside a count of
+   another fails. A scratch copy of the testbench reading `RX_DROP[2]` one
+   high fails `short_twins`, where a range per counter passed it. A test whose
    undecided deliveries need more than 64 pairings at one settlement, or more
    than 256 kept, fails.
 3. `start_zero` on the full build stopped on a frame of 5,981 bytes (frame
@@ -368,9 +373,10 @@ gives an open item and its reason. The tests named in
    so one cycle of read-scheduler wait cut the frame, and stored frames were
    cut the same way. Start thresholds below 2 now count as 2 (interface
    specification, Section 4.3, design review DR-23), and `start_zero` passes
-   on both builds with seeds 1, 2 and 3. That a start of 2 cells never
-   underruns rests on these runs, because the read scheduler gives no bound
-   on its wait.
+   on both builds with seeds 1, 2 and 3. The read scheduler bounds an
+   urgent read's wait to 32 cycles at 16 ports, which is longer than the
+   lead of a start of 2 cells, so that such a start never underruns still
+   rests on these runs.
 4. `top_r_perf_random_64` and `top_r_perf_random_mixed` fail on the reduced
    build (99.30% and 91.41%). The ideal output-queued switch itself holds 341
    frames for one port, against a reduced `PORT_DESC_LIMIT` of 48, and 4,660
@@ -449,19 +455,27 @@ gives an open item and its reason. The tests named in
     only when it or a later frame of its flow leaves, and the cells an
     egress port has read ahead are not seen at the ports, so an admission a
     few cells over the threshold cannot be told from a correct one. The
-    descriptor check at delivery skips copies that might have used their
+    descriptor allowances are counted per egress port, never more than the
+    copies a port still has to send. The check at delivery takes off only
+    the packets a port could have chosen by the decision, judged from the
+    frames it starts after it, and skips copies that might have used their
     group minimum, because that rule bypasses the descriptor limits and
-    nothing at the ports bounds the minimum in use, and at a busy port it
-    cannot see an overshoot below 7 descriptors, because the chosen packets
-    not yet started do not show on the wire. In a paused queue the limit is
-    exact (`adm_drop` fails with the limit raised by 3 in a scratch copy).
+    nothing at the ports bounds the minimum in use. A port that keeps chosen
+    packets waiting still hides an overshoot below 7 descriptors, because
+    they do not show on the wire before they start. A design admitting 3
+    copies over `PORT_DESC_LIMIT`, played by giving the model a limit 3
+    lower, passes `desc_limit_busy` and `shaper_max`, while one refusing 8
+    under it now fails `shaper_max`. In a paused queue the limit is exact
+    (`adm_drop` fails with the limit raised by 3 in a scratch copy).
     Within one pairing of undecided deliveries the split of refused copies
     between the `Q_DROP_*` reasons stays a range, because the first failing
     check is hidden by the counter lag, and so does the choice between
     flagging and discarding an errored cut-through copy.
     Under ECC injection a flagged copy with a corrupted head is still
     matched by its length, because the interface specification (Section
-    4.4) leaves every byte of such a copy undefined.
+    4.4) leaves every byte of such a copy undefined. Other flagged copies of
+    4 bytes or more are told apart by their head word, so a duplicated one
+    fails, and shorter ones are settled by the pairings of item 2.
 13. On the reduced build the distributor keeps a multicast packet's last
     `min(7, Banks/2)` = 2 cells out of its grants rather than 7, because four
     banks cannot hold seven distinct cells.
@@ -485,15 +499,12 @@ gives an open item and its reason. The tests named in
 17. Each egress request takes its urgency from the output FIFO level of the
     previous cycle, also while it waits, and a port picked by two banks
     keeps its urgent request over a plain one (architecture, Section 4.9).
-    Urgent requests can still hold off plain ones and walker requests
-    without bound, and the wait bounds of the read-scheduler proof and
-    assertions hold only while no port request is urgent.
-18. Mutant M44 (the room check of an ingress's discard-job queue allowing one
-    entry more) survived `top_err_discard` in the final `.ci/run` and is
-    waived. It was killed by that test until one-cell walker jobs got a
-    16-entry FIFO per bank. Since then no test fills the 2-entry queue of an
-    ingress: a scratch copy with the fault passed `err_discard`,
-    `walker_mix`, `mc_err`, `err_frames`, `len_mismatch` and
-    `one_beat_ready` on both builds and `ct_mixed` on the reduced build. A
-    test that holds the walker off a bank while discard jobs arrive for it
-    is owed.
+    A walker request waits at most 32 cycles and an urgent request at most
+    `2P - 1 + ceil(2P / 33)` cycles (8 at 4 ports, 32 at 16), both proved at
+    4 ports with urgency left free in the read-scheduler deadline proof and
+    asserted in the unit testbench. Urgent requests can still hold off a
+    plain request without bound until its own port turns urgent, and the
+    plain wait bounds hold only while no port request is urgent. The urgent
+    bound of 32 cycles at 16 ports is longer than the 8 beats that the reset
+    `EGR_LOW` leaves, so an egress port could still underrun when many
+    urgent ports crowd one bank. No test has shown it.
