@@ -356,6 +356,80 @@ gate-top-reset: $(GATE_TOP)/netlist.v
 	$(VVP) -n $(GATE_TOP)/reset.vvp | tee $(GATE_TOP)/reset.log
 	grep -q "^TEST gate_top_reset PASS" $(GATE_TOP)/reset.log
 
+# -----------------------------------------------------------------------------
+# Gate level: one unit's netlist in the reduced build's RTL
+# -----------------------------------------------------------------------------
+# The whole reduced netlist is more than Verilator can build here, so each
+# unit of the layout flow takes its turn as a netlist in the RTL of the rest.
+
+GATE_UNIT_LIST ?= read_sched replicator egress_sched mc_refcount distributor link_memory \
+                  admission control qm_slice ingress egress
+GATE_UNIT_TIME ?= 7200
+
+.PHONY: gate-units
+.PRECIOUS: $(BUILD)/gate/unit_%/netlist.v $(BUILD)/gate/unit_%/plain.v \
+           $(BUILD)/gate/unit_%/shim.sv $(BUILD)/gate/unit_%/tb/Vdtm_tb
+
+$(BUILD)/gate/unit_%/netlist.v $(BUILD)/gate/unit_%/plain.v: $(RTL_SRC) $(PNR_MODELS) \
+                                  $(PNR_BLOCKS) $(SYN)/lib/.done syn/gate_synth.tcl
+	mkdir -p $(@D)
+	tmp=$$(mktemp -d /tmp/dtmgate.XXXXXX) && \
+	GATE_UNIT=$* GATE_BUILD=$(@D) GATE_LIB=$(SYN)/lib TMPDIR=$$tmp \
+	  /usr/bin/time -f "%e s %M KB" -o $(@D)/usage.txt \
+	  $(YOSYS) -q -l $(@D)/synth.log -c syn/gate_synth.tcl; \
+	status=$$?; rm -rf $$tmp; exit $$status
+	grep -E "^ +[0-9]+ +[0-9.E+-]+ +cells$$" $(@D)/area.rpt
+
+$(BUILD)/gate/unit_%/shim.sv: $(BUILD)/gate/unit_%/plain.v dv/gate/gate_shim.py
+	dv/gate/gate_shim.py rtl/dtm_$*.sv dtm_$* dtm_pnr_$* $< -o $@
+
+# The unit's RTL file leaves the list, and the shim takes its module name
+$(BUILD)/gate/unit_%/tb/Vdtm_tb: $(BUILD)/gate/unit_%/shim.sv $(BUILD)/gate/unit_%/plain.v \
+                                 $(RTL_SRC) $(TB_SRC) $(PNR_MODELS)
+	mkdir -p $(@D)
+	date +%s > $(@D)/build_start
+	grep -vx "rtl/dtm_$*.sv" rtl/dtm_full.f > $(@D)/rtl.f
+	$(VERILATOR) $(TB_FLAGS) $(TOP_SPLIT) +define+DTM_TB_REDUCED -f $(@D)/rtl.f \
+	  $(BUILD)/gate/unit_$*/shim.sv $(BUILD)/gate/unit_$*/plain.v $(PNR_MODELS) \
+	  -f dv/tb/tb.f --top-module dtm_tb -Mdir $(@D) -o Vdtm_tb
+	+/usr/bin/time -f "%e s %M KB" -o $(@D)/usage.txt \
+	  $(MAKE) -C $(@D) -f Vdtm_tb.mk -f $(CURDIR)/dv/sim_opt.mk \
+	  $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) OPT_FAST=$(CXX_OPT) OPT_GLOBAL=$(CXX_OPT) \
+	  TASK_OPT=$(TASK_OPT) OBJCACHE=$(OBJCACHE)
+	echo "$$(( $$(date +%s) - $$(cat $(@D)/build_start) )) s" > $(@D)/build_time.txt
+
+gate-unit-top-%: $(BUILD)/gate/unit_%/tb/Vdtm_tb
+	status=0; \
+	for test in $(GATE_TESTS); do \
+	  log=$(BUILD)/gate/unit_$*/$$test.log; \
+	  start=$$(date +%s); \
+	  timeout $(GATE_UNIT_TIME) $< +test=$$test +verilator+rand+reset+2 > $$log 2>&1; \
+	  code=$$?; \
+	  if [ $$code -eq 0 ] && grep -q "^TEST $$test PASS" $$log; then \
+	    echo "pass gate_$*_$$test $$(( $$(date +%s) - start ))s"; \
+	  else \
+	    echo "FAIL gate_$*_$$test $$(( $$(date +%s) - start ))s (exit $$code)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+gate-unit-reset-%: $(BUILD)/gate/unit_%/netlist.v
+	test -f dv/gate/tb_gate_reset_$*.v
+	$(IVERILOG) -g2012 -o $(BUILD)/gate/unit_$*/reset.vvp -s tb_gate_reset_$* \
+	  dv/gate/tb_gate_reset_$*.v $< $(ASAP7_CELLS)/*RVT*.v $(ASAP7_CELLS)/empty.v \
+	  $(PNR_MODELS) 2> $(BUILD)/gate/unit_$*/reset.compile.log
+	! grep -i "port.*expects" $(BUILD)/gate/unit_$*/reset.compile.log
+	$(VVP) -n $(BUILD)/gate/unit_$*/reset.vvp | tee $(BUILD)/gate/unit_$*/reset.log
+	grep -q "^TEST gate_reset_$* PASS" $(BUILD)/gate/unit_$*/reset.log
+
+gate-units:
+	status=0; \
+	for unit in $(GATE_UNIT_LIST); do \
+	  $(MAKE) gate-unit-top-$$unit || status=1; \
+	  $(MAKE) gate-unit-reset-$$unit || status=1; \
+	done; \
+	exit $$status
+
 gate:
 	status=0; \
 	for unit in $(GATE_UNITS); do \
@@ -364,4 +438,5 @@ gate:
 	done; \
 	$(MAKE) gate-top-reset || status=1; \
 	$(MAKE) gate-top-test || status=1; \
+	$(MAKE) gate-units || status=1; \
 	exit $$status

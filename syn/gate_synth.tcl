@@ -1,10 +1,18 @@
 # =============================================================================
-# gate_synth.tcl : ASAP7 netlist of the whole reduced build
+# gate_synth.tcl : ASAP7 netlist of the reduced build or a unit
 # =============================================================================
 
 set build  [file normalize $::env(GATE_BUILD)]
-set top    dtm_top_reduced
 set models [glob syn/pnr/models/*.v]
+
+# A unit is cut as the layout flow cuts it, from its block for place and route
+if {[info exists ::env(GATE_UNIT)] && $::env(GATE_UNIT) ne ""} {
+  set unit $::env(GATE_UNIT)
+  set top  dtm_pnr_$unit
+} else {
+  set unit ""
+  set top  dtm_top_reduced
+}
 
 set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*}
 set lib_args  {}
@@ -24,21 +32,52 @@ foreach lib [lsort [glob [file normalize $::env(GATE_LIB)]/*.lib]] {
 # identical instances share one module, so each is mapped and compiled once.
 
 yosys read_verilog -lib {*}$models
-yosys read_slang --best-effort-hierarchy --unroll-limit=100000 -DSYNTHESIS -DDTM_RAM_MACROS \
-  -f rtl/dtm_reduced.f rtl/dtm_ram_tiles.sv --top $top
-yosys write_rtlil $build/instances.il
-exec syn/share_modules.py $build/instances.il $build/design.il
-file delete $build/instances.il
 
-yosys design -reset
-yosys read_rtlil $build/design.il
+if {$unit eq ""} {
+  yosys read_slang --best-effort-hierarchy --unroll-limit=100000 -DSYNTHESIS -DDTM_RAM_MACROS \
+    -f rtl/dtm_reduced.f rtl/dtm_ram_tiles.sv --top $top
+  yosys write_rtlil $build/instances.il
+  exec syn/share_modules.py $build/instances.il $build/design.il
+  file delete $build/instances.il
+
+  yosys design -reset
+  yosys read_rtlil $build/design.il
+} else {
+  set block syn/pnr/$top.sv
+
+  # A unit with one instance per port or slice has its block written again
+  # for the index asked, because the layout block fixes the index at 0
+  if {[info exists ::env(GATE_INDEX)] && $::env(GATE_INDEX) ne ""} {
+    set index $::env(GATE_INDEX)
+    set handle [open $block]
+    set text [read $handle]
+    close $handle
+    set found [regsub -all {(\.(?:PORT|SLICE)\s*)\(0\)} $text "\\1($index)" text]
+    if {$found != 1} {
+      error "$block: expected one PORT or SLICE of 0, found $found"
+    }
+    regsub "module $top\\M" $text "module ${top}_$index" text
+    set top   ${top}_$index
+    set block $build/$top.sv
+    set handle [open $block w]
+    puts -nonewline $handle $text
+    close $handle
+  }
+
+  yosys read_slang --unroll-limit=100000 -DSYNTHESIS -DDTM_RAM_MACROS -f rtl/dtm_full.f \
+    rtl/dtm_ram_tiles.sv syn/pnr/dtm_pnr_pkg.sv $block --top $top
+}
 yosys hierarchy -check -top $top
 
 # -----------------------------------------------------------------------------
 # Generic synthesis and mapping
 # -----------------------------------------------------------------------------
 
-yosys synth -top $top -noabc
+if {$unit eq ""} {
+  yosys synth -top $top -noabc
+} else {
+  yosys synth -top $top -flatten -noabc
+}
 foreach lib [lsort [glob [file normalize $::env(GATE_LIB)]/*.lib]] {
   yosys read_liberty -lib $lib
 }
@@ -68,7 +107,9 @@ yosys write_verilog -noattr -noexpr $build/netlist.v
 foreach lib [lsort [glob [file normalize $::env(GATE_LIB)]/*.lib]] {
   yosys read_liberty -overwrite -ignore_miss_func $lib
 }
-yosys setattr -mod -set keep_hierarchy 1 dtm_*
+if {$unit eq ""} {
+  yosys setattr -mod -set keep_hierarchy 1 dtm_*
+}
 yosys flatten
 yosys opt_clean
 yosys select -assert-none t:*_ASAP7_75t_*
