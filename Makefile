@@ -366,6 +366,10 @@ GATE_UNIT_LIST ?= read_sched replicator egress_sched mc_refcount distributor lin
                   admission control qm_slice ingress egress
 GATE_UNIT_TIME ?= 7200
 
+# Units with one instance per port or slice get one netlist per index
+GATE_INDEXED   := egress_sched:PORT=4 egress:PORT=4 ingress:PORT=4 qm_slice:SLICE=2
+GATE_INDEX      = $(patsubst $(1):%,%,$(filter $(1):%,$(GATE_INDEXED)))
+
 .PHONY: gate-units
 .PRECIOUS: $(BUILD)/gate/unit_%/netlist.v $(BUILD)/gate/unit_%/plain.v \
            $(BUILD)/gate/unit_%/shim.sv $(BUILD)/gate/unit_%/tb/Vdtm_tb
@@ -373,15 +377,24 @@ GATE_UNIT_TIME ?= 7200
 $(BUILD)/gate/unit_%/netlist.v $(BUILD)/gate/unit_%/plain.v: $(RTL_SRC) $(PNR_MODELS) \
                                   $(PNR_BLOCKS) $(SYN)/lib/.done syn/gate_synth.tcl
 	mkdir -p $(@D)
-	tmp=$$(mktemp -d /tmp/dtmgate.XXXXXX) && \
-	GATE_UNIT=$* GATE_BUILD=$(@D) GATE_LIB=$(SYN)/lib TMPDIR=$$tmp \
-	  /usr/bin/time -f "%e s %M KB" -o $(@D)/usage.txt \
-	  $(YOSYS) -q -l $(@D)/synth.log -c syn/gate_synth.tcl; \
-	status=$$?; rm -rf $$tmp; exit $$status
-	grep -E "^ +[0-9]+ +[0-9.E+-]+ +cells$$" $(@D)/area.rpt
+	index=$(call GATE_INDEX,$*); \
+	for value in $$(if [ -n "$$index" ]; then seq 0 $$(( $${index#*=} - 1 )); else echo -; fi); do \
+	  out=$(@D)$$([ $$value = - ] || echo /index_$$value); \
+	  mkdir -p $$out; \
+	  tmp=$$(mktemp -d /tmp/dtmgate.XXXXXX) && \
+	  GATE_UNIT=$* GATE_INDEX=$${value#-} GATE_BUILD=$$out GATE_LIB=$(SYN)/lib TMPDIR=$$tmp \
+	    /usr/bin/time -f "%e s %M KB" -o $$out/usage.txt \
+	    $(YOSYS) -q -l $$out/synth.log -c syn/gate_synth.tcl; \
+	  status=$$?; rm -rf $$tmp; [ $$status -eq 0 ] || exit $$status; \
+	  grep -E "^ +[0-9]+ +[0-9.E+-]+ +cells$$" $$out/area.rpt || exit 1; \
+	done; \
+	if [ -n "$$index" ]; then \
+	  cat $(@D)/index_*/netlist.v > $(@D)/netlist.v && cat $(@D)/index_*/plain.v > $(@D)/plain.v; \
+	fi
 
 $(BUILD)/gate/unit_%/shim.sv: $(BUILD)/gate/unit_%/plain.v dv/gate/gate_shim.py
-	dv/gate/gate_shim.py rtl/dtm_$*.sv dtm_$* dtm_pnr_$* $< -o $@
+	dv/gate/gate_shim.py rtl/dtm_$*.sv dtm_$* dtm_pnr_$* $< -o $@ \
+	  $(addprefix --index ,$(call GATE_INDEX,$*))
 
 # The unit's RTL file leaves the list, and the shim takes its module name
 $(BUILD)/gate/unit_%/tb/Vdtm_tb: $(BUILD)/gate/unit_%/shim.sv $(BUILD)/gate/unit_%/plain.v \
@@ -426,7 +439,11 @@ gate-units:
 	status=0; \
 	for unit in $(GATE_UNIT_LIST); do \
 	  $(MAKE) gate-unit-top-$$unit || status=1; \
-	  $(MAKE) gate-unit-reset-$$unit || status=1; \
+	  if [ -f dv/gate/tb_gate_reset_$$unit.v ]; then \
+	    $(MAKE) gate-unit-reset-$$unit || status=1; \
+	  else \
+	    echo "skip gate_reset_$$unit (no reset testbench)"; \
+	  fi; \
 	done; \
 	exit $$status
 
