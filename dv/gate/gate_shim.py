@@ -9,7 +9,7 @@ import sys
 
 PORT_LINE = re.compile(
     r"^\s*(input|output)\s+(.*?)\s*\b(\w+)\s*((?:\[[^\]]+\]\s*)*),?\s*(//.*)?$")
-DIM = re.compile(r"\[([^\]:]+)\]")
+DIM = re.compile(r"\[((?:[^\]:]|::)+)\]")
 
 
 def camel(name):
