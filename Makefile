@@ -396,14 +396,20 @@ $(BUILD)/gate/unit_%/shim.sv: $(BUILD)/gate/unit_%/plain.v dv/gate/gate_shim.py
 	dv/gate/gate_shim.py rtl/dtm_$*.sv dtm_$* dtm_pnr_$* $< -o $@ \
 	  $(addprefix --index ,$(call GATE_INDEX,$*))
 
+# The testbench reads signals inside these units by name, so their runs take
+# the gate-level test set, with the reduced top's RTL wrapper as the design
+GATE_BY_NAME   := control
+GATE_UNIT_TB    = $(if $(filter $(1),$(GATE_BY_NAME)),$(GATE_TB_FLAGS),+define+DTM_TB_REDUCED)
+GATE_UNIT_TOP   = $(if $(filter $(1),$(GATE_BY_NAME)),rtl/dtm_top_reduced.sv)
+
 # The unit's RTL file leaves the list, and the shim takes its module name
 $(BUILD)/gate/unit_%/tb/Vdtm_tb: $(BUILD)/gate/unit_%/shim.sv $(BUILD)/gate/unit_%/plain.v \
                                  $(RTL_SRC) $(TB_SRC) $(PNR_MODELS)
 	mkdir -p $(@D)
 	date +%s > $(@D)/build_start
 	grep -vx "rtl/dtm_$*.sv" rtl/dtm_full.f > $(@D)/rtl.f
-	$(VERILATOR) $(TB_FLAGS) $(TOP_SPLIT) +define+DTM_TB_REDUCED -f $(@D)/rtl.f \
-	  $(BUILD)/gate/unit_$*/shim.sv $(BUILD)/gate/unit_$*/plain.v $(PNR_MODELS) \
+	$(VERILATOR) $(TB_FLAGS) $(TOP_SPLIT) $(call GATE_UNIT_TB,$*) -f $(@D)/rtl.f \
+	  $(call GATE_UNIT_TOP,$*) $(BUILD)/gate/unit_$*/shim.sv $(BUILD)/gate/unit_$*/plain.v $(PNR_MODELS) \
 	  -f dv/tb/tb.f --top-module dtm_tb -Mdir $(@D) -o Vdtm_tb
 	+/usr/bin/time -f "%e s %M KB" -o $(@D)/usage.txt \
 	  $(MAKE) -C $(@D) -f Vdtm_tb.mk -f $(CURDIR)/dv/sim_opt.mk \
