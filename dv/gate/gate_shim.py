@@ -54,7 +54,9 @@ def flat_port(direction, name, sizes):
         "",
     ]
 
-    # Element [i0][i1].. sits at the offset of a packed [d0-1:0][d1-1:0].. array
+    # Elements are assigned one at a time, because Verilator 5.052 emits
+    # VL_PACK_W_UI for a stream over a 2-D array of wide elements, and the C++
+    # compile fails. Element [i0][i1] takes the place it has in a packed array.
     indent = "  "
     offset = ""
     for level, size in enumerate(sizes):
