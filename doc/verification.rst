@@ -1936,7 +1936,10 @@ keeps chosen packets waiting behind the frame in progress.
 
 ``make gate`` runs the synthesized netlists. The whole reduced build is
 synthesized as one netlist, which runs top-level tests in the testbench of
-Section 1 and is taken from X through reset in Icarus. The units placed by
+Section 1 and is taken from X through reset in Icarus. ``make gate-units``,
+which ``make gate`` calls, runs the tests of ``GATE_TESTS`` with one unit's
+netlist at a time in place of its RTL (Debrecen-TM Architecture, Section
+8.4). The units placed by
 ``make pnr`` keep their own checks (Debrecen-TM Architecture, Section 8.4).
 
 9.1 Netlist

@@ -210,9 +210,9 @@ tests every port sends to a different output in each round.
 | Cell bank placed and routed (26,401 cells, 38 macros) | routed, slack 0 or more | | not run in this attempt, global placement not finished in the previous one | `make pnr` |
 | Egress scheduler and replicator placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 82.0 and 803.7 ps, 40.8 and 40.6 ps; 498.6 and 956.0 ps, 47.9 and 32.3 ps | `make pnr` |
 | Other units of the reduced build placed and routed | routed, slack 0 or more | | none routed, reference counts stopped in detailed routing at 7 GB, see Layout | `make pnr` |
-| Gate-level checks of unit netlists from X and against RTL | pass | | cell bank reset and comparison (9,570 reads) pass after the layout changes, read scheduler reset not rerun | `make gate` |
+| Gate-level checks of unit netlists from X and against RTL | pass | | cell bank reset and comparison (9,570 reads) pass after the layout changes, read scheduler reset rerun on the current RTL, pass | `make gate` |
 | Reduced-build netlist (1,070,944 cells) from X through reset in Icarus | pass | | pass | `make gate` |
-| Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | not run, Verilator stopped by the kernel at 5.04 GB | `make gate` |
+| Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | whole netlist not run (Verilator stopped by the kernel at 5.04 GB). One unit's netlist at a time instead: both pass for 10 of 11 units, queue-manager slice not run (Verilator past 4 GB) (Known issues, item 9) | `make gate` (`gate-unit-top-*`) |
 | Continuous integration, `.ci/run` from a clean clone with an empty HOME, 8 cores | 30 min | 66.4 min, 15,085 s of CPU time, every stage passed but the mutants (M44 survived, now waived, mutant stage passed when run again) (Building and testing) | | `.ci/run` |
 
 ## Synthesis
@@ -321,7 +321,8 @@ the RTL and wired to the top level of both builds, every verdict that could
 have been a lost or corrupted frame has been traced to its cause (items 2
 and 3), and no test shows a lost frame. The block is not ready for release
 because nine of its twelve units were not routed (item 7), no top-level
-test has run on a netlist (item 9), and `s_axis_tready` can still fall
+test has run on the whole netlist or on the queue-manager slice's netlist
+(item 9), and `s_axis_tready` can still fall
 when urgent reads hold a bank for long (item 1). Each line below
 gives an open item and its reason. The tests named in
 `dv/known_failures.list` run in CI without failing it.
@@ -420,11 +421,22 @@ gives an open item and its reason. The tests named in
    take about 43,000 cells of the reduced control, because a commit copies
    every register in one cycle, and the port counters (2,968 flops reduced)
    stay in flops because `counter_carry` presets them by name.
-9. No top-level test has run on the reduced-build netlist. The netlist
-   (1,064,780 cells) synthesized in 6,721 s, and Verilator with the unit
-   netlists as hierarchical blocks was stopped by the kernel at 5.04 GB on
-   the shared machine. Icarus cannot run the testbench, which uses classes
-   and DPI. The reset check from X on the same netlist passes.
+9. No top-level test has run on the reduced-build netlist as a whole. The
+   netlist (1,064,780 cells) synthesized in 6,721 s, and Verilator with the
+   unit netlists as hierarchical blocks was stopped by the kernel at
+   5.04 GB on the shared machine. Icarus cannot run the testbench, which
+   uses classes and DPI. The reset check from X on the same netlist passes.
+   Instead, `sf_directed` and `mc_groups` ran with one unit's netlist at a
+   time in place of its RTL (`make gate-unit-top-UNIT`, architecture,
+   Section 8.4), on seed 1. Both pass for the read scheduler, replicator,
+   reference counts, egress, distributor, admission, egress scheduler, link
+   memory, control and ingress. The queue-manager slice synthesized
+   (325,640 cells in two netlists), but Verilator passed 4 GB building its
+   testbench and was stopped, so `make gate` fails here. The cell bank has
+   no layout block and was not run this way. No run has two units'
+   netlists together, the tests are short (6,052 and 8,797 cycles), and
+   the reset check from X was rerun on the read scheduler only, because
+   the other units have no reset testbench.
 10. `make formal` proves all five units unbounded. The queue-manager slice
     is proved by k-induction with helper invariants only at 2 streams, 4
     lanes of 2 descriptors and two classes (four queues). With all 16 queues
