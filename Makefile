@@ -248,7 +248,7 @@ IVERILOG    ?= iverilog
 VVP         ?= vvp
 ASAP7_CELLS ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 
-.PHONY: pnr pnr-lint gate
+.PHONY: pnr pnr-lint pnr-check gate
 
 pnr-lint:
 	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt syn/pnr/lint_waivers.vlt \
@@ -259,18 +259,21 @@ pnr-lint:
 	done
 
 # Each unit runs through the whole flow, then its routed nets and slack at
-# both corners are read back and checked. A failing unit does not stop the
-# others, but fails the target.
+# both corners are read back, and one table checks every unit. A failing unit
+# does not stop the others, but fails the target.
 pnr: pnr-lint
 	status=0; \
 	for unit in $(PNR_UNITS); do \
 	  $(PNR_FLOW) PNR_UNIT=$$unit finish && \
 	  $(PNR_FLOW) PNR_UNIT=$$unit run RUN_SCRIPT=$(CURDIR)/syn/pnr/signoff.tcl \
 	    RUN_LOG_NAME_STEM=dtm_signoff; \
-	  syn/pnr/check.sh $(PNR_WORK) dtm_$$unit || status=1; \
 	done; \
+	syn/pnr/check.sh $(PNR_WORK) $(PNR_UNITS) || status=1; \
 	$(MAKE) gate || status=1; \
 	exit $$status
+
+pnr-check:
+	syn/pnr/check.sh $(PNR_WORK) $(PNR_UNITS)
 
 # -----------------------------------------------------------------------------
 # Gate level: synthesized unit netlists from X through reset, and against RTL

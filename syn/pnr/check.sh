@@ -1,29 +1,28 @@
 #!/usr/bin/env bash
 # =============================================================================
-# check.sh : pass or fail one unit from its flow reports
+# check.sh : layout results of every unit in one table
 # =============================================================================
-# Usage: check.sh WORK_HOME UNIT_NICKNAME
+# Usage: check.sh WORK_HOME UNIT...
 #
 # Every figure is read from a report of the run. A missing report or section,
 # or a value that is not a number, fails the unit and is printed as MISSING or
-# as found, never as zero.
+# as found, never as zero. A unit without logs is shown as not run and fails.
 
 set -u
 
 work=$1
-unit=$2
-logs=$work/logs/asap7/$unit/base
-reports=$work/reports/asap7/$unit/base
-results=$work/results/asap7/$unit/base
+shift
+units=("$@")
 status=0
-
-fail() {
-  echo "FAIL $unit: $*"
-  status=1
-}
+failures=()
 
 is_number() {
   [[ $1 =~ ^-?[0-9]+(\.[0-9]+)?([eE][-+]?[0-9]+)?$ ]]
+}
+
+fail() {
+  failures+=("FAIL $unit: $*")
+  result=FAIL
 }
 
 # Set variable NAME from the last line of FILE matching PATTERN, field COLUMN
@@ -45,33 +44,57 @@ read_field() {
   is_number "$value" || fail "'$value' for '$pattern' in $file is not a number"
 }
 
+# One decimal for a number, anything else as found
+decimal() {
+  if is_number "$1"; then
+    printf '%.1f' "$1"
+  else
+    printf '%s' "$1"
+  fi
+}
+
+negative() {
+  is_number "$1" && awk -v value="$1" 'BEGIN { exit !(value < 0) }'
+}
+
 # -----------------------------------------------------------------------------
-# Stages, run time and peak memory
+# Stages
 # -----------------------------------------------------------------------------
-# A stage has finished when its result database exists. Run time is the sum
-# of the elapsed times of every stage log, peak memory the largest of them.
-# The signoff script runs outside the stage timer and is not counted.
+# A stage has finished when its result database and its log exist. A stage
+# that was stopped leaves only its temporary log.
 
 stages="1_synth 2_1_floorplan 2_2_floorplan_macro 2_3_floorplan_tapcell
         2_4_floorplan_pdn 3_1_place_gp_skip_io 3_2_place_iop 3_3_place_gp
         3_4_place_resized 3_5_place_dp 4_1_cts 5_1_grt 5_2_route 5_3_fillcell
         6_1_fill 6_report"
 
-last_stage=none
-for stage in $stages; do
-  database=$results/$stage.odb
-  [[ $stage == 6_report ]] && database=$results/6_final.odb
-  if [[ -f $database && -f $logs/$stage.log ]]; then
+last_finished() {
+  local stage database
+  last_stage=none
+  for stage in $stages; do
+    database=$results/$stage.odb
+    [[ $stage == 6_report ]] && database=$results/6_final.odb
+    [[ -f $database && -f $logs/$stage.log ]] || break
     last_stage=$stage
-  else
-    break
-  fi
-done
+  done
+}
 
-seconds=MISSING
-peak_mb=MISSING
-stage_logs=$(ls "$logs"/[0-9]*.log 2>/dev/null)
-if [[ -n $stage_logs ]]; then
+# -----------------------------------------------------------------------------
+# Run time and peak memory
+# -----------------------------------------------------------------------------
+# Run time is the sum of the elapsed times of the finished stage logs, peak
+# memory the largest of them. A stopped stage and the signoff script are not
+# counted.
+
+usage() {
+  local log stage_logs
+  seconds=MISSING
+  peak_mb=MISSING
+  stage_logs=$(ls "$logs"/[0-9]*.log 2>/dev/null | grep -v '\.tmp\.log$')
+  if [[ -z $stage_logs ]]; then
+    fail "no stage logs in $logs"
+    return
+  fi
   for log in $stage_logs; do
     grep -q "^Elapsed time:.*Peak memory: [0-9]*KB" "$log" ||
       fail "no elapsed time and peak memory in $log"
@@ -82,85 +105,111 @@ if [[ -n $stage_logs ]]; then
          END { printf "%d\n", total }')
   peak_mb=$(grep -h -o "Peak memory: [0-9]*KB" $stage_logs |
     awk '{ kb = $3 + 0; if (kb > peak) peak = kb } END { printf "%d\n", peak / 1024 }')
-else
-  fail "no logs in $logs"
-fi
+}
 
 # -----------------------------------------------------------------------------
-# Synthesis
+# Finished run
 # -----------------------------------------------------------------------------
 
-read_field cells "$reports/synth_stat.txt" "^ +[0-9]+ +[0-9.E+]+ +cells$" 1
+finished_figures() {
+  local signoff=$reports/dtm_signoff.rpt corner check slack nets unrouted placed
 
-# -----------------------------------------------------------------------------
-# Unfinished run: figures of the last finished stage
-# -----------------------------------------------------------------------------
-# Slack in the stage metrics is the worse of the two corners.
+  read_field drc "$logs/5_2_route.json" '"detailedroute__route__drc_errors"' 2
+  read_field nets "$signoff" "^nets " 2
+  read_field unrouted "$signoff" "^unrouted " 2
+  read_field placed "$signoff" "^macros " 2
+  read_field die_area "$signoff" "^die area " 3
 
-if [[ $last_stage != 6_report ]]; then
-  fail "flow not finished, last finished stage $last_stage"
-  if [[ $last_stage != none ]]; then
-    json=$logs/$last_stage.json
-    stage_instances=none
-    stage_area=none
-    stage_setup=none
-    stage_hold=none
-    if grep -q '__design__instance__count"' "$json" 2>/dev/null; then
-      read_field stage_instances "$json" '__design__instance__count"' 2
-      read_field stage_area "$json" '__design__die__area"' 2
-    fi
-    if grep -q '__timing__setup__ws"' "$json" 2>/dev/null; then
-      read_field stage_setup "$json" '__timing__setup__ws"' 2
-      read_field stage_hold "$json" '__timing__hold__ws"' 2
-    fi
-    echo "$unit: cells=$cells last_stage=$last_stage instances=$stage_instances" \
-      "die_um2=$stage_area setup.worse=$stage_setup hold.worse=$stage_hold" \
-      "runtime_s=$seconds peak_mb=$peak_mb"
-  else
-    echo "$unit: cells=$cells last_stage=none runtime_s=$seconds peak_mb=$peak_mb"
-  fi
-  exit 1
-fi
+  [[ $drc == 0 ]] || fail "router DRC violations: $drc"
+  [[ $unrouted == 0 ]] || fail "unrouted nets: $unrouted of $nets"
+  [[ $placed == "$macros" ]] || fail "$placed macros placed, $macros synthesized"
 
-# -----------------------------------------------------------------------------
-# Routing, DRC and area of the finished run
-# -----------------------------------------------------------------------------
-
-signoff=$reports/dtm_signoff.rpt
-read_field drc "$logs/5_2_route.json" '"detailedroute__route__drc_errors"' 2
-read_field nets "$signoff" "^nets " 2
-read_field unrouted "$signoff" "^unrouted " 2
-read_field macros "$signoff" "^macros " 2
-read_field die_area "$signoff" "^die area " 3
-read_field utilization "$signoff" "^utilization " 2
-
-[[ $drc == 0 ]] || fail "router DRC violations: $drc"
-[[ $unrouted == 0 ]] || fail "unrouted nets: $unrouted"
-
-# The synthesized macros must all be in the routed block
-synth_macros=$(awk '$3 ~ /^fakeregfile_/ { count += $1 } END { print count + 0 }' \
-  "$reports/synth_stat.txt" 2>/dev/null)
-[[ $macros == "$synth_macros" ]] ||
-  fail "$macros macros placed, $synth_macros synthesized"
-
-# -----------------------------------------------------------------------------
-# Slack at both corners
-# -----------------------------------------------------------------------------
-
-summary=""
-for corner in WC BC; do
-  for check in setup hold; do
-    read_field slack "$signoff" "^$check $corner worst slack" 5
-    summary+=" $check.$corner=$slack"
-    if is_number "$slack" && awk -v slack="$slack" 'BEGIN { exit !(slack < 0) }'; then
-      fail "$check slack at $corner: $slack"
-    fi
+  for corner in WC BC; do
+    for check in setup hold; do
+      read_field slack "$signoff" "^$check $corner worst slack" 5
+      printf -v "${check}_$corner" '%s' "$slack"
+      negative "$slack" && fail "$check slack at $corner: $slack"
+    done
   done
+}
+
+# -----------------------------------------------------------------------------
+# Unfinished run
+# -----------------------------------------------------------------------------
+# Not every stage reports area and timing, so each is taken from the latest
+# finished stage that does. The stage metrics give the worse of the two
+# corners only, and that value is printed in the WC column and marked.
+
+latest_json() {
+  local pattern=$1 stage json
+  found=none
+  for stage in $stages; do
+    json=$logs/$stage.json
+    grep -q "$pattern" "$json" 2>/dev/null && found=$json
+    [[ $stage == "$last_stage" ]] && break
+  done
+}
+
+unfinished_figures() {
+  local slack
+  fail "flow not finished, last finished stage $last_stage"
+  [[ $last_stage == none ]] && return
+  latest_json '__design__die__area"'
+  if [[ $found != none ]]; then
+    read_field die_area "$found" '__design__die__area"' 2
+  fi
+  latest_json '__timing__setup__ws"'
+  if [[ $found != none ]]; then
+    read_field slack "$found" '__timing__setup__ws"' 2
+    setup_WC="$(decimal "$slack")*"
+    read_field slack "$found" '__timing__hold__ws"' 2
+    hold_WC="$(decimal "$slack")*"
+  fi
+}
+
+# -----------------------------------------------------------------------------
+# Table
+# -----------------------------------------------------------------------------
+
+row_format="%-13s %7s %6s %9s %-19s %8s %8s %7s %7s %6s %7s %7s  %s\n"
+printf "$row_format" Unit Cells Macros "Die um2" "Last stage" \
+  "Setup WC" "Setup BC" "Hold WC" "Hold BC" DRC "Run s" "Peak MB" Result
+
+for unit in "${units[@]}"; do
+  nickname=dtm_$unit
+  logs=$work/logs/asap7/$nickname/base
+  reports=$work/reports/asap7/$nickname/base
+  results=$work/results/asap7/$nickname/base
+  cells=- macros=- die_area=- last_stage=- drc=- seconds=- peak_mb=-
+  setup_WC=- setup_BC=- hold_WC=- hold_BC=-
+  result=PASS
+
+  if [[ ! -d $logs ]]; then
+    result="NOT RUN"
+    failures+=("FAIL $unit: not run")
+  else
+    last_finished
+    usage
+    if [[ -f $reports/synth_stat.txt ]]; then
+      read_field cells "$reports/synth_stat.txt" "^ +[0-9]+ +[0-9.E+]+ +cells$" 1
+      macros=$(awk '$3 ~ /^fakeregfile_/ { count += $1 } END { print count + 0 }' \
+        "$reports/synth_stat.txt")
+    fi
+    if [[ $last_stage == 6_report ]]; then
+      finished_figures
+    else
+      unfinished_figures
+    fi
+  fi
+
+  [[ $result == PASS ]] || status=1
+  printf "$row_format" "$unit" "$cells" "$macros" "$(decimal "$die_area")" "$last_stage" \
+    "$(decimal "$setup_WC")" "$(decimal "$setup_BC")" "$(decimal "$hold_WC")" \
+    "$(decimal "$hold_BC")" "$drc" "$seconds" "$peak_mb" "$result"
 done
 
-echo "$unit: cells=$cells macros=$macros die_um2=$die_area util=$utilization" \
-  "nets=$nets unrouted=$unrouted drc=$drc$summary runtime_s=$seconds peak_mb=$peak_mb"
-if [[ $status == 0 ]]; then
-  echo "PASS $unit"
-fi
+echo "Slack in ps. A value marked * is the worse corner at the latest finished stage that reports it."
+for line in "${failures[@]}"; do
+  echo "$line"
+done
 exit $status
