@@ -82,9 +82,10 @@ last_finished() {
 # -----------------------------------------------------------------------------
 # Run time and peak memory
 # -----------------------------------------------------------------------------
-# Run time is the sum of the elapsed times of the finished stage logs, peak
-# memory the largest of them. A stopped stage and the signoff script are not
-# counted.
+# Run time is the sum of the elapsed times of the stage logs, peak memory the
+# largest of them. A stage that failed or was killed keeps its log and is
+# counted, but one still running has only its temporary log and is not. The
+# signoff script is not counted.
 
 usage() {
   local log stage_logs

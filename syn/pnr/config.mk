@@ -116,9 +116,9 @@ export PRE_CTS_TCL = $(PNR_DIR)/reset_timing.tcl
 # -----------------------------------------------------------------------------
 # Macro clusters are kept within 30 um, so each leaf buffer drives nearby
 # macros only. The delay-buffer derate of 0 asks CTS not to pad the macro tree
-# to the flops' latency, but this OpenROAD release still inserted two delay
-# buffers in the cell bank. The macros' 50 ps input hold left after that is
-# met by hold buffers.
+# to the flops' latency. With the current floorplan no delay buffers are
+# inserted in the cell bank, and the macros' 50 ps input hold is met by hold
+# buffers instead.
 
 export CTS_ARGS = -sink_clustering_enable \
                   -repair_clock_nets \
