@@ -34,8 +34,12 @@ export DESIGN_NAME         = dtm_pnr_$(PNR_UNIT)
 endif
 
 # The egress cell RAM is one row of 23 macros, placed as two rows like the
-# bank's on a flat die.
+# bank's on a flat die. At 40% utilization the core is 164 um wide and the
+# macro script stops on 3.86 um channels. A column can move left by up to one
+# strap pitch, so 12 macros per row need a core of about 222 um, which 20%
+# gives.
 ifeq ($(PNR_UNIT),egress)
+export CORE_UTILIZATION    = 20
 export CORE_ASPECT_RATIO   = 0.3
 endif
 
