@@ -1597,20 +1597,23 @@ then on.
 -----------
 
 The runs of this configuration and SDC are listed below (``make pnr``, one
-unit at a time through the flow script of the target, two cores each, two
-units at a time on the machine). ``syn/pnr/check.sh`` reads the figures from
-the run's reports and fails a unit on any missing report, section or number.
-For a unit that did not finish, the figures are those of its last finished
-stage, and its slack is the worse of the two corners. Run time is the sum of
-the stage logs, peak memory the largest stage's, in MB of 1,048,576 bytes.
-The machine was shared with other builds at a load of about 20 on its 8
-cores.
+unit at a time through the flow script of the target, two cores each).
+``syn/pnr/check.sh`` prints one table of every unit in ``PNR_UNITS``, and
+``make pnr-check`` prints it without running the flow. A unit fails on any
+missing report, section or number, and a unit without logs is shown as not
+run and fails. For a unit that did not finish, the table gives its last
+finished stage, with die area and slack from the latest finished stage that
+reports them. The stage metrics hold only the worse of the two corners, and
+that value is printed in the WC column and marked. Run time is the sum of
+the finished stage logs, peak memory the largest stage's, in MB of 1,048,576
+bytes. The machine was shared with other builds at a load of about 20 to 22
+on its 8 cores.
 
 ================  ======  =======  ==============  ===============  ===============  ==============  =======  ======  ==========================
 Unit              Cells   Die um2  Last stage      Setup slack      Hold slack       DRC             Run      Memory  Result
                                                                                                       time     MB
 ================  ======  =======  ==============  ===============  ===============  ==============  =======  ======  ==========================
-Read scheduler    2,227   886      routed          50.8 / 377.9 ps  53.4 / 46.7 ps   0               1,168 s  1,752   pass
+Read scheduler    2,265   891      routed          62.6 / 385.4 ps  51.7 / 49.2 ps   0               1,547 s  3,549   pass
 Reference counts  23,122  8,451    global routing  613.7 ps         45.6 ps          4,892 after     4,702 s  6,926   stopped in detailed
                                                                                      the first pass                   routing, memory limit
 Egress scheduler  19,044  15,526   global routing  21.7 ps          35.3 ps          778 at 40% of   4,281 s  7,318   stopped in detailed
@@ -1618,6 +1621,12 @@ Egress scheduler  19,044  15,526   global routing  21.7 ps          35.3 ps     
 Egress scheduler  19,044  6,959    routed          82.0 / 803.7 ps  40.8 / 40.6 ps   0               5,839 s  6,396   pass
 Replicator        18,826  6,519    routed          498.6 / 956.0    47.9 / 32.3 ps   0               8,037 s  6,185   pass
                                                    ps
+Cell bank         26,401  50,453   global routing  301.0 ps         10.1 ps          none, killed    1,219 s  7,152   stopped in detailed
+                                                                                     at the start                     routing, memory limit
+                                                                                     of the first
+                                                                                     pass
+Egress            7,004   17,550   global routing  397.8 ps         24.8 ps          2,511 after     1,360 s  7,151   stopped in detailed
+                                                                                     the first pass                   routing, memory limit
 Queue-manager                      none                                                                               fail in synthesis, loop
 slice                                                                                                                 unroll limit of slang
 ================  ======  =======  ==============  ===============  ===============  ==============  =======  ======  ==========================
@@ -1644,14 +1653,25 @@ memory (83,315 cells, 11,100 um2 of cells) and the distributor (a die of
 reference counts, and admission more, so they are not expected to route
 within 7 GB.
 
-The cell bank and the egress were not run with this configuration. In the
-previous attempt the cell bank passed floorplan, macro placement and
-power-grid insertion on a die of 405.1 by 124.6 um, with channels of at
-least 11.66 um, and its global placement in routability mode was stopped
-after 78 minutes. It now places by density (0.45) instead. The egress
-passed power-grid insertion and global routing without overflow on a die
-of 246.8 by 77.1 um set by its 6,125 ports, and its detailed routing was
-stopped at 10% of the first pass with 3,287 violations and 8.1 GB.
+The cell bank placed by density without delay, where routability-driven
+placement had been stopped after 78 minutes in the previous attempt. Its
+die is 405.1 by 124.6 um, with channels of at least 11.66 um between the
+macros. Global placement took 119 s, and clock tree synthesis inserted no
+delay buffers and 3,149 hold buffers. Global routing used 10.5% of the
+resources without overflow, and slack after it was 301.0 ps setup and
+10.1 ps hold at the worse corner. Detailed routing was killed at the 7 GB
+limit 7 minutes after it began, within its first pass and before any
+progress figure. The run time and memory in the table include that stage.
+
+The egress stopped in macro placement at 40% utilization, because its
+12 columns per row left channels of 3.86 um on a core 164 um wide. A column
+can move left by up to one strap pitch to clear the straps, so the egress
+is now sized at 20% utilization, on a die of about 237 by 74 um with channels
+of at least 12.10 um. It passed clock tree synthesis with one delay buffer
+and 1,667 hold buffers, and global routing used 9.7% of the resources
+without overflow. Its first detailed-routing pass left 2,511 violations and
+reached 7,045 MB, and the run was killed at the 7 GB limit at 30% of the
+second pass with 1,869 violations.
 
 8.4 Gate-level checks
 ---------------------
