@@ -34,8 +34,12 @@ export DESIGN_NAME         = dtm_pnr_$(PNR_UNIT)
 endif
 
 # The egress cell RAM is one row of 23 macros, placed as two rows like the
-# bank's on a flat die.
+# bank's on a flat die. At 40% utilization the core is 164 um wide and the
+# macro script stops on 3.86 um channels. A column can move left by up to one
+# strap pitch, so 12 macros per row need a core of about 222 um, which 20%
+# gives.
 ifeq ($(PNR_UNIT),egress)
+export CORE_UTILIZATION    = 20
 export CORE_ASPECT_RATIO   = 0.3
 endif
 
@@ -116,9 +120,9 @@ export PRE_CTS_TCL = $(PNR_DIR)/reset_timing.tcl
 # -----------------------------------------------------------------------------
 # Macro clusters are kept within 30 um, so each leaf buffer drives nearby
 # macros only. The delay-buffer derate of 0 asks CTS not to pad the macro tree
-# to the flops' latency, but this OpenROAD release still inserted two delay
-# buffers in the cell bank. The macros' 50 ps input hold left after that is
-# met by hold buffers.
+# to the flops' latency. With the current floorplan no delay buffers are
+# inserted in the cell bank, and the macros' 50 ps input hold is met by hold
+# buffers instead.
 
 export CTS_ARGS = -sink_clustering_enable \
                   -repair_clock_nets \
