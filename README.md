@@ -206,10 +206,10 @@ tests every port sends to a different output in each round.
 | Cover points of the verification plan | all hit | | 5 of 5 hit | `make coverage` |
 | Mutants killed, deliberate one-line faults | 30 | 30 of the 30 run, M44 waived (Known issues, item 18), M47 added | | `make mutants` |
 | Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | every unit meets, worst +38.5 ps (admission), whole run on the final RTL | | `make synth` |
-| Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 50.8 and 377.9 ps, 53.4 and 46.7 ps, on the RTL before the urgent-first port rule | `make pnr` |
-| Cell bank placed and routed (26,401 cells, 38 macros) | routed, slack 0 or more | | not run in this attempt, global placement not finished in the previous one | `make pnr` |
+| Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 59.9 and 384.3 ps, 62.4 and 49.1 ps, with an earlier form of the walker deadline (Layout) | `make pnr` |
+| Cell bank placed and routed (26,401 cells, 38 macros) | routed, slack 0 or more | | global placement in 119 s, global routing without overflow (setup 301.0 ps, hold 10.1 ps at the worse corner), detailed routing stopped at 7 GB in its first pass | `make pnr` |
 | Egress scheduler and replicator placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 82.0 and 803.7 ps, 40.8 and 40.6 ps; 498.6 and 956.0 ps, 47.9 and 32.3 ps | `make pnr` |
-| Other units of the reduced build placed and routed | routed, slack 0 or more | | none routed, reference counts stopped in detailed routing at 7 GB, see Layout | `make pnr` |
+| Other units of the reduced build placed and routed | routed, slack 0 or more | | reference counts routed and pass; egress, ingress and queue-manager slice stopped in detailed routing by the memory limit; link memory, distributor, admission and control not run (Layout) | `make pnr` |
 | Gate-level checks of unit netlists from X and against RTL | pass | | cell bank reset and comparison (9,570 reads) pass after the layout changes, read scheduler reset rerun on the current RTL, pass | `make gate` |
 | Reduced-build netlist (1,070,944 cells) from X through reset in Icarus | pass | | pass | `make gate` |
 | Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | whole netlist not run (Verilator stopped by the kernel at 5.04 GB). One unit's netlist at a time instead: both pass for 10 of 11 units, queue-manager slice not run (Verilator past 4 GB) (Known issues, item 9) | `make gate` (`gate-unit-top-*`) |
@@ -300,19 +300,36 @@ lowers the utilization only when the ports need a longer perimeter, so the
 replicator and the egress scheduler now fit dies of 40% utilization.
 
 Detailed-routing memory grows with the die area, because the router keeps
-the state of every window of a batch covering a quarter of the die, so a run
-is stopped when it passes 7 GB on the shared machine. Three units route
-without DRC violations and meet both corners, as the table below gives (slow
-and fast corner). The reference counts met timing after global routing, but
-the first detailed-routing pass left 4,892 violations and the run passed
-7 GB. The architecture (Section 8.3) gives every unit's last stage and
-figures and the placement rules.
+the state of every window of a batch covering a quarter of the die. Runs on
+the shared machine were stopped at 7 GB, and runs with nothing heavy beside
+them at 10 GB. Five units route without DRC violations and meet both
+corners, as the table below gives (slow and fast corner). The read
+scheduler was run on the current RTL of every part but the walker deadline,
+and again with an earlier form of the deadline whose logic differs from the
+final one only in a guard on the age counter. The reference counts ran on
+the RTL of this tree in a 10 GB limit beside one other layout, and the
+`syn/pnr/check.sh` of that time passed it. The architecture (Section 8.3) gives every
+unit's last stage and figures and the placement rules, and `make
+pnr-check` prints the table of every unit, units without a run included.
 
 | Unit | Cells | Die (um²) | Setup slack (ps) | Hold slack (ps) | Run time | Peak memory |
 |---|---|---|---|---|---|---|
-| Read scheduler, RTL before the urgent-first port rule | 2,227 | 886 | 50.8 / 377.9 | 53.4 / 46.7 | 1,168 s | 1,752 MB |
+| Read scheduler, before the walker deadline | 2,265 | 891 | 62.6 / 385.4 | 51.7 / 49.2 | 1,547 s | 3,549 MB |
+| Read scheduler, earlier form of the walker deadline | 2,180 | 882 | 59.9 / 384.3 | 62.4 / 49.1 | 994 s | 4,318 MB |
+| Reference counts | 23,122 | 8,451 | 663.2 / 916.7 | 51.4 / 40.8 | 1,810 s | 7,387 MB |
 | Egress scheduler | 19,044 | 6,959 | 82.0 / 803.7 | 40.8 / 40.6 | 5,839 s | 6,396 MB |
 | Replicator | 18,826 | 6,519 | 498.6 / 956.0 | 47.9 / 32.3 | 8,037 s | 6,185 MB |
+
+Three more units finished global routing and were stopped in detailed
+routing by the memory limit. Their figures at global routing are given in
+the table below (worse corner).
+
+| Unit | Cells | Macros | Die (um²) | Setup slack (ps) | Hold slack (ps) | Stopped | Limit |
+|---|---|---|---|---|---|---|---|
+| Cell bank | 26,401 | 38 | 50,453 | 301.0 | 10.1 | first detailed-routing pass, after 1,219 s | 7 GB |
+| Egress, die at 20% utilization | 7,004 | 23 | 17,550 | 397.8 | 24.8 | 30% of the second pass, 1,869 violations, after 1,360 s | 7 GB |
+| Queue-manager slice | 208,022 | | 70,657 | 0.01 | 28.9 | start of detailed routing, after 6,857 s | 10 GB |
+| Ingress | 54,638 | | 19,750 | 40.0 | 39.3 | 10% of the first pass, 0 violations, after 2,320 s | 10 GB |
 
 ## Known issues
 
@@ -320,7 +337,7 @@ This is not a release. Every feature of the interface specification is in
 the RTL and wired to the top level of both builds, every verdict that could
 have been a lost or corrupted frame has been traced to its cause (items 2
 and 3), and no test shows a lost frame. The block is not ready for release
-because nine of its twelve units were not routed (item 7), no top-level
+because seven of its twelve units were not routed (item 7), no top-level
 test has run on the whole netlist or on the queue-manager slice's netlist
 (item 9), and `s_axis_tready` can still fall
 when urgent reads hold a bank for long (item 1). Each line below
@@ -402,18 +419,17 @@ gives an open item and its reason. The tests named in
    rule (+615.9 ps). The slice's `stream_ack` passes two gates from its hold
    flops into the replicator, and that path is timed only through the
    settled arrivals, not in one flat netlist or after placement.
-7. `make pnr` passes for three of the twelve units of the reduced build:
-   the read scheduler (on the RTL before the urgent-first port rule), the
-   egress scheduler and the replicator. Detailed routing needs memory in
-   proportion to the die, and runs were stopped at 7 GB on the shared
-   machine. The reference counts met timing after global routing, but the
-   first pass of detailed routing left 4,892 violations when the run passed
-   7 GB. The queue-manager slice and the ingress were still in placement
-   when this tree was frozen. The link memory, the distributor and
-   admission need dies two or more times larger than the reference counts'
-   and are not expected to route within that limit here, and the cell bank,
-   the egress and control were not run in this attempt. The Layout section
-   gives the routed units' figures.
+7. `make pnr` passes for five of the twelve units of the reduced build:
+   the read scheduler, the reference counts, the egress scheduler and the
+   replicator (Layout). Detailed routing needs memory in proportion to the
+   die. The cell bank and the egress route globally without overflow but
+   passed 7 GB in detailed routing on the shared machine, and the ingress
+   and the queue-manager slice passed 10 GB there with nothing heavy beside
+   them. The slice (208,022 cells) must be cut into partitions or have its
+   small arrays built from register-file macros before another run. The
+   link memory, the distributor, admission and control were not run. The
+   read scheduler was not laid out with the final form of its walker
+   deadline.
 8. Admission and control remain far larger than one layout run here. On the
    reduced build admission fell from 91,739 to 63,444 cells (one WRED
    multiplier in the sweep, narrower counter updates) and control from
