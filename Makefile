@@ -116,14 +116,6 @@ sim: $(BUILD)/tb/Vdtm_tb $(BUILD)/tb_reduced/Vdtm_tb $(foreach unit,$(UNITS),$(B
 test: sim
 	dv/run_tests.sh dv/tests.list $(BUILD) $(JOBS)
 
-# The full-build measurements run outside CI. Their logs go to a folder of
-# their own, so the coverage data of make test stays.
-.PHONY: test-full
-test-full: $(BUILD)/tb/Vdtm_tb
-	mkdir -p $(BUILD)/full
-	ln -sfn ../tb $(BUILD)/full/tb
-	dv/run_tests.sh dv/tests_full.list $(BUILD)/full $(JOBS)
-
 clean:
 	rm -rf $(BUILD)
 

@@ -57,13 +57,6 @@ the same testbench compiled with ``+define+DTM_TB_REDUCED`` and with
 coverage. Every test runs on both builds and scales its traffic to the number
 of ports and the buffer size.
 
-The full-build runs of the 14 longest tests, the throughput measurements over
-200,000 cycles and the longest shaper and quantum measurements, are listed in ``dv/tests_full.list`` instead and run
-by ``make test-full``, outside CI, because they take about three quarters of
-the CPU time of the full-build tests and CI must finish within its limit on
-two cores. CI runs each of them on the reduced build, and every other test on
-both builds.
-
 2 Models
 ========
 

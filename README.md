@@ -91,15 +91,6 @@ the tests its row names, starting with the test that killed it in the last
 recorded run, and stops at its first failing test. Every build compiles
 through one ccache in the build folder, which starts empty in every CI run.
 
-The 14 longest full-build tests, the throughput measurements over 200,000
-cycles and the longest shaper and quantum measurements, are listed in
-`dv/tests_full.list` and run by `make test-full` outside CI, beside `make
-synth` and `make pnr`. They took about three quarters of the CPU time of the
-full-build tests, and without them CI fits its limit on 2 cores. CI runs
-each of them on the reduced build and every other test on both builds. The
-full-build figures of the Measured results table for those 14 tests come
-from `make test-full`.
-
 The two top-level testbenches are verilated with `--output-split-cfuncs
 2000` and compiled at `-O2` (`CXX_OPT`). Without the split, GCC spends over
 15 minutes at `-O2` on the single sequential-logic function of the full
@@ -520,14 +511,9 @@ gives an open item and its reason. The tests named in
     overflow while only each port's previous cell can owe a pointer write,
     which holds for the distributor as built and is checked by an assertion,
     not by back-pressure.
-16. CI does not run the 14 longest full-build tests (`dv/tests_full.list`),
-    which measure throughput over 200,000 cycles and the longest shaper and
-    quantum targets. They took about three quarters of the CPU time of the
-    full-build tests, and with them CI needed about 126 minutes on 2 cores
-    against its limit of 120. They run under `make test-full`, and CI runs
-    each of them on the reduced build. The aim of 30 minutes on 8 cores was
-    not measured with this tree. The last 8-core run, with every test in
-    CI, took 66.4 minutes on a shared machine.
+16. CI's time on 8 cores was not measured with this tree. The aim is 30
+    minutes, and the last 8-core run, before the mutants ran one per core,
+    took 66.4 minutes on a machine shared with two layout flows.
 17. Each egress request takes its urgency from the output FIFO level of the
     previous cycle, also while it waits, and a port picked by two banks
     keeps its urgent request over a plain one (architecture, Section 4.9).
