@@ -1761,6 +1761,20 @@ without overflow. Its first detailed-routing pass left 2,511 violations and
 reached 7,045 MB, and the run was killed at the 7 GB limit at 30% of the
 second pass with 1,869 violations.
 
+Three units were also run two at a time with nothing heavy beside them,
+each in a memory limit of 10 GB, on three cores each. The reference counts
+routed there without DRC violations and met both corners, with setup slack
+of 663.2 / 916.7 ps and hold slack of 51.4 / 40.8 ps on a die of
+8,450.9 um2, in 1,810 s and 7,387 MB. The ingress (54,638 cells, a die of
+19,750 um2) finished global routing with 40.0 ps of setup and 39.3 ps of
+hold slack at the worse corner, and was stopped at the limit at 10% of its
+first detailed-routing pass with no violations, after 2,320 s. The
+queue-manager slice (208,022 cells, a die of 70,657 um2) finished global
+routing with 0.01 ps of setup and 28.9 ps of hold slack and was stopped at
+the limit as detailed routing began, after 6,857 s. The slice is four times
+the size that one run here can route, and must be cut into partitions or
+have its small arrays built from register-file macros first.
+
 8.4 Gate-level checks
 ---------------------
 

@@ -125,7 +125,7 @@ restricted to 2 cores with `taskset -c 0,1` (`nproc` gives 2), took
 T1_TOTAL, against the limit of 120 minutes and the aim of 30 minutes. The
 other 6 cores of the machine ran other builds and tests meanwhile. Its
 stages are given in the table below, beside the last 8-core run before the
-full-build measurements left CI and the mutants ran one per core.
+mutants ran one per core.
 
 | Stage | Wall, 8 cores, before | CPU before | Wall, 2 cores, now | CPU now |
 |---|---|---|---|---|
@@ -188,6 +188,8 @@ tests every port sends to a different output in each round.
 | Round-robin classes running empty and refilling beside backlogged ones, worst share deviation | 1 point | 0.453 | 0.561 | `make test` (`dwrr_refill`) |
 | Round-robin class sending each frame as its head is fetched, worst share deviation | 1 point | 0.118 | 0.118 | `make test` (`dwrr_fetch`) |
 | A busy port filled to its descriptor limit, copies over the limit refused | pass | pass | pass | `make test` (`desc_limit_busy`) |
+| Large-frame backlogs drained with urgent reads beside errored one-beat frames on every port, `s_axis_tready` high, no underrun | pass | pass on seeds 1, 2 and 3 | pass on seeds 1, 2 and 3, egress at 99.2% to 99.7% of line rate while draining | `make test` (`urgent_hold`) |
+| One-cell multicast copies drained beside errored one-beat frames, a discard-job queue of an ingress filled, `s_axis_tready` high | pass | fails on seed 1, passes on seeds 2 and 3 (Known issues, item 1) | passes on seeds 1, 2, 3, 5 and 6, fails on seed 4 (Known issues, item 1) | `make test` (`discard_fill`) |
 | Top-level tests | | 71 of 71 pass | 68 of 71 pass, the 3 listed fail | `make test` |
 | Unit tests (six units) | | | 60 of 60 pass | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
@@ -293,15 +295,16 @@ replicator and the egress scheduler now fit dies of 40% utilization.
 Detailed-routing memory grows with the die area, because the router keeps
 the state of every window of a batch covering a quarter of the die. Runs on
 the shared machine were stopped at 7 GB, and runs with nothing heavy beside
-them at 10 GB. Five units route without DRC violations and meet both
+them at 10 GB. Four units route without DRC violations and meet both
 corners, as the table below gives (slow and fast corner). The read
-scheduler was run on the current RTL of every part but the walker deadline,
-and again with an earlier form of the deadline whose logic differs from the
-final one only in a guard on the age counter. The reference counts ran on
+scheduler was laid out on the RTL before the walker deadline, and again
+with an earlier form of the deadline whose logic differs from the final one
+only in a guard on the age counter. The reference counts ran on
 the RTL of this tree in a 10 GB limit beside one other layout, and the
-`syn/pnr/check.sh` of that time passed it. The architecture (Section 8.3) gives every
-unit's last stage and figures and the placement rules, and `make
-pnr-check` prints the table of every unit, units without a run included.
+`syn/pnr/check.sh` of that time passed it. The architecture (Section 8.3)
+gives every unit's last stage and figures and the placement rules, and
+`make pnr-check` prints the table of every unit, units without a run
+included.
 
 | Unit | Cells | Die (um²) | Setup slack (ps) | Hold slack (ps) | Run time | Peak memory |
 |---|---|---|---|---|---|---|
@@ -311,7 +314,7 @@ pnr-check` prints the table of every unit, units without a run included.
 | Egress scheduler | 19,044 | 6,959 | 82.0 / 803.7 | 40.8 / 40.6 | 5,839 s | 6,396 MB |
 | Replicator | 18,826 | 6,519 | 498.6 / 956.0 | 47.9 / 32.3 | 8,037 s | 6,185 MB |
 
-Three more units finished global routing and were stopped in detailed
+Four more units finished global routing and were stopped in detailed
 routing by the memory limit. Their figures at global routing are given in
 the table below (worse corner).
 
@@ -328,7 +331,7 @@ This is not a release. Every feature of the interface specification is in
 the RTL and wired to the top level of both builds, every verdict that could
 have been a lost or corrupted frame has been traced to its cause (items 2
 and 3), and no test shows a lost frame. The block is not ready for release
-because seven of its twelve units were not routed (item 7), no top-level
+because eight of its twelve units were not routed (item 7), no top-level
 test has run on the whole netlist or on the queue-manager slice's netlist
 (item 9), and `s_axis_tready` can still fall
 when urgent reads hold a bank for long (item 1). Each line below
@@ -410,7 +413,7 @@ gives an open item and its reason. The tests named in
    rule (+615.9 ps). The slice's `stream_ack` passes two gates from its hold
    flops into the replicator, and that path is timed only through the
    settled arrivals, not in one flat netlist or after placement.
-7. `make pnr` passes for five of the twelve units of the reduced build:
+7. `make pnr` passes for four of the twelve units of the reduced build:
    the read scheduler, the reference counts, the egress scheduler and the
    replicator (Layout). Detailed routing needs memory in proportion to the
    die. The cell bank and the egress route globally without overflow but
