@@ -333,9 +333,8 @@ have been a lost or corrupted frame has been traced to its cause (items 2
 and 3), and no test shows a lost frame. The block is not ready for release
 because eight of its twelve units were not routed (item 7), no top-level
 test has run on the whole netlist or on the queue-manager slice's netlist
-(item 9), and `s_axis_tready` can still fall
-when urgent reads hold a bank for long (item 1). Each line below
-gives an open item and its reason. The tests named in
+(item 9), and `s_axis_tready` can still fall when urgent reads hold a bank
+for long (item 1). Each line below gives an open item and its reason. The tests named in
 `dv/known_failures.list` run in CI without failing it.
 
 1. The free walker frees at most one cell per bank and cycle. It gets a
@@ -358,10 +357,11 @@ gives an open item and its reason. The tests named in
    1, 2, 3, 5 and 6 pass, seed 1 only since the walker deadline. On the
    full build seed 1 fails the same way, `s_axis_tready[4]` low for 76
    cycles with 8 beats held off in the fifth round (`top_discard_fill`,
-   listed). No
-   top-level test reaches a due walker grant (the unit test `walker_age`
-   does). `urgent_hold`, `one_beat_ready`, `walker_mix` and `err_discard`
-   keep `s_axis_tready` high on the reduced build, seeds 1, 2 and 3.
+   listed), and seeds 2 and 3 pass. Of `walker_mix`, `one_beat_ready`,
+   `err_discard` and `urgent_read` on seed 1 none reaches a due walker
+   grant, which the unit test `walker_age` does, and `discard_fill` was not
+   counted. `urgent_hold`, `one_beat_ready`, `walker_mix` and `err_discard`
+   keep `s_axis_tready` high on both builds, seeds 1, 2 and 3.
 2. The earlier untraced verdicts of `one_beat_ready` (full build seeds 1 and
    3, frames 13411 and 14540 out of order; reduced build seeds 2 and 3, a
    counter one off and an unknown 9-byte frame) and frame 28018 were all the
