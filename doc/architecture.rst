@@ -1877,17 +1877,15 @@ Egress scheduler (4)   60,032   62 s, 236     996 s, 1,548   pass, 2.6 s  pass, 
 Link memory            73,618   114 s, 573    545 s, 1,547   pass, 1.9 s  pass, 1.9 s  no testbench
 Control                104,341  138 s, 1,050  683 s, 2,051   pass, 1.2 s  pass, 1.7 s  no testbench
 Ingress (4)            160,313  125 s, 349    805 s, 2,097   pass, 1.6 s  pass, 1.9 s  no testbench
-Queue-manager slice    325,640  399 s, 1,244  stopped at     not run      not run      no testbench
-(2)                                           4,062 MB
+Queue-manager slice    325,640  399 s, 1,244  538 s, 4,087   pass, 3 s    pass, 2 s    no testbench
+(2)
 =====================  =======  ============  =============  ===========  ===========  =============
 
 A count in parentheses is the number of netlists of the unit. Control runs
 with the gate-level test set (Verification Plan, Section 9.2), because the
 tests left out of that set read its signals by name. The queue-manager slice
-synthesized, but Verilator passed 4 GB on its two netlists 159 s into the
-testbench build and was stopped, so its tests were not run. A build with one
-slice's netlist and the other slice in RTL would take about half the netlist
-and was not tried in this attempt. The cell bank is not in the table,
+needs just over 4 GB to build and was run in a memory limit of 9 GB, on
+three jobs where the other units had one or two. The cell bank is not in the table,
 because it has no layout block to synthesize from (Section 8.4.2). Its reset
 check and its comparison beside the RTL (9,570 reads compared) passed on the
 layout flow's netlist after the floorplan changes and were not rerun in this

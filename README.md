@@ -205,7 +205,7 @@ tests every port sends to a different output in each round.
 | Other units of the reduced build placed and routed | routed, slack 0 or more | | reference counts routed and pass; egress, ingress and queue-manager slice stopped in detailed routing by the memory limit; link memory, distributor, admission and control not run (Layout) | `make pnr` |
 | Gate-level checks of unit netlists from X and against RTL | pass | | cell bank reset and comparison (9,570 reads) pass after the layout changes, read scheduler reset rerun on the current RTL, pass | `make gate` |
 | Reduced-build netlist (1,070,944 cells) from X through reset in Icarus | pass | | pass | `make gate` |
-| Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | whole netlist not run (Verilator stopped by the kernel at 5.04 GB). One unit's netlist at a time instead: both pass for 10 of 11 units, queue-manager slice not run (Verilator past 4 GB) (Known issues, item 9) | `make gate` (`gate-unit-top-*`) |
+| Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | whole netlist not run (Verilator stopped by the kernel at 5.04 GB). One unit's netlist at a time instead: both pass for all 11 units with a layout block, seed 1 (Known issues, item 9) | `make gate` (`gate-unit-top-*`) |
 | Continuous integration, `.ci/run` from a clean clone with an empty HOME, 8 cores | 30 min | 66.4 min, 15,085 s of CPU time, every stage passed but the mutants (M44 survived, now waived, mutant stage passed when run again) (Building and testing) | | `.ci/run` |
 
 ## Synthesis
@@ -332,8 +332,7 @@ the RTL and wired to the top level of both builds, every verdict that could
 have been a lost or corrupted frame has been traced to its cause (items 2
 and 3), and no test shows a lost frame. The block is not ready for release
 because eight of its twelve units were not routed (item 7), no top-level
-test has run on the whole netlist or on the queue-manager slice's netlist
-(item 9), and `s_axis_tready` can still fall when urgent reads hold a bank
+test has run on the whole netlist (item 9), and `s_axis_tready` can still fall when urgent reads hold a bank
 for long (item 1). Each line below gives an open item and its reason. The tests named in
 `dv/known_failures.list` run in CI without failing it.
 
@@ -438,12 +437,12 @@ for long (item 1). Each line below gives an open item and its reason. The tests 
    uses classes and DPI. The reset check from X on the same netlist passes.
    Instead, `sf_directed` and `mc_groups` ran with one unit's netlist at a
    time in place of its RTL (`make gate-unit-top-UNIT`, architecture,
-   Section 8.4), on seed 1. Both pass for the read scheduler, replicator,
-   reference counts, egress, distributor, admission, egress scheduler, link
-   memory, control and ingress. The queue-manager slice synthesized
-   (325,640 cells in two netlists), but Verilator passed 4 GB building its
-   testbench and was stopped, so `make gate` fails here. The cell bank has
-   no layout block and was not run this way. No run has two units'
+   Section 8.4), on seed 1. Both pass for every unit with a layout block:
+   the read scheduler, replicator, reference counts, egress, distributor,
+   admission, egress scheduler, link memory, control, ingress and
+   queue-manager slice (325,640 cells in two netlists, whose testbench
+   build took 4,087 MB). The cell bank has no layout block and was not run
+   this way. No run has two units'
    netlists together, the tests are short (6,052 and 8,797 cycles), and
    the reset check from X was rerun on the read scheduler only, because
    the other units have no reset testbench.
