@@ -332,10 +332,11 @@ the RTL and wired to the top level of both builds, every verdict that could
 have been a lost or corrupted frame has been traced to its cause (items 2
 and 3), and no test shows a lost frame. The block is not ready for release
 because eight of its twelve units were not routed (item 7), no top-level
-test has run on the whole netlist (item 9), and `s_axis_tready` can still
-fall when urgent reads hold a bank for long (item 1). Each line below gives
-an open item and its reason. The tests named in `dv/known_failures.list` run
-in CI without failing it.
+test has run on the whole netlist (item 9), `s_axis_tready` can still fall
+when urgent reads hold a bank for long (item 1), and by reasoning an egress
+port could still underrun, and flag a frame, when many urgent ports crowd
+one bank (item 17). Each line below gives an open item and its reason. The
+tests named in `dv/known_failures.list` run in CI without failing it.
 
 1. The free walker frees at most one cell per bank and cycle. It gets a
    bank when no port requests it, after its request has waited 16 cycles
