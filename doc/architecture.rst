@@ -1761,6 +1761,11 @@ without overflow. Its first detailed-routing pass left 2,511 violations and
 reached 7,045 MB, and the run was killed at the 7 GB limit at 30% of the
 second pass with 1,869 violations.
 
+The read scheduler with its walker deadline, the final RTL, routed
+without DRC violations on 2,122 cells and a die of 855.1 um2, with setup
+slack of 73.6 / 392.1 ps and hold slack of 67.2 / 46.9 ps, in 469 s and
+1,746 MB.
+
 Three units were also run two at a time with nothing heavy beside them,
 each in a memory limit of 10 GB, on three cores each. The reference counts
 routed there without DRC violations and met both corners, with setup slack

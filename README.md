@@ -199,7 +199,7 @@ tests every port sends to a different output in each round.
 | Cover points of the verification plan | all hit | | 5 of 5 hit | `make coverage` |
 | Mutants killed, deliberate one-line faults | 30 | 30 of the 30 run, M44 waived (Known issues, item 18), M47 added | | `make mutants` |
 | Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | every unit meets, worst +38.5 ps (admission), whole run on the final RTL | | `make synth` |
-| Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 59.9 and 384.3 ps, 62.4 and 49.1 ps, with an earlier form of the walker deadline (Layout) | `make pnr` |
+| Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 73.6 and 392.1 ps, 67.2 and 46.9 ps, final RTL (Layout) | `make pnr` |
 | Cell bank placed and routed (26,401 cells, 38 macros) | routed, slack 0 or more | | global placement in 119 s, global routing without overflow (setup 301.0 ps, hold 10.1 ps at the worse corner), detailed routing stopped at 7 GB in its first pass | `make pnr` |
 | Egress scheduler and replicator placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 82.0 and 803.7 ps, 40.8 and 40.6 ps; 498.6 and 956.0 ps, 47.9 and 32.3 ps | `make pnr` |
 | Other units of the reduced build placed and routed | routed, slack 0 or more | | reference counts routed and pass; egress, ingress and queue-manager slice stopped in detailed routing by the memory limit; link memory, distributor, admission and control not run (Layout) | `make pnr` |
@@ -297,9 +297,8 @@ the state of every window of a batch covering a quarter of the die. Runs on
 the shared machine were stopped at 7 GB, and runs with nothing heavy beside
 them at 10 GB. Four units route without DRC violations and meet both
 corners, as the table below gives (slow and fast corner). The read
-scheduler was laid out on the RTL before the walker deadline, and again
-with an earlier form of the deadline whose logic differs from the final one
-only in a guard on the age counter. The reference counts ran on
+scheduler was laid out on the RTL before the walker deadline and on the
+final RTL, the latter in a 7 GB limit with nothing else on its two cores. The reference counts ran on
 the RTL of this tree in a 10 GB limit beside one other layout, and the
 `syn/pnr/check.sh` of that time passed it. The architecture (Section 8.3)
 gives every unit's last stage and figures and the placement rules, and
@@ -309,7 +308,7 @@ included.
 | Unit | Cells | Die (um²) | Setup slack (ps) | Hold slack (ps) | Run time | Peak memory |
 |---|---|---|---|---|---|---|
 | Read scheduler, before the walker deadline | 2,265 | 891 | 62.6 / 385.4 | 51.7 / 49.2 | 1,547 s | 3,549 MB |
-| Read scheduler, earlier form of the walker deadline | 2,180 | 882 | 59.9 / 384.3 | 62.4 / 49.1 | 994 s | 4,318 MB |
+| Read scheduler, final RTL | 2,122 | 855 | 73.6 / 392.1 | 67.2 / 46.9 | 469 s | 1,746 MB |
 | Reference counts | 23,122 | 8,451 | 663.2 / 916.7 | 51.4 / 40.8 | 1,810 s | 7,387 MB |
 | Egress scheduler | 19,044 | 6,959 | 82.0 / 803.7 | 40.8 / 40.6 | 5,839 s | 6,396 MB |
 | Replicator | 18,826 | 6,519 | 498.6 / 956.0 | 47.9 / 32.3 | 8,037 s | 6,185 MB |
@@ -422,9 +421,7 @@ tests named in `dv/known_failures.list` run in CI without failing it.
    and the queue-manager slice passed 10 GB there with nothing heavy beside
    them. The slice (208,022 cells) must be cut into partitions or have its
    small arrays built from register-file macros before another run. The
-   link memory, the distributor, admission and control were not run. The
-   read scheduler was not laid out with the final form of its walker
-   deadline.
+   link memory, the distributor, admission and control were not run.
 8. Admission and control remain far larger than one layout run here. On the
    reduced build admission fell from 91,739 to 63,444 cells (one WRED
    multiplier in the sweep, narrower counter updates) and control from
