@@ -501,8 +501,14 @@ tests named in `dv/known_failures.list` run in CI without failing it.
     Under ECC injection a flagged copy with a corrupted head is still
     matched by its length, because the interface specification (Section
     4.4) leaves every byte of such a copy undefined. Other flagged copies of
-    4 bytes or more are told apart by their head word, so a duplicated one
-    fails, and shorter ones are settled by the pairings of item 2.
+    4 bytes or more are told apart by their head word, and shorter ones are
+    settled by the pairings of item 2. A scratch copy of the RTL that sends
+    a copy flagged for an ECC double error twice fails `ecc`, but no scratch
+    fault has duplicated a flagged cut-through copy (errored, short, long or
+    underrun), so that case is not measured. A scratch copy admitting 3
+    cells over a queue's threshold fails `adm_drop` and `adm_edge`, while
+    `uc_random`, `wred_ecn`, `lossy_incast_partner` and `perf_incast` never
+    reached the fault.
 13. On the reduced build the distributor keeps a multicast packet's last
     `min(7, Banks/2)` = 2 cells out of its grants rather than 7, because four
     banks cannot hold seven distinct cells.
