@@ -16,15 +16,19 @@ def camel(name):
     return "".join(part.capitalize() for part in name.split("_"))
 
 
-def read_header(path, module):
+def module_text(path, module, closing, what):
     text = open(path).read()
     start = re.search(r"^module\s+%s\b" % re.escape(module), text, re.M)
     if not start:
         sys.exit("%s: module %s not found" % (path, module))
-    end = text.find("\n);", start.start())
+    end = text.find(closing, start.start())
     if end < 0:
-        sys.exit("%s: end of the port list of %s not found" % (path, module))
-    return text[start.start():end + 3]
+        sys.exit("%s: end of %s %s not found" % (path, what, module))
+    return text[start.start():end + len(closing)]
+
+
+def read_header(path, module):
+    return module_text(path, module, "\n);", "the port list of")
 
 
 def read_ports(header):
@@ -87,14 +91,9 @@ def instance(netlist, connections, pad, indent):
 
 
 def read_widths(path, module):
-    text = open(path).read()
-    start = re.search(r"^module\s+%s\b" % re.escape(module), text, re.M)
-    if not start:
-        sys.exit("%s: module %s not found" % (path, module))
-    end = text.find("\nendmodule", start.start())
     widths = {}
     for match in re.finditer(r"^\s*(?:input|output)\s+(?:\[(\d+):(\d+)\]\s*)?(\w+);",
-                             text[start.start():end], re.M):
+                             module_text(path, module, "\nendmodule", "module"), re.M):
         high, low, name = match.groups()
         widths[name] = int(high) - int(low) + 1 if high else 1
     return widths

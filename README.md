@@ -124,8 +124,9 @@ One `.ci/run` of this tree's code and tests, from a clean clone with an
 empty HOME, restricted to 2 cores with `taskset` (cores 2 and 3, where
 `nproc` gives 2), passed in 4,168 s (69.5 minutes) and 7,998 s of CPU time,
 against the limit of 120 minutes. Only this README, the layout text of the
-architecture and `.gitignore` changed after it, and a stray coverage data
-file left the tree. The other cores of the
+architecture, `.gitignore` and the shim generator of `make gate`, which
+CI does not run, changed after it, and a stray coverage data file left the
+tree. The other cores of the
 machine ran another CI run, a layout flow and a netlist build meanwhile.
 Its stages are given in the table below, beside the last 8-core run, made
 before the mutants ran one per core.
