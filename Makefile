@@ -285,15 +285,23 @@ GATE_UNITS   ?= $(patsubst dv/gate/tb_gate_reset_%.v,%,$(wildcard dv/gate/tb_gat
 GATE_SEED    ?= 1
 GATE_NETLIST  = $(PNR_WORK)/results/asap7/dtm_$(1)/base/1_2_yosys.v
 
-# Icarus runs the PDK's own cell models, which start every flop at X
+# Reset run of one netlist, given the test name, the netlist and the stem of
+# the files it writes. Icarus runs the PDK's own cell models, which start
+# every flop at X. A port width that the netlist does not match is only a
+# warning in Icarus, so the compile log is searched for it.
+define GATE_RESET
+$(IVERILOG) -g2012 -o $(3).vvp -s tb_$(1) \
+  dv/gate/tb_$(1).v $(2) $(ASAP7_CELLS)/*RVT*.v \
+  $(ASAP7_CELLS)/empty.v $(PNR_MODELS) 2> $(3).compile.log
+! grep -i "port.*expects" $(3).compile.log
+$(VVP) -n $(3).vvp | tee $(3).log
+grep -q "^TEST $(1) PASS" $(3).log
+endef
+
 gate-reset-%:
 	mkdir -p $(BUILD)/gate
 	test -f $(call GATE_NETLIST,$*)
-	$(IVERILOG) -g2012 -o $(BUILD)/gate/reset_$*.vvp -s tb_gate_reset_$* \
-	  dv/gate/tb_gate_reset_$*.v $(call GATE_NETLIST,$*) $(ASAP7_CELLS)/*RVT*.v \
-	  $(ASAP7_CELLS)/empty.v $(PNR_MODELS) 2> $(BUILD)/gate/reset_$*.compile.log
-	$(VVP) -n $(BUILD)/gate/reset_$*.vvp | tee $(BUILD)/gate/reset_$*.log
-	grep -q "^TEST gate_reset_$* PASS" $(BUILD)/gate/reset_$*.log
+	$(call GATE_RESET,gate_reset_$*,$(call GATE_NETLIST,$*),$(BUILD)/gate/reset_$*)
 
 # Verilator runs the netlist beside the unit's RTL on random traffic
 gate-compare-%:
@@ -352,14 +360,8 @@ gate-top-test: $(GATE_TOP)/tb/Vdtm_tb
 	done; \
 	exit $$status
 
-# Icarus runs the PDK's cell models, so every flop of the netlist starts at X
 gate-top-reset: $(GATE_TOP)/netlist.v
-	$(IVERILOG) -g2012 -o $(GATE_TOP)/reset.vvp -s tb_gate_top_reset \
-	  dv/gate/tb_gate_top_reset.v $(GATE_TOP)/netlist.v $(ASAP7_CELLS)/*RVT*.v \
-	  $(ASAP7_CELLS)/empty.v $(PNR_MODELS) 2> $(GATE_TOP)/reset.compile.log
-	! grep -i "port.*expects" $(GATE_TOP)/reset.compile.log
-	$(VVP) -n $(GATE_TOP)/reset.vvp | tee $(GATE_TOP)/reset.log
-	grep -q "^TEST gate_top_reset PASS" $(GATE_TOP)/reset.log
+	$(call GATE_RESET,gate_top_reset,$<,$(GATE_TOP)/reset)
 
 # -----------------------------------------------------------------------------
 # Gate level: one unit's netlist in the reduced build's RTL
@@ -439,12 +441,7 @@ gate-unit-top-%: $(BUILD)/gate/unit_%/tb/Vdtm_tb
 
 gate-unit-reset-%: $(BUILD)/gate/unit_%/netlist.v
 	test -f dv/gate/tb_gate_reset_$*.v
-	$(IVERILOG) -g2012 -o $(BUILD)/gate/unit_$*/reset.vvp -s tb_gate_reset_$* \
-	  dv/gate/tb_gate_reset_$*.v $< $(ASAP7_CELLS)/*RVT*.v $(ASAP7_CELLS)/empty.v \
-	  $(PNR_MODELS) 2> $(BUILD)/gate/unit_$*/reset.compile.log
-	! grep -i "port.*expects" $(BUILD)/gate/unit_$*/reset.compile.log
-	$(VVP) -n $(BUILD)/gate/unit_$*/reset.vvp | tee $(BUILD)/gate/unit_$*/reset.log
-	grep -q "^TEST gate_reset_$* PASS" $(BUILD)/gate/unit_$*/reset.log
+	$(call GATE_RESET,gate_reset_$*,$<,$(BUILD)/gate/unit_$*/reset)
 
 gate-units:
 	status=0; \

@@ -414,7 +414,8 @@ module dtm_qm_enq_arb #(
 
 `ifndef SYNTHESIS
   // Binary enqueue lane, advanced by the push counts that the lane lists are
-  // given, for the checks of the one-hot lanes below
+  // given, for the checks of the one-hot lanes below. The slice reads it by
+  // name for its lane pointer check, so it keeps this name.
   logic [LaneW-1:0] enq_lane_base[SliceQueues];
   logic [LaneW-1:0] enq_lane     [SliceQueues];
 

@@ -128,30 +128,6 @@ module dtm_qm_slice #(
     end
   end
 
-`ifndef SYNTHESIS
-  // Binary enqueue lane for the assertions, counting the pushes in flight
-  logic [LaneW-1:0] enq_lane_base[SliceQueues];
-  logic [LaneW-1:0] enq_lane     [SliceQueues];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int q = 0; q < SliceQueues; q++) begin
-        enq_lane_base[q] <= '0;
-      end
-    end else begin
-      for (int q = 0; q < SliceQueues; q++) begin
-        enq_lane_base[q] <= enq_lane[q];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int q = 0; q < SliceQueues; q++) begin
-      enq_lane[q] = enq_lane_base[q] + push_count[q][LaneW-1:0];
-    end
-  end
-`endif
-
   // ===========================================================================
   // Lane lists
   // ===========================================================================
@@ -537,7 +513,8 @@ module dtm_qm_slice #(
         in_flight += int'(ret_valid[l] && ret_queue[l] == SliceQueueW'(q));
       end
       credit_ok[q]   = int'(credit[q]) == int'(pf_count[q]) + in_flight;
-      lane_ptr_ok[q] = enq_lane[q] == ref_lane[q] + LaneW'(list_count[q]) + LaneW'(push_count[q]);
+      lane_ptr_ok[q] = u_enq_arb.enq_lane[q]
+          == ref_lane[q] + LaneW'(list_count[q]) + LaneW'(push_count[q]);
       head_clash[q]  = 1'b0;
       for (int l = 0; l < Lanes; l++) begin
         head_clash[q] |= push_valid[l] && !push_linked[l] && push_queue[l] == SliceQueueW'(q)
