@@ -239,7 +239,8 @@ $(SYN)/timing.done: $(foreach unit,$(SYN_UNITS),$(SYN)/$(unit)/netlist.v) \
 # -----------------------------------------------------------------------------
 
 PNR_UNITS   ?= read_sched distributor mc_refcount link_memory qm_slice replicator \
-               ingress admission control egress egress_sched buffer_bank
+               ingress admission control_main control_shadow control_queues egress \
+               egress_sched buffer_bank
 PNR_CORES   ?= 2
 PNR_WORK    := $(CURDIR)/$(BUILD)/pnr
 PNR_FLOW     = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \

@@ -172,7 +172,7 @@ unfinished_figures() {
 # Table
 # -----------------------------------------------------------------------------
 
-row_format="%-13s %7s %6s %9s %-19s %8s %8s %7s %7s %6s %7s %7s  %s\n"
+row_format="%-15s %7s %6s %9s %-19s %8s %8s %7s %7s %6s %7s %7s  %s\n"
 printf "$row_format" Unit Cells Macros "Die um2" "Last stage" \
   "Setup WC" "Setup BC" "Hold WC" "Hold BC" DRC "Run s" "Peak MB" Result
 

@@ -43,6 +43,14 @@ export CORE_UTILIZATION    = 20
 export CORE_ASPECT_RATIO   = 0.3
 endif
 
+# Control is laid out as three partitions cut at its submodule ports. The
+# shadow registers and the queue counters have wrappers of their own, and
+# control_main is the unit with those submodules cut out by the hook before
+# synthesis.
+ifeq ($(PNR_UNIT),control_main)
+export SYNTH_CANONICALIZE_TCL = $(PNR_DIR)/control_cut.tcl
+endif
+
 export VERILOG_FILES        = $(PNR_REPO)/rtl/dtm_pkg.sv \
                               $(filter-out %/dtm_pkg.sv %/dtm_top_reduced.sv, \
                                 $(sort $(wildcard $(PNR_REPO)/rtl/dtm_*.sv))) \

@@ -1,0 +1,50 @@
+# =============================================================================
+# control_cut.tcl : cut the other control partitions out of control_main
+# =============================================================================
+
+set top dtm_pnr_control_main
+
+# Instance, ports kept at the cut, ports dropped
+set cuts {
+  u_shadow {wr_valid wr_addr wr_data wr_strobe commit rd_addr rd_word}
+           {clk rst_n cfg cfg_commit}
+  u_queue_counters {rd_start rd_ready rd_queue rd_counter rd_value}
+                   {clk rst_n stream_valid stream_head stream_ack deq_desc_valid
+                    deq_desc adm_event}
+}
+
+# -----------------------------------------------------------------------------
+# Empty the cut submodules
+# -----------------------------------------------------------------------------
+
+foreach {instance kept dropped} $cuts {
+  set module [string range $instance 2 end]
+  blackbox dtm_control_$module*
+}
+
+flatten
+
+# -----------------------------------------------------------------------------
+# Submodule ports to partition ports
+# -----------------------------------------------------------------------------
+# A dropped port is a clock, a reset or a unit port that the other partition
+# takes directly, so it is removed instead of fed through.
+
+foreach {instance kept dropped} $cuts {
+  set name [string range $instance 2 end]
+  expose -evert -sep __ $top/c:u_control.$instance
+
+  yosys cd $top
+  foreach port $kept {
+    yosys rename u_control.${instance}__$port ${name}_$port
+  }
+  yosys cd ..
+
+  foreach port $dropped {
+    select -assert-count 1 $top/x:u_control.${instance}__$port
+    delete -port $top/x:u_control.${instance}__$port
+  }
+}
+
+select -assert-none $top/x:u_control.*
+select -assert-none $top/t:dtm_control_*
