@@ -1113,7 +1113,12 @@ is valid and not granted. The urgent bound holds while the request stays
 urgent, whatever the other ports do. The plain bound holds while no port
 request is urgent. At 4 ports the walker and urgent bounds are proved in the
 read-scheduler deadline proof and the others in the read-scheduler proof, and
-all are asserted in the unit.
+all are asserted in the unit. The bound of a request whose FIFO is low is
+counted from the first cycle in which the request is valid and its FIFO holds
+fewer than ``EGR_LOW`` cells of arrived data. It is asserted in the egress read
+side (``a_low_wait``) and checked by the top-level tests. The count goes on if
+the FIFO fills again before the grant, a case that the argument below does not
+cover, so the check is stricter than the bound.
 
 ======================  ==============================  ==========  ==========
 Request                 Most cycles waited              4 ports     16 ports
@@ -1121,6 +1126,7 @@ Request                 Most cycles waited              4 ports     16 ports
 Walker                  32                              32          32
 Walker, no urgent port  16                              16          16
 Urgent port request     ``2P - 1 + ceil(2P / 33)``      8           32
+Port request, FIFO low  ``2P + ceil(2P / 33)``          9           33
 Plain port request      ``2P - 1 + ceil(2P / 16)``      8           33
 ======================  ==============================  ==========  ==========
 
@@ -1135,8 +1141,11 @@ per bank in every 33 cycles.
 A plain request has no bound of its own while urgent requests compete. Its
 port turns urgent once the output FIFO holds fewer than ``EGR_LOW`` cells
 whose data has arrived (Section 4.10.1), and from then on the urgent bound
-applies. A port whose FIFO does not run low is not at risk of an underrun, so
-the plain request then only waits for bank cycles that it does not need yet.
+applies. The urgent bit is loaded from the FIFO level, so it lags the FIFO by
+one cycle, and a request can lose that cycle as a plain one. This gives the
+bound of a request whose FIFO is low, one cycle above the urgent bound. A port
+whose FIFO does not run low is not at risk of an underrun, so the plain
+request then only waits for bank cycles that it does not need yet.
 
 The due walker read costs an egress port at most one cycle per read, and the
 reads of one chain meet it at most once per bank in 33 cycles. A start of 2

@@ -1402,6 +1402,11 @@ Read scheduler    At most one read per bank per cycle, and ``bank_rd`` follows  
                   A walker request waits at most 32 cycles whatever the          ``a_walker_due_wait``,
                   urgency of the port requests, and a request whose due flag     ``a_walk_due``
                   is set is granted in that cycle
+Egress read       A request is urgent when its FIFO held fewer than ``EGR_LOW``  ``a_urgent_low_0``,
+                  cells of arrived data in the previous cycle, and waits at      ``a_urgent_low_1``,
+                  most ``2P + ceil(2P / 33)`` cycles from the first cycle in     ``a_low_wait``
+                  which it is valid with its FIFO below that mark (9 at 4
+                  ports, 33 at 16)
 Egress scheduler  A class whose ``pause`` is high in cycle ``t`` is not           ``a_pause_bound``
                   dequeued in cycle ``t+2``
                   Dequeues at least 2 cycles apart, each of a class that had a   ``a_spacing``,
@@ -1421,6 +1426,9 @@ slice             A marked packet leaves its own queue once and after its       
                   acknowledgement. Packet B, acknowledged to A's queue in a
                   later cycle, leaves after A
 ================  =============================================================  ==========================
+
+The egress read side has no harness, so its row is checked in simulation only,
+by the top-level tests of both builds.
 
 The helper invariants of the three k-induction proofs are listed in the table
 below. The simulation checks the count of a live packet only at the rows held
@@ -1690,6 +1698,10 @@ Read scheduler        ``c_walker_aged``         An aged walker request wins its 
                       ``c_urgent_crowded``      An urgent port request has waited ``P``
                                                 cycles or more
 Egress scheduler      ``c_pause_late_choice``   A class dequeued one cycle into its pause
+Egress read           ``c_low_turned_urgent``   A request that waited as plain with its FIFO
+                                                low is granted as urgent
+                      ``c_low_wait_half``       A request has waited half the urgent bound
+                                                or more since its FIFO was low
 ====================  ========================  ==============================================
 
 7.1 Results

@@ -534,6 +534,57 @@ module dtm_egress_read #(
   assert property (@(posedge clk) disable iff (!rst_n)
       engine_load[0] && desc_head.ct |-> !engine_create[0])
   else $error("port %0d: cut-through packet read before its progress was seen", PORT);
+
+  // ---------------------------------------------------------------------------
+  // Read waits from a low FIFO
+  // ---------------------------------------------------------------------------
+  // The count starts in the first cycle that a request is valid with the FIFO
+  // below the low mark, and runs until the grant even if the FIFO refills.
+  // The urgent bit follows the FIFO a cycle late, so that first cycle can
+  // still be lost as a plain request, and the limit is one above the urgent
+  // bound of the read scheduler.
+
+  localparam int unsigned UrgentWaitBound = 2 * Ports - 1 + (2 * Ports + 32) / 33;
+  localparam int unsigned LowWaitLimit = UrgentWaitBound + 1;
+
+  logic fifo_low;
+
+  assign fifo_low = filled_count < CountW'(cfg.egr_low_mark);
+
+  for (genvar e = 0; e < 2; e++) begin : g_low_wait
+    logic        low_seen;
+    logic        plain_waited;
+    int unsigned low_wait;
+    logic        low_started;
+
+    assign low_started = rd_req_valid[e] && (low_seen || fifo_low);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        low_seen     <= 1'b0;
+        plain_waited <= 1'b0;
+        low_wait     <= 0;
+      end else if (!rd_req_valid[e] || rd_gnt[e]) begin
+        low_seen     <= 1'b0;
+        plain_waited <= 1'b0;
+        low_wait     <= 0;
+      end else begin
+        low_seen     <= low_started;
+        plain_waited <= plain_waited || !rd_req[e].urgent;
+        low_wait     <= low_started ? low_wait + 1 : 0;
+      end
+    end
+
+    a_low_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) low_wait <= LowWaitLimit)
+    else $error("port %0d: request %0d waited %0d cycles from a low FIFO", PORT, e, low_wait);
+
+    c_low_turned_urgent :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        rd_gnt[e] && rd_req[e].urgent && plain_waited && low_seen);
+    c_low_wait_half :
+    cover property (@(posedge clk) disable iff (!rst_n) low_wait >= (UrgentWaitBound + 1) / 2);
+  end
 `endif
 
 endmodule

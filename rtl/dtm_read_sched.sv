@@ -424,7 +424,6 @@ module dtm_read_sched #(
   int unsigned port_wait      [Ports] [2];
   int unsigned urgent_wait    [Ports] [2];
   int unsigned walker_wait    [Banks];
-  int unsigned walker_due_wait[Banks];
 
   always_comb begin
     any_urgent_req = 1'b0;
@@ -450,8 +449,7 @@ module dtm_read_sched #(
         end
       end
       for (int b = 0; b < Banks; b++) begin
-        walker_wait[b]     <= 0;
-        walker_due_wait[b] <= 0;
+        walker_wait[b] <= 0;
       end
     end else begin
       for (int p = 0; p < Ports; p++) begin
@@ -473,11 +471,6 @@ module dtm_read_sched #(
           walker_wait[b] <= 0;
         end else begin
           walker_wait[b] <= walker_wait[b] + 1;
-        end
-        if (!wk_req_valid[b] || wk_gnt[b]) begin
-          walker_due_wait[b] <= 0;
-        end else begin
-          walker_due_wait[b] <= walker_due_wait[b] + 1;
         end
       end
     end
@@ -506,9 +499,8 @@ module dtm_read_sched #(
     assert property (@(posedge clk) disable iff (!rst_n) walker_wait[b] <= WalkerWaitBound)
     else $error("bank %0d walker request waited %0d cycles", b, walker_wait[b]);
     a_walker_due_wait :
-    assert property (@(posedge clk) disable iff (!rst_n) walker_due_wait[b] <= WalkerDueBound)
-    else $error("bank %0d walker request waited %0d cycles beside urgent reads", b,
-                walker_due_wait[b]);
+    assert property (@(posedge clk) disable iff (!rst_n) walk_age[b] <= AgeW'(WalkerDueBound))
+    else $error("bank %0d walker request waited %0d cycles beside urgent reads", b, walk_age[b]);
   end
 
   for (genvar b = 0; b < Banks; b++) begin : g_walker_cover
