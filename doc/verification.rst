@@ -1758,6 +1758,29 @@ was not granted, which cannot be taken because a due request is always
 granted (``a_walk_due``). The longest urgent wait in ``fairness`` was 31
 cycles against the bound of 32.
 
+The egress read cover points were added later. With them, every reduced-build
+entry of the test list and every unit test was run on seed 1, and the run
+passed with 99.44% of lines, 99.57% of branches and every cover point hit,
+the four listed failures left out. ``c_low_turned_urgent`` was hit 3,092 times
+and ``c_low_wait_half`` 691 times, the latter mostly in ``discard_fill`` and
+``mc_group_b2b``. The hits of targeted runs of the reduced build on seeds 1 to
+3 are given in the table below, and ``a_low_wait`` held in all of them.
+
+=====================  ========================  ====================
+Test                   ``c_low_turned_urgent``   ``c_low_wait_half``
+=====================  ========================  ====================
+``uc_random``          6                         0
+``urgent_read``        536                       4
+``urgent_hold``        1                         0
+``ct_latency``         279                       0
+``ct_underrun``        0                         0
+=====================  ========================  ====================
+
+No random test waits half the bound. ``uc_random`` does not on seeds 1 to 20,
+and ``perf_random_64`` and ``perf_random_mixed`` on seeds 1 to 3 stop on their
+listed failure, with no assertion failed, before they write coverage data, so
+their hits are not known.
+
 7.2 Cost of coverage
 --------------------
 
