@@ -516,6 +516,20 @@ Test                   Stimulus and checks                                      
                        as in ``urgent_hold`` but the rate, and ``FREE_CELLS``
                        equal to the buffer at the end. With mutant M44 the
                        walk FIFO overflow assertion of an ingress fires
+``chain_fill``         Eight rounds with the backlog of ``discard_fill`` at 150   3.4, 8
+                       copies per port and ``EGR_LOW`` 15. While it drains, the
+                       ports of one job lane (lanes 0 to 3 in turn), then every
+                       port, send errored frames of 129 to 160 bytes at line
+                       rate, so every discard job is a chain of two cells.
+                       Checks as in ``discard_fill`` but the ready checks,
+                       because the cells of these frames wait for reads of
+                       their banks. The low cycles of ``s_axis_tready`` and the
+                       cycles in which the discard-job queue of each ingress
+                       holds 2 jobs (counted from ``wr_gnt_valid``,
+                       ``cell_data.tag`` and the walk handshake at the ingress)
+                       are reported. In the full build every queue fills. In
+                       the reduced build a lane serves one port and no queue
+                       fills
 ``adm_edge``           One-cell frames spaced into paused queues with             6.2
                        ``SHARED_SIZE`` 160, until the queue threshold
                        (``QUEUE_DT`` 2) and then the group threshold

@@ -63,15 +63,16 @@ task automatic send_errored(int unsigned per_port);
   end
 endtask
 
-// Ready, underrun and flag checks shared by both tests
-task automatic check_walker_run(string what);
+// Ready, underrun and flag checks shared by the walker tests. A test whose
+// traffic Section 3.4 lets hold s_axis_tready low leaves the ready checks out.
+task automatic check_walker_run(string what, bit check_ready = 1'b1);
   logic [31:0] word;
   for (int p = 0; p < P; p++) begin
-    if (walker_ready_low[p] != 0) begin
+    if (check_ready && walker_ready_low[p] != 0) begin
       fail($sformatf("%s: s_axis_tready[%0d] low for %0d cycles from cycle %0d, %0d with a beat held off",
                      what, p, walker_ready_low[p], walker_first_low[p], src_stall_cycles[p]));
     end
-    if (src_stall_cycles[p] != 0) begin
+    if (check_ready && src_stall_cycles[p] != 0) begin
       fail($sformatf("%s: ingress %0d held a beat off for %0d cycles", what, p,
                      src_stall_cycles[p]));
     end
@@ -230,6 +231,185 @@ task automatic test_discard_fill();
 endtask
 
 // =============================================================================
+// Chained discards beside urgent reads
+// =============================================================================
+
+localparam int unsigned WALK_LANES = 4;
+
+bit              chain_watch = 1'b0;
+int              chain_jobs        [MAX_PORTS];
+int              chain_jobs_peak   [MAX_PORTS];
+longint unsigned chain_full_cycles [MAX_PORTS];
+longint unsigned chain_probe_errors[MAX_PORTS];
+longint unsigned chain_low_run     [MAX_PORTS];
+longint unsigned chain_longest_low [MAX_PORTS];
+
+// Discard-job queue of each ingress, counted at its ports. A job enters with
+// the grant of the last cell of an errored stored frame and leaves with the
+// walker's handshake. The count is checked against walk_valid in every cycle,
+// so a probe that loses track fails the test rather than report a wrong fill.
+// The ingress ports are not in the gate-level netlist, so the count is kept
+// only at RTL.
+`ifndef DTM_TB_GATE
+for (genvar p = 0; p < P; p++) begin : g_chain_probe
+  always @(posedge clk) begin
+    if (rst_n && chain_watch) begin
+      int jobs;
+      jobs = chain_jobs[p];
+      if (jobs > 0 && !u_dut.g_ingress[p].u_ingress.walk_valid) chain_probe_errors[p]++;
+      if (u_dut.g_ingress[p].u_ingress.wr_gnt_valid &&
+          u_dut.g_ingress[p].u_ingress.cell_data.tag.last &&
+          u_dut.g_ingress[p].u_ingress.cell_data.tag.err) begin
+        jobs++;
+      end
+      if (u_dut.g_ingress[p].u_ingress.walk_valid && u_dut.g_ingress[p].u_ingress.walk_ready) begin
+        jobs--;
+      end
+      if (jobs < 0) begin
+        chain_probe_errors[p]++;
+        jobs = 0;
+      end
+      chain_jobs[p] = jobs;
+      if (jobs > chain_jobs_peak[p]) chain_jobs_peak[p] = jobs;
+      if (jobs >= 2) chain_full_cycles[p]++;
+    end
+  end
+end
+`endif
+
+always @(posedge clk) begin
+  if (rst_n && chain_watch) begin
+    for (int p = 0; p < P; p++) begin
+      chain_low_run[p] = s_axis_tready[p] ? 0 : chain_low_run[p] + 1;
+      if (chain_low_run[p] > chain_longest_low[p]) chain_longest_low[p] = chain_low_run[p];
+    end
+  end
+end
+
+task automatic chain_watch_start();
+  for (int p = 0; p < MAX_PORTS; p++) begin
+    chain_jobs[p]         = 0;
+    chain_jobs_peak[p]    = 0;
+    chain_full_cycles[p]  = 0;
+    chain_probe_errors[p] = 0;
+    chain_low_run[p]      = 0;
+    chain_longest_low[p]  = 0;
+  end
+  chain_watch = 1'b1;
+endtask
+
+// Errored frames of two cells at line rate on the ports in mask
+task automatic send_chained(logic [15:0] mask, int unsigned per_port);
+  for (int n = 0; n < per_port; n++) begin
+    for (int p = 0; p < P; p++) begin
+      frame_t frame;
+      if (!mask[p]) continue;
+      frame     = make_frame(p, $urandom % P, CELL_BYTES + 1 + $urandom % 32, ERRORED_CLASS,
+                             PGS - 1);
+      frame.err = 1'b1;
+      send(frame);
+    end
+  end
+endtask
+
+function automatic logic [15:0] lane_ports(int unsigned lane);
+  logic [15:0] mask;
+  mask = '0;
+  for (int p = lane; p < P; p += WALK_LANES) mask[p] = 1'b1;
+  return mask;
+endfunction
+
+// Ingress 0 fills paused queues with one-beat frames to every port, as in
+// discard_fill, and every read of the drain is urgent (EGR_LOW 15). While the
+// egress ports drain, the ports of one job lane send errored frames of two
+// cells at line rate, and in the later rounds every port does. One-cell
+// discard jobs are never sent, so only chains can hold up the discard-job
+// queue of an ingress. Section 3.4 lets s_axis_tready fall while the cells of
+// discarded frames wait, so its low cycles are reported, not checked.
+task automatic test_chain_fill();
+  localparam int unsigned ROUNDS = 8;
+  localparam int unsigned BACKLOG = 150;
+  longint unsigned low_cycles;
+  longint unsigned longest_low;
+  int unsigned     filled;
+  longint unsigned full_before[MAX_PORTS];
+  watchdog_limit = 600000;
+  drain_limit    = 150000;
+  clear_stats();
+  walker_watch_start();
+  chain_watch_start();
+  for (int p = 0; p < MAX_PORTS; p++) full_before[p] = 0;
+  set_slice_desc_limit(320);
+  set_port_desc_limit(160);
+  set_egr_cfg(2, 15);
+  commit();
+
+  for (int round = 0; round < ROUNDS; round++) begin
+    logic [15:0] senders;
+    senders = (round < ROUNDS / 2) ? lane_ports(round % WALK_LANES) : all_ports();
+
+    // Backlog of one-cell copies in paused queues
+    set_pause_all('1);
+    for (int n = 0; n < BACKLOG; n++) begin
+      frame_t frame;
+      frame     = bitmap_frame(0, all_ports(), 1 + $urandom % BEAT_BYTES,
+                               $urandom % ERRORED_CLASS, $urandom % (PGS - 1));
+      frame.gap = 1;
+      send(frame);
+    end
+    wait_sources();
+    cycles(100);
+
+    // Chains beside the drain
+    set_pause_all('0);
+    send_chained(senders, BACKLOG / 3 + 10);
+    wait_sources();
+    drain();
+    check_walker_run($sformatf("round %0d", round), 1'b0);
+
+`ifndef DTM_TB_GATE
+    filled = 0;
+    for (int p = 0; p < P; p++) begin
+      if (chain_full_cycles[p] != full_before[p]) filled++;
+      full_before[p] = chain_full_cycles[p];
+    end
+    $display("INFO chain_fill: round %0d, senders %04h, %0d discard-job queues filled", round,
+             senders, filled);
+`endif
+  end
+
+  // Measured figures
+  low_cycles  = 0;
+  longest_low = 0;
+  filled      = 0;
+  for (int p = 0; p < P; p++) begin
+    if (chain_probe_errors[p] != 0) begin
+      fail($sformatf("discard-job count of ingress %0d disagreed with walk_valid in %0d cycles", p,
+                     chain_probe_errors[p]));
+    end
+    if (chain_jobs[p] != 0) fail($sformatf("ingress %0d left %0d discard jobs", p, chain_jobs[p]));
+    $display("INFO chain_fill: ingress %0d discard-job queue peak %0d, full %0d cycles, ready low %0d cycles, longest %0d",
+             p, chain_jobs_peak[p], chain_full_cycles[p], walker_ready_low[p], chain_longest_low[p]);
+    low_cycles += walker_ready_low[p];
+    if (chain_longest_low[p] > longest_low) longest_low = chain_longest_low[p];
+    if (chain_full_cycles[p] != 0) filled++;
+  end
+`ifdef DTM_TB_GATE
+  $display("INFO chain_fill: discard-job queues not probed in the gate-level build");
+`else
+  $display("INFO chain_fill: %0d of %0d discard-job queues filled", filled, P);
+`endif
+  $display("INFO chain_fill: s_axis_tready low %0d port cycles, longest run %0d cycles", low_cycles,
+           longest_low);
+
+  walker_watch = 1'b0;
+  chain_watch  = 1'b0;
+  set_egr_cfg(2, 3);
+  restore_defaults();
+  finish_pass();
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -238,6 +418,7 @@ task automatic run_test_walker(string name, output bit found);
   case (name)
     "urgent_hold":  test_urgent_hold();
     "discard_fill": test_discard_fill();
+    "chain_fill":   test_chain_fill();
     default:        found = 1'b0;
   endcase
 endtask
