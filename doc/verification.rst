@@ -527,10 +527,12 @@ Test                   Stimulus and checks                                      
                        cycles in which the discard-job queue of each ingress
                        holds 2 jobs (counted from ``wr_gnt_valid``,
                        ``cell_data.tag`` and the walk handshake at the ingress)
-                       are reported. In the full build every queue fills in
-                       the rounds in which every port sends, and none in the
-                       rounds of one lane. In the reduced build a lane serves
-                       one port and no queue fills
+                       are reported. In the full build the queues fill in
+                       the rounds in which every port sends, and few or none
+                       in the rounds of one lane. In the reduced build a lane
+                       serves one port and no queue fills. With mutant M44
+                       the walk FIFO overflow assertion of an ingress fires
+                       in the full build
 ``adm_edge``           One-cell frames spaced into paused queues with             6.2
                        ``SHARED_SIZE`` 160, until the queue threshold
                        (``QUEUE_DT`` 2) and then the group threshold
