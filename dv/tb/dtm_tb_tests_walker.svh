@@ -64,7 +64,8 @@ task automatic send_errored(int unsigned per_port);
 endtask
 
 // Ready, underrun and flag checks shared by the walker tests. A test whose
-// traffic Section 3.4 lets hold s_axis_tready low leaves the ready checks out.
+// traffic the interface specification (Section 3.4) lets hold s_axis_tready
+// low leaves the ready checks out.
 task automatic check_walker_run(string what, bit check_ready = 1'b1);
   logic [31:0] word;
   for (int p = 0; p < P; p++) begin
@@ -324,8 +325,9 @@ endfunction
 // egress ports drain, the ports of one job lane send errored frames of two
 // cells at line rate, and in the later rounds every port does. One-cell
 // discard jobs are never sent, so only chains can hold up the discard-job
-// queue of an ingress. Section 3.4 lets s_axis_tready fall while the cells of
-// discarded frames wait, so its low cycles are reported, not checked.
+// queue of an ingress. The interface specification (Section 3.4) lets
+// s_axis_tready fall while the cells of discarded frames wait, so its low
+// cycles are reported, not checked.
 task automatic test_chain_fill();
   localparam int unsigned ROUNDS = 8;
   localparam int unsigned BACKLOG = 150;
