@@ -441,6 +441,8 @@ Port                           Dir   Type              Function
 ``adm_rsp[P]``                                         ``targets`` = the admitted targets, ``ecn`` = the
                                                        frame's mark, ``ct`` copied from the request
 ``release_cell[Banks]``        in    ``release_t``     One freed or read cell per bank and cycle
+``wk_free_valid[Banks]``,      in    ``rd_req_t``      One one-cell free of the walker per bank and
+``wk_free[Banks]``                                     cycle. Returns one buffer cell of ``src`` and ``pg``
 ``charge_ret[P]``              in    ``charge_ret_t``  Returns from the ingresses, ``src`` equal to the
                                                        port index
 ``deq_valid[P]``               in    logic             A descriptor left a queue of port ``p``
@@ -627,6 +629,8 @@ Port                           Dir   Type              Function
                                                        the previous cell's row and the new cell
 ``bank_rd[Banks]``             in    ``bank_rd_t``     Read grants. ``valid`` and ``free`` return
                                                        ``row`` to bank's free list
+``wk_free_valid[Banks]``,      in    ``rd_req_t``      One-cell frees of the walker. ``addr.row``
+``wk_free[Banks]``                                     returns to the bank's walker free list
 ``free_cells``                 out   ``CellCountW``    reg. Free rows over all banks, lagging grants
                                                         and frees by at most 5 cycles
 =============================  ====  ================  ==================================================
@@ -714,6 +718,8 @@ Port                           Dir   Type              Function
 ``wk_req_valid[Banks]``,       out   ``rd_req_t``      reg. One walker request per bank, ``tag`` = chain
 ``wk_req[Banks]``                                      index, ``free`` = 1
 ``wk_gnt[Banks]``              in    logic             Grant of the bank's walker request, same cycle
+``wk_free_valid[Banks]``,      out   ``rd_req_t``      reg. One-cell frees, one per bank and cycle,
+``wk_free[Banks]``                                     ``addr``, ``src`` and ``pg`` of the job
 =============================  ====  ================  ==================================================
 
 A pointer write and the commit of a last cell can fall on one bank in one
@@ -795,8 +801,8 @@ Port                           Dir   Type              Function
 ``ptr_valid[32]``,             in    ``cell_id_t``     Pointer and flag returned to each chain, 3
 ``ptr_next[32]``,                                      cycles after its grant
 ``ptr_last[32]``
-``direct_rd[Banks]``           out   logic             reg. A one-cell request was granted in the
-                                                       previous cycle
+``wk_free_valid[Banks]``,      out   ``rd_req_t``      reg. One-cell frees, one per bank and cycle,
+``wk_free[Banks]``                                     taken in the cycle they are offered
 =============================  ====  ================  ==================================================
 
 The budget is set by two cases. Sixteen ports of 129-byte multicast frames at

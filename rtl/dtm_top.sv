@@ -120,6 +120,8 @@ module dtm_top #(
   rd_req_t                                 wk_req        [ Banks];
   logic                                    wk_gnt        [ Banks];
   bank_rd_t                                bank_rd       [ Banks];
+  logic                                    wk_free_valid [ Banks];
+  rd_req_t                                 wk_free       [ Banks];
   release_t                                release_cell  [ Banks];
   ptr_ret_t                                ptr_ret       [ Ports];
   rd_data_t                                rd_data       [ Ports];
@@ -261,6 +263,7 @@ module dtm_top #(
       .adm_req_t   (adm_req_t),
       .adm_rsp_t   (adm_rsp_t),
       .release_t   (release_t),
+      .rd_req_t    (rd_req_t),
       .charge_ret_t(charge_ret_t),
       .adm_event_t (adm_event_t),
       .pg_usage_t  (pg_usage_t),
@@ -273,6 +276,8 @@ module dtm_top #(
       .adm_rsp_valid(adm_rsp_valid),
       .adm_rsp      (adm_rsp),
       .release_cell (release_cell),
+      .wk_free_valid(wk_free_valid),
+      .wk_free      (wk_free),
       .charge_ret   (charge_ret),
       .deq_valid    (deq_desc_valid),
       .adm_event    (adm_event),
@@ -297,7 +302,8 @@ module dtm_top #(
       .cell_id_t(cell_id_t),
       .bank_wr_t(bank_wr_t),
       .link_wr_t(link_wr_t),
-      .bank_rd_t(bank_rd_t)
+      .bank_rd_t(bank_rd_t),
+      .rd_req_t (rd_req_t)
   ) u_distributor (
       .clk         (clk),
       .rst_n       (rst_sync_n),
@@ -308,6 +314,8 @@ module dtm_top #(
       .bank_wr     (bank_wr),
       .link_wr     (link_wr),
       .bank_rd     (bank_rd),
+      .wk_free_valid(wk_free_valid),
+      .wk_free     (wk_free),
       .free_cells  (free_cells)
   );
 
@@ -351,7 +359,9 @@ module dtm_top #(
       .rel_ready   (rel_ready),
       .wk_req_valid(wk_req_valid),
       .wk_req      (wk_req),
-      .wk_gnt      (wk_gnt)
+      .wk_gnt      (wk_gnt),
+      .wk_free_valid(wk_free_valid),
+      .wk_free     (wk_free)
   );
 
   // ---------------------------------------------------------------------------
