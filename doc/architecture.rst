@@ -741,13 +741,13 @@ same timing as ``ptr_ret``.
 The free walker frees the cells of packets that are never read with
 ``free`` set: store-and-forward frames discarded by their ingress and
 multicast packets whose last copy has been read. A job with a cell count of 1
-needs no pointer walk and goes straight to the slot of its bank, as described
-below. Every other job is walked on one of ``WALK_CHAINS`` (32) chains, which
-are grouped in 4 job lanes of 8 chains. Lane ``k`` takes these jobs from ports
-``k``, ``k+4``, ... and from banks ``k``, ``k+4``, ... round robin, one per
-cycle, into an 8-entry job FIFO, and starts one job per cycle on its
-lowest-numbered idle chain. A job with a cell count of 0 leaves the FIFO
-without taking a chain.
+needs no pointer walk and is freed without a read, as described below. Every
+other job is walked on one of ``WALK_CHAINS`` (32) chains, which are grouped
+in 4 job lanes of 8 chains. Lane ``k`` takes these jobs from ports ``k``,
+``k+4``, ... and from banks ``k``, ``k+4``, ... round robin, one per cycle,
+into an 8-entry job FIFO, and starts one job per cycle on its lowest-numbered
+idle chain. A job with a cell count of 0 leaves the FIFO without taking a
+chain.
 
 A chain holds the job's current cell, the cells left, the ingress port and
 the priority group. Its states are given in the table below.
@@ -764,38 +764,38 @@ Wait         The cell was granted and freed, its pointer has not returned
 Each bank has one slot, a registered request toward the read scheduler. A slot
 holds its request until it is granted and is refilled in the cycle of the
 grant, so the walker can take a grant from every bank in every cycle. The
-refill comes from one of two arbiters. The chain arbiter takes the chains
-whose current cell lies in the bank, and the one-cell arbiter takes the
-one-cell jobs of the 16 ports whose head lies in the bank and a one-cell job
-of the bank's own release source, each round robin. A release job always names
-a cell of its own bank. The one-cell arbiter goes first, because a waiting
-one-cell job holds up every later job of its port, but a waiting chain wins
-after 3 one-cell loads. A one-cell job is acknowledged when it enters a
-16-entry FIFO of its bank (``dtm_fifo``), whose room does not depend on the
-grant of the same cycle, and reaches the slot from there. A grant frees the
-row. When the cell count is reached the chain goes idle at the grant and can
-start a new job in the next cycle. Otherwise it waits for the pointer, which returns 3
+refill comes from a round-robin arbiter over the chains whose current cell
+lies in the bank, and only chains use the slot. A grant frees the row. When
+the cell count is reached the chain goes idle at the grant and can start a new
+job in the next cycle. Otherwise it waits for the pointer, which returns 3
 cycles after the grant, and offers the next cell to its slot in the same
 cycle. A chain therefore loops from grant to grant in 4 cycles, and 32 chains
 free up to 8 cells per cycle. A returned flag ends the chain even if cells are
 left in the count. The pointer of a chain's last read by count returns while
 the chain no longer waits and is ignored, and it must carry the flag.
 
-A one-cell request carries tag 0. Its read still returns a pointer, which
-must reach no chain, so the walker marks the read on ``direct_rd`` in the
-cycle after the grant, when ``bank_rd`` carries it, and the link memory drops
-the return. The walker's own ports are listed below.
+A one-cell job uses neither the slot nor the read scheduler, and its row is
+not read. Each bank has a one-cell arbiter that takes, round robin, the
+one-cell jobs of the 16 ports whose head lies in the bank and the one-cell job
+of the bank's own release source. A release job always names a cell of its
+own bank. The arbiter acknowledges one job per cycle and offers it in the
+next cycle on the bank's ``wk_free_valid`` and ``wk_free`` (``addr`` = the
+cell, ``src`` and ``pg`` of the job, ``free`` = 1, ``tag`` = 0). The
+distributor and admission take every free in the cycle it is offered, so the
+path has no ready and needs no storage beyond the output register. The link
+memory passes both outputs to its own ports. The walker's own ports are
+listed below.
 
 =============================  ====  ================  ==================================================
 Port                           Dir   Type              Function
 =============================  ====  ================  ==================================================
 ``walk_valid[P]``,             in,   ``walk_job_t``    Discard jobs, port ``p`` to lane ``p mod 4`` and
-``walk_job[P]``,               out                     a one-cell job to the slot of its bank
+``walk_job[P]``,               out                     a one-cell job to the arbiter of its bank
 ``walk_ready[P]``
 ``rel_valid[Banks]``,          in,   ``walk_job_t``    Release jobs, bank ``b`` to lane ``b mod 4`` and
-``rel_job[Banks]``,            out                     a one-cell job to slot ``b``
+``rel_job[Banks]``,            out                     a one-cell job to arbiter ``b``
 ``rel_ready[Banks]``
-``wk_req_valid[Banks]``,       out   ``rd_req_t``      reg. Bank slots
+``wk_req_valid[Banks]``,       out   ``rd_req_t``      reg. Bank slots, chain cells only
 ``wk_req[Banks]``
 ``wk_gnt[Banks]``              in    logic             Grant in the same cycle
 ``ptr_valid[32]``,             in    ``cell_id_t``     Pointer and flag returned to each chain, 3
@@ -807,59 +807,29 @@ Port                           Dir   Type              Function
 
 The budget is set by two cases. Sixteen ports of 129-byte multicast frames at
 line rate leave about 2.7 cells per cycle to free on average and up to 5 in
-bursts, while the ports keep each bank busy in about one cycle of three.
-Sixteen ports of one-beat errored frames with first beats 2 cycles apart
-(interface specification, Section 3.4) give 8 one-cell discard jobs per cycle.
-Each bank commits at most one cell per cycle, so the one-cell jobs of a bank
-arrive at most at the rate its slot can take them, and they use no lane and no
-chain. A one-cell job whose slot is granted whenever it is offered is taken
-within 32 cycles. At most 16 other one-cell jobs enter the FIFO ahead of it,
-it may wait 2 cycles for room, and each chain load, at most one per 3
-one-cell loads, can hold the FIFO for one more cycle. The walker frees at most
-one cell per bank and cycle, so the two cases together fit only while the
-ports leave enough bank cycles to the walker.
+bursts, nearly all in 2-cell chains, while the ports keep each bank busy in
+about one cycle of three. Sixteen ports of one-beat errored frames with first
+beats 2 cycles apart (interface specification, Section 3.4) give 8 one-cell
+discard jobs per cycle, while egress ports that drain one-cell copies read up
+to 8 cells per cycle and their releases add about 0.5 jobs per cycle. Through
+the read ports that would be 16.5 bank cycles per cycle on 16 banks (4.5 on 4
+in the reduced build), more than any walker priority or FIFO depth can give.
 
-Urgent egress reads hold a bank from the walker for at most 32 cycles
-(Section 4.9). While the egress ports drain a backlog of short frames, nearly
-every egress read is urgent, and a bank can be taken from the walker for runs
-of cycles. The one-cell jobs of that bank collect in its FIFO meanwhile. A
-FIFO that fills stops the port whose next job lies in that bank, and every
-later job of that port waits behind it although other banks are free for the
-walker. The port's discard-job queue then fills and ``s_axis_tready`` falls.
+One-cell jobs therefore never wait for the read port, and a bank frees up to
+two rows per cycle, one from a read and one from the walker's output. A bank
+commits at most one cell per cycle and a release frees a cell committed
+earlier, so at most one one-cell job per bank and cycle reaches the walker on
+average, and the arbiter takes one per bank and cycle. A one-cell job waits
+only behind the one-cell jobs of the other 16 sources of its bank, so it is
+taken within 16 cycles whatever the read scheduler grants. The read ports
+carry the egress reads and the chain cells, and a chain request keeps the
+32-cycle bound of Section 4.9.
 
-The depths are sized from the figures below. A bank commits at most one cell
-per cycle, so at most one one-cell job per cycle reaches its FIFO. The
-errored case brings 8 jobs per cycle to 16 banks, 0.5 per bank on average.
-The release jobs of line-rate multicast are mostly chains and reach the FIFO
-only for one-cell packets. During a run of urgent reads the slot of the bank
-is granted once in every 33 cycles. With the slot holding the waiting job,
-the FIFO absorbs the runs given in the table below without stopping a port.
-
-=====================  ======================  ==============================
-Jobs per cycle         Longest run absorbed    Run absorbed by a FIFO of 32
-into the bank          (16 entries)            entries, for comparison
-=====================  ======================  ==============================
-1 (every commit)       16 cycles               33 cycles
-0.5 (errored average)  34 cycles               68 cycles
-=====================  ======================  ==============================
-
-A run is absorbed when its length ``R`` meets
-``ceil(R a) - floor(R / 33) <= D``, ``a`` being the jobs per cycle and ``D``
-the depth. The walker's floor of one job in 33 cycles is far below both
-rates, so no depth absorbs a run of unbounded length, and doubling the depth
-only doubles the run absorbed. The depth therefore stays at 16 entries.
-The bound of Section 4.9 limits the wait of each walker request, not the
-length of a run of urgent reads. What it does give is progress. A full FIFO
-frees an entry within 33 cycles, or 66 cycles when a waiting chain takes the
-slot first, so a stopped port always moves on.
-
-The discard-job queue of an ingress stays at 2 entries. A one-cell job
-waits for the one-cell arbiter of its bank only behind jobs of other ports
-for the same bank, and these arrive no faster than the bank commits cells,
-one per cycle, so the arbiter keeps up with them while the FIFO has room. A
-deeper queue would cover a full FIFO only for the 2 cycles per entry in
-which the port sends its next frame, which is again a fixed run, not a
-bound.
+The depths follow from this. The one-cell path has only its output register
+per bank, the lane job FIFOs keep 8 entries and the discard-job queue of an
+ingress keeps 2 entries. A queued discard job waits only behind other ports'
+one-cell jobs for the same bank, in round robin, and these arrive no faster
+than the bank commits cells, so the arbiter keeps up with them.
 
 ``dtm_desc_pool`` is one lane's descriptor pool: a descriptor RAM and a
 next-descriptor RAM of ``lane_descs`` words, and a free list in a FIFO RAM fed
@@ -1521,8 +1491,9 @@ Multicast cells are freed only by the free walker, after the last copy is
 read. The walker must therefore free up to 5 cells per cycle, the worst-case
 cell arrival rate, so it keeps 32 chains in flight and may take a grant from
 every bank in one cycle. Its release-job queues are sized for that rate. A
-one-cell release job skips the chains and goes straight to its bank slot
-(Section 4.6), where it shares the slot with the discards of the ports.
+one-cell release job skips the chains and is freed without a read by the
+one-cell arbiter of its bank (Section 4.6), which it shares with the discards
+of the ports.
 
 The cells of one multicast packet must be spread over banks, because every
 copy reads every cell. The distributor treats the banks holding the last

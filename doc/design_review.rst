@@ -96,7 +96,7 @@ DR-18   A multicast frame written into one bank gives each  The banks holding a 
 3 Later findings
 ================
 
-Eight more faults were found when the landed design was read against the plan
+Eleven more faults were found when the landed design was read against the plan
 or traced from a failing test. All are of high severity and are listed below.
 
 =========  ==================================================  ==================================================  ==========================================
@@ -157,4 +157,15 @@ deadline   the discard-job queue of the port whose next job    registered due fl
            fell with no bound on how long. The cells waiting   ``2P - 1 + ceil(2P / 33)`` cycles (32 at 16         read-scheduler deadline proof. No
            to be freed were lost buffer meanwhile.             ports), and the depths are sized from the walker    top-level test reaches a due grant.
                                                                bound (architecture, Section 4.6).
+DR-28      One read port per bank carried the egress reads     A one-cell job leaves the read path. Each bank of   ``top_discard_fill``,
+one-cell   and every free of the walker, and it was            the walker has a one-cell arbiter that offers one   ``top_r_discard_fill``,
+frees      oversubscribed at the largest rates of the          free per cycle on ``wk_free``, taken in that        ``top_walker_mix``,
+           interface specification. Sixteen ports of errored   cycle by the distributor, which keeps a second      ``top_one_beat_ready``,
+           one-beat frames give 8 one-cell discard jobs per    free-row list per bank, and by admission, which     ``top_urgent_hold``,
+           cycle, egress ports draining one-cell copies read   returns one buffer cell. A bank so frees up to two  ``unit_free_walker_one_cell_rate``
+           up to 8 cells per cycle and releases add about      rows per cycle. Chains keep the walker slot and     (one-cell frees at one per cycle with
+           0.5, which is 16.5 bank cycles per cycle on 16      its 32-cycle deadline, and the one-cell FIFO of     every walker grant held low).
+           banks (4.5 on 4 in the reduced build). No walker    DR-25 is removed.
+           priority or FIFO depth fits that, so
+           ``s_axis_tready`` fell in ``discard_fill``.
 =========  ==================================================  ==================================================  ==========================================

@@ -511,8 +511,8 @@ Test                   Stimulus and checks                                      
                        ``PORT_DESC_LIMIT`` 160), then the pause is lifted
                        while every ingress sends errored one-beat frames as in
                        ``urgent_hold``. The four ports read each cell in turn
-                       with urgent reads, which fills the one-cell job FIFO of
-                       a bank and the discard-job queue of an ingress. Checks
+                       with urgent reads, which hold the bank read ports while
+                       the walker frees the one-cell discard jobs. Checks
                        as in ``urgent_hold`` but the rate, and ``FREE_CELLS``
                        equal to the buffer at the end. With mutant M44 the
                        walk FIFO overflow assertion of an ingress fires

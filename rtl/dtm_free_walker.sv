@@ -13,19 +13,20 @@ module dtm_free_walker #(
 ) (
     input  logic      clk,
     input  logic      rst_n,
-    input  logic      walk_valid  [ Ports],
-    input  walk_job_t walk_job    [ Ports],
-    output logic      walk_ready  [ Ports],
-    input  logic      rel_valid   [ Banks],
-    input  walk_job_t rel_job     [ Banks],
-    output logic      rel_ready   [ Banks],
-    output logic      wk_req_valid[ Banks],
-    output rd_req_t   wk_req      [ Banks],
-    input  logic      wk_gnt      [ Banks],
-    input  logic      ptr_valid   [Chains],
-    input  cell_id_t  ptr_next    [Chains],
-    input  logic      ptr_last    [Chains],
-    output logic      direct_rd   [ Banks]
+    input  logic      walk_valid   [ Ports],
+    input  walk_job_t walk_job     [ Ports],
+    output logic      walk_ready   [ Ports],
+    input  logic      rel_valid    [ Banks],
+    input  walk_job_t rel_job      [ Banks],
+    output logic      rel_ready    [ Banks],
+    output logic      wk_req_valid [ Banks],
+    output rd_req_t   wk_req       [ Banks],
+    input  logic      wk_gnt       [ Banks],
+    input  logic      ptr_valid    [Chains],
+    input  cell_id_t  ptr_next     [Chains],
+    input  logic      ptr_last     [Chains],
+    output logic      wk_free_valid[ Banks],
+    output rd_req_t   wk_free      [ Banks]
 );
 
   localparam int unsigned Lanes = 4;
@@ -35,10 +36,6 @@ module dtm_free_walker #(
   localparam int unsigned LaneSources = LanePorts + LaneBanks;
   localparam int unsigned DirectSources = Ports + 1;
   localparam int unsigned DirectW = (DirectSources <= 2) ? 1 : $clog2(DirectSources);
-  localparam int unsigned ChainSkips = 3;
-  localparam int unsigned DirectDepth = 16;
-  localparam int unsigned DirectCountW = $clog2(DirectDepth + 1);
-  localparam int unsigned SkipW = $clog2(ChainSkips + 1);
   localparam int unsigned JobDepth = 8;
   localparam int unsigned JobCountW = $clog2(JobDepth + 1);
   localparam int unsigned BankW = dtm_pkg::bank_w(CFG);
@@ -59,7 +56,7 @@ module dtm_free_walker #(
   // ---------------------------------------------------------------------------
   // Lane k takes the jobs of ports and banks k, k + Lanes, ... that need a
   // pointer walk and starts them on its own group of chains. One-cell jobs
-  // skip the lanes and go straight to the slot of their bank.
+  // skip the lanes and are freed by the one-cell arbiter of their bank.
 
   chain_state_e                 chain_state[Chains];
   logic         [   Chains-1:0] chain_idle;
@@ -156,63 +153,31 @@ module dtm_free_walker #(
   // ---------------------------------------------------------------------------
   // Bank slots
   // ---------------------------------------------------------------------------
-  // Each bank holds one offered request until the read scheduler grants it,
-  // and refills in the cycle of the grant. The refill comes from a chain or
-  // from a one-cell job of a port or of the bank's own release source.
-  // One-cell jobs go first, because each one holds up its port's job FIFO,
-  // but a waiting chain gets the slot after ChainSkips of them. One-cell jobs
-  // wait in a FIFO of the bank, whose room does not depend on the same-cycle
-  // grant of the read scheduler. It is DirectDepth deep, so that a run of
-  // urgent egress reads on the bank does not stall the ports behind it.
+  // Each bank holds one chain request until the read scheduler grants it, and
+  // refills in the cycle of the grant.
 
-  logic                          slot_valid [Banks];
-  logic                          slot_direct[Banks];
-  logic      [       Chains-1:0] slot_chain [Banks];
-  rd_req_t                       slot_req   [Banks];
-  logic                          slot_room  [Banks];
-  logic      [       Chains-1:0] bank_pick  [Banks];
-  logic      [       ChainW-1:0] pick_idx   [Banks];
-  logic                          pick_any   [Banks];
-  logic      [DirectSources-1:0] direct_pick[Banks];
-  logic      [      DirectW-1:0] direct_idx [Banks];
-  logic                          direct_any [Banks];
-  logic                          direct_in  [Banks];
-  logic                          direct_room[Banks];
-  logic                          direct_out [Banks];
-  walk_job_t                     direct_head[Banks];
-  logic                          direct_full[Banks];
-  logic                          direct_none[Banks];
-  logic      [ DirectCountW-1:0] direct_size[Banks];
-  logic      [        SkipW-1:0] chain_skip [Banks];
-  logic                          take_direct[Banks];
-  logic                          take_chain [Banks];
-  logic                          slot_load  [Banks];
-  logic      [       Chains-1:0] picked;
-  logic      [       Chains-1:0] granted;
+  logic                    slot_valid[Banks];
+  logic       [Chains-1:0] slot_chain[Banks];
+  rd_req_t                 slot_req  [Banks];
+  logic                    slot_room [Banks];
+  logic       [Chains-1:0] bank_pick [Banks];
+  logic       [ChainW-1:0] pick_idx  [Banks];
+  logic                    pick_any  [Banks];
+  logic                    take_chain[Banks];
+  logic       [Chains-1:0] picked;
+  logic       [Chains-1:0] granted;
 
   for (genvar b = 0; b < Banks; b++) begin : g_slot
-    logic      [       Chains-1:0] bank_want;
-    logic      [DirectSources-1:0] direct_want;
-    walk_job_t                     direct_job  [DirectSources];
+    logic [Chains-1:0] bank_want;
 
     always_comb begin
       for (int i = 0; i < Chains; i++) begin
         bank_want[i] = want[i] && (want_addr[i].bank == BankW'(b));
       end
-      for (int p = 0; p < Ports; p++) begin
-        direct_want[p] = walk_valid[p] && port_single[p] && (walk_job[p].head.bank == BankW'(b));
-        direct_job[p]  = walk_job[p];
-      end
-      direct_want[Ports] = rel_valid[b] && rel_single[b];
-      direct_job[Ports]  = rel_job[b];
     end
 
-    assign direct_in[b] = direct_any[b] && direct_room[b];
-    assign slot_room[b] = !slot_valid[b] || wk_gnt[b];
-    assign take_direct[b] = slot_room[b] && direct_out[b]
-        && (!pick_any[b] || chain_skip[b] != SkipW'(ChainSkips));
-    assign take_chain[b] = slot_room[b] && pick_any[b] && !take_direct[b];
-    assign slot_load[b] = take_direct[b] || take_chain[b];
+    assign slot_room[b]  = !slot_valid[b] || wk_gnt[b];
+    assign take_chain[b] = slot_room[b] && pick_any[b];
 
     dtm_rr_arb #(
         .N(Chains)
@@ -226,72 +191,21 @@ module dtm_free_walker #(
         .grant_valid(pick_any[b])
     );
 
-    dtm_rr_arb #(
-        .N(DirectSources)
-    ) u_direct_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req        (direct_want),
-        .advance    (direct_in[b]),
-        .grant      (direct_pick[b]),
-        .grant_idx  (direct_idx[b]),
-        .grant_valid(direct_any[b])
-    );
-
-    dtm_fifo #(
-        .T    (walk_job_t),
-        .DEPTH(DirectDepth)
-    ) u_direct_fifo (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .push     (direct_in[b]),
-        .push_data(direct_job[direct_idx[b]]),
-        .pop      (take_direct[b]),
-        .head     (direct_head[b]),
-        .empty    (direct_none[b]),
-        .full     (direct_full[b]),
-        .count    (direct_size[b])
-    );
-
-    assign direct_room[b] = !direct_full[b];
-    assign direct_out[b]  = !direct_none[b];
-
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        slot_valid[b]  <= 1'b0;
-        slot_direct[b] <= 1'b0;
-        slot_chain[b]  <= '0;
-        chain_skip[b]  <= '0;
-        direct_rd[b]   <= 1'b0;
-      end else begin
-        direct_rd[b] <= wk_gnt[b] && slot_direct[b];
-        if (slot_load[b]) begin
-          slot_valid[b]  <= 1'b1;
-          slot_direct[b] <= take_direct[b];
-          slot_chain[b]  <= take_chain[b] ? bank_pick[b] : '0;
-          if (take_chain[b]) begin
-            chain_skip[b] <= '0;
-          end else if (pick_any[b]) begin
-            chain_skip[b] <= chain_skip[b] + 1'b1;
-          end
-        end else if (wk_gnt[b]) begin
-          slot_valid[b]  <= 1'b0;
-          slot_direct[b] <= 1'b0;
-          slot_chain[b]  <= '0;
-        end
+        slot_valid[b] <= 1'b0;
+        slot_chain[b] <= '0;
+      end else if (take_chain[b]) begin
+        slot_valid[b] <= 1'b1;
+        slot_chain[b] <= bank_pick[b];
+      end else if (wk_gnt[b]) begin
+        slot_valid[b] <= 1'b0;
+        slot_chain[b] <= '0;
       end
     end
 
-    // A one-cell request carries tag 0, and its pointer return is dropped
-    // in the link memory through direct_rd.
     always_ff @(posedge clk) begin
-      if (take_direct[b]) begin
-        slot_req[b]      <= '0;
-        slot_req[b].addr <= direct_head[b].head;
-        slot_req[b].free <= 1'b1;
-        slot_req[b].src  <= direct_head[b].src;
-        slot_req[b].pg   <= direct_head[b].pg;
-      end else if (take_chain[b]) begin
+      if (take_chain[b]) begin
         slot_req[b]      <= '0;
         slot_req[b].addr <= want_addr[pick_idx[b]];
         slot_req[b].tag  <= dtm_pkg::TAG_W'(pick_idx[b]);
@@ -314,16 +228,75 @@ module dtm_free_walker #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // One-cell frees
+  // ---------------------------------------------------------------------------
+  // Each bank takes one one-cell job per cycle, round robin over the ports
+  // whose job head lies in the bank and the bank's own release source. The
+  // free leaves on wk_free one cycle later without a read, and the receivers
+  // take it in that cycle, so the arbiter never waits for room.
+
+  logic [DirectSources-1:0] direct_pick[Banks];
+  logic [      DirectW-1:0] direct_idx [Banks];
+  logic                     direct_any [Banks];
+  walk_job_t                free_job   [Banks];
+
+  for (genvar b = 0; b < Banks; b++) begin : g_direct
+    logic      [DirectSources-1:0] direct_want;
+    walk_job_t                     direct_job [DirectSources];
+
+    always_comb begin
+      for (int p = 0; p < Ports; p++) begin
+        direct_want[p] = walk_valid[p] && port_single[p] && (walk_job[p].head.bank == BankW'(b));
+        direct_job[p]  = walk_job[p];
+      end
+      direct_want[Ports] = rel_valid[b] && rel_single[b];
+      direct_job[Ports]  = rel_job[b];
+    end
+
+    dtm_rr_arb #(
+        .N(DirectSources)
+    ) u_direct_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (direct_want),
+        .advance    (direct_any[b]),
+        .grant      (direct_pick[b]),
+        .grant_idx  (direct_idx[b]),
+        .grant_valid(direct_any[b])
+    );
+
+    assign free_job[b] = direct_job[direct_idx[b]];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wk_free_valid[b] <= 1'b0;
+      end else begin
+        wk_free_valid[b] <= direct_any[b];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (direct_any[b]) begin
+        wk_free[b]      <= '0;
+        wk_free[b].addr <= free_job[b].head;
+        wk_free[b].free <= 1'b1;
+        wk_free[b].src  <= free_job[b].src;
+        wk_free[b].pg   <= free_job[b].pg;
+      end
+    end
+  end
+
   // One-cell handshakes
   always_comb begin
     for (int p = 0; p < Ports; p++) begin
       port_direct[p] = 1'b0;
       for (int b = 0; b < Banks; b++) begin
-        port_direct[p] |= direct_in[b] && direct_pick[b][p];
+        port_direct[p] |= direct_any[b] && direct_pick[b][p];
       end
     end
     for (int b = 0; b < Banks; b++) begin
-      rel_direct[b] = direct_in[b] && direct_pick[b][Ports];
+      rel_direct[b] = direct_any[b] && direct_pick[b][Ports];
     end
   end
 
@@ -387,9 +360,7 @@ module dtm_free_walker #(
   int unsigned              jobs_queued;
   int unsigned              jobs_running;
   int unsigned              jobs_offered;
-  int unsigned              direct_held   [ Banks];
   int unsigned              bank_grants;
-  int unsigned              direct_grants;
   logic        [CellsW-1:0] job_cells     [Chains];
   logic        [CellsW-1:0] job_freed     [Chains];
   logic        [Chains-1:0] grant_hist    [     3];
@@ -400,18 +371,16 @@ module dtm_free_walker #(
     jobs_queued   = 0;
     jobs_running  = 0;
     jobs_offered  = 0;
+    bank_grants   = 0;
     for (int p = 0; p < Ports; p++) begin
       jobs_entering += int'(walk_valid[p] && walk_ready[p]);
     end
-    bank_grants   = 0;
-    direct_grants = 0;
     for (int b = 0; b < Banks; b++) begin
       jobs_entering += int'(rel_valid[b] && rel_ready[b]);
-      jobs_offered += int'(slot_valid[b] && slot_direct[b]) + direct_held[b];
+      jobs_offered += int'(wk_free_valid[b]);
+      jobs_ending += int'(wk_free_valid[b]);
       bank_grants += int'(wk_gnt[b]);
-      direct_grants += int'(wk_gnt[b] && slot_direct[b]);
     end
-    jobs_ending += direct_grants;
     for (int k = 0; k < Lanes; k++) begin
       jobs_ending += int'(lane_drop[k]);
       jobs_queued += int'(lane_queued[k]);
@@ -427,9 +396,6 @@ module dtm_free_walker #(
     if (!rst_n) begin
       jobs_taken <= 0;
       jobs_done  <= 0;
-      for (int b = 0; b < Banks; b++) begin
-        direct_held[b] <= 0;
-      end
       for (int h = 0; h < 3; h++) begin
         grant_hist[h] <= '0;
       end
@@ -440,9 +406,6 @@ module dtm_free_walker #(
     end else begin
       jobs_taken <= jobs_taken + jobs_entering;
       jobs_done  <= jobs_done + jobs_ending;
-      for (int b = 0; b < Banks; b++) begin
-        direct_held[b] <= direct_held[b] + int'(direct_in[b]) - int'(take_direct[b]);
-      end
       grant_hist[0] <= granted;
       grant_hist[1] <= grant_hist[0];
       grant_hist[2] <= grant_hist[1];
@@ -463,9 +426,7 @@ module dtm_free_walker #(
   else $error("walker lost or duplicated a job");
 
   a_slot_chains_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      granted
-  ) == bank_grants - direct_grants)
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(granted) == bank_grants)
   else $error("walker grants on two banks went to one chain");
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank_checks
@@ -475,6 +436,11 @@ module dtm_free_walker #(
     logic                       slot_holds_chain;
     logic                       slot_one;
     logic [         ChainW-1:0] slot_tag;
+    int unsigned                direct_acks;
+    logic                       free_due;
+    cell_id_t                   free_cell;
+    logic [          PortW-1:0] free_src;
+    logic [            PgW-1:0] free_pg;
 
     assign req_bits = wk_req[b];
     assign slot_tag = wk_req[b].tag[ChainW-1:0];
@@ -482,16 +448,28 @@ module dtm_free_walker #(
     assign slot_holds_chain = slot_one && slot_chain[b][slot_tag]
         && chain_state[slot_tag] == CHAIN_OFFERED;
 
+    always_comb begin
+      direct_acks = int'(rel_valid[b] && rel_direct[b]);
+      for (int p = 0; p < Ports; p++) begin
+        direct_acks += int'(walk_valid[p] && port_direct[p] && walk_job[p].head.bank == BankW'(b));
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         req_waiting <= 1'b0;
+        free_due    <= 1'b0;
       end else begin
         req_waiting <= wk_req_valid[b] && !wk_gnt[b];
+        free_due    <= direct_any[b];
       end
     end
 
     always_ff @(posedge clk) begin
-      req_last <= req_bits;
+      req_last      <= req_bits;
+      free_cell     <= free_job[b].head;
+      free_src      <= free_job[b].src;
+      free_pg       <= free_job[b].pg;
     end
 
     a_gnt_has_req :
@@ -509,36 +487,36 @@ module dtm_free_walker #(
     else $error("walker request on bank %0d changed before its grant", b);
 
     a_slot_tag :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        wk_req_valid[b] && !slot_direct[b] |-> slot_holds_chain)
+    assert property (@(posedge clk) disable iff (!rst_n) wk_req_valid[b] |-> slot_holds_chain)
     else $error("walker slot of bank %0d does not hold its chain", b);
-
-    a_direct_alone :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        slot_direct[b] |-> slot_valid[b] && slot_chain[b] == '0)
-    else $error("one-cell request on bank %0d also names a chain", b);
 
     a_release_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
         rel_valid[b] && rel_single[b] |-> rel_job[b].head.bank == BankW'(b))
     else $error("one-cell release job of bank %0d names bank %0d", b, rel_job[b].head.bank);
 
-    a_direct_count :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        direct_held[b] == int'(direct_size[b]) && (direct_held[b] != 0) == direct_out[b])
-    else
-      $error("bank %0d FIFO holds %0d one-cell jobs, not %0d", b, direct_size[b], direct_held[b]);
+    // One acknowledgement per pick and one free per acknowledgement
+    a_direct_ack :
+    assert property (@(posedge clk) disable iff (!rst_n) direct_acks == int'(direct_any[b]))
+    else $error("bank %0d took %0d one-cell jobs in one cycle", b, direct_acks);
 
-    a_chain_turn :
+    a_free_once :
+    assert property (@(posedge clk) disable iff (!rst_n) wk_free_valid[b] == free_due)
+    else $error("one-cell free on bank %0d does not follow its job", b);
+
+    a_free_fields :
     assert property (@(posedge clk) disable iff (!rst_n)
-        slot_room[b] && pick_any[b] && chain_skip[b] == SkipW'(ChainSkips) |-> take_chain[b])
-    else $error("bank %0d passed over a waiting chain %0d times", b, ChainSkips + 1);
+        wk_free_valid[b] |-> wk_free[b].addr == free_cell && wk_free[b].addr.bank == BankW'(b)
+        && wk_free[b].free && wk_free[b].tag == '0 && wk_free[b].src == free_src
+        && wk_free[b].pg == free_pg)
+    else $error("one-cell free on bank %0d names cell %0d/%0d", b, wk_free[b].addr.bank,
+                wk_free[b].addr.row);
   end
 
   for (genvar p = 0; p < Ports; p++) begin : g_port_checks
     a_port_one_path :
     assert property (@(posedge clk) disable iff (!rst_n) !(port_lane_ok[p] && port_direct[p]))
-    else $error("port %0d job taken by a lane and a bank slot", p);
+    else $error("port %0d job taken by a lane and a one-cell arbiter", p);
   end
 
   for (genvar i = 0; i < Chains; i++) begin : g_chain_checks
@@ -570,9 +548,9 @@ module dtm_free_walker #(
     assert property (@(posedge clk) disable iff (!rst_n) granted[i] |-> job_freed[i] < job_cells[i])
     else $error("chain %0d freed more cells than its job holds", i);
 
-    a_start_has_cells :
-    assert property (@(posedge clk) disable iff (!rst_n) start[i] |-> chain_job[i].cells != '0)
-    else $error("chain %0d started on a job without cells", i);
+    a_start_chain_job :
+    assert property (@(posedge clk) disable iff (!rst_n) start[i] |-> chain_job[i].cells > CellsW'(1))
+    else $error("chain %0d started on a job of %0d cells", i, chain_job[i].cells);
   end
 
   initial begin

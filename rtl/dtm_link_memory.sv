@@ -16,19 +16,21 @@ module dtm_link_memory #(
 ) (
     input  logic      clk,
     input  logic      rst_n,
-    input  link_wr_t  link_wr     [Banks],
-    input  bank_wr_t  bank_wr     [Banks],
-    input  bank_rd_t  bank_rd     [Banks],
-    output ptr_ret_t  ptr_ret     [Ports],
-    input  logic      walk_valid  [Ports],
-    input  walk_job_t walk_job    [Ports],
-    output logic      walk_ready  [Ports],
-    input  logic      rel_valid   [Banks],
-    input  walk_job_t rel_job     [Banks],
-    output logic      rel_ready   [Banks],
-    output logic      wk_req_valid[Banks],
-    output rd_req_t   wk_req      [Banks],
-    input  logic      wk_gnt      [Banks]
+    input  link_wr_t  link_wr      [Banks],
+    input  bank_wr_t  bank_wr      [Banks],
+    input  bank_rd_t  bank_rd      [Banks],
+    output ptr_ret_t  ptr_ret      [Ports],
+    input  logic      walk_valid   [Ports],
+    input  walk_job_t walk_job     [Ports],
+    output logic      walk_ready   [Ports],
+    input  logic      rel_valid    [Banks],
+    input  walk_job_t rel_job      [Banks],
+    output logic      rel_ready    [Banks],
+    output logic      wk_req_valid [Banks],
+    output rd_req_t   wk_req       [Banks],
+    input  logic      wk_gnt       [Banks],
+    output logic      wk_free_valid[Banks],
+    output rd_req_t   wk_free      [Banks]
 );
 
   localparam int unsigned Rows = CFG.bank_rows;
@@ -61,14 +63,12 @@ module dtm_link_memory #(
   typedef struct packed {
     logic             valid;
     logic             walker;
-    logic             chain;
     logic [PortW-1:0] port;
     logic [TagW-1:0]  tag;
     logic             pending;
   } read_meta_t;
 
   read_meta_t               read_meta [Banks];
-  logic                     direct_rd [Banks];
   link_row_t                ram_word  [Banks];
   logic       [CellIdW-1:0] ram_next  [Banks];
   logic                     ram_last  [Banks];
@@ -188,8 +188,6 @@ module dtm_link_memory #(
       for (int b = 0; b < Banks; b++) begin
         read_meta[b].valid   <= bank_rd[b].valid;
         read_meta[b].walker  <= bank_rd[b].walker;
-        // A one-cell walker read returns its pointer to no chain
-        read_meta[b].chain   <= bank_rd[b].walker && !direct_rd[b];
         read_meta[b].port    <= bank_rd[b].port;
         read_meta[b].tag     <= bank_rd[b].tag;
         read_meta[b].pending <= read_hit[b];
@@ -258,7 +256,7 @@ module dtm_link_memory #(
       chain_hit_next[i] = '0;
       chain_hit_last[i] = 1'b0;
       for (int b = 0; b < Banks; b++) begin
-        chain_hit[i][b] = read_meta[b].valid && read_meta[b].chain && read_meta[b].tag == TagW'(i);
+        chain_hit[i][b] = read_meta[b].valid && read_meta[b].walker && read_meta[b].tag == TagW'(i);
         chain_hit_any[i] |= chain_hit[i][b];
         chain_hit_next[i] |= chain_hit[i][b] ? ram_next[b] : '0;
         chain_hit_last[i] |= chain_hit[i][b] && ram_last[b];
@@ -295,21 +293,22 @@ module dtm_link_memory #(
       .walk_job_t(walk_job_t),
       .rd_req_t  (rd_req_t)
   ) u_free_walker (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .walk_valid  (walk_valid),
-      .walk_job    (walk_job),
-      .walk_ready  (walk_ready),
-      .rel_valid   (rel_valid),
-      .rel_job     (rel_job),
-      .rel_ready   (rel_ready),
-      .wk_req_valid(wk_req_valid),
-      .wk_req      (wk_req),
-      .wk_gnt      (wk_gnt),
-      .ptr_valid   (chain_ptr_valid),
-      .ptr_next    (chain_ptr_next),
-      .ptr_last    (chain_ptr_last),
-      .direct_rd   (direct_rd)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .walk_valid   (walk_valid),
+      .walk_job     (walk_job),
+      .walk_ready   (walk_ready),
+      .rel_valid    (rel_valid),
+      .rel_job      (rel_job),
+      .rel_ready    (rel_ready),
+      .wk_req_valid (wk_req_valid),
+      .wk_req       (wk_req),
+      .wk_gnt       (wk_gnt),
+      .ptr_valid    (chain_ptr_valid),
+      .ptr_next     (chain_ptr_next),
+      .ptr_last     (chain_ptr_last),
+      .wk_free_valid(wk_free_valid),
+      .wk_free      (wk_free)
   );
 
   // ---------------------------------------------------------------------------
@@ -330,11 +329,6 @@ module dtm_link_memory #(
   end
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank_checks
-    a_direct_read :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        direct_rd[b] |-> bank_rd[b].valid && bank_rd[b].walker)
-    else $error("one-cell walker grant on bank %0d has no bank read", b);
-
     a_walker_tag :
     assert property (@(posedge clk) disable iff (!rst_n)
         bank_rd[b].valid && bank_rd[b].walker |-> 32'(bank_rd[b].tag) < Chains)

@@ -19,26 +19,30 @@ module dtm_pnr_link_memory
     output logic      [Banks-1:0] rel_ready,
     output logic      [Banks-1:0] wk_req_valid,
     output rd_req_t   [Banks-1:0] wk_req,
-    input  logic      [Banks-1:0] wk_gnt
+    input  logic      [Banks-1:0] wk_gnt,
+    output logic      [Banks-1:0] wk_free_valid,
+    output rd_req_t   [Banks-1:0] wk_free
 );
 
   // ---------------------------------------------------------------------------
   // Unpacked unit ports
   // ---------------------------------------------------------------------------
 
-  link_wr_t  unit_link_wr     [Banks];
-  bank_wr_t  unit_bank_wr     [Banks];
-  bank_rd_t  unit_bank_rd     [Banks];
-  ptr_ret_t  unit_ptr_ret     [Ports];
-  logic      unit_walk_valid  [Ports];
-  walk_job_t unit_walk_job    [Ports];
-  logic      unit_walk_ready  [Ports];
-  logic      unit_rel_valid   [Banks];
-  walk_job_t unit_rel_job     [Banks];
-  logic      unit_rel_ready   [Banks];
-  logic      unit_wk_req_valid[Banks];
-  rd_req_t   unit_wk_req      [Banks];
-  logic      unit_wk_gnt      [Banks];
+  link_wr_t  unit_link_wr      [Banks];
+  bank_wr_t  unit_bank_wr      [Banks];
+  bank_rd_t  unit_bank_rd      [Banks];
+  ptr_ret_t  unit_ptr_ret      [Ports];
+  logic      unit_walk_valid   [Ports];
+  walk_job_t unit_walk_job     [Ports];
+  logic      unit_walk_ready   [Ports];
+  logic      unit_rel_valid    [Banks];
+  walk_job_t unit_rel_job      [Banks];
+  logic      unit_rel_ready    [Banks];
+  logic      unit_wk_req_valid [Banks];
+  rd_req_t   unit_wk_req       [Banks];
+  logic      unit_wk_gnt       [Banks];
+  logic      unit_wk_free_valid[Banks];
+  rd_req_t   unit_wk_free      [Banks];
 
   for (genvar port = 0; port < Ports; port++) begin : g_port
     assign ptr_ret[port]         = unit_ptr_ret[port];
@@ -57,6 +61,8 @@ module dtm_pnr_link_memory
     assign wk_req_valid[bank]   = unit_wk_req_valid[bank];
     assign wk_req[bank]         = unit_wk_req[bank];
     assign unit_wk_gnt[bank]    = wk_gnt[bank];
+    assign wk_free_valid[bank]  = unit_wk_free_valid[bank];
+    assign wk_free[bank]        = unit_wk_free[bank];
   end
 
   // ---------------------------------------------------------------------------
@@ -73,21 +79,23 @@ module dtm_pnr_link_memory
       .walk_job_t(walk_job_t),
       .rd_req_t  (rd_req_t)
   ) u_link_memory (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .link_wr     (unit_link_wr),
-      .bank_wr     (unit_bank_wr),
-      .bank_rd     (unit_bank_rd),
-      .ptr_ret     (unit_ptr_ret),
-      .walk_valid  (unit_walk_valid),
-      .walk_job    (unit_walk_job),
-      .walk_ready  (unit_walk_ready),
-      .rel_valid   (unit_rel_valid),
-      .rel_job     (unit_rel_job),
-      .rel_ready   (unit_rel_ready),
-      .wk_req_valid(unit_wk_req_valid),
-      .wk_req      (unit_wk_req),
-      .wk_gnt      (unit_wk_gnt)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .link_wr      (unit_link_wr),
+      .bank_wr      (unit_bank_wr),
+      .bank_rd      (unit_bank_rd),
+      .ptr_ret      (unit_ptr_ret),
+      .walk_valid   (unit_walk_valid),
+      .walk_job     (unit_walk_job),
+      .walk_ready   (unit_walk_ready),
+      .rel_valid    (unit_rel_valid),
+      .rel_job      (unit_rel_job),
+      .rel_ready    (unit_rel_ready),
+      .wk_req_valid (unit_wk_req_valid),
+      .wk_req       (unit_wk_req),
+      .wk_gnt       (unit_wk_gnt),
+      .wk_free_valid(unit_wk_free_valid),
+      .wk_free      (unit_wk_free)
   );
 
 endmodule

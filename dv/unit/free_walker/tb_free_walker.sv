@@ -16,13 +16,10 @@ module tb_free_walker;
   // An ingress holds 2 discard jobs in its walk FIFO and, while that is full,
   // up to 16 one-beat frames in its staging buffer before s_axis_tready falls
   localparam int unsigned PortJobLimit = 2 + 16;
-  localparam int unsigned ChainSkips = 3;
   localparam int unsigned UrgentRun = 8;
 
-  // A one-cell job can wait behind the other 16 one-cell sources of its bank
-  // and 2 cycles for room in its FIFO. A chain load comes at most once per
-  // ChainSkips one-cell loads and can hold the FIFO one more cycle.
-  localparam int unsigned DirectWait = Ports + 2 + 2 * ((Ports + 2 + ChainSkips) / ChainSkips);
+  // A one-cell job waits at most behind the other Ports sources of its bank
+  localparam int unsigned DirectWait = Ports;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and unit
@@ -30,19 +27,21 @@ module tb_free_walker;
 
   logic      clk;
   logic      rst_n;
-  link_wr_t  link_wr     [Banks];
-  bank_wr_t  bank_wr     [Banks];
-  bank_rd_t  bank_rd     [Banks];
-  ptr_ret_t  ptr_ret     [Ports];
-  logic      walk_valid  [Ports];
-  walk_job_t walk_job    [Ports];
-  logic      walk_ready  [Ports];
-  logic      rel_valid   [Banks];
-  walk_job_t rel_job     [Banks];
-  logic      rel_ready   [Banks];
-  logic      wk_req_valid[Banks];
-  rd_req_t   wk_req      [Banks];
-  logic      wk_gnt      [Banks];
+  link_wr_t  link_wr      [Banks];
+  bank_wr_t  bank_wr      [Banks];
+  bank_rd_t  bank_rd      [Banks];
+  ptr_ret_t  ptr_ret      [Ports];
+  logic      walk_valid   [Ports];
+  walk_job_t walk_job     [Ports];
+  logic      walk_ready   [Ports];
+  logic      rel_valid    [Banks];
+  walk_job_t rel_job      [Banks];
+  logic      rel_ready    [Banks];
+  logic      wk_req_valid [Banks];
+  rd_req_t   wk_req       [Banks];
+  logic      wk_gnt       [Banks];
+  logic      wk_free_valid[Banks];
+  rd_req_t   wk_free      [Banks];
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -57,21 +56,23 @@ module tb_free_walker;
       .walk_job_t(walk_job_t),
       .rd_req_t  (rd_req_t)
   ) dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .link_wr     (link_wr),
-      .bank_wr     (bank_wr),
-      .bank_rd     (bank_rd),
-      .ptr_ret     (ptr_ret),
-      .walk_valid  (walk_valid),
-      .walk_job    (walk_job),
-      .walk_ready  (walk_ready),
-      .rel_valid   (rel_valid),
-      .rel_job     (rel_job),
-      .rel_ready   (rel_ready),
-      .wk_req_valid(wk_req_valid),
-      .wk_req      (wk_req),
-      .wk_gnt      (wk_gnt)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .link_wr      (link_wr),
+      .bank_wr      (bank_wr),
+      .bank_rd      (bank_rd),
+      .ptr_ret      (ptr_ret),
+      .walk_valid   (walk_valid),
+      .walk_job     (walk_job),
+      .walk_ready   (walk_ready),
+      .rel_valid    (rel_valid),
+      .rel_job      (rel_job),
+      .rel_ready    (rel_ready),
+      .wk_req_valid (wk_req_valid),
+      .wk_req       (wk_req),
+      .wk_gnt       (wk_gnt),
+      .wk_free_valid(wk_free_valid),
+      .wk_free      (wk_free)
   );
 
   // ---------------------------------------------------------------------------
@@ -132,12 +133,14 @@ module tb_free_walker;
   int           bank_jobs      [      Banks] [   $];
   int           next_job;
   int unsigned  jobs_open;
+  bit           hold_jobs;
 
   // Read scheduler and egress models
   bit           port_busy      [      Banks];
   int unsigned  walker_wait    [      Banks];
   bank_rd_t     next_rd        [      Banks];
   port_return_t port_expect    [      Ports] [   $];
+  bit           grant_block;
 
   // Measurements
   int unsigned  cells_freed;
@@ -150,6 +153,10 @@ module tb_free_walker;
   int unsigned  max_port_wait;
   int unsigned  max_rel_wait;
   int unsigned  max_port_queue;
+  int unsigned  slot_frees;
+  int unsigned  direct_frees   [      Banks];
+  int unsigned  direct_first   [      Banks];
+  int unsigned  direct_last    [      Banks];
 
   // Traffic settings of the running test
   int unsigned  port_load_pct;
@@ -322,6 +329,20 @@ module tb_free_walker;
     return job_rel[id] ? bank_jobs[job_source[id]].size() : port_jobs[job_source[id]].size();
   endfunction
 
+  function automatic bit writes_pending();
+    foreach (held_jobs[k]) begin
+      if (job_writes[held_jobs[k]] != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned direct_total();
+    int unsigned total;
+    total = 0;
+    foreach (direct_frees[b]) total += direct_frees[b];
+    return total;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Drive, sample and check one cycle
   // ---------------------------------------------------------------------------
@@ -379,7 +400,7 @@ module tb_free_walker;
       end else if ($urandom_range(99) < urgent_run_pct) begin
         urgent_left[b] = UrgentRun;
       end
-      if (urgent_left[b] != 0) wk_gnt[b] = 1'b0;
+      if (urgent_left[b] != 0 || grant_block) wk_gnt[b] = 1'b0;
     end
   endtask
 
@@ -509,16 +530,24 @@ module tb_free_walker;
     if (held > pending_peak) pending_peak = held;
   endtask
 
-  task automatic check_free(input int unsigned b);
+  // A granted slot request frees a cell of a chain job and reads its row, and
+  // a one-cell free frees the only cell of its job without a read
+  task automatic check_free(input int unsigned b, input bit one_cell);
     rd_req_t     request;
+    string       path;
     int unsigned r;
     int          id;
-    request = wk_req[b];
+    request = one_cell ? wk_free[b] : wk_req[b];
+    path    = one_cell ? "one-cell free" : "walker request";
     r       = request.addr.row;
     if (request.addr.bank != BankW'(b))
-      fail($sformatf("walker request on bank %0d names bank %0d", b, request.addr.bank));
-    if (!request.free) fail($sformatf("walker request on bank %0d does not free", b));
-    if (request.urgent) fail($sformatf("walker request on bank %0d is urgent", b));
+      fail($sformatf("%s on bank %0d names bank %0d", path, b, request.addr.bank));
+    if (!request.free) fail($sformatf("%s on bank %0d does not free", path, b));
+    if (request.urgent) fail($sformatf("%s on bank %0d is urgent", path, b));
+    if (one_cell && (request.tag != '0 || request.tc != '0)) begin
+      fail($sformatf("one-cell free on bank %0d carries tag %0d class %0d", b, request.tag,
+                     request.tc));
+    end
     if (row_state[b][r] != ROW_QUEUED) begin
       fail($sformatf(
            "walker frees cell %0d/%0d which is %s",
@@ -528,6 +557,10 @@ module tb_free_walker;
            ));
     end
     id = row_job[b][r];
+    if (one_cell != (job_desc[id].cells == CELLS_W'(1))) begin
+      fail($sformatf("cell %0d/%0d of a job of %0d cells freed by the %s path", b, r,
+                     job_desc[id].cells, path));
+    end
     if (make_cell(b, r) != job_next[id]) begin
       fail($sformatf(
            "cell %0d/%0d of job %0d freed out of chain order, expected %0d/%0d",
@@ -552,7 +585,9 @@ module tb_free_walker;
            ));
     end
     if (32'(request.tag) >= Chains) fail($sformatf("walker tag %0d out of range", request.tag));
-    if (trace) $display("cycle %0d free %0d/%0d job %0d chain %0d", cycle, b, r, id, request.tag);
+    if (trace) begin
+      $display("cycle %0d %s %0d/%0d job %0d chain %0d", cycle, path, b, r, id, request.tag);
+    end
     row_state[b][r] = ROW_FREE;
     row_freed[b][r] = cycle;
     free_rows[b].push_back(r);
@@ -561,6 +596,13 @@ module tb_free_walker;
     cells_queued--;
     if (job_freed[id] == job_length[id]) jobs_open--;
 
+    if (one_cell) begin
+      if (direct_frees[b] == 0) direct_first[b] = cycle;
+      direct_last[b] = cycle;
+      direct_frees[b]++;
+      return;
+    end
+    slot_frees++;
     next_rd[b]        = '0;
     next_rd[b].valid  = 1'b1;
     next_rd[b].walker = 1'b1;
@@ -679,8 +721,10 @@ module tb_free_walker;
                  wk_req[b].addr.row, wk_req[b].tag, wk_gnt[b], wk_req[b]);
       end
       if (wk_req_valid[b] === 1'bx) fail($sformatf("wk_req_valid[%0d] unknown", b));
+      if (wk_free_valid[b] === 1'bx) fail($sformatf("wk_free_valid[%0d] unknown", b));
+      if (wk_free_valid[b]) check_free(b, 1'b1);
       if (wk_gnt[b]) begin
-        check_free(b);
+        check_free(b, 1'b0);
         walker_wait[b] = 0;
       end else if (wk_req_valid[b]) begin
         walker_wait[b]++;
@@ -696,7 +740,7 @@ module tb_free_walker;
     check_port_returns();
 
     // Held jobs whose writes are done go to their source after the hold
-    for (int k = 0; k < held_jobs.size(); k++) begin
+    for (int k = 0; k < held_jobs.size() && !hold_jobs; k++) begin
       int id;
       id = held_jobs[k];
       if (job_writes[id] != 0) continue;
@@ -739,6 +783,7 @@ module tb_free_walker;
     if (in_reset) begin
       for (int b = 0; b < Banks; b++) begin
         if (wk_req_valid[b] !== 1'b0) fail($sformatf("walker request on bank %0d in reset", b));
+        if (wk_free_valid[b] !== 1'b0) fail($sformatf("one-cell free on bank %0d in reset", b));
       end
       for (int p = 0; p < Ports; p++) begin
         if (ptr_ret[p].valid !== 1'b0) fail($sformatf("pointer return to port %0d in reset", p));
@@ -798,6 +843,7 @@ module tb_free_walker;
       step();
       for (int b = 0; b < Banks; b++) begin
         if (wk_req_valid[b]) fail($sformatf("walker still requests bank %0d when done", b));
+        if (wk_free_valid[b]) fail($sformatf("walker still frees on bank %0d when done", b));
       end
     end
   endtask
@@ -1029,8 +1075,8 @@ module tb_free_walker;
   // Every port offers a one-cell discard job every second cycle while each
   // bank is taken by runs of urgent egress reads of UrgentRun cycles, about
   // one cycle in five, as when the ports drain a backlog of short frames.
-  // The walker waits out each run, and no port may hold more jobs than its
-  // ingress can keep with s_axis_tready high.
+  // One-cell frees use no read, so the runs must not delay them, and no port
+  // may hold more jobs than its ingress can keep with s_axis_tready high.
   task automatic test_discard_busy();
     localparam int unsigned Cycles = 12000;
     int unsigned offset[Ports];
@@ -1064,8 +1110,110 @@ module tb_free_walker;
     if (cells_freed - freed_start != discards) begin
       fail($sformatf("%0d discard jobs, %0d cells freed", discards, cells_freed - freed_start));
     end
+    if (busy_cycles == 0) fail("no run of urgent reads");
+    if (max_port_wait > DirectWait) begin
+      fail($sformatf("a discard job waited %0d cycles, bound %0d", max_port_wait, DirectWait));
+    end
     if (max_port_queue > PortJobLimit) begin
       fail($sformatf("a port held %0d discard jobs, limit %0d", max_port_queue, PortJobLimit));
+    end
+  endtask
+
+  // Every port and the release sources of one to four banks offer backlogs
+  // of one-cell jobs on those banks, all handed over in one cycle, while no
+  // walker request is ever granted. Chain jobs on those banks and one other
+  // bank hold their slots meanwhile. Each bank must free one cell in every
+  // cycle until its backlog is gone, and the slots must stay ungranted.
+  task automatic test_one_cell_rate();
+    localparam int unsigned Rounds = 24;
+    localparam int unsigned JobsPerSource = 6;
+    port_load_pct = 0;
+    port_read_pct = 0;
+    for (int round = 0; round < int'(Rounds); round++) begin
+      int          banks[$];
+      int          targets[$];
+      int          chain_bank;
+      int unsigned expected[Banks];
+      int unsigned start;
+      int unsigned waited;
+      int unsigned total;
+      int unsigned slot_before;
+
+      for (int b = 0; b < Banks; b++) banks.push_back(b);
+      banks.shuffle();
+      chain_bank = banks.pop_front();
+      repeat ($urandom_range(1, 4)) targets.push_back(banks.pop_front());
+      foreach (expected[b]) expected[b] = 0;
+
+      grant_block = 1'b1;
+      hold_jobs   = 1'b1;
+      if (!create_job(2, 2, 1, 0, chain_bank)) fail("no rows for a held chain job");
+      foreach (targets[t]) begin
+        if (!create_job(2, 2, 1, 0, targets[t])) fail("no rows for a held chain job");
+      end
+      for (int p = 0; p < Ports; p++) begin
+        int bank;
+        bank = targets[$urandom_range(targets.size() - 1)];
+        for (int k = 0; k < int'(JobsPerSource); k++) begin
+          if (!create_job(1, 1, 0, 0, bank, p)) fail("no rows for a one-cell job");
+          expected[bank]++;
+        end
+      end
+      foreach (targets[t]) begin
+        for (int k = 0; k < int'(JobsPerSource); k++) begin
+          if (!create_job(1, 1, 1, 0, targets[t])) fail("no rows for a one-cell release");
+          expected[targets[t]]++;
+        end
+      end
+
+      // Let every commit land, then hand the backlogs over at once
+      waited = 0;
+      while (writes_pending()) begin
+        step();
+        if (++waited > 2000) fail("commits of the backlog did not finish");
+      end
+      foreach (direct_frees[b]) direct_frees[b] = 0;
+      slot_before = slot_frees;
+      total       = 0;
+      foreach (expected[b]) total += expected[b];
+      hold_jobs = 1'b0;
+      start     = cycle;
+      waited    = 0;
+      while (direct_total() < total) begin
+        step();
+        if (++waited > total + 40) fail("one-cell backlog not freed");
+      end
+      repeat (4) step();
+
+      foreach (expected[b]) begin
+        if (direct_frees[b] != expected[b]) begin
+          fail($sformatf("bank %0d freed %0d one-cell jobs, %0d offered", b, direct_frees[b],
+                         expected[b]));
+        end
+        if (expected[b] == 0) continue;
+        if (direct_first[b] > start + 3) begin
+          fail($sformatf("bank %0d freed its first one-cell job %0d cycles after the handover", b,
+                         direct_first[b] - start));
+        end
+        if (direct_last[b] - direct_first[b] + 1 != expected[b]) begin
+          fail($sformatf("bank %0d took %0d cycles for %0d one-cell frees", b,
+                         direct_last[b] - direct_first[b] + 1, expected[b]));
+        end
+      end
+      if (slot_frees != slot_before) fail("a walker request was granted with the grants held low");
+      if (trace || round == 0) begin
+        $display("round %0d: %0d one-cell jobs on %0d banks freed in %0d cycles", round, total,
+                 targets.size(), cycle - start);
+      end
+      targets.push_back(chain_bank);
+      foreach (targets[t]) begin
+        if (!wk_req_valid[targets[t]]) begin
+          fail($sformatf("chain request on bank %0d gone without a grant", targets[t]));
+        end
+      end
+
+      grant_block = 1'b0;
+      drain(400);
     end
   endtask
 
@@ -1161,18 +1309,23 @@ module tb_free_walker;
     urgent_run_pct = 0;
     rel_pct        = 50;
     link_mode      = 1'b0;
+    grant_block    = 1'b0;
+    hold_jobs      = 1'b0;
+    slot_frees     = 0;
+    foreach (direct_frees[b]) direct_frees[b] = 0;
     apply_reset(4);
     case (name)
-      "directed":     test_directed();
-      "short_count":  test_short_count();
-      "random":       test_random();
-      "rate":         run_rate(50, 6, 400, 20000, 256);
-      "peak":         test_peak();
-      "discard_pace": test_discard_pace();
-      "discard_busy": test_discard_busy();
-      "reset":        test_reset();
-      "link_flags":   test_link_flags();
-      default:        fail("unknown test");
+      "directed":      test_directed();
+      "short_count":   test_short_count();
+      "random":        test_random();
+      "rate":          run_rate(50, 6, 400, 20000, 256);
+      "peak":          test_peak();
+      "discard_pace":  test_discard_pace();
+      "discard_busy":  test_discard_busy();
+      "one_cell_rate": test_one_cell_rate();
+      "reset":         test_reset();
+      "link_flags":    test_link_flags();
+      default:         fail("unknown test");
     endcase
     if (jobs_submitted == 0 && name != "link_flags") fail("no job was submitted");
     $display("TEST %s PASS", name);
@@ -1189,6 +1342,7 @@ module tb_free_walker;
         "peak",
         "discard_pace",
         "discard_busy",
+        "one_cell_rate",
         "reset",
         "link_flags"
     };
