@@ -489,20 +489,30 @@ group once, and each admitted target its queue, its slice and its port.
 
 The counters are updated in two stages. Stage A forms the sum of every
 event for each counter: a group takes the end-of-packet return of its own
-ingress port and the bank releases that name it, a queue, port or slice takes
-terms from all 16 deciders and all 16 ingress returns. A port's charge is
-registered once in stage A and split by group in stage B, because a port
-admits one frame per cycle. The read scheduler grants a port at most one
-cell per cycle, so the bank releases of one cycle read at most one cell for
-each port, and a queue takes one read term instead of one per bank. This is
-asserted in the counter block. Stage B adds the sums to the counters.
+ingress port, the bank releases that name it and its count of walker frees,
+a queue, port or slice takes terms from all 16 deciders and all 16 ingress
+returns. A port's charge is registered once in stage A and split by group in
+stage B, because a port admits one frame per cycle. The read scheduler grants
+a port at most one cell per cycle, so the bank releases of one cycle read at
+most one cell for each port, and a queue takes one read term instead of one
+per bank. This is asserted in the counter block. Stage B adds the sums to
+the counters.
+
+A walker free returns one buffer cell of its ``src`` and ``pg``, as a release
+with ``buf_cell`` set and ``queue_cell`` clear does, and never a queue cell.
+The walker frees of a cycle are counted per group in a registered stage ahead
+of stage A, and the count enters the group sum as a flop output. This keeps
+the walker's compares and count off the paths from ``charge_ret`` and
+``release_cell``, which include the unit's worst path. A walker free
+therefore reaches the counters one cycle after a release of the same cycle.
 
 For a group, the returns are credited to headroom first, then to shared use,
 then to the minimum, after the admits of the same cycle. The returns of one
-cycle are fewer than 2^8 cells, so a pool that they empty held fewer than
-2^8 cells. Whether headroom and shared use are emptied is therefore found
-from the low 8 bits of those counters, and every counter then takes one wide
-add of a narrow signed step. The slice counter is kept as its own register
+cycle (one end-of-packet return, a release and a walker free per bank) are
+fewer than 2^8 cells, so a pool that they empty held fewer than 2^8 cells.
+Whether headroom and shared use are emptied is therefore found from the low
+8 bits of those counters, and every counter then takes one wide add of a
+narrow signed step. The slice counter is kept as its own register
 and always equals the sum of its two port counters.
 
 The lags seen by a decision are given below.
@@ -513,6 +523,8 @@ Event                                          First decision that sees it
 Decision in cycle ``d``                        Decision in ``d+3`` (group, queue and
                                                descriptor counters and thresholds)
 Release, return or dequeue in cycle ``r``      ``r+2`` for the counters, ``r+4`` for the
+                                               dynamic thresholds
+Walker free in cycle ``w``                     ``w+3`` for the counters, ``w+5`` for the
                                                dynamic thresholds
 Register change in cycle ``k``                 ``k+2``, all fields together
 =============================================  ========================================
@@ -602,7 +614,8 @@ Slice short of the reserve in the counters   2 cycles later
 The unit asserts the 4-cycle response latency, one event per response with
 disjoint admitted and refused masks, no mark on a dropped frame, no underflow
 or overflow of any counter, that the group, queue and descriptor counters
-equal the charges less the returns seen two cycles before, that each ingress
+equal the charges less the returns seen two cycles before (three for walker
+frees), that every walker free has ``free`` set and ``tag`` 0, that each ingress
 returns only its own charges, that the bank releases read at most one queue
 cell per port and cycle, that the pool total matches the group counters
 and recent admits, and that the XOFF of a lossless group rises within 16

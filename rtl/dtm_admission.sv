@@ -7,6 +7,7 @@ module dtm_admission #(
     parameter  type           adm_req_t    = logic,
     parameter  type           adm_rsp_t    = logic,
     parameter  type           release_t    = logic,
+    parameter  type           rd_req_t     = logic,
     parameter  type           charge_ret_t = logic,
     parameter  type           adm_event_t  = logic,
     parameter  type           pg_usage_t   = logic,
@@ -23,6 +24,8 @@ module dtm_admission #(
     output logic                           adm_rsp_valid[ Ports],
     output adm_rsp_t                       adm_rsp      [ Ports],
     input  release_t                       release_cell [ Banks],
+    input  logic                           wk_free_valid[ Banks],
+    input  rd_req_t                        wk_free      [ Banks],
     input  charge_ret_t                    charge_ret   [ Ports],
     input  logic                           deq_valid    [ Ports],
     output adm_event_t                     adm_event    [ Ports],
@@ -182,12 +185,15 @@ module dtm_admission #(
       .CFG         (CFG),
       .admit_t     (admit_t),
       .release_t   (release_t),
+      .rd_req_t    (rd_req_t),
       .charge_ret_t(charge_ret_t)
   ) u_counters (
       .clk             (clk),
       .rst_n           (rst_n),
       .admit           (admit),
       .release_cell    (release_cell),
+      .wk_free_valid   (wk_free_valid),
+      .wk_free         (wk_free),
       .charge_ret      (charge_ret),
       .deq_valid       (deq_valid),
       .shared_size     (cfg_late.shared_size),
@@ -285,6 +291,8 @@ module dtm_admission #(
   // ===========================================================================
   // The shadow counts are kept from the events alone. Events seen in cycle t
   // are in the counters from t+2, so the shadow is compared one cycle late.
+  // Walker frees are counted a cycle later than the other events, as the
+  // counter block does.
 
 `ifndef SYNTHESIS
   longint cells_now;
@@ -300,6 +308,8 @@ module dtm_admission #(
   longint cells_shadow_seen;
   longint queue_shadow_seen;
   longint descs_shadow_seen;
+  longint walker_event;
+  longint walker_event_late;
 
   always_comb begin
     cells_now = 0;
@@ -350,6 +360,7 @@ module dtm_admission #(
       end
     end
 
+    walker_event = 0;
     for (int bank = 0; bank < Banks; bank++) begin
       if (release_cell[bank].valid && release_cell[bank].buf_cell) begin
         cells_event = cells_event - 1;
@@ -357,7 +368,11 @@ module dtm_admission #(
       if (release_cell[bank].valid && release_cell[bank].queue_cell) begin
         queue_event = queue_event - 1;
       end
+      if (wk_free_valid[bank]) begin
+        walker_event = walker_event + 1;
+      end
     end
+    cells_event = cells_event - walker_event_late;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -368,6 +383,7 @@ module dtm_admission #(
       cells_shadow_seen <= 0;
       queue_shadow_seen <= 0;
       descs_shadow_seen <= 0;
+      walker_event_late <= 0;
     end else begin
       cells_shadow      <= cells_shadow + cells_event;
       queue_shadow      <= queue_shadow + queue_event;
@@ -375,6 +391,7 @@ module dtm_admission #(
       cells_shadow_seen <= cells_shadow;
       queue_shadow_seen <= queue_shadow;
       descs_shadow_seen <= descs_shadow;
+      walker_event_late <= walker_event;
     end
   end
 

@@ -6,6 +6,7 @@ module dtm_admission_counters #(
     parameter  dtm_pkg::cfg_t CFG          = dtm_pkg::FULL_CFG,
     parameter  type           admit_t      = logic,
     parameter  type           release_t    = logic,
+    parameter  type           rd_req_t     = logic,
     parameter  type           charge_ret_t = logic,
     localparam int unsigned   Ports        = CFG.ports,
     localparam int unsigned   Banks        = CFG.banks,
@@ -18,6 +19,8 @@ module dtm_admission_counters #(
     input  logic                                    rst_n,
     input  admit_t                                  admit           [           Ports],
     input  release_t                                release_cell    [           Banks],
+    input  logic                                    wk_free_valid   [           Banks],
+    input  rd_req_t                                 wk_free         [           Banks],
     input  charge_ret_t                             charge_ret      [           Ports],
     input  logic                                    deq_valid       [           Ports],
     input  logic        [      CellCountW-1:0]      shared_size,
@@ -52,17 +55,61 @@ module dtm_admission_counters #(
   localparam int unsigned LimitW = ((CellCountW > 16) ? CellCountW : 16) + 2;
   localparam int unsigned SliceCapacity = dtm_pkg::slice_descs(CFG);
   localparam int unsigned CellsW = dtm_pkg::CELLS_W;
-  localparam int unsigned RetW = $clog2((1 << CellsW) + Banks);
+  localparam int unsigned WalkW = $clog2(Banks + 1);
+  localparam int unsigned RetW = $clog2((1 << CellsW) + 2 * Banks);
   localparam int unsigned NarrowW = RetW + 3;
 
   typedef logic [CellCountW-1:0] count_t;
   typedef logic signed [NarrowW-1:0] narrow_t;
 
   // ===========================================================================
+  // Walker frees
+  // ===========================================================================
+  // Walker frees are counted per group in a stage of their own ahead of stage
+  // A and enter the group sums as a registered term. This keeps their compares
+  // and count off the paths from charge_ret and release_cell, the tightest of
+  // the unit. A walker free therefore reaches the counters one cycle after a
+  // release of the same cycle.
+
+  logic [WalkW-1:0] walker_ret  [Ports][PGS];
+  logic [WalkW-1:0] walker_ret_d[Ports][PGS];
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      for (int pg = 0; pg < PGS; pg++) begin
+        walker_ret_d[port][pg] = '0;
+        for (int bank = 0; bank < Banks; bank++) begin
+          walker_ret_d[port][pg] = walker_ret_d[port][pg] + WalkW'(wk_free_valid[bank] &&
+              wk_free[bank].src == PortW'(port) && wk_free[bank].pg == dtm_pkg::PG_W'(pg));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < Ports; port++) begin
+        for (int pg = 0; pg < PGS; pg++) begin
+          walker_ret[port][pg] <= '0;
+        end
+      end
+    end else begin
+      walker_ret <= walker_ret_d;
+    end
+  end
+
+  // Only the group of a walker free is counted
+  // verilator lint_off UNUSEDSIGNAL
+  rd_req_t wk_free_unused[Banks];
+  assign wk_free_unused = wk_free;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ===========================================================================
   // Stage A: per-counter event sums
   // ===========================================================================
   // Admits and end-of-packet returns of a group come from its own ingress port
-  // only, so a group sums one port's terms and the bank releases. A port
+  // only, so a group sums one port's terms, the bank releases and the counted
+  // walker frees. A port
   // admits at most one frame per cycle, so its charge is kept once per port
   // and taken apart by group in stage B.
 
@@ -83,8 +130,9 @@ module dtm_admission_counters #(
 
     for (int port = 0; port < Ports; port++) begin
       for (int pg = 0; pg < PGS; pg++) begin
-        released = (charge_ret[port].valid && charge_ret[port].pg == dtm_pkg::PG_W'(pg)) ?
-            RetW'(charge_ret[port].buf_cells) : '0;
+        released = RetW'(walker_ret[port][pg]);
+        released = released + ((charge_ret[port].valid &&
+            charge_ret[port].pg == dtm_pkg::PG_W'(pg)) ? RetW'(charge_ret[port].buf_cells) : '0);
         for (int bank = 0; bank < Banks; bank++) begin
           released = released + RetW'(release_cell[bank].valid && release_cell[bank].buf_cell &&
               release_cell[bank].src == PortW'(port) &&
@@ -521,6 +569,21 @@ module dtm_admission_counters #(
   a_own_return :
   assert property (@(posedge clk) disable iff (!rst_n) !foreign_return)
   else $error("charge return names another ingress port");
+
+  logic walker_odd;
+
+  always_comb begin
+    walker_odd = 1'b0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      if (wk_free_valid[bank] && (!wk_free[bank].free || wk_free[bank].tag != '0)) begin
+        walker_odd = 1'b1;
+      end
+    end
+  end
+
+  a_walker_free_form :
+  assert property (@(posedge clk) disable iff (!rst_n) !walker_odd)
+  else $error("walker free without its free flag or with a tag");
 
   // Model of the pool total from the group counters and the admit events
   longint shared_admits_last;

@@ -12,6 +12,8 @@ module dtm_pnr_admission
     output logic        [     Ports-1:0]                   adm_rsp_valid,
     output adm_rsp_t    [     Ports-1:0]                   adm_rsp,
     input  release_t    [     Banks-1:0]                   release_cell,
+    input  logic        [     Banks-1:0]                   wk_free_valid,
+    input  rd_req_t     [     Banks-1:0]                   wk_free,
     input  charge_ret_t [     Ports-1:0]                   charge_ret,
     input  logic        [     Ports-1:0]                   deq_valid,
     output adm_event_t  [     Ports-1:0]                   adm_event,
@@ -31,6 +33,8 @@ module dtm_pnr_admission
   logic                           unit_adm_rsp_valid[ Ports];
   adm_rsp_t                       unit_adm_rsp      [ Ports];
   release_t                       unit_release_cell [ Banks];
+  logic                           unit_wk_free_valid[ Banks];
+  rd_req_t                        unit_wk_free      [ Banks];
   charge_ret_t                    unit_charge_ret   [ Ports];
   logic                           unit_deq_valid    [ Ports];
   adm_event_t                     unit_adm_event    [ Ports];
@@ -54,7 +58,9 @@ module dtm_pnr_admission
   end
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    assign unit_release_cell[bank] = release_cell[bank];
+    assign unit_release_cell[bank]  = release_cell[bank];
+    assign unit_wk_free_valid[bank] = wk_free_valid[bank];
+    assign unit_wk_free[bank]       = wk_free[bank];
   end
 
   for (genvar queue = 0; queue < Queues; queue++) begin : g_queue
@@ -70,6 +76,7 @@ module dtm_pnr_admission
       .adm_req_t   (adm_req_t),
       .adm_rsp_t   (adm_rsp_t),
       .release_t   (release_t),
+      .rd_req_t    (rd_req_t),
       .charge_ret_t(charge_ret_t),
       .adm_event_t (adm_event_t),
       .pg_usage_t  (pg_usage_t),
@@ -82,6 +89,8 @@ module dtm_pnr_admission
       .adm_rsp_valid    (unit_adm_rsp_valid),
       .adm_rsp          (unit_adm_rsp),
       .release_cell     (unit_release_cell),
+      .wk_free_valid    (unit_wk_free_valid),
+      .wk_free          (unit_wk_free),
       .charge_ret       (unit_charge_ret),
       .deq_valid        (unit_deq_valid),
       .adm_event        (unit_adm_event),

@@ -350,6 +350,11 @@ task automatic model_release(input release_t release_in);
   end
 endtask
 
+// A walker free returns one buffer cell and no queue cell
+task automatic model_walker_free(input rd_req_t free_in);
+  model_return_group(free_in.src, free_in.pg, 1);
+endtask
+
 task automatic model_return(input charge_ret_t ret);
   if (!ret.valid) return;
   model_return_group(ret.src, ret.pg, ret.buf_cells);

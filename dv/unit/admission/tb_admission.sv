@@ -36,6 +36,8 @@ module tb_admission;
   logic                         adm_rsp_valid    [ Ports];
   adm_rsp_t                     adm_rsp          [ Ports];
   release_t                     release_cell     [ Banks];
+  logic                         wk_free_valid    [ Banks];
+  rd_req_t                      wk_free          [ Banks];
   charge_ret_t                  charge_ret       [ Ports];
   logic                         deq_valid        [ Ports];
   adm_event_t                   adm_event        [ Ports];
@@ -53,6 +55,7 @@ module tb_admission;
       .adm_req_t   (adm_req_t),
       .adm_rsp_t   (adm_rsp_t),
       .release_t   (release_t),
+      .rd_req_t    (rd_req_t),
       .charge_ret_t(charge_ret_t),
       .adm_event_t (adm_event_t),
       .pg_usage_t  (pg_usage_t),
@@ -65,6 +68,8 @@ module tb_admission;
       .adm_rsp_valid    (adm_rsp_valid),
       .adm_rsp          (adm_rsp),
       .release_cell     (release_cell),
+      .wk_free_valid    (wk_free_valid),
+      .wk_free          (wk_free),
       .charge_ret       (charge_ret),
       .deq_valid        (deq_valid),
       .adm_event        (adm_event),
@@ -107,6 +112,8 @@ module tb_admission;
   bit            split_exact;
   bit            hold_new;
   bit            quick_return;
+  int unsigned   walker_pct;
+  bit            keep_whole;
 
   packet_t       packets         [      $];
 
@@ -114,6 +121,10 @@ module tb_admission;
   bit            req_drive       [  Ports];
   adm_req_t      req_data        [  Ports];
   release_t      rel_drive       [  Banks];
+  bit            wk_drive        [  Banks];
+  rd_req_t       wk_data         [  Banks];
+  bit            wk_late         [  Banks];
+  rd_req_t       wk_late_data    [  Banks];
   charge_ret_t   ret_drive       [  Ports];
   bit            deq_drive       [  Ports];
 
@@ -141,6 +152,8 @@ module tb_admission;
   int unsigned   loose_flips;
   int unsigned   xoff_rises;
   int unsigned   xoff_falls;
+  int unsigned   walker_frees;
+  int unsigned   walker_meets;
   int unsigned   reason_seen     [      8];
   int unsigned   last_rsp_cycle  [  Ports];
   port_mask_t    last_admitted   [  Ports];
@@ -325,7 +338,7 @@ module tb_admission;
     packet.ret_due    = 1'b0;
     packet.hold       = hold_new;
     packet.ready_at   = cycle + (quick_return ? 2 : $urandom_range(2, 40));
-    fate              = quick_return ? 1 : $urandom_range(9);
+    fate              = quick_return ? 1 : (keep_whole ? 2 : $urandom_range(9));
     if (fate == 0) begin
       packet.written = $urandom_range(1, request.cells);
       packet.ret_due = packet.written < packet.reserved;
@@ -346,9 +359,13 @@ module tb_admission;
   // grants it.
   task automatic schedule_returns(input int unsigned intensity);
     bit bank_busy[Banks];
+    bit walker_busy[Banks];
     bit port_ret_busy[Ports];
     bit port_read_busy[Ports];
-    for (int b = 0; b < Banks; b++) bank_busy[b] = 1'b0;
+    for (int b = 0; b < Banks; b++) begin
+      bank_busy[b]   = 1'b0;
+      walker_busy[b] = 1'b0;
+    end
     for (int p = 0; p < Ports; p++) begin
       port_ret_busy[p]  = 1'b0;
       port_read_busy[p] = 1'b0;
@@ -385,7 +402,15 @@ module tb_admission;
         packets[k].deq_left[t] = 1'b0;
         continue;
       end
-      if (packets[k].read_mask != '0 || packets[k].buf_owed > 0) begin
+      if (walker_pct != 0 && packets[k].read_mask == '0 && packets[k].buf_owed > 0 &&
+          $urandom_range(99) < walker_pct) begin
+        int b;
+        b = $urandom_range(Banks - 1);
+        if (walker_busy[b]) continue;
+        walker_busy[b] = 1'b1;
+        walker_free(b, src, packets[k].pg);
+        packets[k].buf_owed--;
+      end else if (packets[k].read_mask != '0 || packets[k].buf_owed > 0) begin
         int b;
         int t;
         bit unicast;
@@ -463,6 +488,97 @@ module tb_admission;
       if (sent == 0) fail("no cells left to free in the group");
       step();
     end
+  endtask
+
+  task automatic walker_free(input int b, input int src, input int pg);
+    wk_drive[b]               = 1'b1;
+    wk_data[b]                = '0;
+    wk_data[b].addr.bank      = BankW'(b);
+    wk_data[b].addr.row       = RowW'($urandom);
+    wk_data[b].free           = 1'b1;
+    wk_data[b].src            = PortW'(src);
+    wk_data[b].pg             = PG_W'(pg);
+  endtask
+
+  // Frees count buffer cells of a group in cycles that each carry up to
+  // Banks bank releases and Banks walker frees of that group
+  task automatic free_mixed(input int src, input int pg, input int count);
+    while (count > 0) begin
+      int released;
+      int walked;
+      released = 0;
+      walked   = 0;
+      foreach (packets[k]) begin
+        if (packets[k].src != src || packets[k].pg != pg) continue;
+        while (packets[k].buf_owed > 0 && count > 0 && released + walked < 2 * Banks) begin
+          if (walked == Banks || (released < Banks && $urandom_range(1) == 0)) begin
+            rel_drive[released].valid    = 1'b1;
+            rel_drive[released].buf_cell = 1'b1;
+            rel_drive[released].src      = PortW'(src);
+            rel_drive[released].pg       = PG_W'(pg);
+            released++;
+          end else begin
+            walker_free(walked, src, pg);
+            walked++;
+          end
+          packets[k].buf_owed--;
+          count--;
+        end
+      end
+      if (released + walked == 0) fail("no cells left to free in the group");
+      step();
+    end
+  endtask
+
+  // Takes one owed buffer cell from a packet of the group
+  function automatic bit owe_one(input int src, input int pg);
+    foreach (packets[k]) begin
+      if (packets[k].src == src && packets[k].pg == pg && packets[k].buf_owed > 0) begin
+        packets[k].buf_owed--;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Walker frees and bank releases of one group in cycles w and w+1, which
+  // meet in the counter block's group sum
+  task automatic free_staggered(input int src, input int pg);
+    for (int b = 0; b < Banks; b++) begin
+      if (!owe_one(src, pg)) fail("no cells left to free in the group");
+      walker_free(b, src, pg);
+    end
+    step();
+    for (int b = 0; b < Banks; b++) begin
+      if (!owe_one(src, pg)) fail("no cells left to free in the group");
+      rel_drive[b].valid    = 1'b1;
+      rel_drive[b].buf_cell = 1'b1;
+      rel_drive[b].src      = PortW'(src);
+      rel_drive[b].pg       = PG_W'(pg);
+    end
+    step();
+  endtask
+
+  // Walker frees seen, and cycles in which a walker free and a bank release
+  // name the same group
+  task automatic count_walker_frees();
+    bit released[Ports][PGS];
+    bit meet;
+    for (int i = 0; i < Ports; i++) begin
+      for (int g = 0; g < PGS; g++) released[i][g] = 1'b0;
+    end
+    for (int b = 0; b < Banks; b++) begin
+      if (rel_drive[b].valid && rel_drive[b].buf_cell) begin
+        released[rel_drive[b].src][rel_drive[b].pg] = 1'b1;
+      end
+    end
+    meet = 1'b0;
+    for (int b = 0; b < Banks; b++) begin
+      if (!wk_drive[b]) continue;
+      walker_frees++;
+      if (released[wk_data[b].src][wk_data[b].pg]) meet = 1'b1;
+    end
+    if (meet) walker_meets++;
   endtask
 
   task automatic release_holds();
@@ -748,7 +864,11 @@ module tb_admission;
       ret_drive[p] = '0;
       deq_drive[p] = 1'b0;
     end
-    for (int b = 0; b < Banks; b++) rel_drive[b] = '0;
+    for (int b = 0; b < Banks; b++) begin
+      rel_drive[b] = '0;
+      wk_drive[b]  = 1'b0;
+      wk_data[b]   = '0;
+    end
   endtask
 
   // Inputs change just after the falling edge, once the test thread has set
@@ -764,7 +884,11 @@ module tb_admission;
       charge_ret[p]    = ret_drive[p];
       deq_valid[p]     = deq_drive[p];
     end
-    for (int b = 0; b < Banks; b++) release_cell[b] = rel_drive[b];
+    for (int b = 0; b < Banks; b++) begin
+      release_cell[b]  = rel_drive[b];
+      wk_free_valid[b] = wk_drive[b];
+      wk_free[b]       = wk_data[b];
+    end
     #3;
     if (in_reset) begin
       for (int p = 0; p < Ports; p++) begin
@@ -798,7 +922,14 @@ module tb_admission;
           rsp_queue[p].push_back(entry);
         end
       end
-      for (int b = 0; b < Banks; b++) model_release(rel_drive[b]);
+      // Walker frees reach the counters a cycle after bank releases
+      count_walker_frees();
+      for (int b = 0; b < Banks; b++) begin
+        model_release(rel_drive[b]);
+        if (wk_late[b]) model_walker_free(wk_late_data[b]);
+        wk_late[b]      = wk_drive[b];
+        wk_late_data[b] = wk_data[b];
+      end
       for (int p = 0; p < Ports; p++) begin
         model_return(ret_drive[p]);
         if (deq_drive[p]) model_dequeue(p);
@@ -827,6 +958,7 @@ module tb_admission;
     for (int p = 0; p < Ports; p++) rsp_queue[p].delete();
     packets.delete();
     model_reset();
+    for (int b = 0; b < Banks; b++) wk_late[b] = 1'b0;
     split_exact     = 1'b1;
     hold_new        = 1'b0;
     hist_valid_from = cycle;
@@ -1485,6 +1617,83 @@ module tb_admission;
     drain();
   endtask
 
+  // Usage of one group and the pool total, once the counters have settled
+  task automatic expect_usage(input int i, input int g, input string what);
+    int used;
+    repeat (CountAhead + CountBehind) step();
+    used = model_min_used[i][g] + model_shared_used[i][g] + model_headroom_used[i][g];
+    if (pg_usage[i][g].used !== CellCountW'(used) ||
+        pg_usage[i][g].headroom !== CellCountW'(model_headroom_used[i][g]) ||
+        shared_used_total !== CellCountW'(model_shared_total)) begin
+      fail($sformatf("%s: used %0d headroom %0d total %0d, model %0d %0d %0d", what,
+                     pg_usage[i][g].used, pg_usage[i][g].headroom, shared_used_total, used,
+                     model_headroom_used[i][g], model_shared_total));
+    end
+  endtask
+
+  // Walker frees beside bank releases of the same group. A lossless group is
+  // filled into headroom and emptied by cycles of 16 releases and 16 walker
+  // frees, across the headroom and shared borrows, then random traffic frees
+  // through both paths.
+  task automatic test_walker_frees();
+    config_default();
+    cfg.class_lossless = 8'h20;
+    cfg.pg_min[5]      = 16'd20;
+    cfg.pg_dt_shift[5] = 3'd0;
+    cfg.shared_size    = CellCountW'(300);
+    hold_new           = 1'b1;
+    keep_whole         = 1'b1;
+    repeat (CfgSettle + 2) step();
+
+    for (int k = 0; k < 5; k++) send_spaced(directed_request(3, 5, 5, port_mask_t'(1) << 9, 72));
+    send_spaced(directed_request(3, 5, 5, port_mask_t'(1) << 9, 10));
+    if (admits_headroom == 0 || admits_min == 0) fail("group not filled into headroom and minimum");
+    expect_usage(3, 5, "filled group");
+    expect_xoff(3, 5, 1'b1, "group in headroom");
+
+    free_mixed(3, 5, 2 * Banks);
+    expect_usage(3, 5, "one cycle of releases and walker frees");
+    free_staggered(3, 5);
+    expect_usage(3, 5, "walker frees a cycle ahead of releases");
+
+    // Across the end of headroom, then the end of shared use
+    free_mixed(3, 5, model_headroom_used[3][5] + 5);
+    expect_usage(3, 5, "headroom emptied within a cycle");
+    if (model_headroom_used[3][5] != 0) fail("headroom not emptied");
+    free_mixed(3, 5, model_shared_used[3][5] + 3);
+    expect_usage(3, 5, "shared use emptied within a cycle");
+    repeat (XoffLimit) step();
+    expect_xoff(3, 5, 1'b0, "group back in its minimum");
+    keep_whole = 1'b0;
+    drain();
+    if (walker_meets == 0) fail("no walker free met a release of its group");
+
+    // Random traffic with half the buffer-only frees from the walker
+    walker_pct = 50;
+    for (int round = 0; round < 3; round++) begin
+      config_random();
+      repeat (4) step();
+      spaced_traffic(400, 4, 60);
+      drain();
+      cfg.shared_size = CellCountW'($urandom_range(2000, 12000));
+      loose_mode = 1'b1;
+      for (int c = 0; c < 3000; c++) begin
+        for (int p = 0; p < Ports; p++) begin
+          if ($urandom_range(99) < 25)
+            send_request(p, make_request(p, random_kind(), random_len()));
+        end
+        schedule_returns(10);
+        step();
+      end
+      drain();
+      loose_mode = 1'b0;
+      spaced_traffic(100, 3, 40);
+      drain();
+    end
+    $display("walker_frees: %0d walker frees, %0d cycles meeting a release of their group",
+             walker_frees, walker_meets);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1502,6 +1711,10 @@ module tb_admission;
     marks           = 0;
     xoff_rises      = 0;
     xoff_falls      = 0;
+    walker_frees    = 0;
+    walker_meets    = 0;
+    walker_pct      = 0;
+    keep_whole      = 1'b0;
     watch_queue     = -1;
     quick_return    = 1'b0;
     hold_new        = 1'b0;
@@ -1529,6 +1742,7 @@ module tb_admission;
       "wred":          test_wred();
       "ecn":           test_ecn();
       "wred_queues":   test_wred_queues();
+      "walker_frees":  test_walker_frees();
       default:         fail("unknown test");
     endcase
     if (decisions == 0 || (name != "reasons" && admits == 0)) fail("no decisions checked");
@@ -1555,7 +1769,8 @@ module tb_admission;
         "port_limit",
         "mcast_prune",
         "wred",
-        "ecn"
+        "ecn",
+        "walker_frees"
     };
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
