@@ -628,26 +628,37 @@ Port                           Dir   Type              Function
 ``link_wr[Banks]``             out   ``link_wr_t``     reg. Same cycle: pointer write per link bank,
                                                        the previous cell's row and the new cell
 ``bank_rd[Banks]``             in    ``bank_rd_t``     Read grants. ``valid`` and ``free`` return
-                                                       ``row`` to bank's free list
+                                                       ``row`` to the bank's read list
 ``wk_free_valid[Banks]``,      in    ``rd_req_t``      One-cell frees of the walker. ``addr.row``
-``wk_free[Banks]``                                     returns to the bank's walker free list
+``wk_free[Banks]``                                     returns to the bank's walker list
 ``free_cells``                 out   ``CellCountW``    reg. Free rows over all banks, lagging grants
                                                         and frees by at most 5 cycles
 =============================  ====  ================  ==================================================
 
 Each bank has a fresh-row counter that hands out rows 0 to ``Rows-1`` after
-reset, a free-row FIFO in a ``dtm_ram_1r1w``, 4 prefetched free rows in flops
-and an occupancy count. Banks are ranked by occupancy from counts at most two
-cycles old, ties to the lower bank number. Requests are taken in rotating port
-order and the k-th ranked request gets the k-th least-occupied open bank. A bank
-is open when it has a prefetched row and is not reserved for a multicast cell in
-that cycle. The cell at every rank is formed from the bank side, which comes
-from flops, while the request ranks are still being counted. A ranked request
-then takes the cell at its rank, and a bank is written when its rank is below
-the number of ranked requests. A bank is written at most once per cycle. A
-request whose previous cell lies in link bank ``b`` competes, round robin, with
-the other requests for link bank ``b``, and the losers wait. Grants to one port
-are at least 2 cycles apart.
+reset, two free-row FIFOs, 4 prefetched free rows in flops and an occupancy
+count. The read list holds the rows freed through ``bank_rd`` and the walker
+list holds those freed through ``wk_free``. Each list is a ``dtm_ram_1r1w`` of
+``Rows`` words, because either may hold every free row of the bank. A bank
+therefore frees up to two rows per cycle, one from a read and one from the
+walker. Once the fresh rows are used up, the prefetch is refilled from the
+lists with one list read per cycle, and the lists take turns while both hold
+rows. A list read is issued only if its row will have room in the prefetch.
+When both lists are empty and no list read is in flight, a freed row goes
+straight into the prefetch, the read free ahead of the walker free. The
+occupancy count and ``free_cells`` take both frees of the cycle.
+
+Banks are ranked by occupancy from counts at most two cycles old, ties to the
+lower bank number. Requests are taken in rotating port order and the k-th
+ranked request gets the k-th least-occupied open bank. A bank is open when it
+has a prefetched row and is not reserved for a multicast cell in that cycle.
+The cell at every rank is formed from the bank side, which comes from flops,
+while the request ranks are still being counted. A ranked request then takes
+the cell at its rank, and a bank is written when its rank is below the number
+of ranked requests. A bank is written at most once per cycle. A request whose
+previous cell lies in link bank ``b`` competes, round robin, with the other
+requests for link bank ``b``, and the losers wait. Grants to one port are at
+least 2 cycles apart.
 
 The cells of a multicast packet are spread over the banks. A request with
 ``mcast`` set that is not the packet's first cell (a spread request) must not

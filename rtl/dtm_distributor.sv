@@ -9,19 +9,22 @@ module dtm_distributor #(
     parameter  type           bank_wr_t  = logic,
     parameter  type           link_wr_t  = logic,
     parameter  type           bank_rd_t  = logic,
+    parameter  type           rd_req_t   = logic,
     localparam int unsigned   Ports      = CFG.ports,
     localparam int unsigned   Banks      = CFG.banks,
     localparam int unsigned   CellCountW = dtm_pkg::cell_count_w(CFG)
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
-    input  logic                      wr_req_valid[Ports],
-    input  wr_req_t                   wr_req      [Ports],
-    output logic                      wr_gnt_valid[Ports],
-    output cell_id_t                  wr_gnt_cell [Ports],
-    output bank_wr_t                  bank_wr     [Banks],
-    output link_wr_t                  link_wr     [Banks],
-    input  bank_rd_t                  bank_rd     [Banks],
+    input  logic                      wr_req_valid [Ports],
+    input  wr_req_t                   wr_req       [Ports],
+    output logic                      wr_gnt_valid [Ports],
+    output cell_id_t                  wr_gnt_cell  [Ports],
+    output bank_wr_t                  bank_wr      [Banks],
+    output link_wr_t                  link_wr      [Banks],
+    input  bank_rd_t                  bank_rd      [Banks],
+    input  logic                      wk_free_valid[Banks],
+    input  rd_req_t                   wk_free      [Banks],
     output logic     [CellCountW-1:0] free_cells
 );
 
@@ -64,24 +67,28 @@ module dtm_distributor #(
   logic [ RowW-1:0] bank_head  [Banks];
   logic [ OccW-1:0] bank_occ   [Banks];
   logic [Banks-1:0] bank_free;
+  logic [Banks-1:0] bank_walk_free;
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    assign bank_free[bank] = bank_rd[bank].valid && bank_rd[bank].free;
+    assign bank_free[bank]      = bank_rd[bank].valid && bank_rd[bank].free;
+    assign bank_walk_free[bank] = wk_free_valid[bank];
 
     dtm_distributor_bank #(
         .Rows         (Rows),
         .PrefetchDepth(PrefetchDepth)
     ) u_bank (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .pop       (bank_pop[bank]),
-        .committed (bank_wr[bank].valid),
-        .free_valid(bank_free[bank]),
-        .free_row  (bank_rd[bank].row),
-        .avail     (bank_avail[bank]),
-        .avail_two (bank_avail_two[bank]),
-        .head_row  (bank_head[bank]),
-        .occupancy (bank_occ[bank])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .pop            (bank_pop[bank]),
+        .committed      (bank_wr[bank].valid),
+        .free_valid     (bank_free[bank]),
+        .free_row       (bank_rd[bank].row),
+        .walk_free_valid(bank_walk_free[bank]),
+        .walk_free_row  (wk_free[bank].addr.row),
+        .avail          (bank_avail[bank]),
+        .avail_two      (bank_avail_two[bank]),
+        .head_row       (bank_head[bank]),
+        .occupancy      (bank_occ[bank])
     );
   end
 
@@ -434,8 +441,8 @@ module dtm_distributor #(
     if (!rst_n) begin
       free_cells <= CellCountW'(Banks * Rows);
     end else begin
-      free_cells <= free_cells + CellCountW'($countones(bank_free)) -
-          CellCountW'($countones(bank_committed));
+      free_cells <= free_cells + CellCountW'($countones(bank_free)) +
+          CellCountW'($countones(bank_walk_free)) - CellCountW'($countones(bank_committed));
     end
   end
 
@@ -465,11 +472,15 @@ module dtm_distributor #(
         if (bank_free[bank]) begin
           row_allocated[bank][bank_rd[bank].row] <= 1'b0;
         end
+        if (bank_walk_free[bank]) begin
+          row_allocated[bank][wk_free[bank].addr.row] <= 1'b0;
+        end
         if (bank_wr[bank].valid) begin
           row_allocated[bank][bank_wr[bank].row] <= 1'b1;
         end
       end
-      allocated_rows <= allocated_rows + $countones(bank_committed) - $countones(bank_free);
+      allocated_rows <= allocated_rows + $countones(bank_committed) - $countones(bank_free) -
+          $countones(bank_walk_free);
     end
   end
 
@@ -481,6 +492,13 @@ module dtm_distributor #(
         double_alloc++;
       end
       if (bank_free[bank] && !row_allocated[bank][bank_rd[bank].row]) begin
+        bad_free++;
+      end
+      if (bank_walk_free[bank] && !row_allocated[bank][wk_free[bank].addr.row]) begin
+        bad_free++;
+      end
+      if (bank_free[bank] && bank_walk_free[bank] &&
+          bank_rd[bank].row == wk_free[bank].addr.row) begin
         bad_free++;
       end
     end
@@ -499,6 +517,13 @@ module dtm_distributor #(
   a_no_bad_free :
   assert property (@(posedge clk) disable iff (!rst_n) bad_free == 0)
   else $error("free of a row that is not allocated");
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_walk_free_assert
+    a_walk_free_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wk_free_valid[bank] |-> wk_free[bank].addr.bank == BankW'(bank))
+    else $error("walker free on bank %0d names bank %0d", bank, wk_free[bank].addr.bank);
+  end
 
   // Grants against bank and link writes
   // The ingress still holds the granted request in the grant cycle, so its

@@ -36,14 +36,18 @@ module fv_distributor (
   logic     [Ports-1:0] any_req_valid;
   wr_req_t  [Ports-1:0] any_req;
   bank_rd_t [Banks-1:0] any_bank_rd;
+  logic     [Banks-1:0] any_wk_free_valid;
+  rd_req_t  [Banks-1:0] any_wk_free;
 
-  localparam int unsigned FreeUsed = $bits(any_req_valid) + $bits(any_req) + $bits(any_bank_rd);
+  localparam int unsigned FreeUsed = $bits(any_req_valid) + $bits(any_req) + $bits(any_bank_rd) +
+                                     $bits(any_wk_free_valid) + $bits(any_wk_free);
 
   if (FreeUsed > $bits(free_bits)) begin : g_free_check
     $error("free input vector too narrow");
   end
 
-  assign {any_req_valid, any_req, any_bank_rd} = free_bits[FreeUsed-1:0];
+  assign {any_req_valid, any_req, any_bank_rd, any_wk_free_valid, any_wk_free} =
+      free_bits[FreeUsed-1:0];
 
   logic                      wr_req_valid[Ports];
   wr_req_t                   wr_req      [Ports];
@@ -52,6 +56,8 @@ module fv_distributor (
   bank_wr_t                  bank_wr     [Banks];
   link_wr_t                  link_wr     [Banks];
   bank_rd_t                  bank_rd     [Banks];
+  logic                      wk_free_valid[Banks];
+  rd_req_t                   wk_free     [Banks];
   logic     [CellCountW-1:0] free_cells;
 
   always_comb begin
@@ -60,7 +66,9 @@ module fv_distributor (
       wr_req[p]       = any_req[p];
     end
     for (int b = 0; b < Banks; b++) begin
-      bank_rd[b] = any_bank_rd[b];
+      bank_rd[b]       = any_bank_rd[b];
+      wk_free_valid[b] = any_wk_free_valid[b];
+      wk_free[b]       = any_wk_free[b];
     end
   end
 
@@ -70,7 +78,8 @@ module fv_distributor (
       .cell_id_t(cell_id_t),
       .bank_wr_t(bank_wr_t),
       .link_wr_t(link_wr_t),
-      .bank_rd_t(bank_rd_t)
+      .bank_rd_t(bank_rd_t),
+      .rd_req_t (rd_req_t)
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -80,24 +89,29 @@ module fv_distributor (
       .wr_gnt_cell (wr_gnt_cell),
       .bank_wr     (bank_wr),
       .link_wr     (link_wr),
-      .bank_rd     (bank_rd),
-      .free_cells  (free_cells)
+      .bank_rd      (bank_rd),
+      .wk_free_valid(wk_free_valid),
+      .wk_free      (wk_free),
+      .free_cells   (free_cells)
   );
 
   // ===========================================================================
   // Allocation map
   // ===========================================================================
-  // A row is allocated from its bank write until a read frees it.
+  // A row is allocated from its bank write until a read or the walker frees
+  // it.
 
   logic                  allocated  [Banks] [Rows];
   logic [      OccW-1:0] bank_used  [Banks];
   logic [CellCountW-1:0] total_used;
   logic                  bank_frees [Banks];
+  logic                  walk_frees [Banks];
 
   always_comb begin
     total_used = '0;
     for (int b = 0; b < Banks; b++) begin
       bank_frees[b] = bank_rd[b].valid && bank_rd[b].free;
+      walk_frees[b] = wk_free_valid[b];
       bank_used[b]  = '0;
       for (int r = 0; r < Rows; r++) begin
         bank_used[b] = bank_used[b] + OccW'(allocated[b][r]);
@@ -115,6 +129,8 @@ module fv_distributor (
           allocated[b][r] <= 1'b1;
         end else if (bank_frees[b] && bank_rd[b].row == RowW'(r)) begin
           allocated[b][r] <= 1'b0;
+        end else if (walk_frees[b] && wk_free[b].addr.row == RowW'(r)) begin
+          allocated[b][r] <= 1'b0;
         end
       end
     end
@@ -124,6 +140,8 @@ module fv_distributor (
   // Environment
   // ===========================================================================
   // A request is held until its grant, and only an allocated row is freed.
+  // A walker free names a row of its own bank that the read free of the same
+  // cycle does not name.
 
   logic    req_waited[Ports];
   wr_req_t req_held  [Ports];
@@ -145,6 +163,11 @@ module fv_distributor (
       for (int b = 0; b < Banks; b++) begin
         if (bank_frees[b]) begin
           assume (allocated[b][bank_rd[b].row]);
+        end
+        if (walk_frees[b]) begin
+          assume (allocated[b][wk_free[b].addr.row]);
+          assume (wk_free[b].addr.bank == BankW'(b));
+          assume (!bank_frees[b] || bank_rd[b].row != wk_free[b].addr.row);
         end
       end
     end
@@ -177,7 +200,7 @@ module fv_distributor (
     end
   end
 
-  // Free rows held by each bank: fresh, listed, read from the list and
+  // Free rows held by each bank: fresh, listed, read from a list and
   // prefetched, against the rows allocated and being written
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     logic [OccW+2:0] bank_free_rows;
@@ -185,6 +208,8 @@ module fv_distributor (
     assign bank_free_rows = (OccW + 3)'(OccW'(Rows) - dut.g_bank[b].u_bank.fresh_row) +
                             (OccW + 3)'(dut.g_bank[b].u_bank.list_count) +
                             (OccW + 3)'(dut.g_bank[b].u_bank.list_read_q) +
+                            (OccW + 3)'(dut.g_bank[b].u_bank.walk_list_count) +
+                            (OccW + 3)'(dut.g_bank[b].u_bank.walk_list_read_q) +
                             (OccW + 3)'(dut.g_bank[b].u_bank.prefetch_count);
 
     always_comb begin
@@ -192,9 +217,12 @@ module fv_distributor (
         assert (bank_free_rows + (OccW + 3)'(bank_wr[b].valid) + (OccW + 3)'(bank_used[b]) ==
                 (OccW + 3)'(Rows));
         assert (dut.g_bank[b].u_bank.occupancy == bank_used[b]);
-        // Last free row handed out as a row returns, and a row read from the list
+        // Last free row handed out as a row returns, rows read from both
+        // lists, and a read free beside a walker free
         cover (dut.g_bank[b].u_bank.pop && bank_frees[b] && bank_free_rows == 1);
         cover (dut.g_bank[b].u_bank.list_read_q && !dut.g_bank[b].u_bank.fresh_left);
+        cover (dut.g_bank[b].u_bank.walk_list_read_q);
+        cover (bank_frees[b] && walk_frees[b]);
       end
     end
   end
@@ -203,7 +231,7 @@ module fv_distributor (
   // Helper invariants
   // ===========================================================================
   // Every row of a bank is in exactly one place: allocated, being written,
-  // prefetched, read from the list, listed or fresh.
+  // prefetched, read from a list, listed in one of the two lists or fresh.
 
   localparam int unsigned PrefetchDepth = 4;
   localparam int unsigned PlaceW = 4;
@@ -211,6 +239,8 @@ module fv_distributor (
   for (genvar b = 0; b < Banks; b++) begin : g_rows
     logic              list_slot_valid    [         Rows];
     logic [  RowW-1:0] list_slot          [         Rows];
+    logic              walk_slot_valid    [         Rows];
+    logic [  RowW-1:0] walk_slot          [         Rows];
     logic              prefetch_slot_valid[PrefetchDepth];
     logic [  RowW-1:0] prefetch_slot      [PrefetchDepth];
     logic [PlaceW-1:0] places             [         Rows];
@@ -219,6 +249,9 @@ module fv_distributor (
       assign list_slot_valid[i] = OccW'(RowW'(i - dut.g_bank[b].u_bank.list_rd_ptr)) <
                                   dut.g_bank[b].u_bank.list_count;
       assign list_slot[i] = dut.g_bank[b].u_bank.u_list.mem[i];
+      assign walk_slot_valid[i] = OccW'(RowW'(i - dut.g_bank[b].u_bank.walk_list_rd_ptr)) <
+                                  dut.g_bank[b].u_bank.walk_list_count;
+      assign walk_slot[i] = dut.g_bank[b].u_bank.u_walk_list.mem[i];
     end
 
     for (genvar i = 0; i < PrefetchDepth; i++) begin : g_prefetch
@@ -241,8 +274,15 @@ module fv_distributor (
         if (dut.g_bank[b].u_bank.list_read_q && dut.g_bank[b].u_bank.list_rd_data == RowW'(r)) begin
           places[r] = places[r] + 1'b1;
         end
+        if (dut.g_bank[b].u_bank.walk_list_read_q &&
+            dut.g_bank[b].u_bank.walk_list_rd_data == RowW'(r)) begin
+          places[r] = places[r] + 1'b1;
+        end
         for (int i = 0; i < Rows; i++) begin
           if (list_slot_valid[i] && list_slot[i] == RowW'(r)) begin
+            places[r] = places[r] + 1'b1;
+          end
+          if (walk_slot_valid[i] && walk_slot[i] == RowW'(r)) begin
             places[r] = places[r] + 1'b1;
           end
         end
@@ -256,11 +296,17 @@ module fv_distributor (
       if (rst_n) begin
         // Pointers and counts in range
         assert (dut.g_bank[b].u_bank.list_count <= OccW'(Rows));
+        assert (dut.g_bank[b].u_bank.walk_list_count <= OccW'(Rows));
         assert (!dut.g_bank[b].u_bank.list_read_q || !dut.g_bank[b].u_bank.fresh_left);
+        assert (!dut.g_bank[b].u_bank.walk_list_read_q || !dut.g_bank[b].u_bank.fresh_left);
+        assert (!dut.g_bank[b].u_bank.list_read_q || !dut.g_bank[b].u_bank.walk_list_read_q);
         assert (dut.g_bank[b].u_bank.list_wr_ptr ==
                 RowW'(dut.g_bank[b].u_bank.list_rd_ptr + dut.g_bank[b].u_bank.list_count));
-        assert (4'(dut.g_bank[b].u_bank.u_prefetch.count) + 4'(dut.g_bank[b].u_bank.list_read_q) <=
-                4'(PrefetchDepth));
+        assert (dut.g_bank[b].u_bank.walk_list_wr_ptr ==
+                RowW'(dut.g_bank[b].u_bank.walk_list_rd_ptr +
+                      dut.g_bank[b].u_bank.walk_list_count));
+        assert (4'(dut.g_bank[b].u_bank.u_prefetch.count) + 4'(dut.g_bank[b].u_bank.list_read_q) +
+                4'(dut.g_bank[b].u_bank.walk_list_read_q) <= 4'(PrefetchDepth));
         assert (dut.g_bank[b].u_bank.u_prefetch.wr_ptr ==
                 2'(dut.g_bank[b].u_bank.u_prefetch.rd_ptr + dut.g_bank[b].u_bank.u_prefetch.count));
 

@@ -30,13 +30,15 @@ module tb_distributor;
 
   logic                      clk;
   logic                      rst_n;
-  logic                      wr_req_valid[Ports];
-  wr_req_t                   wr_req      [Ports];
-  logic                      wr_gnt_valid[Ports];
-  cell_id_t                  wr_gnt_cell [Ports];
-  bank_wr_t                  bank_wr     [Banks];
-  link_wr_t                  link_wr     [Banks];
-  bank_rd_t                  bank_rd     [Banks];
+  logic                      wr_req_valid [Ports];
+  wr_req_t                   wr_req       [Ports];
+  logic                      wr_gnt_valid [Ports];
+  cell_id_t                  wr_gnt_cell  [Ports];
+  bank_wr_t                  bank_wr      [Banks];
+  link_wr_t                  link_wr      [Banks];
+  bank_rd_t                  bank_rd      [Banks];
+  logic                      wk_free_valid[Banks];
+  rd_req_t                   wk_free      [Banks];
   logic     [CellCountW-1:0] free_cells;
 
   initial clk = 1'b0;
@@ -48,18 +50,21 @@ module tb_distributor;
       .cell_id_t(cell_id_t),
       .bank_wr_t(bank_wr_t),
       .link_wr_t(link_wr_t),
-      .bank_rd_t(bank_rd_t)
+      .bank_rd_t(bank_rd_t),
+      .rd_req_t (rd_req_t)
   ) dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .wr_req_valid(wr_req_valid),
-      .wr_req      (wr_req),
-      .wr_gnt_valid(wr_gnt_valid),
-      .wr_gnt_cell (wr_gnt_cell),
-      .bank_wr     (bank_wr),
-      .link_wr     (link_wr),
-      .bank_rd     (bank_rd),
-      .free_cells  (free_cells)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_req_valid (wr_req_valid),
+      .wr_req       (wr_req),
+      .wr_gnt_valid (wr_gnt_valid),
+      .wr_gnt_cell  (wr_gnt_cell),
+      .bank_wr      (bank_wr),
+      .link_wr      (link_wr),
+      .bank_rd      (bank_rd),
+      .wk_free_valid(wk_free_valid),
+      .wk_free      (wk_free),
+      .free_cells   (free_cells)
   );
 
   // ---------------------------------------------------------------------------
@@ -154,9 +159,12 @@ module tb_distributor;
   bit          port_enable       [Ports];
   int unsigned alloc_limit;
   int unsigned mcast_pct;
+  int unsigned walk_pct;
 
-  // Reads driven toward the unit
+  // Reads and walker frees driven toward the unit
   bank_rd_t    rd_drive          [Banks];
+  bit          walk_drive_valid  [Banks];
+  rd_req_t     walk_drive        [Banks];
 
   // Statistics
   int unsigned grants_total;
@@ -167,6 +175,8 @@ module tb_distributor;
   int unsigned max_wait_seen;
   int unsigned spread_grants;
   int unsigned max_spread_wait;
+  int unsigned walk_frees;
+  int unsigned paired_frees;
 
   localparam int unsigned PrevNone = 0;
   localparam int unsigned PrevChain = 1;
@@ -435,6 +445,13 @@ module tb_distributor;
         model_free(b, rd_drive[b].row);
         fresh_order[b] = 1'b0;
       end
+      if (walk_drive_valid[b]) begin
+        if (!row_used[b][walk_drive[b].addr.row]) fail("testbench walker freed a free row");
+        model_free(b, walk_drive[b].addr.row);
+        fresh_order[b] = 1'b0;
+        walk_frees++;
+        if (rd_drive[b].valid && rd_drive[b].free) paired_frees++;
+      end
     end
     for (int b = 0; b < Banks; b++) used_hist[cycle%History][b] = used_rows(b);
     free_hist[cycle%History] = TotalCells - used_total;
@@ -543,8 +560,11 @@ module tb_distributor;
   // Frees and plain reads of rows allocated long enough ago
   task automatic update_reads();
     int unsigned free_chance;
+    int unsigned walk_chance;
     free_chance = free_pct;
+    walk_chance = walk_pct;
     if (used_total > target_used) free_chance = 90;
+    if (used_total > target_used && walk_pct > 0) walk_chance = 50;
     for (int b = 0; b < Banks; b++) begin
       rd_drive[b]      = '0;
       rd_drive[b].port = PortW'($urandom);
@@ -569,10 +589,40 @@ module tb_distributor;
         rd_drive[b].row   = RowW'(row_list[b][$urandom_range(used_rows(b)-1)]);
       end
     end
+
+    // Walker frees, some on a bank that takes a read free in the same cycle
+    for (int b = 0; b < Banks; b++) begin
+      walk_drive_valid[b] = 1'b0;
+      walk_drive[b]       = walk_noise(b);
+      if (used_rows(b) == 0 || $urandom_range(99) >= walk_chance) continue;
+      begin
+        int unsigned r;
+        r = row_list[b][$urandom_range(used_rows(b)-1)];
+        if (row_granted_at[b][r] + ReadDelay <= cycle &&
+            !(rd_drive[b].valid && rd_drive[b].free && rd_drive[b].row == RowW'(r))) begin
+          walk_drive_valid[b]     = 1'b1;
+          walk_drive[b].addr.row = RowW'(r);
+        end
+      end
+    end
   endtask
 
+  // Fields of a walker free that the unit ignores are random
+  function automatic rd_req_t walk_noise(input int b);
+    rd_req_t noise;
+    noise           = rd_req_t'($bits(rd_req_t)'({$urandom, $urandom}));
+    noise.addr.bank = BankW'(b);
+    noise.free      = 1'b1;
+    noise.tag       = '0;
+    return noise;
+  endfunction
+
   task automatic clear_reads();
-    for (int b = 0; b < Banks; b++) rd_drive[b] = '0;
+    for (int b = 0; b < Banks; b++) begin
+      rd_drive[b]         = '0;
+      walk_drive_valid[b] = 1'b0;
+      walk_drive[b]       = '0;
+    end
   endtask
 
   task automatic clear_ports();
@@ -602,7 +652,11 @@ module tb_distributor;
       wr_req_valid[p] = req_on[p];
       wr_req[p]       = req[p];
     end
-    for (int b = 0; b < Banks; b++) bank_rd[b] = rd_drive[b];
+    for (int b = 0; b < Banks; b++) begin
+      bank_rd[b]       = rd_drive[b];
+      wk_free_valid[b] = walk_drive_valid[b];
+      wk_free[b]       = walk_drive[b];
+    end
     #3;
     if (in_reset) begin
       for (int p = 0; p < Ports; p++) begin
@@ -657,6 +711,7 @@ module tb_distributor;
     target_used = target;
     alloc_limit = TotalCells;
     mcast_pct   = 0;
+    walk_pct    = 0;
   endtask
 
   task automatic wait_no_requests(input int unsigned limit, input string what);
@@ -701,7 +756,8 @@ module tb_distributor;
     end
   endtask
 
-  // Frees every row, granting any request still waiting on the way
+  // Frees every row through reads and the walker, granting any request
+  // still waiting on the way
   task automatic free_everything();
     load_pct   = 0;
     auto_reads = 1'b0;
@@ -714,6 +770,16 @@ module tb_distributor;
             rd_drive[b].valid = 1'b1;
             rd_drive[b].free  = 1'b1;
             rd_drive[b].row   = RowW'(r);
+          end
+        end
+        if (used_rows(b) > 1 && $urandom_range(1) == 1) begin
+          int unsigned r;
+          r = row_list[b][$urandom_range(used_rows(b)-1)];
+          if (row_granted_at[b][r] + ReadDelay <= cycle &&
+              !(rd_drive[b].valid && rd_drive[b].row == RowW'(r))) begin
+            walk_drive_valid[b]    = 1'b1;
+            walk_drive[b]          = walk_noise(b);
+            walk_drive[b].addr.row = RowW'(r);
           end
         end
       end
@@ -929,6 +995,7 @@ module tb_distributor;
                    1, 72), $urandom_range(0, 40), $urandom_range(0, 30), $urandom_range(
                    100, TotalCells - 100));
         mcast_pct = $urandom_range(0, 60);
+        walk_pct  = $urandom_range(0, 30);
       end
       step();
     end
@@ -952,6 +1019,7 @@ module tb_distributor;
 
     set_policy(90, PrevChain, 72, 20, 10, TotalCells / 2);
     mcast_pct  = 50;
+    walk_pct   = 15;
     auto_reads = 1'b1;
     repeat (8000) step();
 
@@ -968,6 +1036,85 @@ module tb_distributor;
     free_everything();
   endtask
 
+  // Read frees and walker frees together, often on one bank in one cycle.
+  // Afterwards every row must be granted exactly once more before the unit
+  // runs out, which checks that neither free list lost or repeated a row.
+  task automatic test_walker_free();
+    int unsigned start;
+    set_policy(70, PrevChain, 72, 20, 10, TotalCells / 2);
+    walk_pct   = 30;
+    mcast_pct  = 20;
+    auto_reads = 1'b1;
+    check_wait = 1'b1;
+    repeat (10000) step();
+    check_wait = 1'b0;
+
+    // Short packets against a nearly full buffer
+    set_policy(100, PrevNone, 8, 5, 0, TotalCells - 100);
+    walk_pct   = 20;
+    auto_reads = 1'b1;
+    repeat (5000) step();
+    quiesce();
+    expect_free_count();
+    if (paired_frees < 1000) begin
+      fail($sformatf("%0d read and walker frees on one bank in one cycle", paired_frees));
+    end
+
+    // Refill to the last row
+    fill_all();
+    set_policy(100, PrevNone, 1, 0, 0, TotalCells);
+    alloc_limit = TotalCells + Ports;
+    repeat (60) step();
+    if (free_cells !== '0) fail($sformatf("free_cells %0d with every row allocated", free_cells));
+    if (pending_requests() != Ports) fail("requests not all waiting with no free row");
+
+    // Two rows of one full bank freed in one cycle
+    for (int round = 0; round < 40; round++) begin
+      int          b;
+      int unsigned read_row;
+      int unsigned walk_row;
+      b        = $urandom_range(Banks - 1);
+      read_row = row_list[b][$urandom_range(used_rows(b)-1)];
+      walk_row = read_row;
+      while (walk_row == read_row) walk_row = row_list[b][$urandom_range(used_rows(b)-1)];
+      rd_drive[b].valid      = 1'b1;
+      rd_drive[b].free       = 1'b1;
+      rd_drive[b].row        = RowW'(read_row);
+      walk_drive_valid[b]    = 1'b1;
+      walk_drive[b]          = walk_noise(b);
+      walk_drive[b].addr.row = RowW'(walk_row);
+      start                  = cycle;
+      step();
+      while (used_total < TotalCells) begin
+        step();
+        if (cycle - start > 100) fail($sformatf("rows freed in bank %0d not granted", b));
+      end
+    end
+
+    // Walker frees alone in every bank but one
+    begin
+      int full_bank;
+      full_bank = $urandom_range(Banks - 1);
+      load_pct  = 0;
+      for (int k = 0; k < 200; k++) begin
+        for (int b = 0; b < Banks; b++) begin
+          if (b == full_bank || used_rows(b) == 0) continue;
+          walk_drive_valid[b]    = 1'b1;
+          walk_drive[b]          = walk_noise(b);
+          walk_drive[b].addr.row = RowW'(row_list[b][$urandom_range(used_rows(b)-1)]);
+        end
+        step();
+      end
+      load_pct = 100;
+      start    = cycle;
+      while (used_total < TotalCells) begin
+        step();
+        if (cycle - start > 1000) fail("rows freed by the walker not granted");
+      end
+    end
+    free_everything();
+  endtask
+
   task automatic test_reset();
     for (int round = 0; round < 4; round++) begin
       set_policy(80, PrevChain, 72, 10, 10, TotalCells / 4);
@@ -975,6 +1122,7 @@ module tb_distributor;
       repeat (1000 + $urandom_range(1000)) step();
       apply_reset(1 + $urandom_range(3));
       set_policy(80, PrevNone, 72, 10, 10, TotalCells / 4);
+      walk_pct   = 10;
       auto_reads = 1'b1;
       repeat (500) step();
       quiesce();
@@ -999,6 +1147,8 @@ module tb_distributor;
     max_wait_seen     = 0;
     spread_grants     = 0;
     max_spread_wait   = 0;
+    walk_frees        = 0;
+    paired_frees      = 0;
     check_wait        = 1'b0;
     set_policy(0, PrevNone, 1, 0, 0, TotalCells);
     apply_reset(4);
@@ -1011,11 +1161,14 @@ module tb_distributor;
       "random":         test_random();
       "mcast_spread":   test_mcast_spread();
       "reset":          test_reset();
+      "walker_free":    test_walker_free();
       default:          fail("unknown test");
     endcase
     if (rank_checks == 0) fail("bank ranking never checked");
     $display("%s: %0d grants, %0d ranking checks, longest wait %0d cycles", name, grants_total,
              rank_checks, max_wait_seen);
+    $display("%s: %0d walker frees, %0d of them beside a read free", name, walk_frees,
+             paired_frees);
     $display("TEST %s PASS", name);
   endtask
 
@@ -1030,7 +1183,8 @@ module tb_distributor;
         "last_row",
         "random",
         "mcast_spread",
-        "reset"
+        "reset",
+        "walker_free"
     };
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
