@@ -230,11 +230,13 @@ module fv_distributor (
   // ===========================================================================
   // Helper invariants
   // ===========================================================================
-  // Every row of a bank is in exactly one place: allocated, being written,
-  // prefetched, read from a list, listed in one of the two lists or fresh.
+  // Every row of a bank is in exactly one kind of place: allocated, being
+  // written, prefetched, read from a list, in the read list, in the walker
+  // list or fresh. Within the prefetch and each list no row is held twice.
+  // A count of places per row proved too slow with two lists, so the kinds
+  // are checked one-hot instead.
 
   localparam int unsigned PrefetchDepth = 4;
-  localparam int unsigned PlaceW = 4;
 
   for (genvar b = 0; b < Banks; b++) begin : g_rows
     logic              list_slot_valid    [         Rows];
@@ -243,7 +245,6 @@ module fv_distributor (
     logic [  RowW-1:0] walk_slot          [         Rows];
     logic              prefetch_slot_valid[PrefetchDepth];
     logic [  RowW-1:0] prefetch_slot      [PrefetchDepth];
-    logic [PlaceW-1:0] places             [         Rows];
 
     for (genvar i = 0; i < Rows; i++) begin : g_list
       assign list_slot_valid[i] = OccW'(RowW'(i - dut.g_bank[b].u_bank.list_rd_ptr)) <
@@ -260,34 +261,44 @@ module fv_distributor (
       assign prefetch_slot[i] = dut.g_bank[b].u_bank.u_prefetch.store[i];
     end
 
+    logic [6:0] place_kind[Rows];
+    logic       slots_repeated;
+
     always_comb begin
       for (int r = 0; r < Rows; r++) begin
-        places[r] = PlaceW'(allocated[b][r]);
-        if (bank_wr[b].valid && bank_wr[b].row == RowW'(r)) begin
-          places[r] = places[r] + 1'b1;
-        end
+        place_kind[r]    = '0;
+        place_kind[r][0] = allocated[b][r];
+        place_kind[r][1] = bank_wr[b].valid && bank_wr[b].row == RowW'(r);
         for (int i = 0; i < PrefetchDepth; i++) begin
-          if (prefetch_slot_valid[i] && prefetch_slot[i] == RowW'(r)) begin
-            places[r] = places[r] + 1'b1;
-          end
+          if (prefetch_slot_valid[i] && prefetch_slot[i] == RowW'(r)) place_kind[r][2] = 1'b1;
         end
-        if (dut.g_bank[b].u_bank.list_read_q && dut.g_bank[b].u_bank.list_rd_data == RowW'(r)) begin
-          places[r] = places[r] + 1'b1;
-        end
-        if (dut.g_bank[b].u_bank.walk_list_read_q &&
-            dut.g_bank[b].u_bank.walk_list_rd_data == RowW'(r)) begin
-          places[r] = places[r] + 1'b1;
-        end
+        place_kind[r][3] = (dut.g_bank[b].u_bank.list_read_q &&
+                            dut.g_bank[b].u_bank.list_rd_data == RowW'(r)) ||
+                           (dut.g_bank[b].u_bank.walk_list_read_q &&
+                            dut.g_bank[b].u_bank.walk_list_rd_data == RowW'(r));
         for (int i = 0; i < Rows; i++) begin
-          if (list_slot_valid[i] && list_slot[i] == RowW'(r)) begin
-            places[r] = places[r] + 1'b1;
+          if (list_slot_valid[i] && list_slot[i] == RowW'(r)) place_kind[r][4] = 1'b1;
+          if (walk_slot_valid[i] && walk_slot[i] == RowW'(r)) place_kind[r][5] = 1'b1;
+        end
+        place_kind[r][6] = dut.g_bank[b].u_bank.fresh_row <= OccW'(r);
+      end
+      slots_repeated = 1'b0;
+      for (int i = 0; i < Rows; i++) begin
+        for (int j = i + 1; j < Rows; j++) begin
+          if (list_slot_valid[i] && list_slot_valid[j] && list_slot[i] == list_slot[j]) begin
+            slots_repeated = 1'b1;
           end
-          if (walk_slot_valid[i] && walk_slot[i] == RowW'(r)) begin
-            places[r] = places[r] + 1'b1;
+          if (walk_slot_valid[i] && walk_slot_valid[j] && walk_slot[i] == walk_slot[j]) begin
+            slots_repeated = 1'b1;
           end
         end
-        if (dut.g_bank[b].u_bank.fresh_row <= OccW'(r)) begin
-          places[r] = places[r] + 1'b1;
+      end
+      for (int i = 0; i < PrefetchDepth; i++) begin
+        for (int j = i + 1; j < PrefetchDepth; j++) begin
+          if (prefetch_slot_valid[i] && prefetch_slot_valid[j] &&
+              prefetch_slot[i] == prefetch_slot[j]) begin
+            slots_repeated = 1'b1;
+          end
         end
       end
     end
@@ -312,8 +323,9 @@ module fv_distributor (
 
         // Rows
         for (int r = 0; r < Rows; r++) begin
-          assert (places[r] == PlaceW'(1));
+          assert (place_kind[r] != '0 && (place_kind[r] & (place_kind[r] - 1'b1)) == '0);
         end
+        assert (!slots_repeated);
       end
     end
   end
