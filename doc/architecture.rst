@@ -1727,6 +1727,14 @@ Egress            7,004   17,550   global routing  397.8 ps         24.8 ps     
                                                                                      the first pass                   routing, memory limit
 Queue-manager                      none                                                                               fail in synthesis, loop
 slice                                                                                                                 unroll limit of slang
+Egress            7,004   17,550   routed          449.9 / 965.0    58.1 / 26.7 ps   0               2,232 s  7,420   pass
+                                                   ps
+Cell bank, alone  26,401  50,453   global routing  301.0 ps         10.1 ps          2,315 at 70%    1,119 s  19,084  stopped in detailed
+at 20 GB                                                                             of the first                     routing, memory limit
+                                                                                     pass
+Ingress, alone    54,638  19,750   global routing  40.0 ps          39.3 ps          11,603 at 50%   1,820 s  1,651   stopped in detailed
+at 20 GB                                                                             of the second                    routing to free the
+                                                                                     pass                             machine, 17.5 GB
 ================  ======  =======  ==============  ===============  ===============  ==============  =======  ======  ==========================
 
 Slack is given as WC / BC for a routed unit and as the worse corner after
@@ -1769,7 +1777,17 @@ of at least 12.10 um. It passed clock tree synthesis with one delay buffer
 and 1,667 hold buffers, and global routing used 9.7% of the resources
 without overflow. Its first detailed-routing pass left 2,511 violations and
 reached 7,045 MB, and the run was killed at the 7 GB limit at 30% of the
-second pass with 1,869 violations.
+second pass with 1,869 violations. Rerun at 10 GB beside the cell bank, on
+RTL whose synthesized logic is that of the current egress, it routed without violations and
+met both corners.
+
+The cell bank, rerun alone with 20 GB and four threads, resumed at detailed
+routing and was killed at 20 GB at 70% of its first pass with 2,315
+violations, so its die must shrink before another run. The ingress, run
+alone with 20 GB, left 12,032 violations after the first pass and was
+stopped at 50% of the second pass (11,603 violations, 17.5 GB) to free the
+machine, not by the limit. Run time and memory in the table cover the
+finished stages only.
 
 The read scheduler with its walker deadline, the final RTL, routed
 without DRC violations on 2,122 cells and a die of 855.1 um2, with setup

@@ -1359,7 +1359,9 @@ Read scheduler    4 ports, 4 banks                            Port and walker re
                                                               cycle, a walker request names its own bank
 Egress scheduler  Port 0 of a 2-port build, all 18 shapers    None
 Distributor       2 ports, 2 banks of 8 rows                  Write requests held until granted, a free names an
-                                                              allocated row
+                                                              allocated row, and a walker free names an allocated
+                                                              row of its own bank that the read free of the same
+                                                              cycle does not name
 Reference counts  3 ports, 1 bank of 2 rows, jobs holding     A set names a row without a live packet and carries
                   only the packet ID                          2 or 3 copies. A completion names a live packet,
                                                               never one more than its copies, and is held until
@@ -1556,7 +1558,8 @@ the run.
 Unit              Cover point
 ================  ==============================================================
 Distributor       The last free row of a bank granted in the cycle a row is
-                  freed, and a row read back from the free-row list
+                  freed, a row read back from each free-row list, and a read
+                  free and a walker free on one bank in one cycle
 Reference counts  A packet of 3 copies released, and a released row set again
 Queue manager     Packets A and B through one queue in order, both
 slice             acknowledged to one queue in one cycle, and a full turn of
@@ -1704,6 +1707,8 @@ Unit                  Cover point               Event
 ====================  ========================  ==============================================
 Distributor bank      ``c_last_row_swap``       The last free row is granted in the cycle a
                                                 row is freed
+                      ``c_two_frees``           A read free and a walker free reach one bank
+                                                in one cycle
 Reference counts      ``c_merged_release``      A count reaches zero by one decrement of more
                                                 than one completion
 Queue manager slice   ``c_same_queue_burst``    Two streams acknowledged to one queue in one

@@ -204,9 +204,9 @@ tests every port sends to a different output in each round.
 | Mutants killed, deliberate one-line faults | 30 | 31 of 31, none waived, M44 killed by `discard_fill` | | `make mutants` |
 | Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | every unit meets, worst +38.5 ps (admission), whole run on the final RTL | | `make synth` |
 | Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 73.6 and 392.1 ps, 67.2 and 46.9 ps, final RTL (Layout) | `make pnr` |
-| Cell bank placed and routed (26,401 cells, 38 macros) | routed, slack 0 or more | | global placement in 119 s, global routing without overflow (setup 301.0 ps, hold 10.1 ps at the worse corner), detailed routing stopped at 7 GB in its first pass | `make pnr` |
+| Cell bank placed and routed (26,401 cells, 38 macros) | routed, slack 0 or more | | global routing without overflow (setup 301.0 ps, hold 10.1 ps at the worse corner), detailed routing stopped at 20 GB alone, 70% into its first pass | `make pnr` |
 | Egress scheduler and replicator placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 82.0 and 803.7 ps, 40.8 and 40.6 ps; 498.6 and 956.0 ps, 47.9 and 32.3 ps | `make pnr` |
-| Other units of the reduced build placed and routed | routed, slack 0 or more | | reference counts routed and pass; egress, ingress and queue-manager slice stopped in detailed routing by the memory limit; link memory, distributor, admission and control not run (Layout) | `make pnr` |
+| Other units of the reduced build placed and routed | routed, slack 0 or more | | reference counts and egress routed and pass; ingress stopped in its second detailed-routing pass at 17.5 GB to free the machine; queue-manager slice stopped in detailed routing at 10 GB; control partitioned and synthesized only; link memory, distributor and admission not run (Layout) | `make pnr` |
 | Gate-level checks of unit netlists from X and against RTL | pass | | cell bank reset and comparison (9,570 reads) pass after the layout changes, read scheduler reset rerun on the current RTL, pass | `make gate` |
 | Reduced-build netlist (1,070,944 cells) from X through reset in Icarus | pass | | pass | `make gate` |
 | Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | whole netlist not run (Verilator stopped by the kernel at 5.04 GB). One unit's netlist at a time instead: both pass for all 11 units with a layout block, seed 1 (Known issues, item 9) | `make gate` (`gate-unit-top-*`) |
@@ -298,9 +298,11 @@ replicator and the egress scheduler now fit dies of 40% utilization.
 
 Detailed-routing memory grows with the die area, because the router keeps
 the state of every window of a batch covering a quarter of the die. Runs on
-the shared machine were stopped at 7 GB, and runs with nothing heavy beside
-them at 10 GB. Four units route without DRC violations and meet both
-corners, as the table below gives (slow and fast corner). The read
+the shared machine were stopped at 7 GB, runs beside one other layout at
+10 GB and runs alone at 20 GB. Five units route without DRC violations and
+meet both corners, as the table below gives (slow and fast corner). The
+egress ran at 10 GB beside the first cell-bank run, on RTL whose synthesized
+logic is that of this tree (only its assertions changed since). The read
 scheduler was laid out on the RTL before the walker deadline and on the
 final RTL, the latter in a 7 GB limit with nothing else on its two cores. The reference counts ran on
 the RTL of this tree in a 10 GB limit beside one other layout, and the
@@ -316,6 +318,7 @@ included.
 | Reference counts | 23,122 | 8,451 | 663.2 / 916.7 | 51.4 / 40.8 | 1,810 s | 7,387 MB |
 | Egress scheduler | 19,044 | 6,959 | 82.0 / 803.7 | 40.8 / 40.6 | 5,839 s | 6,396 MB |
 | Replicator | 18,826 | 6,519 | 498.6 / 956.0 | 47.9 / 32.3 | 8,037 s | 6,185 MB |
+| Egress, die at 20% utilization, 23 macros | 7,004 | 17,550 | 449.9 / 965.0 | 58.1 / 26.7 | 2,232 s | 7,420 MB |
 
 Four more units finished global routing and were stopped in detailed
 routing by the memory limit. Their figures at global routing are given in
@@ -323,10 +326,24 @@ the table below (worse corner).
 
 | Unit | Cells | Macros | Die (um²) | Setup slack (ps) | Hold slack (ps) | Stopped | Limit |
 |---|---|---|---|---|---|---|---|
-| Cell bank | 26,401 | 38 | 50,453 | 301.0 | 10.1 | first detailed-routing pass, after 1,219 s | 7 GB |
-| Egress, die at 20% utilization | 7,004 | 23 | 17,550 | 397.8 | 24.8 | 30% of the second pass, 1,869 violations, after 1,360 s | 7 GB |
+| Cell bank | 26,401 | 38 | 50,453 | 301.0 | 10.1 | 70% of the first pass, 2,315 violations, at 20 GB alone (10% of the first pass at 10 GB) | 20 GB |
 | Queue-manager slice | 208,022 | | 70,657 | 0.01 | 28.9 | start of detailed routing, after 6,857 s | 10 GB |
-| Ingress | 54,638 | | 19,750 | 40.0 | 39.3 | 10% of the first pass, 0 violations, after 2,320 s | 10 GB |
+| Ingress | 54,638 | | 19,750 | 40.0 | 39.3 | 50% of the second pass, 11,603 violations (12,032 after the first), 17.5 GB, stopped after 1,820 s to global routing and 26 minutes of detailed routing to free the machine for the CI run | 20 GB |
+
+The control unit is prepared as three partitions cut at its own submodule
+ports, each through the same configuration and SDC, so that the port
+budgets apply at the cuts: `control_shadow` holds the shadow registers
+(43,435 cells), `control_queues` the queue counters with their 10
+register-file macros (41,546 cells), and `control_main` the register
+interface, port counters, watermarks, ECC log and group table (34,519
+cells). The `control_main` wrapper instantiates the whole unit, and a
+synthesis hook (`syn/pnr/control_cut.tcl`) cuts the other two submodules
+out and turns their ports into partition ports. These counts are from the
+flow's synthesis step only. The queue-counter read start, queue number and
+counter number cross a cut without a flop on either side, and the shadow
+register read is combinational inside `control_shadow` with 52.9 ps of
+setup slack after synthesis at the slow corner, so a flop on the read word
+may be needed once the partitions are placed.
 
 ## Known issues
 
@@ -334,38 +351,32 @@ This is not a release. Every feature of the interface specification is in
 the RTL and wired to the top level of both builds, every verdict that could
 have been a lost or corrupted frame has been traced to its cause (items 2
 and 3), and no test shows a lost frame. The block is not ready for release
-because eight of its twelve units were not routed (item 7), no top-level
-test has run on the whole netlist (item 9), `s_axis_tready` can still fall
-when urgent reads hold a bank for long (item 1), and by reasoning an egress
-port could still underrun, and flag a frame, when many urgent ports crowd
-one bank (item 17). Each line below gives an open item and its reason. The
+because seven of its twelve units were not routed (item 7), no top-level
+test has run on the whole netlist (item 9), three units changed after the
+last synthesis run (item 6), `s_axis_tready` can still fall while the cells
+of discarded frames of two cells or more wait behind urgent reads (item 1),
+and by reasoning an egress port could still underrun, and flag a frame,
+when many urgent ports crowd one bank (item 17). Each line below gives an open item and its reason. The
 tests named in `dv/known_failures.list` run in CI without failing it.
 
-1. The free walker frees at most one cell per bank and cycle. It gets a
-   bank when no port requests it, after its request has waited 16 cycles
-   while only plain requests compete, and after 32 cycles over urgent
-   requests as well (architecture, Section 4.9, design review DR-27), which
-   the read-scheduler deadline proof shows with port urgency left free.
-   One-cell discard and release jobs wait for their bank in a 16-entry FIFO
-   per bank. During a run of urgent reads on one bank the walker frees one
-   cell in 33 cycles, so the FIFO absorbs a run of 16 cycles at one job per
-   cycle and 34 cycles at the 0.5 jobs per cycle of errored line-rate
-   traffic (architecture, Section 4.6). No FIFO depth covers a longer run,
-   whose length the read scheduler does not bound, so `s_axis_tready` can
-   still fall, but a full FIFO frees an entry within 66 cycles.
-   `discard_fill` shows it on the reduced build: while every port drains
-   one-cell multicast copies and every ingress sends errored one-beat frames
-   every second cycle, `s_axis_tready[0]` falls for 86 cycles with 3 beats
-   held off in the fifth round (descriptor limits raised) on seed 4
-   (`top_r_discard_fill_seed4`, listed in `dv/known_failures.list`). Seeds
-   1, 2, 3, 5 and 6 pass, seed 1 only since the walker deadline. On the
-   full build seed 1 fails the same way, `s_axis_tready[4]` low for 76
-   cycles with 8 beats held off in the fifth round (`top_discard_fill`,
-   listed), and seeds 2 and 3 pass. Of `walker_mix`, `one_beat_ready`,
-   `err_discard` and `urgent_read` on seed 1 none reaches a due walker
-   grant, which the unit test `walker_age` does, and `discard_fill` was not
-   counted. `urgent_hold`, `one_beat_ready`, `walker_mix` and `err_discard`
-   keep `s_axis_tready` high on both builds, seeds 1, 2 and 3.
+1. One-cell discard and release jobs no longer use a bank read. Each bank
+   takes one such job per cycle, round robin over the ports and its release
+   source, and frees its row into a second free-row list of the bank with
+   its charge returned to admission (architecture, Sections 4.3, 4.4 and
+   4.6, design review DR-28). A bank therefore frees up to two rows per
+   cycle, and errored one-beat frames at line rate beside line-rate
+   multicast drains no longer stop an ingress. `discard_fill`, which failed
+   on reduced seed 4 and full seed 1 when these jobs waited for bank reads,
+   passes on both builds (RESULTS_DISCARD). Jobs of two cells or more still
+   walk their chain through bank reads, which the read scheduler gives the
+   walker at least once in 33 cycles over urgent reads. `chain_fill` sends
+   errored two-cell frames at line rate beside urgent drains and fills every
+   discard-job queue of the full build, so `s_axis_tready` falls there for
+   up to 43 cycles (seeds 1 to 3), which the interface specification
+   (Section 3.4) allows for such traffic, and no frame is lost. On the
+   reduced build one port feeds each job lane and no queue fills. M44 (an
+   ingress discard-job queue taking one entry too many) is now killed by
+   the full-build `chain_fill` only.
 2. The earlier untraced verdicts of `one_beat_ready` (full build seeds 1 and
    3, frames 13411 and 14540 out of order; reduced build seeds 2 and 3, a
    counter one off and an unknown 9-byte frame) and frame 28018 were all the
@@ -414,18 +425,26 @@ tests named in `dv/known_failures.list` run in CI without failing it.
    units changed after that run and were timed alone with every input at
    50 ps: the link memory with the one-cell FIFOs (+172.7 ps, 16,725 um²
    against 12,035 um²) and the read scheduler with the urgent-first port
-   rule (+615.9 ps). The slice's `stream_ack` passes two gates from its hold
+   rule (+615.9 ps). The walker's one-cell frees then changed the link
+   memory, the distributor (a second free-row list per bank) and admission
+   (walker returns counted one stage ahead of the group sums), and none of
+   the three has been synthesized since, so their timing rests on the
+   earlier runs. The release run of `make synth` is owed. The slice's `stream_ack` passes two gates from its hold
    flops into the replicator, and that path is timed only through the
    settled arrivals, not in one flat netlist or after placement.
-7. `make pnr` passes for four of the twelve units of the reduced build:
-   the read scheduler, the reference counts, the egress scheduler and the
-   replicator (Layout). Detailed routing needs memory in proportion to the
-   die. The cell bank and the egress route globally without overflow but
-   passed 7 GB in detailed routing on the shared machine, and the ingress
-   and the queue-manager slice passed 10 GB there with nothing heavy beside
-   them. The slice (208,022 cells) must be cut into partitions or have its
-   small arrays built from register-file macros before another run. The
-   link memory, the distributor, admission and control were not run.
+7. `make pnr` passes for five of the twelve units of the reduced build:
+   the read scheduler, the reference counts, the egress scheduler, the
+   replicator and the egress (Layout). Detailed routing needs memory in
+   proportion to the die. The cell bank passed 20 GB alone in its first
+   detailed-routing pass, and its flat die of 50,453 um² (30% utilization
+   around 38 macros) must shrink before another run. The ingress was at
+   17.5 GB and 11,603 violations in its second pass when it was stopped to
+   free the machine, so it did not run to its end. The slice (208,022
+   cells) must be cut into partitions or have its small arrays built from
+   register-file macros before another run. Control is cut into three
+   partitions of 34,519 to 43,435 cells, synthesized but not placed. The
+   link memory, the distributor and admission, all three changed by the
+   walker's one-cell frees, were not run.
 8. Admission and control remain far larger than one layout run here. On the
    reduced build admission fell from 91,739 to 63,444 cells (one WRED
    multiplier in the sweep, narrower counter updates) and control from
@@ -536,4 +555,10 @@ tests named in `dv/known_failures.list` run in CI without failing it.
     plain wait bounds hold only while no port request is urgent. The urgent
     bound of 32 cycles at 16 ports is longer than the 8 beats that the reset
     `EGR_LOW` leaves, so an egress port could still underrun when many
-    urgent ports crowd one bank. No test has shown it.
+    urgent ports crowd one bank. No test has shown it. A read whose FIFO
+    falls below `EGR_LOW` waits at most `2P + ceil(2P / 33)` cycles from
+    that cycle (9 at 4 ports, 33 at 16), one more than the urgent bound
+    because the urgent bit follows the FIFO a cycle late. The egress read
+    engine asserts it (`a_low_wait`) in every top-level test. It held in
+    every run, and the random tests reach a plain request that turns urgent
+    (`c_low_turned_urgent`), but only directed tests wait half the bound.
