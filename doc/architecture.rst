@@ -1114,11 +1114,11 @@ urgent, whatever the other ports do. The plain bound holds while no port
 request is urgent. At 4 ports the walker and urgent bounds are proved in the
 read-scheduler deadline proof and the others in the read-scheduler proof, and
 all are asserted in the unit. The bound of a request whose FIFO is low is
-counted from the first cycle in which the request is valid and its FIFO holds
-fewer than ``EGR_LOW`` cells of arrived data. It is asserted in the egress read
-side (``a_low_wait``) and checked by the top-level tests. The count goes on if
-the FIFO fills again before the grant, a case that the argument below does not
-cover, so the check is stricter than the bound.
+counted over the cycles in which the request waits and its FIFO holds fewer
+than ``EGR_LOW`` cells of arrived data. It is asserted in the egress read
+side (``a_low_wait``) and checked by the top-level tests. The count restarts
+in a cycle in which the FIFO holds ``EGR_LOW`` cells or more, because such a
+request may turn plain again and is then not at risk.
 
 ======================  ==============================  ==========  ==========
 Request                 Most cycles waited              4 ports     16 ports

@@ -538,11 +538,10 @@ module dtm_egress_read #(
   // ---------------------------------------------------------------------------
   // Read waits from a low FIFO
   // ---------------------------------------------------------------------------
-  // The count starts in the first cycle that a request is valid with the FIFO
-  // below the low mark, and runs until the grant even if the FIFO refills.
-  // The urgent bit follows the FIFO a cycle late, so that first cycle can
-  // still be lost as a plain request, and the limit is one above the urgent
-  // bound of the read scheduler.
+  // The count runs over the waiting cycles in which the FIFO is below the low
+  // mark and restarts when it is not. The urgent bit follows the FIFO a cycle
+  // late, so the first such cycle can still be lost as a plain request, and
+  // the limit is one above the urgent bound of the read scheduler.
 
   localparam int unsigned UrgentWaitBound = 2 * Ports - 1 + (2 * Ports + 32) / 33;
   localparam int unsigned LowWaitLimit = UrgentWaitBound + 1;
@@ -557,7 +556,7 @@ module dtm_egress_read #(
     int unsigned low_wait;
     logic        low_started;
 
-    assign low_started = rd_req_valid[e] && (low_seen || fifo_low);
+    assign low_started = rd_req_valid[e] && fifo_low;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -569,7 +568,7 @@ module dtm_egress_read #(
         plain_waited <= 1'b0;
         low_wait     <= 0;
       end else begin
-        low_seen     <= low_started;
+        low_seen     <= low_seen || low_started;
         plain_waited <= plain_waited || !rd_req[e].urgent;
         low_wait     <= low_started ? low_wait + 1 : 0;
       end

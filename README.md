@@ -376,7 +376,12 @@ tests named in `dv/known_failures.list` run in CI without failing it.
    (Section 3.4) allows for such traffic, and no frame is lost. On the
    reduced build one port feeds each job lane and no queue fills. M44 (an
    ingress discard-job queue taking one entry too many) is now killed by
-   the full-build `chain_fill` only.
+   the full-build `chain_fill` only. A one-cell job waits only behind the
+   one-cell jobs of the other 16 sources of its bank, at most 16 cycles,
+   and such jobs arrive no faster than the bank commits cells on average,
+   but a release and a new discard can meet at one bank in one cycle. No
+   bound shows that the 2-entry discard-job queue never fills from such
+   meetings, and no test has shown it fill that way.
 2. The earlier untraced verdicts of `one_beat_ready` (full build seeds 1 and
    3, frames 13411 and 14540 out of order; reduced build seeds 2 and 3, a
    counter one off and an unknown 9-byte frame) and frame 28018 were all the
