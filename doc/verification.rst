@@ -1570,9 +1570,8 @@ slice             acknowledged to one queue in one cycle, and a full turn of
 6.4 Results
 -----------
 
-The results of ``make formal FORMAL_JOBS=2``, run on 6 cores of the shared
-8-core machine at a load of about 11, are given in the table below. Every run
-passed.
+The results of ``make formal FORMAL_JOBS=1`` within the CI run on two cores
+(``taskset -c 0,1``) are given in the table below. Every run passed.
 The CPU column is the user and system time of all processes of the proof, as
 ``dv/formal/run_formal.sh`` reports it, and is the figure the limit of 600
 seconds applies to. For a k-induction proof the depth column gives the
@@ -1582,31 +1581,25 @@ properties and assumptions one cycle earlier.
 ================  ===============================  =====  =======  ========
 Unit              Proof                            Depth  CPU (s)  Wall (s)
 ================  ===============================  =====  =======  ========
-Read scheduler    Unbounded (PDR)                         91       114
-                  Unbounded, deadline (PDR)               43       49
-Egress scheduler  Unbounded (PDR)                         9        12
-Distributor       Unbounded (k-induction,          1      52       81
+Read scheduler    Unbounded (PDR)                         73       73
+                  Unbounded, deadline (PDR)               44       43
+Egress scheduler  Unbounded (PDR)                         7        6
+Distributor       Unbounded (k-induction,          1      319      319
                   ``bitwuzla``)
-                  Cover                            18     10       13
-Reference counts  Unbounded (k-induction,          1      3        3
+                  Cover                            18     27       26
+Reference counts  Unbounded (k-induction,          1      3        2
                   ``yices``)
-                  Cover                            16     1        2
-Queue manager     Unbounded, invariants            1      53       86
+                  Cover                            16     2        1
+Queue manager     Unbounded, invariants            1      41       39
 slice             (k-induction, ``bitwuzla``)
-                  Unbounded, properties            1      34       51
+                  Unbounded, properties            1      30       27
                   (k-induction, ``bitwuzla``)
-                  Cover                            18     155      220
+                  Cover                            18     110      107
 ================  ===============================  =====  =======  ========
 
-The target used 451 seconds of CPU time in all. CPU time grows with the load
-of the machine. An earlier run of the target at a load of about 22, before
-the deadline proof was added, used 534 seconds, of which 98 went to the
-read-scheduler proof. A run of the slice harness alone
-(``FORMAL_UNITS=qm_slice dv/formal/run_formal.sh build/formal 2``) at a load
-of about 25 took 91, 56 and 186 seconds for the invariants, the properties and
-the cover run. In an earlier run, the read scheduler proof alone, pinned to 2
-cores of the loaded machine, took 185 seconds of CPU time and 190 seconds of
-wall time.
+The target used 656 seconds of CPU time in all. The distributor proof grew
+from 52 to 319 seconds with the walker's free-row list, which adds a second
+list and a second free to every bank of the harness.
 
 The queue manager slice is proved unbounded at the sizes of Section 6.1, so no
 depth has to cover its pipelines or arbiters. Their lengths at these sizes are

@@ -121,28 +121,25 @@ below.
 | Each proof, all its processes together | 600 s | `FORMAL_CPU_LIMIT` | ten times the limit (`FORMAL_WALL_LIMIT`) |
 
 One `.ci/run` of this tree's code and tests, from a clean clone with an
-empty HOME, restricted to 2 cores with `taskset` (cores 2 and 3, where
-`nproc` gives 2), passed in 4,168 s (69.5 minutes) and 7,998 s of CPU time,
-against the limit of 120 minutes. Only this README, the layout text of the
-architecture, `.gitignore` and the shim generator of `make gate`, which
-CI does not run, changed after it, and a stray coverage data file left the
-tree. The other cores of the
-machine ran another CI run, a layout flow and a netlist build meanwhile.
-Its stages are given in the table below, beside the last 8-core run, made
-before the mutants ran one per core.
+empty HOME, restricted to 2 cores with `taskset` (cores 0 and 1, where
+`nproc` gives 2), passed in 4,516 s (75.3 minutes) and 8,463 s of CPU time,
+against the limit of 120 minutes. Only this README, the verification plan's
+formal results and `dv/known_failures.list` changed after it:
+`top_discard_fill`, listed for that run because its first wait check had
+failed on the full build, passed in it and left the list. The other cores
+of the machine ran full-build tests meanwhile. Its stages are given in the
+table below, beside the last 8-core run, made before the mutants ran one
+per core.
 
 | Stage | Wall, 8 cores, before | CPU before | Wall, 2 cores, now | CPU now |
 |---|---|---|---|---|
-| Builds (lint, elaboration, simulation forms, proofs, eight testbenches) | 1,336 s | 3,259 s | 997 s | 1,668 s |
-| Tests and coverage | 1,919 s | 9,402 s | 2,663 s | 5,323 s |
-| Mutants | 729 s | 2,420 s | 507 s | 1,005 s |
-| Total | 3,985 s | 15,085 s | 4,168 s | 7,998 s |
+| Builds (lint, elaboration, simulation forms, proofs, eight testbenches) | 1,336 s | 3,259 s | 1,255 s | 1,957 s |
+| Tests and coverage | 1,919 s | 9,402 s | 2,699 s | 5,392 s |
+| Mutants | 729 s | 2,420 s | 560 s | 1,111 s |
+| Total | 3,985 s | 15,085 s | 4,516 s | 8,463 s |
 
-Before this run, the mutant stage of 30 rows took 924 s and 1,178 s of CPU
-time on 2 cores with one copy per core, against 1,295 s and 1,333 s for the
-previous script on the same cores of the same shared machine. Two mutants
-change a class header and recompile their whole testbench, which is most of
-that stage's remaining cost.
+The builds grew with the distributor proof (319 s of CPU time, 52 s
+before), and the mutants with M44, whose test is now a full-build one.
 
 ## Measured results
 
@@ -193,15 +190,16 @@ tests every port sends to a different output in each round.
 | Round-robin class sending each frame as its head is fetched, worst share deviation | 1 point | 0.118 | 0.118 | `make test` (`dwrr_fetch`) |
 | A busy port filled to its descriptor limit, copies over the limit refused | pass | pass | pass | `make test` (`desc_limit_busy`) |
 | Large-frame backlogs drained with urgent reads beside errored one-beat frames on every port, `s_axis_tready` high, no underrun | pass | pass on seeds 1, 2 and 3 | pass on seeds 1, 2 and 3, egress at 99.2% to 99.7% of line rate while draining | `make test` (`urgent_hold`) |
-| One-cell multicast copies drained beside errored one-beat frames, a discard-job queue of an ingress filled, `s_axis_tready` high | pass | fails on seed 1, passes on seeds 2 and 3 (Known issues, item 1) | passes on seeds 1, 2, 3, 5 and 6, fails on seed 4 (Known issues, item 1) | `make test` (`discard_fill`) |
-| Top-level tests | | 72 of 73 pass, the 1 listed fails | 70 of 74 pass, the 4 listed fail | `make test` |
-| Unit tests (six units) | | | 60 of 60 pass | `make test` |
+| One-cell multicast copies drained beside errored one-beat frames on every port, `s_axis_tready` high | pass | pass on seeds 1, 2 and 3 | pass on seeds 1 to 10 | `make test` (`discard_fill`) |
+| Errored two-cell frames at line rate beside one-cell multicast drains with urgent reads, discard-job queues filled, no frame lost | pass | pass on seeds 1, 2 and 3, all 16 queues filled, `s_axis_tready` low for up to 43 cycles (Known issues, item 1) | pass on seeds 1, 2 and 3, no queue filled | `make test` (`chain_fill`) |
+| Top-level tests | | 74 of 74 pass | 72 of 75 pass, the 3 listed fail | `make test` |
+| Unit tests (six units) | | | 63 of 63 pass | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
-| Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 437 s of CPU time in all | | `make formal` |
+| Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 656 s of CPU time in all on 2 cores | | `make formal` |
 | RTL line and branch coverage, unit and reduced-build tests | 90% | | 99.44% of lines, 99.57% of branches | `make coverage` |
-| Cover points of the verification plan | all hit | | 7 of 7 hit | `make coverage` |
-| Mutants killed, deliberate one-line faults | 30 | 31 of 31, none waived, M44 killed by `discard_fill` | | `make mutants` |
+| Cover points of the verification plan | all hit | | 10 of 10 hit | `make coverage` |
+| Mutants killed, deliberate one-line faults | 30 | 31 of 31, none waived, M44 killed by the full-build `chain_fill` | | `make mutants` |
 | Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | every unit meets, worst +38.5 ps (admission), whole run on the final RTL | | `make synth` |
 | Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 73.6 and 392.1 ps, 67.2 and 46.9 ps, final RTL (Layout) | `make pnr` |
 | Cell bank placed and routed (26,401 cells, 38 macros) | routed, slack 0 or more | | global routing without overflow (setup 301.0 ps, hold 10.1 ps at the worse corner), detailed routing stopped at 20 GB alone, 70% into its first pass | `make pnr` |
@@ -210,7 +208,7 @@ tests every port sends to a different output in each round.
 | Gate-level checks of unit netlists from X and against RTL | pass | | cell bank reset and comparison (9,570 reads) pass after the layout changes, read scheduler reset rerun on the current RTL, pass | `make gate` |
 | Reduced-build netlist (1,070,944 cells) from X through reset in Icarus | pass | | pass | `make gate` |
 | Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | whole netlist not run (Verilator stopped by the kernel at 5.04 GB). One unit's netlist at a time instead: both pass for all 11 units with a layout block, seed 1 (Known issues, item 9) | `make gate` (`gate-unit-top-*`) |
-| Continuous integration, `.ci/run` from a clean clone with an empty HOME | 30 min on 8 cores, within 120 min | 69.5 min on 2 cores, 7,998 s of CPU time, every stage passed; not measured on 8 cores (Building and testing) | | `.ci/run` |
+| Continuous integration, `.ci/run` from a clean clone with an empty HOME | 30 min on 8 cores, within 120 min | 75.3 min on 2 cores, 8,463 s of CPU time, every stage passed; not measured on 8 cores (Building and testing) | | `.ci/run` |
 
 ## Synthesis
 
@@ -367,7 +365,7 @@ tests named in `dv/known_failures.list` run in CI without failing it.
    cycle, and errored one-beat frames at line rate beside line-rate
    multicast drains no longer stop an ingress. `discard_fill`, which failed
    on reduced seed 4 and full seed 1 when these jobs waited for bank reads,
-   passes on both builds (RESULTS_DISCARD). Jobs of two cells or more still
+   passes on both builds (seeds 1 to 10 reduced, 1 to 3 full). Jobs of two cells or more still
    walk their chain through bank reads, which the read scheduler gives the
    walker at least once in 33 cycles over urgent reads. `chain_fill` sends
    errored two-cell frames at line rate beside urgent drains and fills every
