@@ -1377,8 +1377,9 @@ with ``cfg_commit`` high in that cycle, 2 cycles after the write fires.
 shadow copy.
 
 A read passes through five stages after the address is accepted: decode,
-sample (local registers and the first stage of the counter read ports),
-combine, add (the queue counters' sum, and the high half of a 64-bit counter
+sample (local registers, the shadow register word, which the shadow block
+registers and gives one cycle later, and the first stage of the counter
+read ports), combine, add (the queue counters' sum, and the high half of a 64-bit counter
 gains its pending carry) and answer, so R is valid 6 cycles after AR is
 accepted. A queue counter read that the queue counters refuse waits one cycle
 in decode, and R is then valid after 7 cycles. A read of a 64-bit counter's

@@ -552,7 +552,8 @@ module dtm_control #(
   end
 
   // Local registers are sampled once, in the cycle a same-cycle write is
-  // still pending.
+  // still pending. The shadow block samples its word in the same cycle and
+  // gives it one cycle later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       local_word <= '0;
@@ -568,8 +569,10 @@ module dtm_control #(
         REG_ECC_LOG_STATUS: local_word <= log_status;
         REG_ECC_LOG_ENTRY:  local_word <= log_entry;
         REG_SHARED_MARK:    local_word <= DataW'(shared_mark);
-        default:            local_word <= shadowed(stage_sel.group) ? shadow_rd_word : '0;
+        default:            local_word <= '0;
       endcase
+    end else if (stage_combine && shadowed(stage_sel.group)) begin
+      local_word <= shadow_rd_word;
     end
   end
 

@@ -267,7 +267,12 @@ module dtm_control_shadow #(
   shadow_sel_t             write_sel;
 
   assign write_sel = locate(wr_addr);
-  assign rd_word   = shadow_word(regs, locate(rd_addr));
+
+  // The read word is registered here, so that a layout cut at these ports
+  // leaves the whole register select on this side of the cut.
+  always_ff @(posedge clk) begin
+    rd_word <= shadow_word(regs, locate(rd_addr));
+  end
 
   // Every field merges the written bytes into its own value under its own
   // select, so a write needs no read of the register it changes.
