@@ -238,9 +238,9 @@ $(SYN)/timing.done: $(foreach unit,$(SYN_UNITS),$(SYN)/$(unit)/netlist.v) \
 # Place and route: reduced-build units on ASAP7, one flow at a time
 # -----------------------------------------------------------------------------
 
-PNR_UNITS   ?= read_sched distributor mc_refcount link_memory qm_slice replicator \
-               ingress admission control_main control_shadow control_queues egress \
-               egress_sched buffer_bank
+PNR_UNITS   ?= read_sched distributor mc_refcount link_memory qm_slice_main qm_slice_lanes \
+               replicator ingress admission control_main control_shadow control_queues \
+               egress egress_sched buffer_bank
 PNR_CORES   ?= 2
 PNR_WORK    := $(CURDIR)/$(BUILD)/pnr
 PNR_FLOW     = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \

@@ -51,6 +51,19 @@ ifeq ($(PNR_UNIT),control_main)
 export SYNTH_CANONICALIZE_TCL = $(PNR_DIR)/control_cut.tcl
 endif
 
+# The queue-manager slice is laid out as qm_slice_main, holding the enqueue
+# match, the lane lists and the prefetch, and qm_slice_lanes, holding two of
+# the eight descriptor pools and taken four times. The hook removes the pools
+# from qm_slice_main before synthesis.
+#
+# A pool's alloc_valid and alloc_idx follow its alloc_taken in the same cycle,
+# so the path from the enqueue pushes of qm_slice_main through a pool and back
+# into the enqueue match crosses the cut twice. The port budgets time its
+# three parts apart, and the whole path must be checked on the assembled slice.
+ifeq ($(PNR_UNIT),qm_slice_main)
+export SYNTH_CANONICALIZE_TCL = $(PNR_DIR)/qm_slice_cut.tcl
+endif
+
 export VERILOG_FILES        = $(PNR_REPO)/rtl/dtm_pkg.sv \
                               $(filter-out %/dtm_pkg.sv %/dtm_top_reduced.sv, \
                                 $(sort $(wildcard $(PNR_REPO)/rtl/dtm_*.sv))) \

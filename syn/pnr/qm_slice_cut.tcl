@@ -1,0 +1,49 @@
+# =============================================================================
+# qm_slice_cut.tcl : cut the descriptor pools out of qm_slice_main
+# =============================================================================
+
+set top   dtm_pnr_qm_slice_main
+set lanes 8
+
+set kept {alloc_valid alloc_idx alloc_taken desc_wr_en desc_wr_idx desc_wr_data
+          link_wr_en link_wr_idx link_wr_next read_en read_idx read_desc
+          read_next free_en free_idx}
+
+# free_count is read only by the slice's assertions
+set dropped {clk rst_n free_count}
+
+# -----------------------------------------------------------------------------
+# Empty the pools
+# -----------------------------------------------------------------------------
+
+blackbox dtm_desc_pool*
+
+flatten
+
+select -assert-count $lanes $top/c:u_qm_slice.g_lane*.u_pool
+
+# -----------------------------------------------------------------------------
+# Pool ports to partition ports
+# -----------------------------------------------------------------------------
+# Instance names hold brackets, which select reads as a character class, so
+# the exposed wires are renamed by their literal names before any selection.
+
+expose -evert -sep __ $top/c:u_qm_slice.g_lane*.u_pool
+
+yosys cd $top
+for {set lane 0} {$lane < $lanes} {incr lane} {
+  foreach port [concat $kept $dropped] {
+    yosys rename "u_qm_slice.g_lane\[$lane\].u_pool__$port" lane${lane}_$port
+  }
+}
+yosys cd ..
+
+for {set lane 0} {$lane < $lanes} {incr lane} {
+  foreach port $dropped {
+    select -assert-count 1 $top/x:lane${lane}_$port
+    delete -port $top/x:lane${lane}_$port
+  }
+}
+
+select -assert-none $top/x:u_qm_slice.*
+select -assert-none $top/t:dtm_desc_pool*
