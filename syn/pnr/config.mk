@@ -20,13 +20,25 @@ export DESIGN_NICKNAME   = dtm_$(PNR_UNIT)
 # The bank's macros stand in two rows along the long edges of a flat core,
 # with the encoders, decoders and read select between them. Its cells are
 # spread by a lower density instead of routability-driven placement, which
-# reverted and inflated 24 times in 78 minutes on this floorplan while the
-# weighted congestion fell only from 1.36 to 1.21.
+# reverted and inflated 24 times in 78 minutes on an earlier floorplan while
+# the weighted congestion fell only from 1.36 to 1.21.
+#
+# Detailed routing needs memory in proportion to the die and passed 20 GB on
+# the die of 30% utilization (50,453 um2), so the core is sized to the macros.
+# At 52% and aspect 0.23 the core is 347.7 by 79.9 um with channels of 8.64 um
+# or more and 6.36 um between the macro rows. At 54% the two macro rows no
+# longer fit.
+#
+# Two limits are close on this core. The cells take 44% of the free area
+# before placement, so a bank with about 3% more cell area needs a placement
+# density above 0.45. The macro script finds columns for some core widths
+# only, and this one lies in a range of 344.6 to 350.3 um, which a change of
+# the synthesized area by about 220 um2 can leave.
 ifeq ($(PNR_UNIT),buffer_bank)
 export DESIGN_NAME         = dtm_buffer_bank
 export VERILOG_TOP_PARAMS  = Rows 256 PortW 2
-export CORE_UTILIZATION    = 30
-export CORE_ASPECT_RATIO   = 0.3
+export CORE_UTILIZATION    = 52
+export CORE_ASPECT_RATIO   = 0.23
 export PLACE_DENSITY       = 0.45
 export GPL_ROUTABILITY_DRIVEN = 0
 else
