@@ -282,7 +282,9 @@ pnr-check:
 # Gate level: synthesized unit netlists from X through reset, and against RTL
 # -----------------------------------------------------------------------------
 
-GATE_UNITS   ?= $(patsubst dv/gate/tb_gate_reset_%.v,%,$(wildcard dv/gate/tb_gate_reset_*.v))
+# Reset runs on the layout flow's netlist. The other units' reset testbenches
+# take the unit netlists, which carry one module per port or slice index.
+GATE_UNITS   ?= buffer_bank read_sched
 GATE_SEED    ?= 1
 GATE_NETLIST  = $(PNR_WORK)/results/asap7/dtm_$(1)/base/1_2_yosys.v
 

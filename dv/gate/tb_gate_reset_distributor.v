@@ -1,0 +1,106 @@
+// =============================================================================
+// tb_gate_reset_distributor.v : distributor netlist leaves reset known
+// =============================================================================
+
+`timescale 1ps / 1ps
+
+module tb_gate_reset_distributor;
+
+  localparam integer HalfPeriod = 938;
+  localparam integer ResetTime = 10 * HalfPeriod;
+  localparam integer IdleCycles = 32;
+  localparam integer Ports = 4;
+  localparam integer Banks = 4;
+  localparam integer WrReqW = 17;
+  localparam integer CellIdW = 10;
+  localparam integer BankWrW = 17;
+  localparam integer LinkWrW = 19;
+  localparam integer BankRdW = 26;
+  localparam integer RdReqW = 25;
+  localparam integer CellCountW = 11;
+
+  reg                         clk;
+  reg                         rst_n;
+  reg                         clock_on;
+  wire    [        Ports-1:0] wr_gnt_valid;
+  wire    [Ports*CellIdW-1:0] wr_gnt_cell;
+  wire    [Banks*BankWrW-1:0] bank_wr;
+  wire    [Banks*LinkWrW-1:0] link_wr;
+  wire    [   CellCountW-1:0] free_cells;
+  wire    [        Banks-1:0] bank_wr_valid;
+  wire    [        Banks-1:0] link_wr_valid;
+
+  integer                     cycle;
+  integer                     errors;
+  genvar bank;
+
+  // ---------------------------------------------------------------------------
+  // Netlist with idle inputs
+  // ---------------------------------------------------------------------------
+
+  dtm_pnr_distributor u_distributor (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_req_valid ({Ports{1'b0}}),
+      .wr_req       ({Ports * WrReqW{1'b0}}),
+      .wr_gnt_valid (wr_gnt_valid),
+      .wr_gnt_cell  (wr_gnt_cell),
+      .bank_wr      (bank_wr),
+      .link_wr      (link_wr),
+      .bank_rd      ({Banks * BankRdW{1'b0}}),
+      .wk_free_valid({Banks{1'b0}}),
+      .wk_free      ({Banks * RdReqW{1'b0}}),
+      .free_cells   (free_cells)
+  );
+
+  generate
+    for (bank = 0; bank < Banks; bank = bank + 1) begin : g_valid
+      assign bank_wr_valid[bank] = bank_wr[bank*BankWrW+BankWrW-1];
+      assign link_wr_valid[bank] = link_wr[bank*LinkWrW+LinkWrW-1];
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Clock and reset
+  // ---------------------------------------------------------------------------
+  // Every flop starts at X. The reset is pulsed with the clock stopped, so
+  // only the asynchronous reset can clear the state that is checked, and the
+  // clock starts after the release.
+
+  initial begin
+    clk      = 1'b0;
+    clock_on = 1'b0;
+    wait (clock_on);
+    forever #HalfPeriod clk = ~clk;
+  end
+
+  initial begin
+    rst_n  = 1'b0;
+    errors = 0;
+    #ResetTime rst_n = 1'b1;
+    #HalfPeriod clock_on = 1'b1;
+
+    for (cycle = 0; cycle < IdleCycles; cycle = cycle + 1) begin
+      if (cycle > 0) begin
+        @(negedge clk);
+      end
+
+      // Grants, bank and link write valids, and the free-row count
+      if ((^wr_gnt_valid === 1'bx) || (^bank_wr_valid === 1'bx) || (^link_wr_valid === 1'bx) ||
+          (^free_cells === 1'bx)) begin
+        errors = errors + 1;
+        $display("cycle %0d after reset: wr_gnt_valid=%b bank_wr_valid=%b link_wr_valid=%b", cycle,
+                 wr_gnt_valid, bank_wr_valid, link_wr_valid);
+        $display("  free_cells=%b", free_cells);
+      end
+    end
+
+    if (errors == 0) begin
+      $display("TEST gate_reset_distributor PASS");
+    end else begin
+      $display("TEST gate_reset_distributor FAIL (%0d cycles with unknown outputs)", errors);
+    end
+    $finish;
+  end
+
+endmodule
