@@ -437,10 +437,10 @@ module dtm_free_walker #(
     logic                       slot_one;
     logic [         ChainW-1:0] slot_tag;
     int unsigned                direct_acks;
-    logic                       free_due;
-    cell_id_t                   free_cell;
-    logic [          PortW-1:0] free_src;
-    logic [            PgW-1:0] free_pg;
+    int unsigned                port_acks;
+    int unsigned                acks_last;
+    walk_job_t                  port_job;
+    walk_job_t                  job_last;
 
     assign req_bits = wk_req[b];
     assign slot_tag = wk_req[b].tag[ChainW-1:0];
@@ -455,21 +455,37 @@ module dtm_free_walker #(
       end
     end
 
+    // One-cell jobs of this bank as the ports handed them over. The free is
+    // checked against this copy rather than free_job, which also loads wk_free.
+    always_comb begin
+      port_acks = 0;
+      port_job  = '0;
+      if (rel_valid[b] && rel_ready[b] && rel_job[b].cells == CellsW'(1)) begin
+        port_acks++;
+        port_job = rel_job[b];
+      end
+      for (int p = 0; p < Ports; p++) begin
+        if (walk_valid[p] && walk_ready[p] && walk_job[p].cells == CellsW'(1)
+            && walk_job[p].head.bank == BankW'(b)) begin
+          port_acks++;
+          port_job = walk_job[p];
+        end
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         req_waiting <= 1'b0;
-        free_due    <= 1'b0;
+        acks_last   <= 0;
       end else begin
         req_waiting <= wk_req_valid[b] && !wk_gnt[b];
-        free_due    <= direct_any[b];
+        acks_last   <= port_acks;
       end
     end
 
     always_ff @(posedge clk) begin
-      req_last      <= req_bits;
-      free_cell     <= free_job[b].head;
-      free_src      <= free_job[b].src;
-      free_pg       <= free_job[b].pg;
+      req_last <= req_bits;
+      job_last <= port_job;
     end
 
     a_gnt_has_req :
@@ -501,16 +517,17 @@ module dtm_free_walker #(
     else $error("bank %0d took %0d one-cell jobs in one cycle", b, direct_acks);
 
     a_free_once :
-    assert property (@(posedge clk) disable iff (!rst_n) wk_free_valid[b] == free_due)
+    assert property (@(posedge clk) disable iff (!rst_n) wk_free_valid[b] == (acks_last != 0))
     else $error("one-cell free on bank %0d does not follow its job", b);
 
     a_free_fields :
     assert property (@(posedge clk) disable iff (!rst_n)
-        wk_free_valid[b] |-> wk_free[b].addr == free_cell && wk_free[b].addr.bank == BankW'(b)
-        && wk_free[b].free && wk_free[b].tag == '0 && wk_free[b].src == free_src
-        && wk_free[b].pg == free_pg)
-    else $error("one-cell free on bank %0d names cell %0d/%0d", b, wk_free[b].addr.bank,
-                wk_free[b].addr.row);
+        wk_free_valid[b] |-> wk_free[b].addr == job_last.head && wk_free[b].addr.bank == BankW'(b)
+        && wk_free[b].free && wk_free[b].tag == '0 && wk_free[b].src == job_last.src
+        && wk_free[b].pg == job_last.pg)
+    else $error("one-cell free on bank %0d is %0d/%0d src %0d pg %0d, job %0d/%0d src %0d pg %0d",
+                b, wk_free[b].addr.bank, wk_free[b].addr.row, wk_free[b].src, wk_free[b].pg,
+                job_last.head.bank, job_last.head.row, job_last.src, job_last.pg);
   end
 
   for (genvar p = 0; p < Ports; p++) begin : g_port_checks
