@@ -1132,27 +1132,34 @@ module tb_admission;
     end
   endtask
 
+  // Random requests from a share of the ports, and returns, for one cycle
+  task automatic request_cycle(input int unsigned percent);
+    for (int p = 0; p < Ports; p++) begin
+      if ($urandom_range(99) < percent)
+        send_request(p, make_request(p, random_kind(), random_len()));
+    end
+    schedule_returns(10);
+    step();
+  endtask
+
   // Requests every cycle with returns in any cycle, judged within the slack
+  task automatic dense_burst(input int unsigned cycles);
+    loose_mode = 1'b1;
+    for (int c = 0; c < cycles; c++) request_cycle(25);
+    drain();
+    loose_mode = 1'b0;
+
+    // Counters must be exact again once the burst has drained
+    spaced_traffic(100, 3, 40);
+    drain();
+  endtask
+
   task automatic test_dense_random();
     for (int round = 0; round < 4; round++) begin
       config_random();
       cfg.shared_size = CellCountW'($urandom_range(2000, 12000));
       repeat (4) step();
-      loose_mode = 1'b1;
-      for (int c = 0; c < 4000; c++) begin
-        for (int p = 0; p < Ports; p++) begin
-          if ($urandom_range(99) < 25)
-            send_request(p, make_request(p, random_kind(), random_len()));
-        end
-        schedule_returns(10);
-        step();
-      end
-      drain();
-      loose_mode = 1'b0;
-
-      // Counters must be exact again once the burst has drained
-      spaced_traffic(100, 3, 40);
-      drain();
+      dense_burst(4000);
     end
   endtask
 
@@ -1185,14 +1192,7 @@ module tb_admission;
       config_random();
       repeat (4) step();
       loose_mode = 1'b1;
-      for (int c = 0; c < 600 + $urandom_range(600); c++) begin
-        for (int p = 0; p < Ports; p++) begin
-          if ($urandom_range(99) < 20)
-            send_request(p, make_request(p, random_kind(), random_len()));
-        end
-        schedule_returns(10);
-        step();
-      end
+      for (int c = 0; c < 600 + $urandom_range(600); c++) request_cycle(20);
       apply_reset(1 + $urandom_range(3));
       repeat (CountAhead + CountBehind + 2) step();
       for (int q = 0; q < Queues; q++) begin
@@ -1676,19 +1676,7 @@ module tb_admission;
       spaced_traffic(400, 4, 60);
       drain();
       cfg.shared_size = CellCountW'($urandom_range(2000, 12000));
-      loose_mode = 1'b1;
-      for (int c = 0; c < 3000; c++) begin
-        for (int p = 0; p < Ports; p++) begin
-          if ($urandom_range(99) < 25)
-            send_request(p, make_request(p, random_kind(), random_len()));
-        end
-        schedule_returns(10);
-        step();
-      end
-      drain();
-      loose_mode = 1'b0;
-      spaced_traffic(100, 3, 40);
-      drain();
+      dense_burst(3000);
     end
     $display("walker_frees: %0d walker frees, %0d cycles meeting a release of their group",
              walker_frees, walker_meets);

@@ -756,6 +756,40 @@ module tb_distributor;
     end
   endtask
 
+  // Rows of a full buffer freed for 200 cycles in every bank but one, by
+  // reads or by the walker, with no new request. The buffer must fill again.
+  task automatic free_all_but_one(input bit by_walker);
+    int          full_bank;
+    int unsigned start;
+    full_bank = $urandom_range(Banks - 1);
+    load_pct  = 0;
+    for (int k = 0; k < 200; k++) begin
+      for (int b = 0; b < Banks; b++) begin
+        if (b == full_bank || used_rows(b) == 0) continue;
+        if (by_walker) begin
+          walk_drive_valid[b]    = 1'b1;
+          walk_drive[b]          = walk_noise(b);
+          walk_drive[b].addr.row = RowW'(row_list[b][$urandom_range(used_rows(b)-1)]);
+        end else begin
+          rd_drive[b].valid = 1'b1;
+          rd_drive[b].free  = 1'b1;
+          rd_drive[b].row   = RowW'(row_list[b][$urandom_range(used_rows(b)-1)]);
+        end
+      end
+      step();
+    end
+
+    load_pct = 100;
+    start    = cycle;
+    while (used_total < TotalCells) begin
+      step();
+      if (cycle - start > 1000) begin
+        fail($sformatf("rows freed by %s in the other banks not granted",
+                       by_walker ? "the walker" : "reads"));
+      end
+    end
+  endtask
+
   // Frees every row through reads and the walker, granting any request
   // still waiting on the way
   task automatic free_everything();
@@ -925,26 +959,7 @@ module tb_distributor;
       end
     end
 
-    begin
-      int full_bank;
-      full_bank = $urandom_range(Banks - 1);
-      load_pct  = 0;
-      for (int k = 0; k < 200; k++) begin
-        for (int b = 0; b < Banks; b++) begin
-          if (b == full_bank || used_rows(b) == 0) continue;
-          rd_drive[b].valid = 1'b1;
-          rd_drive[b].free  = 1'b1;
-          rd_drive[b].row   = RowW'(row_list[b][$urandom_range(used_rows(b)-1)]);
-        end
-        step();
-      end
-      load_pct = 100;
-      start    = cycle;
-      while (used_total < TotalCells) begin
-        step();
-        if (cycle - start > 1000) fail("rows freed in the other banks not granted");
-      end
-    end
+    free_all_but_one(1'b0);
     free_everything();
   endtask
 
@@ -1092,26 +1107,7 @@ module tb_distributor;
     end
 
     // Walker frees alone in every bank but one
-    begin
-      int full_bank;
-      full_bank = $urandom_range(Banks - 1);
-      load_pct  = 0;
-      for (int k = 0; k < 200; k++) begin
-        for (int b = 0; b < Banks; b++) begin
-          if (b == full_bank || used_rows(b) == 0) continue;
-          walk_drive_valid[b]    = 1'b1;
-          walk_drive[b]          = walk_noise(b);
-          walk_drive[b].addr.row = RowW'(row_list[b][$urandom_range(used_rows(b)-1)]);
-        end
-        step();
-      end
-      load_pct = 100;
-      start    = cycle;
-      while (used_total < TotalCells) begin
-        step();
-        if (cycle - start > 1000) fail("rows freed by the walker not granted");
-      end
-    end
+    free_all_but_one(1'b1);
     free_everything();
   endtask
 
