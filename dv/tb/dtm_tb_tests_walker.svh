@@ -412,6 +412,320 @@ task automatic test_chain_fill();
 endtask
 
 // =============================================================================
+// One bank crowded by reads and frees
+// =============================================================================
+
+// A single writer (ingress 0) into an empty buffer gets every cell in the
+// least-occupied bank, ties to the lower number, so its n-th cell lands in
+// bank n mod Banks. The fills below use that to place cells on purpose.
+localparam int unsigned LEAD_CLASS = CLASSES - 2;
+localparam int unsigned LEAD_GROUP = PGS - 2;
+localparam logic [CLASSES-1:0] HOLD_CLASSES = (CLASSES'(1) << LEAD_CLASS) - 1;
+
+bit              crowd_fill  = 1'b0;
+bit              crowd_count = 1'b0;
+longint unsigned crowd_fill_cells;
+longint unsigned crowd_fill_misses;
+longint unsigned crowd_bank_cells[MAX_PORTS];
+
+// Bank of every write grant, taken at the ingress. The gate-level build has
+// no ingress ports, so placement is not measured there.
+`ifndef DTM_TB_GATE
+for (genvar p = 0; p < P; p++) begin : g_crowd_probe
+  always @(posedge clk) begin
+    if (rst_n && u_dut.g_ingress[p].u_ingress.wr_gnt_valid) begin
+      int unsigned bank;
+      bank = int'(u_dut.g_ingress[p].u_ingress.wr_gnt_cell) >> row_w(CFG);
+      if (crowd_count) crowd_bank_cells[bank]++;
+      if (crowd_fill && p == 0) begin
+        if (bank != crowd_fill_cells % CFG.banks) crowd_fill_misses++;
+        crowd_fill_cells++;
+      end
+    end
+  end
+end
+`endif
+
+// Ingress 0 writes the fills at half its line rate. Its cells then complete
+// after their admission decision and are granted about 11 cycles apart,
+// whereas at line rate they wait for the decision and leave staging 2 cycles
+// apart, faster than the occupancy counts follow.
+task automatic crowd_fill_begin();
+  crowd_fill_cells  = 0;
+  crowd_fill_misses = 0;
+  crowd_fill        = 1'b1;
+  src_rate_milli[0] = RATE_100G_MILLI / 2;
+endtask
+
+task automatic crowd_fill_end(string what);
+  wait_sources();
+  cycles(50);
+  crowd_fill        = 1'b0;
+  src_rate_milli[0] = SPEED_MILLI[sb.act.speed[0]] * src_load_pct[0] / 100;
+`ifndef DTM_TB_GATE
+  $display("INFO %s: %0d of %0d fill cells in bank n mod %0d", what,
+           crowd_fill_cells - crowd_fill_misses, crowd_fill_cells, CFG.banks);
+  if (4 * crowd_fill_misses > crowd_fill_cells) begin
+    fail($sformatf("%s: %0d of %0d fill cells placed elsewhere, so no bank is crowded", what,
+                   crowd_fill_misses, crowd_fill_cells));
+  end
+`endif
+endtask
+
+task automatic crowd_count_begin();
+  for (int b = 0; b < MAX_PORTS; b++) crowd_bank_cells[b] = 0;
+  crowd_count = 1'b1;
+endtask
+
+task automatic crowd_count_end(string what);
+  longint unsigned total;
+  crowd_count = 1'b0;
+`ifndef DTM_TB_GATE
+  total = 0;
+  for (int b = 0; b < CFG.banks; b++) total += crowd_bank_cells[b];
+  $display("INFO %s: %0d of %0d cells written to bank 0 (%.1f%%)", what, crowd_bank_cells[0],
+           total, (total == 0) ? 0.0 : 100.0 * real'(crowd_bank_cells[0]) / real'(total));
+`endif
+endtask
+
+// Each period puts one one-cell lead frame in bank 0 and one hold frame of
+// Banks - 1 cells in the other banks, so every bank ends with one cell per
+// period. The lead frames go to port n mod P in LEAD_CLASS, as unicast or
+// as a copy pair, and the hold frames to classes 0 to 5, which stay paused.
+task automatic fill_bank_zero(int unsigned periods, bit pairs);
+  for (int n = 0; n < periods; n++) begin
+    frame_t      lead;
+    frame_t      hold;
+    int unsigned dst;
+    dst = n % P;
+    if (pairs) begin
+      lead = bitmap_frame(0, (16'(1) << dst) | (16'(1) << ((dst + 1) % P)),
+                          1 + $urandom % BEAT_BYTES, LEAD_CLASS, LEAD_GROUP);
+    end else begin
+      lead = make_frame(0, dst, 1 + $urandom % BEAT_BYTES, LEAD_CLASS, LEAD_GROUP);
+    end
+    lead.gap = 4;
+    send(lead);
+    hold = make_frame(0, (n + 1 + n / P) % P,
+                      CELL_BYTES * (CFG.banks - 2) + 1 + $urandom % CELL_BYTES,
+                      $urandom % LEAD_CLASS, $urandom % LEAD_GROUP);
+    hold.gap = 4;
+    send(hold);
+  end
+endtask
+
+task automatic pause_hold_only();
+  for (int p = 0; p < P; p++) request_pause(p, HOLD_CLASSES);
+  cycles(8);
+endtask
+
+task automatic wait_leads_out();
+  for (int p = 0; p < P; p++) wait_port_idle(p, 100000, CLASSES'(1) << LEAD_CLASS);
+endtask
+
+// Errored two-cell frames from every port to port p + 2, which is never cut
+// through here, so each becomes a chain that the walker reads
+task automatic send_chain_load(int unsigned per_port, int unsigned gap_max);
+  for (int n = 0; n < per_port; n++) begin
+    for (int p = 0; p < P; p++) begin
+      frame_t frame;
+      frame     = make_frame(p, (p + 2) % P, CELL_BYTES + 1 + $urandom % CELL_BYTES,
+                             ERRORED_CLASS, PGS - 1);
+      frame.err = 1'b1;
+      frame.gap = $urandom % (gap_max + 1);
+      send(frame);
+    end
+  end
+endtask
+
+// Two kinds of round, each with EGR_LOW at its reset value of 3 and the
+// lowest starts. The stored rounds fill every port with frames of a multiple
+// of Banks cells, so cell k of every frame lies in bank k mod Banks, and lift
+// the pause on all ports in one cycle. Every port then reads cell k of its
+// frame from the same bank at about the same time. The cut-through rounds
+// empty bank 0 while the other banks keep a paused backlog, so the first
+// write request of every cycle takes bank 0, and every ingress then sends
+// frames at line rate to the next port, cut through at a start of 2 (written
+// as 0). Errored two-cell frames run beside both, so the walker keeps taking
+// bank reads. The ingress ports of cut-through frames must never be held
+// off, because a stall there would permit an underrun.
+task automatic test_urgent_crowd();
+  localparam int unsigned ROUNDS = 4;
+  int unsigned frame_cells;
+  int unsigned frames_per_port;
+  int unsigned periods;
+  int unsigned ct_frames;
+  watchdog_limit  = 800000;
+  drain_limit     = 150000;
+  frame_cells     = (CFG.banks >= 8) ? CFG.banks : 2 * CFG.banks;
+  frames_per_port = (P > 4) ? 6 : 12;
+  periods         = 64;
+  ct_frames       = (P > 4) ? 24 : 40;
+  clear_stats();
+  walker_watch_start();
+
+  for (int round = 0; round < ROUNDS; round++) begin
+    string what;
+    what = $sformatf("urgent_crowd round %0d", round);
+
+    if (round % 2 == 0) begin
+      // Aligned backlog, every frame starting in bank 0
+      set_egr_cfg(1, 3);
+      commit();
+      set_pause_all('1);
+      crowd_fill_begin();
+      for (int n = 0; n < frames_per_port; n++) begin
+        for (int p = 0; p < P; p++) begin
+          send(make_frame(0, p, CELL_BYTES * (frame_cells - 1) + 1 + $urandom % CELL_BYTES,
+                          $urandom % LEAD_CLASS, $urandom % LEAD_GROUP));
+        end
+      end
+      crowd_fill_end(what);
+      cycles(200);
+
+      // Every port released in one cycle
+      send_chain_load(frames_per_port * frame_cells / 2, 12);
+      set_pause_all('0);
+      wait_sources();
+      drain();
+      check_walker_run(what, 1'b0);
+    end else begin
+      // Bank 0 emptied below a paused backlog
+      set_pause_all('1);
+      crowd_fill_begin();
+      fill_bank_zero(periods, 1'b0);
+      crowd_fill_end(what);
+      pause_hold_only();
+      wait_leads_out();
+      cycles(100);
+
+      // Cut-through frames at line rate, written mostly into bank 0
+      for (int p = 0; p < P; p++) begin
+        set_cut_through(p, 16'(1) << ((p + 1) % P));
+        set_ct_start(p, 0);
+      end
+      commit();
+      for (int p = 0; p < MAX_PORTS; p++) src_stall_cycles[p] = 0;
+      crowd_count_begin();
+      for (int n = 0; n < ct_frames; n++) begin
+        for (int p = 0; p < P; p++) begin
+          frame_t frame;
+          frame = make_frame(p, (p + 1) % P, 257 + $urandom % 1262, LEAD_CLASS, LEAD_GROUP);
+          frame.gap = (n == 0) ? 3 * p : 0;
+          send(frame);
+          if (n % 4 == 3) begin
+            frame     = make_frame(p, (p + 2) % P, CELL_BYTES + 1 + $urandom % CELL_BYTES,
+                                   ERRORED_CLASS, PGS - 1);
+            frame.err = 1'b1;
+            send(frame);
+          end
+        end
+      end
+      wait_sources();
+      wait_leads_out();
+      crowd_count_end(what);
+      for (int p = 0; p < P; p++) begin
+        if (src_stall_cycles[p] != 0) begin
+          fail($sformatf("%s: ingress %0d held off for %0d cycles, so an underrun would be allowed",
+                         what, p, src_stall_cycles[p]));
+        end
+      end
+
+      set_pause_all('0);
+      drain();
+      check_walker_run(what, 1'b0);
+      for (int p = 0; p < P; p++) begin
+        set_cut_through(p, '0);
+        set_ct_start(p, 2);
+      end
+      commit();
+    end
+  end
+
+  set_egr_cfg(2, 3);
+  restore_defaults();
+  walker_watch = 1'b0;
+  finish_pass();
+endtask
+
+// Every round fills bank 0 with one-cell copy pairs below a paused backlog
+// in the other banks, so bank 0 ties for the least occupied and wins the
+// tie. The copies are then drained, each pair released through the release
+// source of bank 0, while every ingress sends errored one-cell frames at
+// line rate (first beats at least 2 cycles apart). The first write request
+// of every cycle takes bank 0, so its one-cell arbiter sees discard jobs
+// from the ports and release jobs in the same cycles. Such frees never wait
+// for a bank read, so s_axis_tready must stay high.
+task automatic test_release_meet();
+  localparam int unsigned ROUNDS = 4;
+  int unsigned periods;
+  watchdog_limit = 800000;
+  drain_limit    = 150000;
+  periods        = (P > 4) ? 150 : 120;
+  clear_stats();
+  walker_watch_start();
+  chain_watch_start();
+  set_slice_desc_limit(320);
+  set_port_desc_limit(160);
+  commit();
+
+  for (int round = 0; round < ROUNDS; round++) begin
+    string what;
+    what = $sformatf("release_meet round %0d", round);
+
+    // Copy pairs in bank 0, backlog in the others
+    set_pause_all('1);
+    crowd_fill_begin();
+    fill_bank_zero(periods, 1'b1);
+    crowd_fill_end(what);
+    cycles(100);
+
+    // Releases and discards meeting at bank 0
+    crowd_count_begin();
+    for (int n = 0; n < periods + 20; n++) begin
+      for (int p = 0; p < P; p++) begin
+        frame_t frame;
+        int unsigned len;
+        len       = ($urandom % 5 == 0) ? 33 + $urandom % 96 : 27 + $urandom % 6;
+        frame     = make_frame(p, $urandom % P, len, ERRORED_CLASS, PGS - 1);
+        frame.err = 1'b1;
+        frame.gap = 1;
+        send(frame);
+      end
+    end
+    pause_hold_only();
+    wait_sources();
+    wait_leads_out();
+    crowd_count_end(what);
+
+    set_pause_all('0);
+    drain();
+    for (int p = 0; p < P; p++) begin
+      $display("INFO %s: ingress %0d s_axis_tready low %0d cycles, longest run %0d", what, p,
+               walker_ready_low[p], chain_longest_low[p]);
+`ifndef DTM_TB_GATE
+      $display("INFO %s: ingress %0d discard-job queue peak %0d, full %0d cycles", what, p,
+               chain_jobs_peak[p], chain_full_cycles[p]);
+`endif
+    end
+    check_walker_run(what);
+  end
+
+  // Discard-job queues
+  for (int p = 0; p < P; p++) begin
+    if (chain_probe_errors[p] != 0) begin
+      fail($sformatf("discard-job count of ingress %0d disagreed with walk_valid in %0d cycles", p,
+                     chain_probe_errors[p]));
+    end
+  end
+
+  walker_watch = 1'b0;
+  chain_watch  = 1'b0;
+  restore_defaults();
+  finish_pass();
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -421,6 +735,8 @@ task automatic run_test_walker(string name, output bit found);
     "urgent_hold":  test_urgent_hold();
     "discard_fill": test_discard_fill();
     "chain_fill":   test_chain_fill();
+    "urgent_crowd": test_urgent_crowd();
+    "release_meet": test_release_meet();
     default:        found = 1'b0;
   endcase
 endtask
