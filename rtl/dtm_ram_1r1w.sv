@@ -21,10 +21,16 @@ module dtm_ram_1r1w #(
   // ---------------------------------------------------------------------------
   // DTM_RAM_MACROS is defined only for place and route, where the flow refuses
   // an array of more than 4,096 bits. Such RAMs are built from register-file
-  // macros there, and every other build keeps the behavioral array.
+  // macros there, and every other build keeps the behavioral array. A unit
+  // can lower the bound with DTM_RAM_FLOP_BITS to move its smaller RAMs into
+  // macros as well, which only its layout flow does.
 
 `ifdef DTM_RAM_MACROS
+`ifdef DTM_RAM_FLOP_BITS
+  localparam int unsigned MaxArrayBits = `DTM_RAM_FLOP_BITS;
+`else
   localparam int unsigned MaxArrayBits = 4096;
+`endif
   localparam bit UseMacros = (DEPTH * WIDTH > MaxArrayBits);
 `else
   localparam bit UseMacros = 1'b0;

@@ -51,6 +51,14 @@ ifeq ($(PNR_UNIT),control_main)
 export SYNTH_CANONICALIZE_TCL = $(PNR_DIR)/control_cut.tcl
 endif
 
+# The link RAMs (256 x 11 bits) and the free-row lists of the distributor
+# (256 x 8 bits) are under 4,096 bits. Both units lower the wrapper's bound
+# to 1,024 bits, so these RAMs are built from two 128 x 64 macros each
+# instead of flops. Neither unit has another RAM of that size.
+ifneq ($(filter $(PNR_UNIT),link_memory distributor),)
+PNR_RAM_FLOP_BITS = 1024
+endif
+
 export VERILOG_FILES        = $(PNR_REPO)/rtl/dtm_pkg.sv \
                               $(filter-out %/dtm_pkg.sv %/dtm_top_reduced.sv, \
                                 $(sort $(wildcard $(PNR_REPO)/rtl/dtm_*.sv))) \
@@ -58,6 +66,9 @@ export VERILOG_FILES        = $(PNR_REPO)/rtl/dtm_pkg.sv \
                               $(wildcard $(PNR_DIR)/dtm_pnr_$(PNR_UNIT).sv)
 export VERILOG_INCLUDE_DIRS = $(PNR_REPO)/rtl
 export VERILOG_DEFINES      = -D DTM_RAM_MACROS
+ifdef PNR_RAM_FLOP_BITS
+export VERILOG_DEFINES     += -D DTM_RAM_FLOP_BITS=$(PNR_RAM_FLOP_BITS)
+endif
 export SDC_FILE             = $(PNR_DIR)/constraint.sdc
 
 # -----------------------------------------------------------------------------
