@@ -51,6 +51,13 @@ ifeq ($(PNR_UNIT),control_main)
 export SYNTH_CANONICALIZE_TCL = $(PNR_DIR)/control_cut.tcl
 endif
 
+# Admission is laid out as two partitions cut at the ports of its counter
+# block. admission_counters wraps the counters alone, and admission_main is
+# the unit with the counters cut out by the hook before synthesis.
+ifeq ($(PNR_UNIT),admission_main)
+export SYNTH_CANONICALIZE_TCL = $(PNR_DIR)/admission_cut.tcl
+endif
+
 # The link RAMs (256 x 11 bits) and the free-row lists of the distributor
 # (256 x 8 bits) are under 4,096 bits. Both units lower the wrapper's bound
 # to 1,024 bits, so these RAMs are built from two 128 x 64 macros each

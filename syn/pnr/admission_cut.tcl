@@ -1,0 +1,42 @@
+# =============================================================================
+# admission_cut.tcl : cut the counters out of admission_main
+# =============================================================================
+
+set top      dtm_pnr_admission_main
+set instance u_counters
+
+set kept {admit shared_size pg_dt_shift queue_dt_shift slice_desc_limit port_desc_limit
+          desc_reserve min_used shared_used headroom_used queue_cells slice_open port_open
+          desc_low shared_total pg_limit class_limit}
+
+# The descriptor counts feed only the unit's assertions
+set dropped {clk rst_n release_cell wk_free_valid wk_free charge_ret deq_valid
+             slice_descs port_descs}
+
+# -----------------------------------------------------------------------------
+# Empty the counters
+# -----------------------------------------------------------------------------
+
+blackbox dtm_admission_counters*
+
+flatten
+
+# -----------------------------------------------------------------------------
+# Submodule ports to partition ports
+# -----------------------------------------------------------------------------
+
+expose -evert -sep __ $top/c:u_admission.$instance
+
+yosys cd $top
+foreach port $kept {
+  yosys rename u_admission.${instance}__$port counters_$port
+}
+yosys cd ..
+
+foreach port $dropped {
+  select -assert-count 1 $top/x:u_admission.${instance}__$port
+  delete -port $top/x:u_admission.${instance}__$port
+}
+
+select -assert-none $top/x:u_admission.*
+select -assert-none $top/t:dtm_admission_counters*
