@@ -43,6 +43,14 @@ export CORE_UTILIZATION    = 20
 export CORE_ASPECT_RATIO   = 0.3
 endif
 
+# The 16 list macros of the distributor stand 8 to a row. On a square core
+# 114 um wide the last column moves left clear of a strap and leaves rows
+# without a strap at the right edge of the core. An aspect ratio of 0.5
+# gives a core about 159 um wide, with channels of about 10 um.
+ifeq ($(PNR_UNIT),distributor)
+export CORE_ASPECT_RATIO   = 0.5
+endif
+
 # Control is laid out as three partitions cut at its submodule ports. The
 # shadow registers and the queue counters have wrappers of their own, and
 # control_main is the unit with those submodules cut out by the hook before
