@@ -70,6 +70,16 @@ module dtm_ram_1r1w #(
         .rd_addr(rd_addr),
         .rd_data(rd_data)
     );
+
+`ifndef SYNTHESIS
+    // The behavioral array is still written in simulation, because assertions
+    // of the distributor and the reference counts read it by name.
+    always_ff @(posedge clk) begin
+      if (wr_en) begin
+        mem[wr_addr] <= wr_data;
+      end
+    end
+`endif
   end
 
   // ---------------------------------------------------------------------------
