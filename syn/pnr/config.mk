@@ -55,6 +55,14 @@ export CORE_UTILIZATION    = 20
 export CORE_ASPECT_RATIO   = 0.3
 endif
 
+# The 16 list macros of the distributor stand 8 to a row. On a square core
+# 114 um wide the last column moves left clear of a strap and leaves rows
+# without a strap at the right edge of the core. An aspect ratio of 0.5
+# gives a core about 159 um wide, with channels of about 10 um.
+ifeq ($(PNR_UNIT),distributor)
+export CORE_ASPECT_RATIO   = 0.5
+endif
+
 # Control is laid out as three partitions cut at its submodule ports. The
 # shadow registers and the queue counters have wrappers of their own, and
 # control_main is the unit with those submodules cut out by the hook before
@@ -76,6 +84,21 @@ ifeq ($(PNR_UNIT),qm_slice_main)
 export SYNTH_CANONICALIZE_TCL = $(PNR_DIR)/qm_slice_cut.tcl
 endif
 
+# Admission is laid out as two partitions cut at the ports of its counter
+# block. admission_counters wraps the counters alone, and admission_main is
+# the unit with the counters cut out by the hook before synthesis.
+ifeq ($(PNR_UNIT),admission_main)
+export SYNTH_CANONICALIZE_TCL = $(PNR_DIR)/admission_cut.tcl
+endif
+
+# The link RAMs (256 x 11 bits) and the free-row lists of the distributor
+# (256 x 8 bits) are under 4,096 bits. Both units lower the wrapper's bound
+# to 1,024 bits, so these RAMs are built from two 128 x 64 macros each
+# instead of flops. Neither unit has another RAM of that size.
+ifneq ($(filter $(PNR_UNIT),link_memory distributor),)
+PNR_RAM_FLOP_BITS = 1024
+endif
+
 export VERILOG_FILES        = $(PNR_REPO)/rtl/dtm_pkg.sv \
                               $(filter-out %/dtm_pkg.sv %/dtm_top_reduced.sv, \
                                 $(sort $(wildcard $(PNR_REPO)/rtl/dtm_*.sv))) \
@@ -83,6 +106,9 @@ export VERILOG_FILES        = $(PNR_REPO)/rtl/dtm_pkg.sv \
                               $(wildcard $(PNR_DIR)/dtm_pnr_$(PNR_UNIT).sv)
 export VERILOG_INCLUDE_DIRS = $(PNR_REPO)/rtl
 export VERILOG_DEFINES      = -D DTM_RAM_MACROS
+ifdef PNR_RAM_FLOP_BITS
+export VERILOG_DEFINES     += -D DTM_RAM_FLOP_BITS=$(PNR_RAM_FLOP_BITS)
+endif
 export SDC_FILE             = $(PNR_DIR)/constraint.sdc
 
 # -----------------------------------------------------------------------------
