@@ -370,13 +370,19 @@ gate-top-reset: $(GATE_TOP)/netlist.v
 # The whole reduced netlist is more than Verilator can build here, so each
 # unit of the layout flow takes its turn as a netlist in the RTL of the rest.
 
-GATE_UNIT_LIST ?= read_sched replicator egress_sched mc_refcount distributor link_memory \
-                  admission control qm_slice ingress egress
+GATE_UNIT_LIST ?= read_sched buffer_bank replicator egress_sched mc_refcount distributor \
+                  link_memory admission control qm_slice ingress egress
 GATE_UNIT_TIME ?= 7200
 
 # Units with one instance per port or slice get one netlist per index
 GATE_INDEXED   := egress_sched:PORT=4 egress:PORT=4 ingress:PORT=4 qm_slice:SLICE=2
 GATE_INDEX      = $(patsubst $(1):%,%,$(filter $(1):%,$(GATE_INDEXED)))
+
+# The cell bank has no layout block. It is synthesized from its RTL module
+# with the parameters of the reduced buffer and of the layout flow, and its
+# plain netlist is renamed dtm_gate_buffer_bank to sit beside the RTL.
+GATE_PARAMS_buffer_bank := Rows=256 PortW=2
+GATE_NETLIST_TOP         = $(if $(GATE_PARAMS_$(1)),dtm_gate_$(1),dtm_pnr_$(1))
 
 .PHONY: gate-units
 .PRECIOUS: $(BUILD)/gate/unit_%/netlist.v $(BUILD)/gate/unit_%/plain.v \
@@ -390,7 +396,8 @@ $(BUILD)/gate/unit_%/netlist.v $(BUILD)/gate/unit_%/plain.v: $(RTL_SRC) $(PNR_MO
 	  out=$(@D)$$([ $$value = - ] || echo /index_$$value); \
 	  mkdir -p $$out; \
 	  tmp=$$(mktemp -d /tmp/dtmgate.XXXXXX) && \
-	  GATE_UNIT=$* GATE_INDEX=$${value#-} GATE_BUILD=$$out GATE_LIB=$(SYN)/lib TMPDIR=$$tmp \
+	  GATE_UNIT=$* GATE_INDEX=$${value#-} GATE_PARAMS="$(GATE_PARAMS_$*)" \
+	  GATE_BUILD=$$out GATE_LIB=$(SYN)/lib TMPDIR=$$tmp \
 	    /usr/bin/time -f "%e s %M KB" -o $$out/usage.txt \
 	    $(YOSYS) -q -l $$out/synth.log -c syn/gate_synth.tcl; \
 	  status=$$?; rm -rf $$tmp; [ $$status -eq 0 ] || exit $$status; \
@@ -401,8 +408,8 @@ $(BUILD)/gate/unit_%/netlist.v $(BUILD)/gate/unit_%/plain.v: $(RTL_SRC) $(PNR_MO
 	fi
 
 $(BUILD)/gate/unit_%/shim.sv: $(BUILD)/gate/unit_%/plain.v dv/gate/gate_shim.py
-	dv/gate/gate_shim.py rtl/dtm_$*.sv dtm_$* dtm_pnr_$* $< -o $@ \
-	  $(addprefix --index ,$(call GATE_INDEX,$*))
+	dv/gate/gate_shim.py rtl/dtm_$*.sv dtm_$* $(call GATE_NETLIST_TOP,$*) $< -o $@ \
+	  $(addprefix --index ,$(call GATE_INDEX,$*)) $(addprefix --param ,$(GATE_PARAMS_$*))
 
 # The testbench reads signals inside these units by name, so their runs take
 # the gate-level test set, with the reduced top's RTL wrapper as the design

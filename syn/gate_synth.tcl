@@ -5,10 +5,20 @@
 set build  [file normalize $::env(GATE_BUILD)]
 set models [glob syn/pnr/models/*.v]
 
-# A unit is cut as the layout flow cuts it, from its block for place and route
+# A unit is cut as the layout flow cuts it, from its block for place and route.
+# A unit that the flow lays out as its RTL module, with integer parameters
+# given in GATE_PARAMS, is read from that module instead.
+set params {}
+if {[info exists ::env(GATE_PARAMS)]} {
+  set params $::env(GATE_PARAMS)
+}
 if {[info exists ::env(GATE_UNIT)] && $::env(GATE_UNIT) ne ""} {
   set unit $::env(GATE_UNIT)
-  set top  dtm_pnr_$unit
+  if {[llength $params]} {
+    set top dtm_$unit
+  } else {
+    set top dtm_pnr_$unit
+  }
 } else {
   set unit ""
   set top  dtm_top_reduced
@@ -42,6 +52,13 @@ if {$unit eq ""} {
 
   yosys design -reset
   yosys read_rtlil $build/design.il
+} elseif {[llength $params]} {
+  set overrides {}
+  foreach param $params {
+    lappend overrides -G $param
+  }
+  yosys read_slang --unroll-limit=100000 -DSYNTHESIS -DDTM_RAM_MACROS -f rtl/dtm_full.f \
+    rtl/dtm_ram_tiles.sv {*}$overrides --top $top
 } else {
   set block syn/pnr/$top.sv
 
@@ -103,6 +120,12 @@ yosys write_verilog -noattr -noexpr $build/netlist.v
 # The PDK's cell models are built from primitives that Verilator cannot read,
 # so every cell is replaced by the function of its Liberty view. The cells are
 # flattened into the units, and the units keep their hierarchy.
+
+# The plain netlist of an RTL module is renamed, so it can stand beside the
+# RTL in one simulation. The ASAP7 netlist keeps the RTL name for Icarus.
+if {[llength $params]} {
+  yosys rename $top dtm_gate_$unit
+}
 
 foreach lib [lsort [glob [file normalize $::env(GATE_LIB)]/*.lib]] {
   yosys read_liberty -overwrite -ignore_miss_func $lib

@@ -108,6 +108,8 @@ def main():
     parser.add_argument("--index", metavar="PARAM=COUNT",
                         help="one netlist per value of an index parameter, "
                              "named NETLIST_0 to NETLIST_<COUNT-1>")
+    parser.add_argument("--param", metavar="NAME=VALUE", action="append", default=[],
+                        help="parameter value the netlist was synthesized with")
     parser.add_argument("-o", "--output", default="-")
     args = parser.parse_args()
 
@@ -154,6 +156,21 @@ def main():
     out.append("  // " + "-" * 75)
     out.append("")
     out += body
+
+    if args.param:
+        out.append("  // " + "-" * 75)
+        out.append("  // Parameters of the netlist")
+        out.append("  // " + "-" * 75)
+        out.append("")
+        for setting in args.param:
+            name, value = setting.split("=")
+            if not re.search(r"\bparameter\b[^;,)]*\b%s\b" % re.escape(name), header):
+                sys.exit("%s: no parameter %s" % (args.module, name))
+            out.append("  if (%s != %s) begin : g_param_%s" % (name, value, name))
+            out.append("    $error(\"%s is %%0d, the netlist was synthesized with %s\", %s);"
+                       % (name, value, name))
+            out.append("  end")
+        out.append("")
 
     # Width mismatches are lint warnings, which the simulation builds turn off
     out.append("  // " + "-" * 75)
