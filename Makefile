@@ -413,7 +413,7 @@ $(BUILD)/gate/unit_%/shim.sv: $(BUILD)/gate/unit_%/plain.v dv/gate/gate_shim.py
 
 # The testbench reads signals inside these units by name, so their runs take
 # the gate-level test set, with the reduced top's RTL wrapper as the design
-GATE_BY_NAME   := control
+GATE_BY_NAME   := control buffer_bank
 GATE_UNIT_TB    = $(if $(filter $(1),$(GATE_BY_NAME)),$(GATE_TB_FLAGS),+define+DTM_TB_REDUCED)
 GATE_UNIT_TOP   = $(if $(filter $(1),$(GATE_BY_NAME)),rtl/dtm_top_reduced.sv)
 
