@@ -439,8 +439,12 @@ module dtm_free_walker #(
     int unsigned                direct_acks;
     int unsigned                port_acks;
     int unsigned                acks_last;
-    walk_job_t                  port_job;
-    walk_job_t                  job_last;
+    cell_id_t                   port_head;
+    logic [          PortW-1:0] port_src;
+    logic [ dtm_pkg::PG_W-1:0] port_pg;
+    cell_id_t                   head_last;
+    logic [          PortW-1:0] src_last;
+    logic [ dtm_pkg::PG_W-1:0] pg_last;
 
     assign req_bits = wk_req[b];
     assign slot_tag = wk_req[b].tag[ChainW-1:0];
@@ -459,16 +463,22 @@ module dtm_free_walker #(
     // checked against this copy rather than free_job, which also loads wk_free.
     always_comb begin
       port_acks = 0;
-      port_job  = '0;
+      port_head = '0;
+      port_src  = '0;
+      port_pg   = '0;
       if (rel_valid[b] && rel_ready[b] && rel_job[b].cells == CellsW'(1)) begin
         port_acks++;
-        port_job = rel_job[b];
+        port_head = rel_job[b].head;
+        port_src  = rel_job[b].src;
+        port_pg   = rel_job[b].pg;
       end
       for (int p = 0; p < Ports; p++) begin
         if (walk_valid[p] && walk_ready[p] && walk_job[p].cells == CellsW'(1)
             && walk_job[p].head.bank == BankW'(b)) begin
           port_acks++;
-          port_job = walk_job[p];
+          port_head = walk_job[p].head;
+          port_src  = walk_job[p].src;
+          port_pg   = walk_job[p].pg;
         end
       end
     end
@@ -485,7 +495,9 @@ module dtm_free_walker #(
 
     always_ff @(posedge clk) begin
       req_last <= req_bits;
-      job_last <= port_job;
+      head_last <= port_head;
+      src_last  <= port_src;
+      pg_last   <= port_pg;
     end
 
     a_gnt_has_req :
@@ -522,12 +534,12 @@ module dtm_free_walker #(
 
     a_free_fields :
     assert property (@(posedge clk) disable iff (!rst_n)
-        wk_free_valid[b] |-> wk_free[b].addr == job_last.head && wk_free[b].addr.bank == BankW'(b)
-        && wk_free[b].free && wk_free[b].tag == '0 && wk_free[b].src == job_last.src
-        && wk_free[b].pg == job_last.pg)
+        wk_free_valid[b] |-> wk_free[b].addr == head_last && wk_free[b].addr.bank == BankW'(b)
+        && wk_free[b].free && wk_free[b].tag == '0 && wk_free[b].src == src_last
+        && wk_free[b].pg == pg_last)
     else $error("one-cell free on bank %0d is %0d/%0d src %0d pg %0d, job %0d/%0d src %0d pg %0d",
                 b, wk_free[b].addr.bank, wk_free[b].addr.row, wk_free[b].src, wk_free[b].pg,
-                job_last.head.bank, job_last.head.row, job_last.src, job_last.pg);
+                head_last.bank, head_last.row, src_last, pg_last);
   end
 
   for (genvar p = 0; p < Ports; p++) begin : g_port_checks
