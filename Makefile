@@ -294,7 +294,7 @@ GATE_NETLIST  = $(PNR_WORK)/results/asap7/dtm_$(1)/base/1_2_yosys.v
 # every flop at X. A port width that the netlist does not match is only a
 # warning in Icarus, so the compile log is searched for it.
 define GATE_RESET
-$(IVERILOG) -g2012 -o $(3).vvp -s tb_$(1) \
+$(IVERILOG) -g2012 -Idv/gate -o $(3).vvp -s tb_$(1) \
   dv/gate/tb_$(1).v $(2) $(ASAP7_CELLS)/*RVT*.v \
   $(ASAP7_CELLS)/empty.v $(PNR_MODELS) 2> $(3).compile.log
 ! grep -i "port.*expects" $(3).compile.log

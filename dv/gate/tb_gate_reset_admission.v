@@ -6,9 +6,10 @@
 
 module tb_gate_reset_admission;
 
-  localparam integer HalfPeriod = 938;
-  localparam integer ResetTime = 10 * HalfPeriod;
-  localparam integer IdleCycles = 32;
+  localparam Test = "gate_reset_admission";
+
+  `include "gate_reset.vh"
+
   localparam integer Ports = 4;
   localparam integer Banks = 4;
   localparam integer Queues = 32;
@@ -23,20 +24,15 @@ module tb_gate_reset_admission;
   localparam integer PgUsageW = 22;
   localparam integer CfgW = 4563;
 
-  reg                                 clk;
-  reg                                 rst_n;
-  reg                                 clock_on;
-  wire    [                Ports-1:0] adm_rsp_valid;
-  wire    [        Ports*AdmRspW-1:0] adm_rsp;
-  wire    [      Ports*AdmEventW-1:0] adm_event;
-  wire    [    Queues*CellCountW-1:0] queue_cells;
-  wire    [Ports*Groups*PgUsageW-1:0] pg_usage;
-  wire    [           CellCountW-1:0] shared_used_total;
-  wire    [         Ports*Groups-1:0] xoff;
-  wire    [                Ports-1:0] event_valid;
+  wire [                Ports-1:0] adm_rsp_valid;
+  wire [        Ports*AdmRspW-1:0] adm_rsp;
+  wire [      Ports*AdmEventW-1:0] adm_event;
+  wire [    Queues*CellCountW-1:0] queue_cells;
+  wire [Ports*Groups*PgUsageW-1:0] pg_usage;
+  wire [           CellCountW-1:0] shared_used_total;
+  wire [         Ports*Groups-1:0] xoff;
+  wire [                Ports-1:0] event_valid;
 
-  integer                             cycle;
-  integer                             errors;
   genvar port;
 
   // ---------------------------------------------------------------------------
@@ -70,31 +66,12 @@ module tb_gate_reset_admission;
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Clock and reset
+  // Unknown outputs
   // ---------------------------------------------------------------------------
-  // Every flop starts at X. The reset is pulsed with the clock stopped, so
-  // only the asynchronous reset can clear the state that is checked, and the
-  // clock starts after the release.
 
-  initial begin
-    clk      = 1'b0;
-    clock_on = 1'b0;
-    wait (clock_on);
-    forever #HalfPeriod clk = ~clk;
-  end
-
-  initial begin
-    rst_n  = 1'b0;
-    errors = 0;
-    #ResetTime rst_n = 1'b1;
-    #HalfPeriod clock_on = 1'b1;
-
-    for (cycle = 0; cycle < IdleCycles; cycle = cycle + 1) begin
-      if (cycle > 0) begin
-        @(negedge clk);
-      end
-
-      // Valids, XOFF and the counters, which reset clears
+  // Valids, XOFF and the counters, which reset clears
+  task check_outputs;
+    begin
       if ((^adm_rsp_valid === 1'bx) || (^event_valid === 1'bx) || (^xoff === 1'bx) ||
           (^queue_cells === 1'bx) || (^pg_usage === 1'bx) || (^shared_used_total === 1'bx)) begin
         errors = errors + 1;
@@ -104,13 +81,6 @@ module tb_gate_reset_admission;
                  shared_used_total);
       end
     end
-
-    if (errors == 0) begin
-      $display("TEST gate_reset_admission PASS");
-    end else begin
-      $display("TEST gate_reset_admission FAIL (%0d cycles with unknown outputs)", errors);
-    end
-    $finish;
-  end
+  endtask
 
 endmodule

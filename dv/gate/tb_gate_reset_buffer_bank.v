@@ -6,25 +6,22 @@
 
 module tb_gate_reset_buffer_bank;
 
-  localparam integer HalfPeriod = 938;
-  localparam integer IdleCycles = 32;
+  localparam Test = "gate_reset_buffer_bank";
+
+  `include "gate_reset.vh"
+
   localparam integer CellW = 1026;
 
-  reg                 clk;
-  reg                 rst_n;
-  wire                out_valid;
-  wire    [      1:0] out_port;
-  wire    [      4:0] out_tag;
-  wire    [CellW-1:0] out_cell;
-  wire                out_dbe;
-  wire                err_valid;
-  wire                err_dbe;
-  wire    [      7:0] err_row;
-  wire    [      4:0] err_word;
-  wire    [      7:0] err_syndrome;
-
-  integer             cycle;
-  integer             errors;
+  wire             out_valid;
+  wire [      1:0] out_port;
+  wire [      4:0] out_tag;
+  wire [CellW-1:0] out_cell;
+  wire             out_dbe;
+  wire             err_valid;
+  wire             err_dbe;
+  wire [      7:0] err_row;
+  wire [      4:0] err_word;
+  wire [      7:0] err_syndrome;
 
   // ---------------------------------------------------------------------------
   // Netlist with idle inputs
@@ -53,35 +50,12 @@ module tb_gate_reset_buffer_bank;
   );
 
   // ---------------------------------------------------------------------------
-  // Clock and reset
+  // Unknown outputs
   // ---------------------------------------------------------------------------
-  // Every flop and macro word starts at X. The reset is pulsed with the clock
-  // stopped, so only the asynchronous reset can clear the state that is
-  // checked, and the clock starts after the release.
 
-  localparam integer ResetTime = 10 * HalfPeriod;
-
-  reg clock_on;
-
-  initial begin
-    clk      = 1'b0;
-    clock_on = 1'b0;
-    wait (clock_on);
-    forever #HalfPeriod clk = ~clk;
-  end
-
-  initial begin
-    rst_n  = 1'b0;
-    errors = 0;
-    #ResetTime rst_n = 1'b1;
-    #HalfPeriod clock_on = 1'b1;
-
-    for (cycle = 0; cycle < IdleCycles; cycle = cycle + 1) begin
-      if (cycle > 0) begin
-        @(negedge clk);
-      end
-
-      // The error flags are qualified by their valid, the valids by nothing
+  // The error flags are qualified by their valid, the valids by nothing
+  task check_outputs;
+    begin
       if ((out_valid !== 1'b0 && out_valid !== 1'b1) ||
           (err_valid !== 1'b0 && err_valid !== 1'b1) ||
           (out_valid === 1'b1 && out_dbe !== 1'b0 && out_dbe !== 1'b1) ||
@@ -91,13 +65,6 @@ module tb_gate_reset_buffer_bank;
                  out_valid, out_dbe, err_valid, err_dbe);
       end
     end
-
-    if (errors == 0) begin
-      $display("TEST gate_reset_buffer_bank PASS");
-    end else begin
-      $display("TEST gate_reset_buffer_bank FAIL (%0d cycles with unknown outputs)", errors);
-    end
-    $finish;
-  end
+  endtask
 
 endmodule

@@ -6,9 +6,10 @@
 
 module tb_gate_reset_control;
 
-  localparam integer HalfPeriod = 938;
-  localparam integer ResetTime = 10 * HalfPeriod;
-  localparam integer IdleCycles = 32;
+  localparam Test = "gate_reset_control";
+
+  `include "gate_reset.vh"
+
   localparam integer Ports = 4;
   localparam integer Banks = 4;
   localparam integer Queues = 32;
@@ -25,9 +26,6 @@ module tb_gate_reset_control;
   localparam integer EnqReqW = 46;
   localparam integer DescW = 42;
 
-  reg                  clk;
-  reg                  rst_n;
-  reg                  clock_on;
   wire                 s_axil_awready;
   wire                 s_axil_wready;
   wire                 s_axil_bvalid;
@@ -43,8 +41,6 @@ module tb_gate_reset_control;
   wire                 irq;
   wire    [       7:0] handshakes;
 
-  integer              cycle;
-  integer              errors;
   integer              unknown_bits;
   integer              bit_index;
 
@@ -108,32 +104,13 @@ module tb_gate_reset_control;
   };
 
   // ---------------------------------------------------------------------------
-  // Clock and reset
+  // Unknown outputs
   // ---------------------------------------------------------------------------
-  // Every flop starts at X. The reset is pulsed with the clock stopped, so
-  // only the asynchronous reset can clear the state that is checked, and the
-  // clock starts after the release.
 
-  initial begin
-    clk      = 1'b0;
-    clock_on = 1'b0;
-    wait (clock_on);
-    forever #HalfPeriod clk = ~clk;
-  end
-
-  initial begin
-    rst_n  = 1'b0;
-    errors = 0;
-    #ResetTime rst_n = 1'b1;
-    #HalfPeriod clock_on = 1'b1;
-
-    for (cycle = 0; cycle < IdleCycles; cycle = cycle + 1) begin
-      if (cycle > 0) begin
-        @(negedge clk);
-      end
-
-      // Bus handshakes, commit, group-table request, interrupt and every
-      // register of the configuration, which reset sets to its reset value
+  // Bus handshakes, commit, group-table request, interrupt and every
+  // register of the configuration, which reset sets to its reset value
+  task check_outputs;
+    begin
       if ((^handshakes === 1'bx) || (^cfg === 1'bx)) begin
         errors       = errors + 1;
         unknown_bits = 0;
@@ -149,13 +126,6 @@ module tb_gate_reset_control;
                  gt_req_valid, irq, unknown_bits);
       end
     end
-
-    if (errors == 0) begin
-      $display("TEST gate_reset_control PASS");
-    end else begin
-      $display("TEST gate_reset_control FAIL (%0d cycles with unknown outputs)", errors);
-    end
-    $finish;
-  end
+  endtask
 
 endmodule

@@ -6,9 +6,10 @@
 
 module tb_gate_reset_distributor;
 
-  localparam integer HalfPeriod = 938;
-  localparam integer ResetTime = 10 * HalfPeriod;
-  localparam integer IdleCycles = 32;
+  localparam Test = "gate_reset_distributor";
+
+  `include "gate_reset.vh"
+
   localparam integer Ports = 4;
   localparam integer Banks = 4;
   localparam integer WrReqW = 17;
@@ -19,19 +20,14 @@ module tb_gate_reset_distributor;
   localparam integer RdReqW = 25;
   localparam integer CellCountW = 11;
 
-  reg                         clk;
-  reg                         rst_n;
-  reg                         clock_on;
-  wire    [        Ports-1:0] wr_gnt_valid;
-  wire    [Ports*CellIdW-1:0] wr_gnt_cell;
-  wire    [Banks*BankWrW-1:0] bank_wr;
-  wire    [Banks*LinkWrW-1:0] link_wr;
-  wire    [   CellCountW-1:0] free_cells;
-  wire    [        Banks-1:0] bank_wr_valid;
-  wire    [        Banks-1:0] link_wr_valid;
+  wire [        Ports-1:0] wr_gnt_valid;
+  wire [Ports*CellIdW-1:0] wr_gnt_cell;
+  wire [Banks*BankWrW-1:0] bank_wr;
+  wire [Banks*LinkWrW-1:0] link_wr;
+  wire [   CellCountW-1:0] free_cells;
+  wire [        Banks-1:0] bank_wr_valid;
+  wire [        Banks-1:0] link_wr_valid;
 
-  integer                     cycle;
-  integer                     errors;
   genvar bank;
 
   // ---------------------------------------------------------------------------
@@ -61,31 +57,12 @@ module tb_gate_reset_distributor;
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Clock and reset
+  // Unknown outputs
   // ---------------------------------------------------------------------------
-  // Every flop starts at X. The reset is pulsed with the clock stopped, so
-  // only the asynchronous reset can clear the state that is checked, and the
-  // clock starts after the release.
 
-  initial begin
-    clk      = 1'b0;
-    clock_on = 1'b0;
-    wait (clock_on);
-    forever #HalfPeriod clk = ~clk;
-  end
-
-  initial begin
-    rst_n  = 1'b0;
-    errors = 0;
-    #ResetTime rst_n = 1'b1;
-    #HalfPeriod clock_on = 1'b1;
-
-    for (cycle = 0; cycle < IdleCycles; cycle = cycle + 1) begin
-      if (cycle > 0) begin
-        @(negedge clk);
-      end
-
-      // Grants, bank and link write valids, and the free-row count
+  // Grants, bank and link write valids, and the free-row count
+  task check_outputs;
+    begin
       if ((^wr_gnt_valid === 1'bx) || (^bank_wr_valid === 1'bx) || (^link_wr_valid === 1'bx) ||
           (^free_cells === 1'bx)) begin
         errors = errors + 1;
@@ -94,13 +71,6 @@ module tb_gate_reset_distributor;
         $display("  free_cells=%b", free_cells);
       end
     end
-
-    if (errors == 0) begin
-      $display("TEST gate_reset_distributor PASS");
-    end else begin
-      $display("TEST gate_reset_distributor FAIL (%0d cycles with unknown outputs)", errors);
-    end
-    $finish;
-  end
+  endtask
 
 endmodule

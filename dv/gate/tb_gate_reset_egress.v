@@ -6,9 +6,10 @@
 
 module tb_gate_reset_egress;
 
-  localparam integer HalfPeriod = 938;
-  localparam integer ResetTime = 10 * HalfPeriod;
-  localparam integer IdleCycles = 32;
+  localparam Test = "gate_reset_egress";
+
+  `include "gate_reset.vh"
+
   localparam integer Ports = 4;
   localparam integer DescW = 42;
   localparam integer RdReqW = 25;
@@ -22,24 +23,19 @@ module tb_gate_reset_egress;
   localparam integer EventW = 18;
   localparam integer CfgW = 4563;
 
-  reg                          clk;
-  reg                          rst_n;
-  reg                          clock_on;
-  wire    [         Ports-1:0] egr_ready;
-  wire    [       2*Ports-1:0] rd_req_valid;
-  wire    [2*Ports*RdReqW-1:0] rd_req;
-  wire    [         Ports-1:0] mc_done_valid;
-  wire    [Ports*WalkJobW-1:0] mc_done;
-  wire    [         Ports-1:0] m_axis_tvalid;
-  wire    [   Ports*BeatW-1:0] m_axis_tdata;
-  wire    [   Ports*KeepW-1:0] m_axis_tkeep;
-  wire    [         Ports-1:0] m_axis_tlast;
-  wire    [Ports*OutUserW-1:0] m_axis_tuser;
-  wire    [  Ports*EventW-1:0] tx_event;
-  wire    [       4*Ports-1:0] tx_flags;
+  wire [         Ports-1:0] egr_ready;
+  wire [       2*Ports-1:0] rd_req_valid;
+  wire [2*Ports*RdReqW-1:0] rd_req;
+  wire [         Ports-1:0] mc_done_valid;
+  wire [Ports*WalkJobW-1:0] mc_done;
+  wire [         Ports-1:0] m_axis_tvalid;
+  wire [   Ports*BeatW-1:0] m_axis_tdata;
+  wire [   Ports*KeepW-1:0] m_axis_tkeep;
+  wire [         Ports-1:0] m_axis_tlast;
+  wire [Ports*OutUserW-1:0] m_axis_tuser;
+  wire [  Ports*EventW-1:0] tx_event;
+  wire [       4*Ports-1:0] tx_flags;
 
-  integer                      cycle;
-  integer                      errors;
   genvar port;
 
   // ---------------------------------------------------------------------------
@@ -90,31 +86,12 @@ module tb_gate_reset_egress;
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Clock and reset
+  // Unknown outputs
   // ---------------------------------------------------------------------------
-  // Every flop starts at X. The reset is pulsed with the clock stopped, so
-  // only the asynchronous reset can clear the state that is checked, and the
-  // clock starts after the release.
 
-  initial begin
-    clk      = 1'b0;
-    clock_on = 1'b0;
-    wait (clock_on);
-    forever #HalfPeriod clk = ~clk;
-  end
-
-  initial begin
-    rst_n  = 1'b0;
-    errors = 0;
-    #ResetTime rst_n = 1'b1;
-    #HalfPeriod clock_on = 1'b1;
-
-    for (cycle = 0; cycle < IdleCycles; cycle = cycle + 1) begin
-      if (cycle > 0) begin
-        @(negedge clk);
-      end
-
-      // Valids, event flags and the descriptor ready
+  // Valids, event flags and the descriptor ready
+  task check_outputs;
+    begin
       if ((^egr_ready === 1'bx) || (^rd_req_valid === 1'bx) || (^mc_done_valid === 1'bx) ||
           (^m_axis_tvalid === 1'bx) || (^tx_flags === 1'bx)) begin
         errors = errors + 1;
@@ -123,13 +100,6 @@ module tb_gate_reset_egress;
         $display("  m_axis_tvalid=%b tx_flags=%b", m_axis_tvalid, tx_flags);
       end
     end
-
-    if (errors == 0) begin
-      $display("TEST gate_reset_egress PASS");
-    end else begin
-      $display("TEST gate_reset_egress FAIL (%0d cycles with unknown outputs)", errors);
-    end
-    $finish;
-  end
+  endtask
 
 endmodule

@@ -6,9 +6,10 @@
 
 module tb_gate_reset_ingress;
 
-  localparam integer HalfPeriod = 938;
-  localparam integer ResetTime = 10 * HalfPeriod;
-  localparam integer IdleCycles = 32;
+  localparam Test = "gate_reset_ingress";
+
+  `include "gate_reset.vh"
+
   localparam integer Ports = 4;
   localparam integer BeatW = 256;
   localparam integer KeepW = 32;
@@ -25,28 +26,23 @@ module tb_gate_reset_ingress;
   localparam integer EventW = 18;
   localparam integer CfgW = 4563;
 
-  reg                            clk;
-  reg                            rst_n;
-  reg                            clock_on;
-  wire    [           Ports-1:0] s_axis_tready;
-  wire    [           Ports-1:0] hdr_valid;
-  wire    [      Ports*HdrW-1:0] hdr;
-  wire    [           Ports-1:0] wr_req_valid;
-  wire    [    Ports*WrReqW-1:0] wr_req;
-  wire    [     Ports*CellW-1:0] cell_data;
-  wire    [ Ports*ProgressW-1:0] progress;
-  wire    [           Ports-1:0] enq_valid;
-  wire    [   Ports*EnqReqW-1:0] enq_req;
-  wire    [           Ports-1:0] walk_valid;
-  wire    [  Ports*WalkJobW-1:0] walk_job;
-  wire    [Ports*ChargeRetW-1:0] charge_ret;
-  wire    [    Ports*EventW-1:0] rx_event;
-  wire    [           Ports-1:0] progress_valid;
-  wire    [           Ports-1:0] charge_valid;
-  wire    [         4*Ports-1:0] rx_flags;
+  wire [           Ports-1:0] s_axis_tready;
+  wire [           Ports-1:0] hdr_valid;
+  wire [      Ports*HdrW-1:0] hdr;
+  wire [           Ports-1:0] wr_req_valid;
+  wire [    Ports*WrReqW-1:0] wr_req;
+  wire [     Ports*CellW-1:0] cell_data;
+  wire [ Ports*ProgressW-1:0] progress;
+  wire [           Ports-1:0] enq_valid;
+  wire [   Ports*EnqReqW-1:0] enq_req;
+  wire [           Ports-1:0] walk_valid;
+  wire [  Ports*WalkJobW-1:0] walk_job;
+  wire [Ports*ChargeRetW-1:0] charge_ret;
+  wire [    Ports*EventW-1:0] rx_event;
+  wire [           Ports-1:0] progress_valid;
+  wire [           Ports-1:0] charge_valid;
+  wire [         4*Ports-1:0] rx_flags;
 
-  integer                        cycle;
-  integer                        errors;
   genvar port;
 
   // ---------------------------------------------------------------------------
@@ -103,31 +99,12 @@ module tb_gate_reset_ingress;
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Clock and reset
+  // Unknown outputs
   // ---------------------------------------------------------------------------
-  // Every flop starts at X. The reset is pulsed with the clock stopped, so
-  // only the asynchronous reset can clear the state that is checked, and the
-  // clock starts after the release.
 
-  initial begin
-    clk      = 1'b0;
-    clock_on = 1'b0;
-    wait (clock_on);
-    forever #HalfPeriod clk = ~clk;
-  end
-
-  initial begin
-    rst_n  = 1'b0;
-    errors = 0;
-    #ResetTime rst_n = 1'b1;
-    #HalfPeriod clock_on = 1'b1;
-
-    for (cycle = 0; cycle < IdleCycles; cycle = cycle + 1) begin
-      if (cycle > 0) begin
-        @(negedge clk);
-      end
-
-      // Stream ready, valids and event flags
+  // Stream ready, valids and event flags
+  task check_outputs;
+    begin
       if ((^s_axis_tready === 1'bx) || (^hdr_valid === 1'bx) || (^wr_req_valid === 1'bx) ||
           (^progress_valid === 1'bx) || (^enq_valid === 1'bx) || (^walk_valid === 1'bx) ||
           (^charge_valid === 1'bx) || (^rx_flags === 1'bx)) begin
@@ -138,13 +115,6 @@ module tb_gate_reset_ingress;
                  progress_valid, enq_valid, walk_valid, charge_valid, rx_flags);
       end
     end
-
-    if (errors == 0) begin
-      $display("TEST gate_reset_ingress PASS");
-    end else begin
-      $display("TEST gate_reset_ingress FAIL (%0d cycles with unknown outputs)", errors);
-    end
-    $finish;
-  end
+  endtask
 
 endmodule

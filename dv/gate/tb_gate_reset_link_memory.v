@@ -6,9 +6,10 @@
 
 module tb_gate_reset_link_memory;
 
-  localparam integer HalfPeriod = 938;
-  localparam integer ResetTime = 10 * HalfPeriod;
-  localparam integer IdleCycles = 32;
+  localparam Test = "gate_reset_link_memory";
+
+  `include "gate_reset.vh"
+
   localparam integer Ports = 4;
   localparam integer Banks = 4;
   localparam integer LinkWrW = 19;
@@ -18,20 +19,15 @@ module tb_gate_reset_link_memory;
   localparam integer WalkJobW = 22;
   localparam integer RdReqW = 25;
 
-  reg                         clk;
-  reg                         rst_n;
-  reg                         clock_on;
-  wire    [Ports*PtrRetW-1:0] ptr_ret;
-  wire    [        Ports-1:0] walk_ready;
-  wire    [        Banks-1:0] rel_ready;
-  wire    [        Banks-1:0] wk_req_valid;
-  wire    [ Banks*RdReqW-1:0] wk_req;
-  wire    [        Banks-1:0] wk_free_valid;
-  wire    [ Banks*RdReqW-1:0] wk_free;
-  wire    [        Ports-1:0] ptr_ret_valid;
+  wire [Ports*PtrRetW-1:0] ptr_ret;
+  wire [        Ports-1:0] walk_ready;
+  wire [        Banks-1:0] rel_ready;
+  wire [        Banks-1:0] wk_req_valid;
+  wire [ Banks*RdReqW-1:0] wk_req;
+  wire [        Banks-1:0] wk_free_valid;
+  wire [ Banks*RdReqW-1:0] wk_free;
+  wire [        Ports-1:0] ptr_ret_valid;
 
-  integer                     cycle;
-  integer                     errors;
   genvar port;
 
   // ---------------------------------------------------------------------------
@@ -65,31 +61,12 @@ module tb_gate_reset_link_memory;
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Clock and reset
+  // Unknown outputs
   // ---------------------------------------------------------------------------
-  // Every flop starts at X. The reset is pulsed with the clock stopped, so
-  // only the asynchronous reset can clear the state that is checked, and the
-  // clock starts after the release.
 
-  initial begin
-    clk      = 1'b0;
-    clock_on = 1'b0;
-    wait (clock_on);
-    forever #HalfPeriod clk = ~clk;
-  end
-
-  initial begin
-    rst_n  = 1'b0;
-    errors = 0;
-    #ResetTime rst_n = 1'b1;
-    #HalfPeriod clock_on = 1'b1;
-
-    for (cycle = 0; cycle < IdleCycles; cycle = cycle + 1) begin
-      if (cycle > 0) begin
-        @(negedge clk);
-      end
-
-      // Pointer returns, walker valids and the two readies
+  // Pointer returns, walker valids and the two readies
+  task check_outputs;
+    begin
       if ((^ptr_ret_valid === 1'bx) || (^walk_ready === 1'bx) || (^rel_ready === 1'bx) ||
           (^wk_req_valid === 1'bx) || (^wk_free_valid === 1'bx)) begin
         errors = errors + 1;
@@ -98,13 +75,6 @@ module tb_gate_reset_link_memory;
         $display("  wk_req_valid=%b wk_free_valid=%b", wk_req_valid, wk_free_valid);
       end
     end
-
-    if (errors == 0) begin
-      $display("TEST gate_reset_link_memory PASS");
-    end else begin
-      $display("TEST gate_reset_link_memory FAIL (%0d cycles with unknown outputs)", errors);
-    end
-    $finish;
-  end
+  endtask
 
 endmodule

@@ -6,23 +6,18 @@
 
 module tb_gate_reset_mc_refcount;
 
-  localparam integer HalfPeriod = 938;
-  localparam integer ResetTime = 10 * HalfPeriod;
-  localparam integer IdleCycles = 32;
+  localparam Test = "gate_reset_mc_refcount";
+
+  `include "gate_reset.vh"
+
   localparam integer Ports = 4;
   localparam integer Banks = 4;
   localparam integer BankWrW = 17;
   localparam integer WalkJobW = 22;
 
-  reg                          clk;
-  reg                          rst_n;
-  reg                          clock_on;
-  wire    [         Ports-1:0] mc_done_ready;
-  wire    [         Banks-1:0] rel_valid;
-  wire    [Banks*WalkJobW-1:0] rel_job;
-
-  integer                      cycle;
-  integer                      errors;
+  wire [         Ports-1:0] mc_done_ready;
+  wire [         Banks-1:0] rel_valid;
+  wire [Banks*WalkJobW-1:0] rel_job;
 
   // ---------------------------------------------------------------------------
   // Netlist with idle inputs
@@ -41,44 +36,18 @@ module tb_gate_reset_mc_refcount;
   );
 
   // ---------------------------------------------------------------------------
-  // Clock and reset
+  // Unknown outputs
   // ---------------------------------------------------------------------------
-  // Every flop starts at X. The reset is pulsed with the clock stopped, so
-  // only the asynchronous reset can clear the state that is checked, and the
-  // clock starts after the release.
 
-  initial begin
-    clk      = 1'b0;
-    clock_on = 1'b0;
-    wait (clock_on);
-    forever #HalfPeriod clk = ~clk;
-  end
-
-  initial begin
-    rst_n  = 1'b0;
-    errors = 0;
-    #ResetTime rst_n = 1'b1;
-    #HalfPeriod clock_on = 1'b1;
-
-    for (cycle = 0; cycle < IdleCycles; cycle = cycle + 1) begin
-      if (cycle > 0) begin
-        @(negedge clk);
-      end
-
-      // Release valids and the done ready
+  // Release valids and the done ready
+  task check_outputs;
+    begin
       if ((^mc_done_ready === 1'bx) || (^rel_valid === 1'bx)) begin
         errors = errors + 1;
         $display("cycle %0d after reset: mc_done_ready=%b rel_valid=%b", cycle, mc_done_ready,
                  rel_valid);
       end
     end
-
-    if (errors == 0) begin
-      $display("TEST gate_reset_mc_refcount PASS");
-    end else begin
-      $display("TEST gate_reset_mc_refcount FAIL (%0d cycles with unknown outputs)", errors);
-    end
-    $finish;
-  end
+  endtask
 
 endmodule

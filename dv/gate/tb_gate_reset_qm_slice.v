@@ -6,9 +6,10 @@
 
 module tb_gate_reset_qm_slice;
 
-  localparam integer HalfPeriod = 938;
-  localparam integer ResetTime = 10 * HalfPeriod;
-  localparam integer IdleCycles = 32;
+  localparam Test = "gate_reset_qm_slice";
+
+  `include "gate_reset.vh"
+
   localparam integer Ports = 4;
   localparam integer Classes = 8;
   localparam integer ClassW = 3;
@@ -16,18 +17,12 @@ module tb_gate_reset_qm_slice;
   localparam integer EnqReqW = 46;
   localparam integer DescW = 42;
 
-  reg                          clk;
-  reg                          rst_n;
-  reg                          clock_on;
-  wire    [       2*Ports-1:0] stream_ack;
-  wire    [     2*Classes-1:0] q_ready;
-  wire    [2*Classes*LenW-1:0] q_len;
-  wire    [     2*Classes-1:0] q_backlog;
-  wire    [               1:0] deq_desc_valid;
-  wire    [       2*DescW-1:0] deq_desc;
-
-  integer                      cycle;
-  integer                      errors;
+  wire [       2*Ports-1:0] stream_ack;
+  wire [     2*Classes-1:0] q_ready;
+  wire [2*Classes*LenW-1:0] q_len;
+  wire [     2*Classes-1:0] q_backlog;
+  wire [               1:0] deq_desc_valid;
+  wire [       2*DescW-1:0] deq_desc;
 
   // ---------------------------------------------------------------------------
   // Netlist of slice 0 with idle inputs
@@ -52,31 +47,12 @@ module tb_gate_reset_qm_slice;
   );
 
   // ---------------------------------------------------------------------------
-  // Clock and reset
+  // Unknown outputs
   // ---------------------------------------------------------------------------
-  // Every flop starts at X. The reset is pulsed with the clock stopped, so
-  // only the asynchronous reset can clear the state that is checked, and the
-  // clock starts after the release.
 
-  initial begin
-    clk      = 1'b0;
-    clock_on = 1'b0;
-    wait (clock_on);
-    forever #HalfPeriod clk = ~clk;
-  end
-
-  initial begin
-    rst_n  = 1'b0;
-    errors = 0;
-    #ResetTime rst_n = 1'b1;
-    #HalfPeriod clock_on = 1'b1;
-
-    for (cycle = 0; cycle < IdleCycles; cycle = cycle + 1) begin
-      if (cycle > 0) begin
-        @(negedge clk);
-      end
-
-      // Stream acknowledges, queue flags and descriptor valids
+  // Stream acknowledges, queue flags and descriptor valids
+  task check_outputs;
+    begin
       if ((^stream_ack === 1'bx) || (^q_ready === 1'bx) || (^q_backlog === 1'bx) ||
           (^deq_desc_valid === 1'bx)) begin
         errors = errors + 1;
@@ -84,13 +60,6 @@ module tb_gate_reset_qm_slice;
                  cycle, stream_ack, q_ready, q_backlog, deq_desc_valid);
       end
     end
-
-    if (errors == 0) begin
-      $display("TEST gate_reset_qm_slice PASS");
-    end else begin
-      $display("TEST gate_reset_qm_slice FAIL (%0d cycles with unknown outputs)", errors);
-    end
-    $finish;
-  end
+  endtask
 
 endmodule
