@@ -2,7 +2,7 @@
 # admission_cut.tcl : cut the counters out of admission_main
 # =============================================================================
 
-set top      dtm_pnr_admission_main
+set top      dtm_pnr_admission
 set instance u_counters
 
 set kept {admit shared_size pg_dt_shift queue_dt_shift slice_desc_limit port_desc_limit
@@ -12,6 +12,10 @@ set kept {admit shared_size pg_dt_shift queue_dt_shift slice_desc_limit port_des
 # The descriptor counts feed only the unit's assertions
 set dropped {clk rst_n release_cell wk_free_valid wk_free charge_ret deq_valid
              slice_descs port_descs}
+
+# Releases, returns, dequeues and walker frees reach only the counters, and
+# the queue counts leave the unit from there
+set unit_ports {release_cell wk_free_valid wk_free charge_ret deq_valid queue_cells}
 
 # -----------------------------------------------------------------------------
 # Empty the counters
@@ -36,6 +40,18 @@ yosys cd ..
 foreach port $dropped {
   select -assert-count 1 $top/x:u_admission.${instance}__$port
   delete -port $top/x:u_admission.${instance}__$port
+}
+
+# -----------------------------------------------------------------------------
+# Unit ports of the counters partition
+# -----------------------------------------------------------------------------
+# The whole-unit block carries these ports for the gate flow. The inputs load
+# nothing here once the counters are cut, and the queue counts are read from
+# the counters partition.
+
+foreach port $unit_ports {
+  select -assert-count 1 $top/x:$port
+  delete -port $top/x:$port
 }
 
 select -assert-none $top/x:u_admission.*

@@ -14,6 +14,11 @@ PNR_REPO := $(abspath $(PNR_DIR)/../..)
 
 PNR_UNIT ?= buffer_bank
 
+# A unit named <block>_main is the main partition of a block that is laid out
+# in parts. It is synthesized from the whole-unit block, and its cut hook
+# removes the other partitions.
+PNR_BLOCK = $(PNR_UNIT:_main=)
+
 export PLATFORM          = asap7
 export DESIGN_NICKNAME   = dtm_$(PNR_UNIT)
 
@@ -42,7 +47,7 @@ export CORE_ASPECT_RATIO   = 0.23
 export PLACE_DENSITY       = 0.45
 export GPL_ROUTABILITY_DRIVEN = 0
 else
-export DESIGN_NAME         = dtm_pnr_$(PNR_UNIT)
+export DESIGN_NAME         = dtm_pnr_$(PNR_BLOCK)
 endif
 
 # The egress cell RAM is one row of 23 macros, placed as two rows like the
@@ -65,8 +70,7 @@ endif
 
 # Control is laid out as three partitions cut at its submodule ports. The
 # shadow registers and the queue counters have wrappers of their own, and
-# control_main is the unit with those submodules cut out by the hook before
-# synthesis.
+# control_main is the whole unit with those submodules cut out by the hook.
 ifeq ($(PNR_UNIT),control_main)
 export SYNTH_CANONICALIZE_TCL = $(PNR_DIR)/control_cut.tcl
 endif
@@ -74,7 +78,7 @@ endif
 # The queue-manager slice is laid out as qm_slice_main, holding the enqueue
 # match, the lane lists and the prefetch, and qm_slice_lanes, holding two of
 # the eight descriptor pools and taken four times. The hook removes the pools
-# from qm_slice_main before synthesis.
+# from the whole slice for qm_slice_main.
 #
 # A pool's alloc_valid and alloc_idx follow its alloc_taken in the same cycle,
 # so the path from the enqueue pushes of qm_slice_main through a pool and back
@@ -86,7 +90,7 @@ endif
 
 # Admission is laid out as two partitions cut at the ports of its counter
 # block. admission_counters wraps the counters alone, and admission_main is
-# the unit with the counters cut out by the hook before synthesis.
+# the whole unit with the counters cut out by the hook.
 ifeq ($(PNR_UNIT),admission_main)
 export SYNTH_CANONICALIZE_TCL = $(PNR_DIR)/admission_cut.tcl
 endif
@@ -103,7 +107,7 @@ export VERILOG_FILES        = $(PNR_REPO)/rtl/dtm_pkg.sv \
                               $(filter-out %/dtm_pkg.sv %/dtm_top_reduced.sv, \
                                 $(sort $(wildcard $(PNR_REPO)/rtl/dtm_*.sv))) \
                               $(wildcard $(PNR_DIR)/dtm_pnr_pkg.sv) \
-                              $(wildcard $(PNR_DIR)/dtm_pnr_$(PNR_UNIT).sv)
+                              $(wildcard $(PNR_DIR)/dtm_pnr_$(PNR_BLOCK).sv)
 export VERILOG_INCLUDE_DIRS = $(PNR_REPO)/rtl
 export VERILOG_DEFINES      = -D DTM_RAM_MACROS
 ifdef PNR_RAM_FLOP_BITS

@@ -2,7 +2,7 @@
 # control_cut.tcl : cut the other control partitions out of control_main
 # =============================================================================
 
-set top dtm_pnr_control_main
+set top dtm_pnr_control
 
 # Instance, ports kept at the cut, ports dropped
 set cuts {
@@ -12,6 +12,9 @@ set cuts {
                    {clk rst_n stream_valid stream_head stream_ack deq_desc_valid
                     deq_desc adm_event}
 }
+
+# Unit ports that reach only the cut submodules
+set unit_ports {cfg cfg_commit stream_valid stream_head stream_ack deq_desc_valid deq_desc}
 
 # -----------------------------------------------------------------------------
 # Empty the cut submodules
@@ -44,6 +47,17 @@ foreach {instance kept dropped} $cuts {
     select -assert-count 1 $top/x:u_control.${instance}__$port
     delete -port $top/x:u_control.${instance}__$port
   }
+}
+
+# -----------------------------------------------------------------------------
+# Unit ports of the other partitions
+# -----------------------------------------------------------------------------
+# The whole-unit block carries these ports for the gate flow. Once the cut
+# ports above are dropped, they connect to nothing in this partition.
+
+foreach port $unit_ports {
+  select -assert-count 1 $top/x:$port
+  delete -port $top/x:$port
 }
 
 select -assert-none $top/x:u_control.*

@@ -2,7 +2,7 @@
 # qm_slice_cut.tcl : cut the descriptor pools out of qm_slice_main
 # =============================================================================
 
-set top   dtm_pnr_qm_slice_main
+set top   dtm_pnr_qm_slice
 set lanes 8
 
 set kept {alloc_valid alloc_idx alloc_taken desc_wr_en desc_wr_idx desc_wr_data
