@@ -1156,7 +1156,13 @@ still be read at one cell per 5 cycles, faster than a 100 Gb/s port sends a
 delay than one more urgent port in the bank's round. Note that the urgent
 bound itself (32 cycles at 16 ports) is longer than the 8 beats that the
 default ``EGR_LOW`` of 3 cells leaves, so an egress port can still underrun
-when many urgent ports crowd one bank. The walker does not add to that.
+when many urgent ports crowd one bank. The walker does not add to that. A
+cut-through frame at a start of 2 has the least lead: each next-cell read
+issues 4 cycles after the previous grant and its data arrives 5 cycles after
+its own grant, so a wait of 6 or 7 cycles behind other urgent ports of the
+same bank ends the frame in an underrun. The full-build ``urgent_crowd``
+test shows this with 16 ports writing cut-through frames mostly into one
+bank.
 
 The turns are needed because the egress engines take packets in turn, so
 either request can carry the next cell of the frame being sent. A request
@@ -1569,17 +1575,43 @@ uses the same flow configuration and the same SDC. The build is placed unit
 by unit rather than whole, because the whole reduced build synthesizes to
 about 1,021,000 cells with 254 macros, one cell bank alone to about 26,400
 cells, and a flow run on the project's machine takes about 30,000 cells in
-an hour. ``PNR_UNITS`` names all twelve units: the read scheduler, the
-distributor, the reference counts, the link memory, the queue-manager slice,
-the replicator, the ingress, admission, control, the egress, the egress
+an hour. ``PNR_UNITS`` names the twelve units, three of them as
+partitions: the read scheduler, the distributor, the reference counts, the
+link memory, the queue-manager slice (``qm_slice_main`` and
+``qm_slice_lanes``), the replicator, the ingress, admission
+(``admission_main`` and ``admission_counters``), control (``control_main``,
+``control_shadow`` and ``control_queues``), the egress, the egress
 scheduler and the cell bank. A unit whose ports use the build's types is
 wrapped by a block (``dtm_pnr_UNIT``) that takes those types from
 ``dtm_pnr_pkg``, the reduced configuration's copy of ``dtm_types.svh``. The
 cell bank has only integer parameters and is placed directly with 256 rows.
 
-The die is sized from the utilization (40%, 30% for the cell bank) and the
-aspect ratio (1, 0.3 for the cell bank and the egress), unless the ports
-need more. Ports are placed on every track of M4 (side edges) and M5 (top
+A unit of more than about 50,000 cells in the flow's synthesis is cut into
+partitions at its own submodule ports. Each partition runs through the same
+configuration and SDC, so the port budgets of Section 8.2 apply at the cut,
+and a path that cannot close within them is registered at the cut in the
+RTL. A ``*_main`` partition is synthesized from the whole-unit block, and a
+synthesis hook (``SYNTH_CANONICALIZE_TCL``) turns the cut submodules into
+black boxes and their ports into partition ports. The partitions are listed
+below.
+
+======================  ==========================================  ======
+Partition               Contents                                    Cells
+======================  ==========================================  ======
+``admission_counters``  Counter block                               40,239
+``admission_main``      Deciders, WRED, XOFF, configuration copies  35,335
+``control_main``        Register interface, port counters,          34,629
+                        watermarks, ECC log, group table
+``control_shadow``      Shadow registers, active configuration      43,792
+``control_queues``      Queue counters, 10 register-file macros     41,546
+``qm_slice_main``       Enqueue match, lane lists, prefetch         47,145
+``qm_slice_lanes``      Two of the eight descriptor pools, taken    38,436
+                        four times
+======================  ==========================================  ======
+
+The die is sized from the utilization (40%, 52% for the cell bank and 20%
+for the egress) and the aspect ratio (1, 0.23 for the cell bank, 0.3 for
+the egress and 0.5 for the distributor), unless the ports need more. Ports are placed on every track of M4 (side edges) and M5 (top
 and bottom edges), 0.048 um apart, and a floorplan hook lowers the
 utilization until the die perimeter holds 1.1 times the ports at that
 spacing. The replicator (5,280 ports) and the egress scheduler (4,708
@@ -1593,7 +1625,8 @@ The die area also bounds the memory of detailed routing. The router works
 on windows of 7 by 7 GCells, taken in batches that each cover a quarter of
 the die, and every window of a batch keeps its state until the whole batch
 is done. Memory therefore grows with the die area rather than with the cell
-count. A run on the project's machine is stopped when it passes 7 GB.
+count, and not with the number of threads: at 10% of its first pass
+``control_main`` held 3,382 MB on one thread and 3,679 MB on three.
 
 8.1 RAM macros
 --------------
@@ -1608,8 +1641,11 @@ row enabled by its part of the address, and a row select registered with the
 read picks the read data. Simulation and every other build keep the
 behavioral array.
 
-The RAMs of the reduced build that are mapped are listed below. Every other
-RAM holds 4,096 bits or fewer and stays in flops.
+The link memory and the distributor lower the bound to 1,024 bits in the
+flow configuration (``DTM_RAM_FLOP_BITS``), so that their link RAMs and
+free-row lists are mapped too. The RAMs of the reduced build that are mapped
+are listed below. Every other RAM holds 4,096 bits or fewer and stays in
+flops.
 
 ================  =========  ============  ======================  ==============
 RAM               Instances  Words x bits  Macro                   Macros per RAM
@@ -1617,6 +1653,8 @@ RAM               Instances  Words x bits  Macro                   Macros per RA
 Cell bank         4          256 x 1,162   ``fakeregfile_128x64``  2 x 19 = 38
 Egress cell RAM   4          8 x 1,024     ``fakeregfile_32x46``   1 x 23 = 23
 Queue counters    1          32 x 452      ``fakeregfile_32x46``   1 x 10 = 10
+Link RAM          4          256 x 11      ``fakeregfile_128x64``  2 x 1 = 2
+Free-row lists    8          256 x 8       ``fakeregfile_128x64``  2 x 1 = 2
 ================  =========  ============  ======================  ==============
 
 The macro simulation models are written for the project. Like the wrapper,
@@ -1630,7 +1668,8 @@ four-cell FIFOs of the cell path (4,132 bits) are kept in flops.
 ~~~~~~~~~~~~~~~~~~~~~
 
 The floorplan script places the macros of every unit that has them (the
-cell bank, the egress and control) in two rows along the bottom and top of
+cell bank, the egress, control's queue counters, the link memory and the
+distributor) in two rows along the bottom and top of
 the core, and the flow's macro placer is not run. Every pin of these macros
 is an M4 stub on the left edge, with read data, write data and addresses on
 the lower half. The rules are listed below.
@@ -1809,6 +1848,52 @@ the limit as detailed routing began, after 6,857 s. The slice is four times
 the size that one run here can route, and must be cut into partitions or
 have its small arrays built from register-file macros first.
 
+In the last attempt every unit of more than about 50,000 cells was cut
+into partitions or had its small RAMs mapped to macros first (Sections 8
+and 8.1), and the cell bank's die was sized to its macros (52% utilization,
+aspect 0.23, channels of at least 8.64 um). Detailed routing ran one unit at
+a time in a limit of 15 GB on six cores, beside the stages up to global
+routing of other units in limits of 3 GB. The runs are listed below, on the
+final RTL. A unit stopped "for time" was stopped when the time set aside
+for layout ran out, so that CI and synthesis could run, not by its memory
+limit.
+
+======================  ======  ======  ===============  ================  ==============  =============  =======  ======  ====================
+Unit                    Cells   Die     Last stage       Setup slack (ps)  Hold slack      DRC            Run      Memory  Result
+                                um2                                        (ps)                           time     MB
+======================  ======  ======  ===============  ================  ==============  =============  =======  ======  ====================
+Cell bank               26,401  29,664  routed           231.3 / 973.7     58.2 / 6.1      0              2,171 s  12,560  pass
+Link memory             18,131  12,609  routed           40.8 / 368.3      32.7 / 31.6     0              2,348 s  9,100   pass
+``control_main``        34,629  13,475  global routing   2.6               29.3            10,859 after   845 s    1,237   stopped in detailed
+                                                                                           the first                       routing for time,
+                                                                                           pass                            14.0 GB
+``control_shadow``      43,792  17,131  global routing   -3.3              37.3            not run        1,463 s  1,543   stopped for time
+``control_queues``      41,546  18,984  global routing   4.6               28.1            not run        1,299 s  1,478   stopped for time
+``qm_slice_main``       47,145  15,382  global routing   14.4              17.6            not run        1,577 s  1,437   stopped for time
+``qm_slice_lanes``      38,436  14,275  global routing   375.2             45.6            not run        1,240 s  1,241   stopped for time
+Distributor             4,883   13,995  global routing   417.5             4.2             not run        266 s    642     stopped for time
+``admission_counters``  40,239  13,949  global routing   2.8               37.5            not run        1,196 s  1,220   stopped for time
+``admission_main``      35,335  12,008  detailed         140.3             31.1            not run        911 s    977     stopped for time
+                                        placement
+======================  ======  ======  ===============  ================  ==============  =============  =======  ======  ====================
+
+Slack of a unit that did not finish is the worse corner after its last
+stage, and its run time and memory cover the stages up to that one. The
+cell bank routed in seven passes (5,293 violations after the first) and the
+link memory in seven (7,548 after the first). ``control_main`` was stopped
+at 10% of its second pass, so that the link memory could route. The
+``control_shadow`` slack of -3.3 ps is the recovery check of a
+configuration flop's asynchronous set, reached from ``rst_n`` with the
+partition's input budget. Before the shadow read word was registered
+(Section 4.11), ``control_shadow`` failed by 290.7 ps after clock tree
+synthesis on the read select, and the distributor with its free-row lists
+in flops synthesized to 98,484 cells on a die of 34,514 um2, and both runs
+were stopped. The partitions' ``*_main`` runs used separate blocks that
+repeated the whole-unit blocks. From the whole-unit block the synthesis step
+gives the same ports, the same 47,145 cells for ``qm_slice_main``, 34,635
+for ``control_main`` and 35,190 for ``admission_main``, the latter two
+because the cut leaves the items of the design in another order.
+
 8.4 Gate-level checks
 ---------------------
 
@@ -1874,11 +1959,23 @@ unit's ASAP7 netlist in Icarus. Every flop starts at X. The reset is pulsed
 with the clock stopped, so only the asynchronous reset can clear the
 checked state, and the clock starts after the release. With idle inputs,
 every grant and the valid bit of every output must be known in each of the
-32 cycles after reset. Only the cell bank and the read scheduler have a
-reset testbench, and ``make gate`` reports the other units as skipped.
+32 cycles after reset. Every unit has a reset testbench, and the twelve
+share their clock, reset and idle cycles through ``dv/gate/gate_reset.vh``.
+The testbench of a per-port unit instantiates the netlist of every port,
+and that of the queue-manager slice the netlist of slice 0 only, because
+both slices together would take Icarus past 3 GB (slice 1 passed on a copy
+of the testbench). In the egress scheduler idle inputs make the checked
+outputs known one cycle after the release even without a reset, so its
+check can fail only in the first cycle. ``make gate`` runs the reset
+testbenches of the cell bank and the read scheduler on the layout flow's
+netlists, and ``make gate-units`` runs every one on the unit netlists.
 
 The cell bank has no block of its own in ``syn/pnr/``, because the layout
-flow synthesizes ``dtm_buffer_bank`` directly. Its reset check and its
+flow synthesizes ``dtm_buffer_bank`` directly. For its turn in the reduced
+top, ``syn/gate_synth.tcl`` reads ``dtm_buffer_bank`` itself with Rows 256
+and PortW 2 (``GATE_PARAMS``), and the plain netlist is renamed
+``dtm_gate_buffer_bank`` so that it can sit beside the RTL. It runs with the
+gate-level test set, because one test flips bits of its RAM by name. Its reset check and its
 comparison beside the RTL (20,000 cycles of random writes and reads, seed
 1) run on the netlist of the layout flow (``1_2_yosys.v``) under
 ``gate-reset-buffer_bank`` and ``gate-compare-buffer_bank``.
@@ -1887,48 +1984,51 @@ comparison beside the RTL (20,000 cycles of random writes and reads, seed
 ~~~~~~~~~~~~~
 
 The runs of ``make gate-unit-top-UNIT`` and ``make gate-unit-reset-UNIT``
-are listed below, smallest unit first. Cells are those of the ASAP7 netlist,
-summed over the netlists of a per-port or per-slice unit. Synthesis and
-testbench build give the wall time and peak memory in MB of 1,048,576 bytes,
-on two cores of a machine shared with other builds. The read scheduler and
-the replicator testbenches were compiled with two jobs, the others with one.
-Every test ran with the default seed (1) and took the same number of cycles
-as on every other unit, 6,052 for ``sf_directed`` (76 frames delivered) and
-8,797 for ``mc_groups`` (218 frames delivered), so the test time below is
-the simulation wall time only.
+on the RTL of this tree are listed below, smallest netlist first. Cells are
+those of the ASAP7 netlist, summed over the netlists of a per-port or
+per-slice unit. Synthesis gives the wall time and peak memory in MB of
+1,048,576 bytes, and the testbench build its wall time and the peak memory
+of its compile, with two or four jobs on a machine where a CI run used two
+other cores. Every test ran with the default seed (1) and took the same
+number of cycles on every unit, 6,052 for ``sf_directed`` (76 frames
+delivered) and 8,797 for ``mc_groups`` (218 frames delivered), so the test
+time below is the simulation wall time only.
 
-=====================  =======  ============  =============  ===========  ===========  =============
-Unit                   Cells    Synthesis     Testbench      sf_directed  mc_groups    Reset from X
-                                              build
-=====================  =======  ============  =============  ===========  ===========  =============
-Read scheduler         2,111    10 s, 168     277 s, 1,480   pass, 2.2 s  pass, 2.9 s  pass
-Replicator             15,634   24 s, 195     364 s, 1,477   pass, 1.1 s  pass, 1.4 s  no testbench
-Reference counts       19,178   20 s, 195     413 s, 1,477   pass, 1.2 s  pass, 1.5 s  no testbench
-Egress (4)             20,690   57 s, 185     423 s, 1,480   pass, 1.3 s  pass, 1.3 s  no testbench
-Distributor            38,879   57 s, 334     431 s, 1,538   pass, 0.8 s  pass, 1.2 s  no testbench
-Admission              57,608   102 s, 620    597 s, 1,546   pass, 1.4 s  pass, 1.7 s  no testbench
-Egress scheduler (4)   60,032   62 s, 236     996 s, 1,548   pass, 2.6 s  pass, 3.9 s  no testbench
-Link memory            73,618   114 s, 573    545 s, 1,547   pass, 1.9 s  pass, 1.9 s  no testbench
-Control                104,341  138 s, 1,050  683 s, 2,051   pass, 1.2 s  pass, 1.7 s  no testbench
-Ingress (4)            160,313  125 s, 349    805 s, 2,097   pass, 1.6 s  pass, 1.9 s  no testbench
-Queue-manager slice    325,640  399 s, 1,244  538 s, 4,087   pass, 3 s    pass, 2 s    no testbench
-(2)
-=====================  =======  ============  =============  ===========  ===========  =============
+=======================  =======  ============  ============  ===========  ===========  ============
+Unit                     Cells    Synthesis     Testbench     sf_directed  mc_groups    Reset from X
+                                                build
+=======================  =======  ============  ============  ===========  ===========  ============
+Read scheduler           2,111    8 s, 169      252 s, 1,563  pass, 1 s    pass, 1 s    pass
+Replicator               15,634   17 s, 194     384 s, 1,561  pass, 1 s    pass, 1 s    pass
+Reference counts         19,178   12 s, 195     189 s, 1,560  pass, 1 s    pass, 1 s    pass
+Egress (4)               20,690   20 s, 184     281 s, 1,561  pass, 1 s    pass, 1 s    pass
+Cell bank (4 instances)  21,354   37 s, 229     301 s, 1,611  pass, 1 s    pass, 1 s    pass
+Egress scheduler (4)     60,032   45 s, 235     247 s, 1,623  pass, 1 s    pass, 1 s    pass
+Admission                59,580   50 s, 638     268 s, 1,621  pass, 1 s    pass, 2 s    pass
+Link memory              68,824   32 s, 540     199 s, 1,620  pass, 1 s    pass, 1 s    pass
+Distributor              74,191   37 s, 599     305 s, 1,625  pass, 1 s    pass, 1 s    pass
+Control                  104,358  66 s, 1,044   245 s, 1,618  pass, 1 s    pass, 2 s    pass
+Ingress (4)              160,313  64 s, 349     287 s, 1,627  pass, 1 s    pass, 2 s    pass
+Queue-manager slice (2)  325,640  186 s, 1,243  528 s, 1,751  pass, 3 s    pass, 3 s    pass
+=======================  =======  ============  ============  ===========  ===========  ============
 
-A count in parentheses is the number of netlists of the unit. Control runs
-with the gate-level test set (Verification Plan, Section 9.2), because the
-tests left out of that set read its signals by name. The queue-manager slice
-needs just over 4 GB to build and was run in a memory limit of 9 GB, on
-three jobs where the other units had one or two. The cell bank is not in the table,
-because it has no layout block to synthesize from (Section 8.4.2). Its reset
-check and its comparison beside the RTL (9,570 reads compared) passed on the
-layout flow's netlist after the floorplan changes and were not rerun in this
-attempt.
+A count in parentheses is the number of netlists of the unit. Control and
+the cell bank run with the gate-level test set (Verification Plan, Section
+9.2), because tests left out of that set read their signals by name. The
+link memory's and the distributor's netlists keep their small RAMs in
+flops, as ``syn/gate_synth.tcl`` does not lower the RAM bound of the
+layout flow (Section 8.1). A scratch run of the link memory's netlist with
+the bound lowered (16,081 cells, 8 macros) passed both tests. The reset
+testbenches of the cell bank and the link memory also pass on their routed
+netlists (``6_final.v``).
 
-To show that the netlist is the logic under test, one row bit of bank 0 in
-the read scheduler's plain netlist (``bank_rd[9]``) was inverted in a copy
-of the build. Both tests then stopped on the distributor's assertion that no
-row is freed that is not allocated, ``sf_directed`` at 68,474 ps. The read
-scheduler's reset testbench, run on its ASAP7 netlist with the reset held
-inactive, reports unknown valid outputs in the first cycle after release and
-fails.
+To show again that the netlist is the logic under test, data bit 0 of the
+cell bank's plain netlist output was inverted in a copy of the build, and
+both tests then failed on the scoreboard (``sf_directed`` at 81,606 ps on a
+corrupted 1-byte frame). Earlier, one row bit of bank 0 in the read
+scheduler's plain netlist (``bank_rd[9]``) inverted the same way stopped
+both tests on the distributor's assertion that no row is freed that is not
+allocated. The reset testbenches of the read scheduler and the ten other
+units with a layout block fail with the reset held inactive (the egress
+scheduler's in the first cycle only).
+

@@ -533,6 +533,26 @@ Test                   Stimulus and checks                                      
                        serves one port and no queue fills. With mutant M44
                        the walk FIFO overflow assertion of an ingress fires
                        in the full build
+``urgent_crowd``       Four rounds. Even rounds fill paused queues through one    3.4, 4.1, 8
+                       ingress at half rate, so that every frame starts in
+                       bank 0, and release every port in one cycle beside
+                       errored two-cell frames. Odd rounds empty bank 0
+                       below a paused backlog and send cut-through frames at
+                       line rate with start threshold 0, whose cells go
+                       mostly to bank 0, with an errored two-cell frame
+                       after every fourth. A probe at the ingress write
+                       grants counts the cells placed as intended and fails
+                       below three quarters. Checks: no flagged frame and no
+                       underrun, no ingress held off in the cut-through
+                       rounds, every frame intact and in order
+``release_meet``       Four rounds. Bank 0 is filled with one-cell copy pairs     3.4, 8
+                       below a paused backlog in the other banks, and the
+                       pairs are released while every ingress sends errored
+                       one-cell frames at line rate, whose cells go mostly to
+                       bank 0. Checks: ``s_axis_tready`` high in every cycle,
+                       every frame intact and in order. The low cycles, the
+                       longest low run and the discard-job queue peaks are
+                       reported
 ``adm_edge``           One-cell frames spaced into paused queues with             6.2
                        ``SHARED_SIZE`` 160, until the queue threshold
                        (``QUEUE_DT`` 2) and then the group threshold
@@ -1581,25 +1601,26 @@ properties and assumptions one cycle earlier.
 ================  ===============================  =====  =======  ========
 Unit              Proof                            Depth  CPU (s)  Wall (s)
 ================  ===============================  =====  =======  ========
-Read scheduler    Unbounded (PDR)                         73       73
-                  Unbounded, deadline (PDR)               44       43
-Egress scheduler  Unbounded (PDR)                         7        6
-Distributor       Unbounded (k-induction,          1      319      319
+Read scheduler    Unbounded (PDR)                         87       87
+                  Unbounded, deadline (PDR)               52       51
+Egress scheduler  Unbounded (PDR)                         10       8
+Distributor       Unbounded (k-induction,          1      318      318
                   ``bitwuzla``)
-                  Cover                            18     27       26
-Reference counts  Unbounded (k-induction,          1      3        2
+                  Cover                            18     30       28
+Reference counts  Unbounded (k-induction,          1      3        4
                   ``yices``)
                   Cover                            16     2        1
-Queue manager     Unbounded, invariants            1      41       39
+Queue manager     Unbounded, invariants            1      44       42
 slice             (k-induction, ``bitwuzla``)
-                  Unbounded, properties            1      30       27
+                  Unbounded, properties            1      28       26
                   (k-induction, ``bitwuzla``)
-                  Cover                            18     110      107
+                  Cover                            18     135      132
 ================  ===============================  =====  =======  ========
 
-The target used 656 seconds of CPU time in all. The distributor proof grew
-from 52 to 319 seconds with the walker's free-row list, which adds a second
-list and a second free to every bank of the harness.
+The target used 709 seconds of CPU time in all, on two cores. The
+distributor proof grew from 52 to 318 seconds with the walker's free-row
+list, which adds a second list and a second free to every bank of the
+harness.
 
 The queue manager slice is proved unbounded at the sizes of Section 6.1, so no
 depth has to cover its pipelines or arbiters. Their lengths at these sizes are

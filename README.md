@@ -192,22 +192,24 @@ tests every port sends to a different output in each round.
 | Large-frame backlogs drained with urgent reads beside errored one-beat frames on every port, `s_axis_tready` high, no underrun | pass | pass on seeds 1, 2 and 3 | pass on seeds 1, 2 and 3, egress at 99.2% to 99.7% of line rate while draining | `make test` (`urgent_hold`) |
 | One-cell multicast copies drained beside errored one-beat frames on every port, `s_axis_tready` high | pass | pass on seeds 1, 2 and 3 | pass on seeds 1 to 10 | `make test` (`discard_fill`) |
 | Errored two-cell frames at line rate beside one-cell multicast drains with urgent reads, discard-job queues filled, no frame lost | pass | pass on seeds 1, 2 and 3, all 16 queues filled, `s_axis_tready` low for up to 43 cycles (Known issues, item 1) | pass on seeds 1, 2 and 3, no queue filled | `make test` (`chain_fill`) |
-| Top-level tests | | 74 of 74 pass | 72 of 75 pass, the 3 listed fail | `make test` |
+| Aligned stored backlogs released on every port at once, and cut-through frames at line rate written mostly into one bank, beside errored two-cell frames, no underrun | pass | fails on seeds 1, 2 and 3, a cut-through frame ends in an underrun after one urgent read waits 6 or 7 cycles at bank 0 (Known issues, item 17) | pass on seeds 1 to 5, 86% to 89% of the cut-through cells in bank 0 | `make test` (`urgent_crowd`) |
+| Releases of one-cell copy pairs meeting errored one-cell frames at one bank, `s_axis_tready` high | pass | fails on seed 1, `s_axis_tready[0]` low for 675 cycles (Known issues, item 1) | fails on seeds 1 to 5, discard-job queues full for 287 to 356 cycles, `s_axis_tready` low in runs of up to 4 cycles (Known issues, item 1) | `make test` (`release_meet`) |
+| Top-level tests | | 74 of 76 pass, the 2 listed fail (`urgent_crowd`, `release_meet`) | 73 of 77 pass, the 4 listed fail | `make test` |
 | Unit tests (six units) | | | 63 of 63 pass | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
-| Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 656 s of CPU time in all on 2 cores | | `make formal` |
+| Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 709 s of CPU time in all on 2 cores | | `make formal` |
 | RTL line and branch coverage, unit and reduced-build tests | 90% | | 99.44% of lines, 99.57% of branches | `make coverage` |
 | Cover points of the verification plan | all hit | | 10 of 10 hit | `make coverage` |
 | Mutants killed, deliberate one-line faults | 30 | 31 of 31, none waived, M44 killed by the full-build `chain_fill` | | `make mutants` |
-| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | every unit meets, worst +38.5 ps (admission), whole run on the final RTL | | `make synth` |
+| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | every unit meets, worst +21.3 ps (control), one whole run on the RTL of this tree | | `make synth` |
 | Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 73.6 and 392.1 ps, 67.2 and 46.9 ps, final RTL (Layout) | `make pnr` |
-| Cell bank placed and routed (26,401 cells, 38 macros) | routed, slack 0 or more | | global routing without overflow (setup 301.0 ps, hold 10.1 ps at the worse corner), detailed routing stopped at 20 GB alone, 70% into its first pass | `make pnr` |
+| Cell bank placed and routed (26,401 cells, 38 macros, die of 29,664 um²) | routed, slack 0 or more | | routed without DRC violations, setup 231.3 and 973.7 ps, hold 58.2 and 6.1 ps, 12,560 MB | `make pnr` |
 | Egress scheduler and replicator placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 82.0 and 803.7 ps, 40.8 and 40.6 ps; 498.6 and 956.0 ps, 47.9 and 32.3 ps | `make pnr` |
-| Other units of the reduced build placed and routed | routed, slack 0 or more | | reference counts and egress routed and pass; ingress stopped in its second detailed-routing pass at 17.5 GB to free the machine; queue-manager slice stopped in detailed routing at 10 GB; control partitioned and synthesized only; link memory, distributor and admission not run (Layout) | `make pnr` |
-| Gate-level checks of unit netlists from X and against RTL | pass | | cell bank reset and comparison (9,570 reads) pass after the layout changes, read scheduler reset rerun on the current RTL, pass | `make gate` |
-| Reduced-build netlist (1,070,944 cells) from X through reset in Icarus | pass | | pass | `make gate` |
-| Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | whole netlist not run (Verilator stopped by the kernel at 5.04 GB). One unit's netlist at a time instead: both pass for all 11 units with a layout block, seed 1 (Known issues, item 9) | `make gate` (`gate-unit-top-*`) |
+| Other units of the reduced build placed and routed | routed, slack 0 or more | | reference counts, egress and link memory (setup 40.8 and 368.3 ps, hold 32.7 and 31.6 ps) routed and pass; `control_main` stopped in its second detailed-routing pass (10,859 violations after the first, 14.0 GB); ingress stopped in its second pass at 17.5 GB; distributor, `admission_counters`, `control_shadow` (-3.3 ps), `control_queues`, `qm_slice_main` and `qm_slice_lanes` after global routing and `admission_main` after placement, stopped for time (Layout, Known issues, item 7) | `make pnr` |
+| Gate-level checks of unit netlists from X and against RTL | pass | | reset from X passes on the netlist of every unit (`make gate-units`) and on the routed cell bank and link memory; cell bank comparison (9,570 reads) passed after the earlier floorplan changes, not rerun | `make gate`, `make gate-units` |
+| Reduced-build netlist (1,070,944 cells) from X through reset in Icarus | pass | | pass on the RTL before the walker's one-cell frees, not rerun | `make gate` |
+| Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | whole netlist not run (its Verilator build needs more than this machine). One unit's netlist at a time instead: both pass for all twelve units, the cell bank included, on the RTL of this tree, seed 1 (Known issues, item 9) | `make gate-units` |
 | Continuous integration, `.ci/run` from a clean clone with an empty HOME | 30 min on 8 cores, within 120 min | 75.3 min on 2 cores, 8,463 s of CPU time, every stage passed; not measured on 8 cores (Building and testing) | | `.ci/run` |
 
 ## Synthesis
@@ -221,33 +223,36 @@ input starts at the measured arrival of the unit output that drives it plus
 50 ps, iterated until the arrivals settle (architecture, Section 3.1). Chip
 inputs start at 150 ps and chip outputs are due at 938 ps. The top is the sum
 of its units. The table below comes from one whole run of `make synth` on
-the final RTL. Its synthesis took about 1,800 s with 3 jobs (the cell buffer
-alone 1,324 s) and its timing about 3,650 s, 5,456 s in all, on a machine
-shared with a CI run and other builds.
+the RTL of this tree. It took 1,269 s with 5 jobs (`SYN_JOBS=5`) on six cores (elaboration
+123 s, synthesis about 560 s, the largest units admission 555 s, the cell
+buffer 551 s and control 413 s, timing about 585 s until the port delays
+settled), at a peak of 8,478 MB, while a CI run used the other two cores.
 
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Failing endpoints | Worst path |
 |---|---|---|---|---|---|---|---|---|
-| buffer | 1 | 1,039,914 | 89,136 | 16 | 133,354 | +796.3 | 0 | bank read data to a bank flop |
-| distributor | 1 | 48,194 | 3,969 | 16 | 6,112 | +82.6 | 0 | bank prefetch flop to a distributor flop |
-| admission | 1 | 541,230 | 26,868 | 0 | 65,341 | +38.5 | 0 | `charge_ret` to a counter flop |
-| qm_slice | 8 | 85,796 | 8,262 | 24 | 10,684 | +103.4 | 0 | slice flop to an enqueue-match flop |
-| link_memory | 1 | 99,593 | 8,308 | 16 | 12,035 | +234.9 | 0 | `walk_job` to a one-cell skid register |
+| buffer | 1 | 1,040,287 | 89,136 | 16 | 133,385 | +796.3 | 0 | bank read data to a bank flop |
+| distributor | 1 | 51,911 | 4,545 | 32 | 6,613 | +44.8 | 0 | `wr_req` to a distributor flop |
+| admission | 1 | 558,840 | 27,508 | 0 | 67,415 | +68.5 | 0 | counter flop to a counter flop |
+| qm_slice | 8 | 85,593 | 8,262 | 24 | 10,663 | +90.2 | 0 | slice flop to an enqueue-arbiter flop |
+| link_memory | 1 | 92,534 | 7,620 | 16 | 11,451 | +258.5 | 0 | free-walker flop to a free-walker flop |
 | mc_refcount | 1 | 43,075 | 4,336 | 16 | 5,300 | +102.8 | 0 | input flop to a count |
-| egress | 16 | 7,655 | 1,149 | 1 | 1,010 | +628.0 | 0 | `rd_gnt` to the read engine |
+| egress | 16 | 7,689 | 1,148 | 1 | 1,011 | +514.8 | 0 | `rd_gnt` to the read engine |
 | ingress | 16 | 47,235 | 9,558 | 0 | 7,055 | +86.4 | 0 | intake flop to the cell queue |
 | egress_sched | 16 | 16,725 | 1,686 | 0 | 2,252 | +432.6 | 0 | scheduler flop to a maximum shaper |
 | replicator | 1 | 35,221 | 7,248 | 17 | 5,065 | +960.2 | 0 | `stream_ack` to a stream flop |
-| read_sched | 1 | 40,945 | 688 | 0 | 4,256 | +523.1 | 0 | `rd_req_valid` to a grant flop |
-| control | 1 | 629,426 | 80,074 | 1 | 87,169 | +39.7 | 0 | queue counter flop to queue counter flop |
-| top | | 4,309,806 | 485,011 | 290 | 569,167 | +38.5 | 0 | admission |
+| read_sched | 1 | 41,009 | 736 | 0 | 4,226 | +430.9 | 0 | `rd_req` to a scheduler flop |
+| control | 1 | 629,023 | 80,106 | 1 | 87,119 | +21.3 | 0 | queue counter flop to queue counter flop |
+| top | | 4,323,028 | 485,603 | 306 | 570,957 | +21.3 | 0 | control |
 
-Every unit meets 1,876 ps at the slow corner with the settled port delays,
-the stream holds of the queue-manager slice and the one-cell path of the
-free walker included. The run before the stream holds and the one-cell path
-gave +199.5 ps for the slice and +86.4 ps for the link memory, and +23.7 ps
-at worst (control). The link memory and the read scheduler changed after
-this run, and their single-unit figures are given under Known issues
-(item 6).
+Every unit meets 1,876 ps at the slow corner with the settled port delays.
+The distributor's second free-row list per bank adds 16 macros and 576 flops
+to it, and its slack fell from +82.6 to +44.8 ps. Admission's walker returns
+add 640 flops, and its worst path is now inside the counters (+68.5 ps
+against +38.5 ps from `charge_ret` before). Control's registered shadow
+read word adds 32 flops, and its queue counters stay the worst path of the
+build. The slice's `stream_ack` passes two gates from its hold flops into
+the replicator, and that path is timed only through the settled arrivals,
+not in one flat netlist or after placement.
 
 The largest contributors of the three largest units are given in the table
 below, as cells and flops from Yosys `stat` on the kept hierarchy with the
@@ -285,77 +290,132 @@ beside the next-cell pointer, which removes 32,768 flops.
 `make pnr` places and routes each unit of the reduced build on its own,
 because the whole reduced build synthesizes to about a million cells with
 254 register-file macros, far beyond one flow run here. Every unit uses the
-configuration and SDC in `syn/pnr/` with the OpenROAD flow on ASAP7 on two
-cores. The SDC has the 1,876 ps clock, input delays of 469 ps maximum and
-50 ps minimum and output delays of 750 ps maximum and 0 ps minimum. The RAM
-wrapper builds RAMs over 4,096 bits from the platform's register-file macros
+configuration and SDC in `syn/pnr/` with the OpenROAD flow on ASAP7. The SDC
+has the 1,876 ps clock, input delays of 469 ps maximum and 50 ps minimum and
+output delays of 750 ps maximum and 0 ps minimum. The RAM wrapper builds
+RAMs over 4,096 bits from the platform's register-file macros
 (`DTM_RAM_MACROS`), and the project's own models of those macros serve the
 gate-level runs. Ports sit one track apart on M4 and M5, and a floorplan hook
-lowers the utilization only when the ports need a longer perimeter, so the
-replicator and the egress scheduler now fit dies of 40% utilization.
+lowers the utilization only when the ports need a longer perimeter.
 
-Detailed-routing memory grows with the die area, because the router keeps
-the state of every window of a batch covering a quarter of the die. Runs on
-the shared machine were stopped at 7 GB, runs beside one other layout at
-10 GB and runs alone at 20 GB. Five units route without DRC violations and
-meet both corners, as the table below gives (slow and fast corner). The
-egress ran at 10 GB beside the first cell-bank run, on RTL whose synthesized
-logic is that of this tree (only its assertions changed since). The read
-scheduler was laid out on the RTL before the walker deadline and on the
-final RTL, the latter in a 7 GB limit with nothing else on its two cores. The reference counts ran on
-the RTL of this tree in a 10 GB limit beside one other layout, and the
-`syn/pnr/check.sh` of that time passed it. The architecture (Section 8.3)
-gives every unit's last stage and figures and the placement rules, and
-`make pnr-check` prints the table of every unit, units without a run
-included.
+A unit of more than about 50,000 cells is brought under that size first.
+The link memory and the distributor lower the wrapper's bound to 1,024 bits
+(`DTM_RAM_FLOP_BITS`, set in `config.mk` for these two units only), so their
+link RAMs (256 x 11 bits) and free-row lists (256 x 8 bits) are built from
+two `fakeregfile_128x64` macros each. The distributor fell from 98,484 cells
+in flops to 4,883 cells and 16 macros. Admission, control and the
+queue-manager slice are laid out as partitions cut at their own submodule
+ports, each through the same configuration and SDC, so that the port
+budgets apply at the cuts. The `*_main` partition is synthesized from the
+whole-unit block with the other submodules cut out by a synthesis hook
+(`admission_cut.tcl`, `control_cut.tcl`, `qm_slice_cut.tcl`), and the other
+partitions have blocks of their own. The partitions are listed in the table
+below.
+
+| Unit | Partition | Contents | Cells |
+|---|---|---|---|
+| Admission | `admission_counters` | Counter block | 40,239 |
+| Admission | `admission_main` | Deciders, WRED, XOFF, configuration copies | 35,335 |
+| Control | `control_main` | Register interface, port counters, watermarks, ECC log, group table | 34,629 |
+| Control | `control_shadow` | Shadow registers and active configuration | 43,792 |
+| Control | `control_queues` | Queue counters with 10 register-file macros | 41,546 |
+| Queue-manager slice | `qm_slice_main` | Enqueue match, lane lists, prefetch | 47,145 |
+| Queue-manager slice | `qm_slice_lanes` | Two of the eight descriptor pools, taken four times | 38,436 |
+
+The shadow register read was combinational across the control cut and
+failed by 290.7 ps after clock tree synthesis, so the shadow block now
+registers its read word, and the register interface takes it one stage
+later with the read latency unchanged (architecture, Section 4.11). Two paths
+still cross a cut without a flop on either side. In admission the
+descriptor-limit compare that forms `slice_open` and `port_open` had
+132.3 ps of setup slack at floorplan. In the slice a pool's `alloc_valid`
+follows its `alloc_taken` in the same cycle, so the path from the enqueue
+pushes through a pool back into the enqueue match crosses the cut twice.
+The budgets time its three parts apart (1,458 ps in all at floorplan), and
+it has not been timed on the assembled slice. The cell bank's die is sized
+to its macros, 352.0 by 84.3 um at 52% utilization and aspect 0.23, with
+channels of at least 8.64 um. The ingress (54,638 cells) was not cut.
+
+Detailed routing needs memory in proportion to the die area. The router
+keeps the result of every window of a batch, each batch covering a quarter
+of the die, until the batch ends. At 10% of its first pass `control_main`
+held 3,382 MB on one thread and 3,679 MB on three, and a run with
+`MALLOC_ARENA_MAX=2` was no lower. The runs of the final RTL routed one unit
+at a time in a limit of 15 GB on six cores, while the stages up to global
+routing of other units ran beside it in limits of 3 GB each. The table
+below is the output of `syn/pnr/check.sh` over those runs, the egress and
+the ingress of the previous attempt included (slow and fast corner for a
+routed unit, the worse corner otherwise, marked *).
+
+```
+Unit                 Cells Macros   Die um2 Last stage          Setup WC Setup BC Hold WC Hold BC    DRC   Run s Peak MB  Result
+distributor           4883     16   13995.0 5_1_grt               417.5*        -    4.2*       -      -     266     642  FAIL
+link_memory          18131      8   12608.6 6_report                40.8    368.3    32.7    31.6      0    2348    9100  PASS
+qm_slice_main        47145      0   15381.5 5_1_grt                14.4*        -   17.6*       -      -    1577    1437  FAIL
+qm_slice_lanes       38436      0   14274.5 5_1_grt               375.2*        -   45.6*       -      -    1240    1241  FAIL
+ingress              54638      0   19749.8 5_1_grt                40.0*        -   39.3*       -      -    1820    1651  FAIL
+admission_main       35335      0   12007.6 3_5_place_dp          140.3*        -   31.1*       -      -     911     977  FAIL
+admission_counters   40239      0   13948.6 5_1_grt                 2.8*        -   37.5*       -      -    1196    1220  FAIL
+control_main         34629      0   13475.3 5_1_grt                 2.6*        -   29.3*       -      -     845    1237  FAIL
+control_shadow       43792      0   17131.1 5_1_grt                -3.3*        -   37.3*       -      -    1463    1543  FAIL
+control_queues       41546     10   18984.2 5_1_grt                 4.6*        -   28.1*       -      -    1299    1478  FAIL
+egress                7004     23   17550.0 6_report               449.9    965.0    58.1    26.7      0    2232    7420  PASS
+buffer_bank          26401     38   29664.3 6_report               231.3    973.7    58.2     6.1      0    2171   12560  PASS
+Slack in ps. A value marked * is the worse corner at the latest finished stage that reports it.
+```
+
+The read scheduler, the reference counts, the egress scheduler and the
+replicator were routed in earlier attempts and are not in this table,
+because their logs are not in this run's work folder. Their figures are
+given below (slow and fast corner).
 
 | Unit | Cells | Die (um²) | Setup slack (ps) | Hold slack (ps) | Run time | Peak memory |
 |---|---|---|---|---|---|---|
-| Read scheduler, before the walker deadline | 2,265 | 891 | 62.6 / 385.4 | 51.7 / 49.2 | 1,547 s | 3,549 MB |
 | Read scheduler, final RTL | 2,122 | 855 | 73.6 / 392.1 | 67.2 / 46.9 | 469 s | 1,746 MB |
 | Reference counts | 23,122 | 8,451 | 663.2 / 916.7 | 51.4 / 40.8 | 1,810 s | 7,387 MB |
 | Egress scheduler | 19,044 | 6,959 | 82.0 / 803.7 | 40.8 / 40.6 | 5,839 s | 6,396 MB |
 | Replicator | 18,826 | 6,519 | 498.6 / 956.0 | 47.9 / 32.3 | 8,037 s | 6,185 MB |
-| Egress, die at 20% utilization, 23 macros | 7,004 | 17,550 | 449.9 / 965.0 | 58.1 / 26.7 | 2,232 s | 7,420 MB |
 
-Four more units finished global routing and were stopped in detailed
-routing by the memory limit. Their figures at global routing are given in
-the table below (worse corner).
-
-| Unit | Cells | Macros | Die (um²) | Setup slack (ps) | Hold slack (ps) | Stopped | Limit |
-|---|---|---|---|---|---|---|---|
-| Cell bank | 26,401 | 38 | 50,453 | 301.0 | 10.1 | 70% of the first pass, 2,315 violations, at 20 GB alone (10% of the first pass at 10 GB) | 20 GB |
-| Queue-manager slice | 208,022 | | 70,657 | 0.01 | 28.9 | start of detailed routing, after 6,857 s | 10 GB |
-| Ingress | 54,638 | | 19,750 | 40.0 | 39.3 | 50% of the second pass, 11,603 violations (12,032 after the first), 17.5 GB, stopped after 1,820 s to global routing and 26 minutes of detailed routing to free the machine for the CI run | 20 GB |
-
-The control unit is prepared as three partitions cut at its own submodule
-ports, each through the same configuration and SDC, so that the port
-budgets apply at the cuts: `control_shadow` holds the shadow registers
-(43,435 cells), `control_queues` the queue counters with their 10
-register-file macros (41,546 cells), and `control_main` the register
-interface, port counters, watermarks, ECC log and group table (34,519
-cells). The `control_main` wrapper instantiates the whole unit, and a
-synthesis hook (`syn/pnr/control_cut.tcl`) cuts the other two submodules
-out and turns their ports into partition ports. These counts are from the
-flow's synthesis step only. The queue-counter read start, queue number and
-counter number cross a cut without a flop on either side, and the shadow
-register read is combinational inside `control_shadow` with 52.9 ps of
-setup slack after synthesis at the slow corner, so a flop on the read word
-may be needed once the partitions are placed.
+Seven of the twelve units route without DRC violations and meet both
+corners: the read scheduler, the reference counts, the egress scheduler,
+the replicator, the egress, the cell bank and the link memory. The cell
+bank and the link memory ran on the RTL of this tree, and the other five
+on the RTL of earlier attempts, and they were not rerun. The cell bank on its smaller
+die routed in seven passes at 12,560 MB, where its die of 50,453 um² had
+passed 20 GB in its first pass. The link memory took seven passes from
+7,548 violations. `control_main` left 10,859 violations after its first
+pass at 14.0 GB and was stopped at 10% of its second, so that the link
+memory could route in the time left for layout. The distributor,
+`admission_counters`, `control_shadow`, `control_queues`, `qm_slice_main`
+and `qm_slice_lanes` finished global routing, and `admission_main` detailed
+placement, and none of them was routed, because the time for layout ran
+out, not because of memory. `control_shadow` has -3.3 ps of setup slack after global
+routing on the recovery check of a configuration flop's asynchronous set,
+which its `rst_n` input reaches with the partition's 469 ps input budget.
+The ingress is from the previous attempt, alone at 20 GB, stopped at 50% of
+its second pass with 11,603 violations. Every run was made with the
+partitions' earlier `*_main` blocks, which repeated the whole-unit blocks.
+Their synthesis step gives the same ports, and the same cells for the
+slice, while `control_main` gives 34,635 cells and `admission_main` 35,190
+from the whole-unit block, because the hook leaves the items of the design
+in another order. The architecture (Section 8.3) gives the stages and the
+placement rules.
 
 ## Known issues
 
 This is not a release. Every feature of the interface specification is in
-the RTL and wired to the top level of both builds, every verdict that could
-have been a lost or corrupted frame has been traced to its cause (items 2
-and 3), and no test shows a lost frame. The block is not ready for release
-because seven of its twelve units were not routed (item 7), no top-level
-test has run on the whole netlist (item 9), three units changed after the
-last synthesis run (item 6), `s_axis_tready` can still fall while the cells
-of discarded frames of two cells or more wait behind urgent reads (item 1),
-and by reasoning an egress port could still underrun, and flag a frame,
-when many urgent ports crowd one bank (item 17). Each line below gives an open item and its reason. The
-tests named in `dv/known_failures.list` run in CI without failing it.
+the RTL and wired to the top level of both builds, the release run of
+`make synth` meets 1,876 ps in every unit (item 6), and every verdict that
+could have been a lost or corrupted frame has been traced to its cause
+(items 2 and 3). The block is not ready for release because five of its
+twelve units were not routed (item 7), no top-level test has run on the
+whole netlist (item 9), an egress port can underrun and flag a cut-through
+frame, which the MAC then discards, when many urgent ports crowd one bank
+(item 17, `urgent_crowd` on the full build), and `s_axis_tready` falls
+where the interface specification does not allow it when one-cell releases
+and discards meet at one bank (item 1, `release_meet`). Each line below
+gives an open item and its reason. The tests named in
+`dv/known_failures.list` run in CI without failing it.
 
 1. One-cell discard and release jobs no longer use a bank read. Each bank
    takes one such job per cycle, round robin over the ports and its release
@@ -377,9 +437,21 @@ tests named in `dv/known_failures.list` run in CI without failing it.
    the full-build `chain_fill` only. A one-cell job waits only behind the
    one-cell jobs of the other 16 sources of its bank, at most 16 cycles,
    and such jobs arrive no faster than the bank commits cells on average,
-   but a release and a new discard can meet at one bank in one cycle. No
-   bound shows that the 2-entry discard-job queue never fills from such
-   meetings, and no test has shown it fill that way.
+   but a release and a new discard can meet at one bank in one cycle.
+   `release_meet` fills the 2-entry discard-job queues that way and fails on
+   the reduced build (seeds 1 to 5). A backlog of one-cell multicast copy
+   pairs is placed in bank 0 below paused frames in the other banks and is
+   released while every ingress sends errored one-cell frames at line rate,
+   87% to 95% of whose cells land in bank 0. Bank 0 then owes about one
+   discard per cycle and up to one release every second cycle, against one
+   one-cell free per cycle. The discard-job queue of every ingress holds 2
+   jobs for 287 to 356 cycles, and `s_axis_tready` falls for 230 to 338
+   cycles per port, in runs of at most 4 cycles. Every frame is delivered.
+   The interface specification (Section 3.4) lets `s_axis_tready` fall only
+   while discarded cells wait behind urgent reads, so this is a fault of
+   the design against the specification, and the test is listed. With the
+   copies held paused no queue fills. A second one-cell free per bank, or
+   releases on a path of their own, would remove it.
 2. The earlier untraced verdicts of `one_beat_ready` (full build seeds 1 and
    3, frames 13411 and 14540 out of order; reduced build seeds 2 and 3, a
    counter one off and an unknown 9-byte frame) and frame 28018 were all the
@@ -422,33 +494,35 @@ tests named in `dv/known_failures.list` run in CI without failing it.
    Section 6.5). The reduced `pfc_incast` tests give the lossy stream's
    group a 16-cell minimum, because at the reduced reset of 2 cells that
    stream is starved by the lossless traffic.
-6. Timing is met unit by unit. The whole `make synth` run meets 1,876 ps in
-   every unit (worst +38.5 ps, admission), with each unit's inputs starting
-   at the settled arrivals of the units that drive them plus 50 ps. Two
-   units changed after that run and were timed alone with every input at
-   50 ps: the link memory with the one-cell FIFOs (+172.7 ps, 16,725 um²
-   against 12,035 um²) and the read scheduler with the urgent-first port
-   rule (+615.9 ps). The walker's one-cell frees then changed the link
-   memory, the distributor (a second free-row list per bank) and admission
-   (walker returns counted one stage ahead of the group sums), and none of
-   the three has been synthesized since, so their timing rests on the
-   earlier runs. The release run of `make synth` is owed. The slice's `stream_ack` passes two gates from its hold
-   flops into the replicator, and that path is timed only through the
-   settled arrivals, not in one flat netlist or after placement.
-7. `make pnr` passes for five of the twelve units of the reduced build:
+6. Timing is met unit by unit. The release run of `make synth` on this
+   tree's RTL meets 1,876 ps in every unit (worst +21.3 ps, control's queue
+   counters), with each unit's inputs starting at the settled arrivals of
+   the units that drive them plus 50 ps (Synthesis). The slice's
+   `stream_ack` passes two gates from its hold flops into the replicator,
+   and that path, like the paths that cross a layout partition cut, is
+   timed only through the settled arrivals and the port budgets, not in one
+   flat netlist or after placement.
+7. `make pnr` passes for seven of the twelve units of the reduced build:
    the read scheduler, the reference counts, the egress scheduler, the
-   replicator and the egress (Layout). Detailed routing needs memory in
-   proportion to the die. The cell bank passed 20 GB alone in its first
-   detailed-routing pass, and its flat die of 50,453 um² (30% utilization
-   around 38 macros) must shrink before another run. The ingress was at
-   17.5 GB and 11,603 violations in its second pass when it was stopped to
-   free the machine, so it did not run to its end. The slice (208,022
-   cells) must be cut into partitions or have its small arrays built from
-   register-file macros before another run. Control is cut into three
-   partitions of 34,519 to 43,435 cells, synthesized but not placed. The
-   link memory, the distributor and admission, all three changed by the
-   walker's one-cell frees, were not run.
-8. Admission and control remain far larger than one layout run here. On the
+   replicator, the egress, the cell bank and the link memory (Layout). This
+   was the fourth attempt at the layout, and the other five are listed here
+   with their best figures instead. Control's `control_main` partition
+   left 10,859 violations after its first detailed-routing pass at 14.0 GB
+   and was stopped in its second. The ingress (54,638 cells, not cut) was
+   stopped at 50% of its second pass with 11,603 violations at 17.5 GB
+   alone. The distributor (417.5 ps setup and 4.2 ps hold slack),
+   `admission_counters` (2.8 and 37.5 ps), `control_shadow` (-3.3 and
+   37.3 ps), `control_queues` (4.6 and 28.1 ps), `qm_slice_main` (14.4 and
+   17.6 ps) and `qm_slice_lanes` (375.2 and 45.6 ps) finished global
+   routing, and `admission_main` detailed placement (140.3 and 31.1 ps),
+   all at the worse corner. These were stopped because the time for layout ran out, so
+   their memory in detailed routing is not known. `control_shadow` fails
+   the recovery check of a configuration flop's asynchronous set by 3.3 ps,
+   and two paths cross a partition cut without a flop on either side (the
+   admission descriptor-limit compare and the slice's pool allocation),
+   neither timed on the assembled unit.
+8. Admission and control remain far larger than one layout run here, and
+   are laid out as partitions (Layout). On the
    reduced build admission fell from 91,739 to 63,444 cells (one WRED
    multiplier in the sweep, narrower counter updates) and control from
    123,645 to 112,031 cells. The active and shadow register copies alone
@@ -456,21 +530,21 @@ tests named in `dv/known_failures.list` run in CI without failing it.
    every register in one cycle, and the port counters (2,968 flops reduced)
    stay in flops because `counter_carry` presets them by name.
 9. No top-level test has run on the reduced-build netlist as a whole. The
-   netlist (1,064,780 cells) synthesized in 6,721 s, and Verilator with the
-   unit netlists as hierarchical blocks was stopped by the kernel at
-   5.04 GB on the shared machine. Icarus cannot run the testbench, which
-   uses classes and DPI. The reset check from X on the same netlist passes.
-   Instead, `sf_directed` and `mc_groups` ran with one unit's netlist at a
-   time in place of its RTL (`make gate-unit-top-UNIT`, architecture,
-   Section 8.4), on seed 1. Both pass for every unit with a layout block:
-   the read scheduler, replicator, reference counts, egress, distributor,
-   admission, egress scheduler, link memory, control, ingress and
-   queue-manager slice (325,640 cells in two netlists, whose testbench
-   build took 4,087 MB). The cell bank has no layout block and was not run
-   this way. No run has two units'
-   netlists together, the tests are short (6,052 and 8,797 cycles), and
-   the reset check from X was rerun on the read scheduler only, because
-   the other units have no reset testbench.
+   netlist (1,064,780 cells) synthesized in 6,721 s, and its Verilator
+   build needs more than this machine gives: the hierarchical build was
+   stopped by the kernel at 5.04 GB on the shared machine, and with 18 GB
+   free the flat build's C++ would have compiled for hours (Verification
+   Plan, Section 9.4). Icarus cannot run the testbench, which uses classes
+   and DPI. Instead, `sf_directed` and `mc_groups` ran with one unit's
+   netlist at a time in place of its RTL (`make gate-unit-top-UNIT`,
+   architecture, Section 8.4), on seed 1 and the RTL of this tree, and
+   both pass for all twelve units, the cell bank included, which is
+   synthesized from its RTL module for its turn. No run has two units' netlists together, and the tests are short (6,052
+   and 8,797 cycles). The reset check from X passes on the netlist of every
+   unit, and on the routed netlists of the cell bank and the link memory.
+   The link memory's and the distributor's gate-level netlists keep their
+   small RAMs in flops, where their layouts use macros, and the link memory
+   with macros passed both tests in one run.
 10. `make formal` proves all five units unbounded. The queue-manager slice
     is proved by k-induction with helper invariants only at 2 streams, 4
     lanes of 2 descriptors and two classes (four queues). With all 16 queues
@@ -557,8 +631,22 @@ tests named in `dv/known_failures.list` run in CI without failing it.
     plain request without bound until its own port turns urgent, and the
     plain wait bounds hold only while no port request is urgent. The urgent
     bound of 32 cycles at 16 ports is longer than the 8 beats that the reset
-    `EGR_LOW` leaves, so an egress port could still underrun when many
-    urgent ports crowd one bank. No test has shown it. A read whose FIFO
+    `EGR_LOW` leaves, so an egress port can underrun when many urgent
+    ports crowd one bank. `urgent_crowd` shows it on the full build with
+    seeds 1, 2 and 3 and is listed. Every ingress sends line-rate frames cut
+    through to the next port at a start of 2 cells, most cells are written
+    to bank 0, and no ingress is held off. One cell read of a cut-through
+    frame waited 6 or 7 cycles at bank 0, urgent throughout, while six or
+    seven other urgent ports were granted in round-robin order, and the
+    frame was ended by an underrun one or two cycles before the cell
+    arrived (seed 1: frame 1237 on port 5, sent as 288 bytes and flagged).
+    These waits are far inside the 32-cycle bound, because at a start of 2
+    each read of a cut-through frame has only about one cell of lead: the
+    next read issues 4 cycles after the previous grant and its data comes 5
+    cycles after its own grant. The flagged frame is discarded by the MAC,
+    so it is a lost frame, which the interface specification (Section 4.3)
+    allows when many ports below the mark read one bank. The reduced build passes
+    `urgent_crowd` on seeds 1 to 5. A read whose FIFO
     falls below `EGR_LOW` waits at most `2P + ceil(2P / 33)` cycles from
     that cycle (9 at 4 ports, 33 at 16), one more than the urgent bound
     because the urgent bit follows the FIFO a cycle late. The egress read
