@@ -122,23 +122,23 @@ below.
 
 One `.ci/run` of this tree's code and tests, from a clean clone with an
 empty HOME, restricted to 2 cores with `taskset` (cores 0 and 1, where
-`nproc` gives 2), passed in 4,516 s (75.3 minutes) and 8,463 s of CPU time,
-against the limit of 120 minutes. Only this README, the verification plan's
-formal results and `dv/known_failures.list` changed after it:
-`top_discard_fill`, listed for that run because its first wait check had
-failed on the full build, passed in it and left the list. The other cores
-of the machine ran full-build tests meanwhile. Its stages are given in the
-table below, beside the last 8-core run, made before the mutants ran one
-per core.
+`nproc` gives 2), passed in 4,608 s (76.8 minutes) and 8,607 s of CPU time,
+against the limit of 120 minutes. Only this README and the architecture and
+verification documents changed after it. `top_urgent_crowd` and
+`top_release_meet` were listed for that run before their first full-build
+run, and both failed in it as described under Known issues. Synthesis and
+gate-level runs used the other cores of the machine meanwhile. Its stages
+are given in the table below, beside the last 8-core run, made before the
+mutants ran one per core.
 
 | Stage | Wall, 8 cores, before | CPU before | Wall, 2 cores, now | CPU now |
 |---|---|---|---|---|
-| Builds (lint, elaboration, simulation forms, proofs, eight testbenches) | 1,336 s | 3,259 s | 1,255 s | 1,957 s |
-| Tests and coverage | 1,919 s | 9,402 s | 2,699 s | 5,392 s |
-| Mutants | 729 s | 2,420 s | 560 s | 1,111 s |
-| Total | 3,985 s | 15,085 s | 4,516 s | 8,463 s |
+| Builds (lint, elaboration, simulation forms, proofs, eight testbenches) | 1,336 s | 3,259 s | 1,333 s | 2,068 s |
+| Tests and coverage | 1,919 s | 9,402 s | 2,733 s | 5,460 s |
+| Mutants | 729 s | 2,420 s | 541 s | 1,075 s |
+| Total | 3,985 s | 15,085 s | 4,608 s | 8,607 s |
 
-The builds grew with the distributor proof (319 s of CPU time, 52 s
+The builds grew with the distributor proof (318 s of CPU time, 52 s
 before), and the mutants with M44, whose test is now a full-build one.
 
 ## Measured results
@@ -210,7 +210,7 @@ tests every port sends to a different output in each round.
 | Gate-level checks of unit netlists from X and against RTL | pass | | reset from X passes on the netlist of every unit (`make gate-units`) and on the routed cell bank and link memory; cell bank comparison (9,570 reads) passed after the earlier floorplan changes, not rerun | `make gate`, `make gate-units` |
 | Reduced-build netlist (1,070,944 cells) from X through reset in Icarus | pass | | pass on the RTL before the walker's one-cell frees, not rerun | `make gate` |
 | Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | whole netlist not run (its Verilator build needs more than this machine). One unit's netlist at a time instead: both pass for all twelve units, the cell bank included, on the RTL of this tree, seed 1 (Known issues, item 9) | `make gate-units` |
-| Continuous integration, `.ci/run` from a clean clone with an empty HOME | 30 min on 8 cores, within 120 min | 75.3 min on 2 cores, 8,463 s of CPU time, every stage passed; not measured on 8 cores (Building and testing) | | `.ci/run` |
+| Continuous integration, `.ci/run` from a clean clone with an empty HOME | 30 min on 8 cores, within 120 min | 76.8 min on 2 cores, 8,607 s of CPU time, every stage passed; not measured on 8 cores (Building and testing) | | `.ci/run` |
 
 ## Synthesis
 
