@@ -198,8 +198,10 @@ Port                          Dir   Type               Function
 ``progress``                  out   ``progress_t``     reg. Packet being written and its committed cells
 ``enq_valid``, ``enq_req``,   out,  ``enq_req_t``      Enqueue stream toward the replicator
 ``enq_ready``                 in
-``walk_valid``,               out,  ``walk_job_t``     Discard job toward the free walker
+``walk_valid``,               out,  ``walk_job_t``     Chain discard job toward the free walker
 ``walk_job``, ``walk_ready``  in
+``single_valid``,             out   ``walk_job_t``     reg. One-cell discard, the cycle after the
+``single_job``                                         grant of its cell, taken without a handshake
 ``charge_ret``                out   ``charge_ret_t``   reg. Returns to admission
 ``rx_event``                  out   ``port_event_t``   reg. Frame received, per frame at its last beat
 ``cfg``                       in    ``rt_cfg_t``       Run-time configuration (not read)
@@ -254,6 +256,13 @@ errored. A cell takes its place at the head of the request only when the
 enqueue or walk job it will cause has room in its 2-entry FIFO, so a grant
 never waits on a downstream handshake.
 
+A discarded frame of one written cell does not enter the walk FIFO. Its job
+leaves on ``single_valid`` and ``single_job`` in the cycle after the grant of
+that cell, and the free walker takes it in that cycle (Section 4.6). The walk
+FIFO therefore holds only chain jobs (two cells or more), and it is full only
+while its head chain job waits for the walker. This is asserted at the end of
+``dtm_ingress_cells``.
+
 The enqueue request holds the descriptor and the admitted targets. Its fields
 depend on the mode of the frame, which comes with the decision
 (``adm_rsp.ct``), as listed below.
@@ -280,7 +289,7 @@ errored when ``err`` is set on its last beat, its byte count differs from
   a ``charge_ret`` with ``buf_cells`` = ``queue_cells`` = reserved less written
   and ``desc`` = 0;
 * store-and-forward, errored: not enqueued. A ``walk_job`` for the written
-  cells and a ``charge_ret`` with ``buf_cells`` = reserved less written,
+  cells (``single_job`` for one cell) and a ``charge_ret`` with ``buf_cells`` = reserved less written,
   ``queue_cells`` = reserved and ``desc`` = 1, for every admitted target;
 * cut-through, good or errored: already enqueued, so no walk job. Any unused
   reservation is returned as for a good stored frame, with ``desc`` = 0.
@@ -441,8 +450,12 @@ Port                           Dir   Type              Function
 ``adm_rsp[P]``                                         ``targets`` = the admitted targets, ``ecn`` = the
                                                        frame's mark, ``ct`` copied from the request
 ``release_cell[Banks]``        in    ``release_t``     One freed or read cell per bank and cycle
-``wk_free_valid[Banks]``,      in    ``rd_req_t``      One one-cell free of the walker per bank and
-``wk_free[Banks]``                                     cycle. Returns one buffer cell of ``src`` and ``pg``
+``wk_free_valid[Banks]``,      in    ``rd_req_t``      One-cell discard free of the walker, one per
+``wk_free[Banks]``                                     bank and cycle. Returns one buffer cell of
+                                                       ``src`` and ``pg``
+``rel_free_valid[Banks]``,     in    ``rd_req_t``      One-cell release free of the walker, one per
+``rel_free[Banks]``                                    bank and cycle. Returns one buffer cell of
+                                                       ``src`` and ``pg``
 ``charge_ret[P]``              in    ``charge_ret_t``  Returns from the ingresses, ``src`` equal to the
                                                        port index
 ``deq_valid[P]``               in    logic             A descriptor left a queue of port ``p``
@@ -498,10 +511,12 @@ most one cell for each port, and a queue takes one read term instead of one
 per bank. This is asserted in the counter block. Stage B adds the sums to
 the counters.
 
-A walker free returns one buffer cell of its ``src`` and ``pg``, as a release
-with ``buf_cell`` set and ``queue_cell`` clear does, and never a queue cell.
-The walker frees of a cycle are counted per group in a registered stage ahead
-of stage A, and the count enters the group sum as a flop output. This keeps
+A walker free (``wk_free`` or ``rel_free``) returns one buffer cell of its
+``src`` and ``pg``, as a release with ``buf_cell`` set and ``queue_cell``
+clear does, and never a queue cell. A bank offers ``rel_free`` only in cycles
+in which its ``release_cell`` frees no cell, so a bank still returns at most
+two buffer cells per cycle. The walker frees of a cycle are counted per group
+in a registered stage ahead of stage A, and the count enters the group sum as a flop output. This keeps
 the walker's compares and count off the paths from ``charge_ret`` and
 ``release_cell``, which include the unit's worst path. A walker free
 therefore reaches the counters one cycle after a release of the same cycle.
@@ -642,27 +657,31 @@ Port                           Dir   Type              Function
                                                        the previous cell's row and the new cell
 ``bank_rd[Banks]``             in    ``bank_rd_t``     Read grants. ``valid`` and ``free`` return
                                                        ``row`` to the bank's read list
-``wk_free_valid[Banks]``,      in    ``rd_req_t``      One-cell frees of the walker. ``addr.row``
-``wk_free[Banks]``                                     returns to the bank's walker list
+``wk_free_valid[Banks]``,      in    ``rd_req_t``      One-cell discard frees of the walker.
+``wk_free[Banks]``                                     ``addr.row`` returns to the bank's walker list
+``rel_free_valid[Banks]``,     in    ``rd_req_t``      One-cell release frees of the walker, never in
+``rel_free[Banks]``                                    a cycle of a read free of the bank.
+                                                       ``addr.row`` returns to the bank's read list
 ``free_cells``                 out   ``CellCountW``    reg. Free rows over all banks, lagging grants
                                                         and frees by at most 5 cycles
 =============================  ====  ================  ==================================================
 
 Each bank has a fresh-row counter that hands out rows 0 to ``Rows-1`` after
 reset, two free-row FIFOs, 4 prefetched free rows in flops and an occupancy
-count. The read list holds the rows freed through ``bank_rd`` and the walker
-list holds those freed through ``wk_free``. Each list is a ``dtm_ram_1r1w`` of
-``Rows`` words, because either may hold every free row of the bank. A bank
-therefore frees up to two rows per cycle, one from a read and one from the
-walker. Once the fresh rows are used up, the prefetch is refilled from the
+count. The read list holds the rows freed through ``bank_rd`` and
+``rel_free``, which never meet in one cycle, and the walker list holds those
+freed through ``wk_free``. Each list is a ``dtm_ram_1r1w`` of ``Rows`` words,
+because either may hold every free row of the bank. A bank therefore frees up
+to two rows per cycle, one from a read or a release and one from a discard. Once the fresh rows are used up, the prefetch is refilled from the
 lists with one list read per cycle, and the lists take turns while both hold
 rows. A list read is issued only if its row will have room in the prefetch.
 When both lists are empty and no list read is in flight, a freed row goes
-straight into the prefetch, the read free ahead of the walker free. The
-occupancy count and ``free_cells`` take both frees of the cycle.
+straight into the prefetch, the read-list free ahead of the walker-list free.
+The occupancy count and ``free_cells`` take both frees of the cycle.
 
 Banks are ranked by occupancy from counts at most two cycles old, ties to the
-lower bank number. Requests are taken in rotating port order and the k-th
+lower bank number, except that a bank written in the previous cycle ranks
+behind every bank that was not (the spreading rule below). Requests are taken in rotating port order and the k-th
 ranked request gets the k-th least-occupied open bank. A bank is open when it
 has a prefetched row and is not reserved for a multicast cell in that cycle.
 The cell at every rank is formed from the bank side, which comes from flops,
@@ -693,6 +712,35 @@ request may wait only because of a link-bank conflict or because fewer open
 banks than ranked requests have a free row. A spread request may also wait for
 an allowed offer with two prefetched rows. Each bank is offered to each port
 once every ``Banks`` cycles, and at least ``Banks - S`` of them are allowed.
+
+The spreading rule keeps the writes of consecutive cycles out of one bank.
+Because the occupancy counts lag the grants, the least-occupied bank would
+otherwise win every cycle until its count caught up, and the cut-through
+frames written in those cycles would then be read from that one bank at more
+than one cell per cycle. The rule takes the grants of the previous cycle from
+the registered ``bank_wr`` valid bits and is applied on the bank side, where
+it adds one gate level to the flop-driven order ahead of the rank count. The
+rank order is given in the table below.
+
+==========================  ==================================================
+Order                       Key
+==========================  ==================================================
+First                       Open banks not written in the previous cycle
+Then                        Open banks written in the previous cycle
+Within each group           Lower occupancy first, ties to the lower bank
+==========================  ==================================================
+
+A cell is so placed in the least-occupied bank of those it may use, and in a
+bank written in the previous cycle only when every other open bank is taken
+in that cycle. One cycle of history is used rather than two. A port is
+granted at most every second cycle, so the ports requesting in cycle ``t``
+are at most ``P - g`` when ``g`` banks were written in ``t-1``, while
+``Banks - g >= P - g`` banks were not. One cycle therefore never forces a
+request into a recent bank, whereas two cycles could mark every bank recent
+when the ports alternate in step and would leave the order to occupancy alone.
+A bank then takes at most one ranked write every second cycle while another
+bank is open. Spread requests are not ranked and keep their reservations, and
+a reserved bank stays out of the match whatever its history.
 
 4.5 Buffer (``dtm_buffer``)
 ---------------------------
@@ -733,17 +781,21 @@ Port                           Dir   Type              Function
                                                        grants
 ``ptr_ret[P]``                 out   ``ptr_ret_t``     reg. 2 cycles after ``bank_rd``, ``tag`` copied,
                                                        ``next`` and ``last`` of the row read
-``walk_valid[P]``,             in,   ``walk_job_t``    Discard jobs from the ingresses
+``walk_valid[P]``,             in,   ``walk_job_t``    Chain discard jobs from the ingresses
 ``walk_job[P]``,               out
 ``walk_ready[P]``
+``single_valid[P]``,           in    ``walk_job_t``    One-cell discard jobs from the ingresses, taken
+``single_job[P]``                                      in the cycle they are offered
 ``rel_valid[Banks]``,          in,   ``walk_job_t``    Release jobs from the reference counts, indexed
 ``rel_job[Banks]``,            out                     by the bank of the packet ID
 ``rel_ready[Banks]``
 ``wk_req_valid[Banks]``,       out   ``rd_req_t``      reg. One walker request per bank, ``tag`` = chain
 ``wk_req[Banks]``                                      index, ``free`` = 1
 ``wk_gnt[Banks]``              in    logic             Grant of the bank's walker request, same cycle
-``wk_free_valid[Banks]``,      out   ``rd_req_t``      reg. One-cell frees, one per bank and cycle,
-``wk_free[Banks]``                                     ``addr``, ``src`` and ``pg`` of the job
+``wk_free_valid[Banks]``,      out   ``rd_req_t``      reg. One-cell discard frees, one per bank and
+``wk_free[Banks]``                                     cycle, ``addr``, ``src`` and ``pg`` of the job
+``rel_free_valid[Banks]``,     out   ``rd_req_t``      One-cell release frees, one per bank in a cycle
+``rel_free[Banks]``                                    without a read free of the bank
 =============================  ====  ================  ==================================================
 
 A pointer write and the commit of a last cell can fall on one bank in one
@@ -799,34 +851,71 @@ left in the count. The pointer of a chain's last read by count returns while
 the chain no longer waits and is ignored, and it must carry the flag.
 
 A one-cell job uses neither the slot nor the read scheduler, and its row is
-not read. Each bank has a one-cell arbiter that takes, round robin, the
-one-cell jobs of the 16 ports whose head lies in the bank and the one-cell job
-of the bank's own release source. A release job always names a cell of its
-own bank. The arbiter acknowledges one job per cycle and offers it in the
-next cycle on the bank's ``wk_free_valid`` and ``wk_free`` (``addr`` = the
-cell, ``src`` and ``pg`` of the job, ``free`` = 1, ``tag`` = 0). The
-distributor and admission take every free in the cycle it is offered, so the
-path has no ready and needs no storage beyond the output register. The link
-memory passes both outputs to its own ports. The walker's own ports are
-listed below.
+not read. Discards and releases take separate free ports of the bank, because
+together they can reach two per cycle. The two paths are listed in the table
+below.
+
+================  ===================================  ===================================
+Path              Discards (``single_job``)            Releases (one-cell ``rel_job``)
+================  ===================================  ===================================
+Source            Ingress, the cycle after the grant   Reference counts of the bank,
+                  of the cell                          through ``rel_ready``
+Storage           Output register of the bank          Release queue of 4 entries per bank
+Free port         ``wk_free``, into the walker list    ``rel_free``, into the read list
+Rate bound        Writes of the bank, one per cycle    Reads of the bank, one per cycle
+Issued            One cycle after it is offered        In a cycle without a read free of
+                                                       the bank
+================  ===================================  ===================================
+
+Every one-cell discard reaches the walker exactly one cycle after the grant
+of its cell, and the distributor writes a bank at most once per cycle, so at
+most one discard per bank arrives in a cycle. The walker registers it and
+offers it in the next cycle on ``wk_free_valid`` and ``wk_free`` (``addr`` =
+the cell, ``src`` and ``pg`` of the job, ``free`` = 1, ``tag`` = 0). No
+arbitration is needed and no discard waits. The distributor and admission
+take every free in the cycle it is offered.
+
+A one-cell release always names a cell of its own bank and enters that
+bank's release queue. The head of the queue leaves on ``rel_free_valid`` and
+``rel_free`` (fields as for ``wk_free``) in every cycle in which ``bank_rd``
+of the bank does not free a row, and it takes the bank's read-list write in
+that cycle. The release queue is a FIFO served in order. Its bound follows
+from the read port. Every one-cell release follows a read of its cell without
+``free`` (the last copy), and that read occupies a cycle of the bank in which
+no read free is possible. Over any stretch in which the queue is not empty it
+is therefore served at least once for each such read in the stretch. The
+queue so never holds more releases than the reads without ``free`` of its
+bank in the ``L`` cycles before it last ran empty, where ``L`` is the lag
+from the read of the last copy to the release reaching the walker. That lag
+is set by the egress report and the reference counts (Section 4.2.1), and it
+grows while the reference counts hold completions of many ports for one bank,
+so it has no fixed bound. The 4 entries match the reference counts' 4 cycles
+from a completion to its release job. When the queue is full, ``rel_ready`` of a one-cell job is low and the job waits in the
+reference counts' own 4-entry release FIFO. Releases never hold an ingress.
+The walker's own ports are listed below.
 
 =============================  ====  ================  ==================================================
 Port                           Dir   Type              Function
 =============================  ====  ================  ==================================================
-``walk_valid[P]``,             in,   ``walk_job_t``    Discard jobs, port ``p`` to lane ``p mod 4`` and
-``walk_job[P]``,               out                     a one-cell job to the arbiter of its bank
+``walk_valid[P]``,             in,   ``walk_job_t``    Chain discard jobs, port ``p`` to lane ``p mod 4``
+``walk_job[P]``,               out
 ``walk_ready[P]``
-``rel_valid[Banks]``,          in,   ``walk_job_t``    Release jobs, bank ``b`` to lane ``b mod 4`` and
-``rel_job[Banks]``,            out                     a one-cell job to arbiter ``b``
+``single_valid[P]``,           in    ``walk_job_t``    One-cell discard jobs, taken by the bank of
+``single_job[P]``                                      ``head`` in the cycle they are offered
+``rel_valid[Banks]``,          in,   ``walk_job_t``    Release jobs, bank ``b`` to lane ``b mod 4`` or,
+``rel_job[Banks]``,            out                     for one cell, to release queue ``b``
 ``rel_ready[Banks]``
+``read_free[Banks]``           in    logic             ``bank_rd`` of the bank frees a row this cycle
 ``wk_req_valid[Banks]``,       out   ``rd_req_t``      reg. Bank slots, chain cells only
 ``wk_req[Banks]``
 ``wk_gnt[Banks]``              in    logic             Grant in the same cycle
 ``ptr_valid[32]``,             in    ``cell_id_t``     Pointer and flag returned to each chain, 3
 ``ptr_next[32]``,                                      cycles after its grant
 ``ptr_last[32]``
-``wk_free_valid[Banks]``,      out   ``rd_req_t``      reg. One-cell frees, one per bank and cycle,
-``wk_free[Banks]``                                     taken in the cycle they are offered
+``wk_free_valid[Banks]``,      out   ``rd_req_t``      reg. One-cell discard frees, one per bank and
+``wk_free[Banks]``                                     cycle
+``rel_free_valid[Banks]``,     out   ``rd_req_t``      One-cell release frees. The head of the release
+``rel_free[Banks]``                                    queue, valid when ``read_free`` is low
 =============================  ====  ================  ==================================================
 
 The budget is set by two cases. Sixteen ports of 129-byte multicast frames at
@@ -839,21 +928,29 @@ to 8 cells per cycle and their releases add about 0.5 jobs per cycle. Through
 the read ports that would be 16.5 bank cycles per cycle on 16 banks (4.5 on 4
 in the reduced build), more than any walker priority or FIFO depth can give.
 
-One-cell jobs therefore never wait for the read port, and a bank frees up to
-two rows per cycle, one from a read and one from the walker's output. A bank
-commits at most one cell per cycle and a release frees a cell committed
-earlier, so at most one one-cell job per bank and cycle reaches the walker on
-average, and the arbiter takes one per bank and cycle. A one-cell job waits
-only behind the one-cell jobs of the other 16 sources of its bank, so it is
-taken within 16 cycles whatever the read scheduler grants. The read ports
-carry the egress reads and the chain cells, and a chain request keeps the
-32-cycle bound of Section 4.9.
+One-cell jobs therefore never wait for the read port. A bank frees up to two
+rows per cycle, one from a read or a release and one from a discard. The
+discards of a bank are bounded by its writes and the releases by its reads,
+so each free port of a bank carries at most one cell per cycle over any
+stretch, whatever the traffic. The read ports carry the egress reads and the
+chain cells, and a chain request keeps the 32-cycle bound of Section 4.9.
 
-The depths follow from this. The one-cell path has only its output register
-per bank, the lane job FIFOs keep 8 entries and the discard-job queue of an
-ingress keeps 2 entries. A queued discard job waits only behind other ports'
-one-cell jobs for the same bank, in round robin, and these arrive no faster
-than the bank commits cells, so the arbiter keeps up with them.
+The queue bounds are given in the table below.
+
+===============================  ===========  ===============================================
+Queue                            Depth        Bound
+===============================  ===========  ===============================================
+One-cell discard, per bank       1 (output    One per cycle, never waits
+                                 register)
+Release queue, per bank          4            Reads without ``free`` of the bank in the
+                                              reference counts' lag, then ``rel_ready`` low
+Ingress walk FIFO                2            Full only behind a chain job not yet taken
+Lane job FIFO                    8            Unchanged, chain jobs only
+===============================  ===========  ===============================================
+
+The ingress walk FIFO holds chain jobs only, so 2 entries remain enough. An
+ingress is held by it only while a chain job waits for its lane, whose chains
+wait for bank reads.
 
 ``dtm_desc_pool`` is one lane's descriptor pool: a descriptor RAM and a
 next-descriptor RAM of ``lane_descs`` words, and a free list in a FIFO RAM fed
@@ -1531,9 +1628,9 @@ Multicast cells are freed only by the free walker, after the last copy is
 read. The walker must therefore free up to 5 cells per cycle, the worst-case
 cell arrival rate, so it keeps 32 chains in flight and may take a grant from
 every bank in one cycle. Its release-job queues are sized for that rate. A
-one-cell release job skips the chains and is freed without a read by the
-one-cell arbiter of its bank (Section 4.6), which it shares with the discards
-of the ports.
+one-cell release job skips the chains and is freed without a read through the
+release queue of its bank, on the bank's read-list port in a cycle without a
+read free (Section 4.6).
 
 The cells of one multicast packet must be spread over banks, because every
 copy reads every cell. The distributor treats the banks holding the last

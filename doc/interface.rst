@@ -148,9 +148,9 @@ it arrived with.
 is high, except while the port's staging buffer is full or its enqueue stream
 is full. The enqueue stream fills only while a queue-manager lane has no free
 descriptor, which admission prevents for lossy traffic. The staging buffer
-fills when frames arrive faster than the rule below allows, or while the
-cells of the port's discarded frames wait to be freed, as described at the
-end of this section.
+fills when frames arrive faster than the rule below allows, or while a
+discarded frame of the port waits for bank reads of its cells, as described
+at the end of this section.
 
 A port writes at most one cell every second cycle, so it takes at most one
 frame every second cycle. With the default registers the staging buffer does
@@ -176,13 +176,17 @@ port then holds ``s_axis_tready`` low for part of the time and takes one frame
 every second cycle. Such frames are never lost or reordered, and each has the
 outcome of Section 3.3.
 
-The cells of a discarded frame are freed in the bank that holds them, and the
-egress ports' urgent reads of a bank go ahead of that for up to 32 cycles at
-a time. A port that receives errored frames while the egress ports drain a
-backlog of short frames from the same banks can therefore see
-``s_axis_tready`` fall, when such reads hold one bank for more than 16 cycles
-in a row. The block frees at least one waiting cell of the bank in every 33
-cycles, so the port always resumes (Debrecen-TM Architecture, Section 4.6).
+A discarded frame of one cell is freed without a bank read and never holds
+the port, at any rate of errored frames and of multicast releases. A discarded
+frame of two cells or more (a chain job) is freed through bank reads of its
+cells, and the egress ports' urgent reads of a bank go ahead of those for up
+to 32 cycles at a time. ``s_axis_tready`` may fall only while the port has
+two chain jobs waiting and the first of them waits for such a bank read. This
+can happen when a port receives errored frames of two cells or more while the
+egress ports drain a backlog from the same banks. The block reads at least
+one waiting chain cell of the bank in every 33 cycles, so the port always
+resumes (Debrecen-TM Architecture, Section 4.6). Outside this case and the
+cases above, ``s_axis_tready`` stays high.
 
 4 Egress
 ========
