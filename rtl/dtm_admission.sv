@@ -19,20 +19,22 @@ module dtm_admission #(
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
-    input  logic                           adm_req_valid[ Ports],
-    input  adm_req_t                       adm_req      [ Ports],
-    output logic                           adm_rsp_valid[ Ports],
-    output adm_rsp_t                       adm_rsp      [ Ports],
-    input  release_t                       release_cell [ Banks],
-    input  logic                           wk_free_valid[ Banks],
-    input  rd_req_t                        wk_free      [ Banks],
-    input  charge_ret_t                    charge_ret   [ Ports],
-    input  logic                           deq_valid    [ Ports],
-    output adm_event_t                     adm_event    [ Ports],
-    output logic        [  CellCountW-1:0] queue_cells  [Queues],
-    output pg_usage_t                      pg_usage     [ Ports] [dtm_pkg::PGS],
+    input  logic                           adm_req_valid    [ Ports],
+    input  adm_req_t                       adm_req          [ Ports],
+    output logic                           adm_rsp_valid    [ Ports],
+    output adm_rsp_t                       adm_rsp          [ Ports],
+    input  release_t                       release_cell     [ Banks],
+    input  logic                           wk_free_valid    [ Banks],
+    input  rd_req_t                        wk_free          [ Banks],
+    input  logic                           rel_free_valid   [ Banks],
+    input  rd_req_t                        rel_free         [ Banks],
+    input  charge_ret_t                    charge_ret       [ Ports],
+    input  logic                           deq_valid        [ Ports],
+    output adm_event_t                     adm_event        [ Ports],
+    output logic        [  CellCountW-1:0] queue_cells      [Queues],
+    output pg_usage_t                      pg_usage         [ Ports][dtm_pkg::PGS],
     output logic        [  CellCountW-1:0] shared_used_total,
-    output logic        [dtm_pkg::PGS-1:0] xoff         [ Ports],
+    output logic        [dtm_pkg::PGS-1:0] xoff             [ Ports],
     input  rt_cfg_t                        cfg
 );
 
@@ -194,6 +196,8 @@ module dtm_admission #(
       .release_cell    (release_cell),
       .wk_free_valid   (wk_free_valid),
       .wk_free         (wk_free),
+      .rel_free_valid  (rel_free_valid),
+      .rel_free        (rel_free),
       .charge_ret      (charge_ret),
       .deq_valid       (deq_valid),
       .shared_size     (cfg_late.shared_size),
@@ -369,6 +373,9 @@ module dtm_admission #(
         queue_event = queue_event - 1;
       end
       if (wk_free_valid[bank]) begin
+        walker_event = walker_event + 1;
+      end
+      if (rel_free_valid[bank]) begin
         walker_event = walker_event + 1;
       end
     end

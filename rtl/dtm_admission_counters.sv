@@ -21,6 +21,8 @@ module dtm_admission_counters #(
     input  release_t                                release_cell    [           Banks],
     input  logic                                    wk_free_valid   [           Banks],
     input  rd_req_t                                 wk_free         [           Banks],
+    input  logic                                    rel_free_valid  [           Banks],
+    input  rd_req_t                                 rel_free        [           Banks],
     input  charge_ret_t                             charge_ret      [           Ports],
     input  logic                                    deq_valid       [           Ports],
     input  logic        [      CellCountW-1:0]      shared_size,
@@ -55,8 +57,8 @@ module dtm_admission_counters #(
   localparam int unsigned LimitW = ((CellCountW > 16) ? CellCountW : 16) + 2;
   localparam int unsigned SliceCapacity = dtm_pkg::slice_descs(CFG);
   localparam int unsigned CellsW = dtm_pkg::CELLS_W;
-  localparam int unsigned WalkW = $clog2(Banks + 1);
-  localparam int unsigned RetW = $clog2((1 << CellsW) + 2 * Banks);
+  localparam int unsigned WalkW = $clog2(2 * Banks + 1);
+  localparam int unsigned RetW = $clog2((1 << CellsW) + 3 * Banks);
   localparam int unsigned NarrowW = RetW + 3;
 
   typedef logic [CellCountW-1:0] count_t;
@@ -81,6 +83,8 @@ module dtm_admission_counters #(
         for (int bank = 0; bank < Banks; bank++) begin
           walker_ret_d[port][pg] = walker_ret_d[port][pg] + WalkW'(wk_free_valid[bank] &&
               wk_free[bank].src == PortW'(port) && wk_free[bank].pg == dtm_pkg::PG_W'(pg));
+          walker_ret_d[port][pg] = walker_ret_d[port][pg] + WalkW'(rel_free_valid[bank] &&
+              rel_free[bank].src == PortW'(port) && rel_free[bank].pg == dtm_pkg::PG_W'(pg));
         end
       end
     end
@@ -100,8 +104,10 @@ module dtm_admission_counters #(
 
   // Only the group of a walker free is counted
   // verilator lint_off UNUSEDSIGNAL
-  rd_req_t wk_free_unused[Banks];
-  assign wk_free_unused = wk_free;
+  rd_req_t wk_free_unused [Banks];
+  rd_req_t rel_free_unused[Banks];
+  assign wk_free_unused  = wk_free;
+  assign rel_free_unused = rel_free;
   // verilator lint_on UNUSEDSIGNAL
 
   // ===========================================================================
@@ -576,6 +582,9 @@ module dtm_admission_counters #(
     walker_odd = 1'b0;
     for (int bank = 0; bank < Banks; bank++) begin
       if (wk_free_valid[bank] && (!wk_free[bank].free || wk_free[bank].tag != '0)) begin
+        walker_odd = 1'b1;
+      end
+      if (rel_free_valid[bank] && (!rel_free[bank].free || rel_free[bank].tag != '0)) begin
         walker_odd = 1'b1;
       end
     end

@@ -16,15 +16,17 @@ module dtm_distributor #(
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
-    input  logic                      wr_req_valid [Ports],
-    input  wr_req_t                   wr_req       [Ports],
-    output logic                      wr_gnt_valid [Ports],
-    output cell_id_t                  wr_gnt_cell  [Ports],
-    output bank_wr_t                  bank_wr      [Banks],
-    output link_wr_t                  link_wr      [Banks],
-    input  bank_rd_t                  bank_rd      [Banks],
-    input  logic                      wk_free_valid[Banks],
-    input  rd_req_t                   wk_free      [Banks],
+    input  logic                      wr_req_valid  [Ports],
+    input  wr_req_t                   wr_req        [Ports],
+    output logic                      wr_gnt_valid  [Ports],
+    output cell_id_t                  wr_gnt_cell   [Ports],
+    output bank_wr_t                  bank_wr       [Banks],
+    output link_wr_t                  link_wr       [Banks],
+    input  bank_rd_t                  bank_rd       [Banks],
+    input  logic                      wk_free_valid [Banks],
+    input  rd_req_t                   wk_free       [Banks],
+    input  logic                      rel_free_valid[Banks],
+    input  rd_req_t                   rel_free      [Banks],
     output logic     [CellCountW-1:0] free_cells
 );
 
@@ -66,11 +68,17 @@ module dtm_distributor #(
   logic [Banks-1:0] bank_avail_two;
   logic [ RowW-1:0] bank_head  [Banks];
   logic [ OccW-1:0] bank_occ   [Banks];
+  logic [Banks-1:0] bank_read_free;
   logic [Banks-1:0] bank_free;
+  logic [ RowW-1:0] bank_free_row[Banks];
   logic [Banks-1:0] bank_walk_free;
 
+  // A release free comes only in a cycle without a read free of its bank, so
+  // both share the read list
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    assign bank_free[bank]      = bank_rd[bank].valid && bank_rd[bank].free;
+    assign bank_read_free[bank] = bank_rd[bank].valid && bank_rd[bank].free;
+    assign bank_free[bank]      = bank_read_free[bank] || rel_free_valid[bank];
+    assign bank_free_row[bank]  = bank_read_free[bank] ? bank_rd[bank].row : rel_free[bank].addr.row;
     assign bank_walk_free[bank] = wk_free_valid[bank];
 
     dtm_distributor_bank #(
@@ -82,7 +90,7 @@ module dtm_distributor #(
         .pop            (bank_pop[bank]),
         .committed      (bank_wr[bank].valid),
         .free_valid     (bank_free[bank]),
-        .free_row       (bank_rd[bank].row),
+        .free_row       (bank_free_row[bank]),
         .walk_free_valid(bank_walk_free[bank]),
         .walk_free_row  (wk_free[bank].addr.row),
         .avail          (bank_avail[bank]),
@@ -470,7 +478,7 @@ module dtm_distributor #(
     end else begin
       for (int bank = 0; bank < Banks; bank++) begin
         if (bank_free[bank]) begin
-          row_allocated[bank][bank_rd[bank].row] <= 1'b0;
+          row_allocated[bank][bank_free_row[bank]] <= 1'b0;
         end
         if (bank_walk_free[bank]) begin
           row_allocated[bank][wk_free[bank].addr.row] <= 1'b0;
@@ -491,14 +499,13 @@ module dtm_distributor #(
       if (bank_wr[bank].valid && row_allocated[bank][bank_wr[bank].row]) begin
         double_alloc++;
       end
-      if (bank_free[bank] && !row_allocated[bank][bank_rd[bank].row]) begin
+      if (bank_free[bank] && !row_allocated[bank][bank_free_row[bank]]) begin
         bad_free++;
       end
       if (bank_walk_free[bank] && !row_allocated[bank][wk_free[bank].addr.row]) begin
         bad_free++;
       end
-      if (bank_free[bank] && bank_walk_free[bank] &&
-          bank_rd[bank].row == wk_free[bank].addr.row) begin
+      if (bank_free[bank] && bank_walk_free[bank] && bank_free_row[bank] == wk_free[bank].addr.row) begin
         bad_free++;
       end
     end
@@ -523,6 +530,16 @@ module dtm_distributor #(
     assert property (@(posedge clk) disable iff (!rst_n)
         wk_free_valid[bank] |-> wk_free[bank].addr.bank == BankW'(bank))
     else $error("walker free on bank %0d names bank %0d", bank, wk_free[bank].addr.bank);
+
+    a_release_free_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rel_free_valid[bank] |-> rel_free[bank].addr.bank == BankW'(bank))
+    else $error("release free on bank %0d names bank %0d", bank, rel_free[bank].addr.bank);
+
+    a_release_free_alone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(rel_free_valid[bank] && bank_read_free[bank]))
+    else $error("release free and read free on bank %0d in one cycle", bank);
   end
 
   // Grants against bank and link writes
@@ -708,6 +725,7 @@ module dtm_distributor #(
   a_bank_order :
   assert property (@(posedge clk) disable iff (!rst_n) !bank_order_bad)
   else $error("bank order is not strict");
+
   a_port_order :
   assert property (@(posedge clk) disable iff (!rst_n) !port_order_bad)
   else $error("port order is not strict");

@@ -13,20 +13,25 @@ module dtm_free_walker #(
 ) (
     input  logic      clk,
     input  logic      rst_n,
-    input  logic      walk_valid   [ Ports],
-    input  walk_job_t walk_job     [ Ports],
-    output logic      walk_ready   [ Ports],
-    input  logic      rel_valid    [ Banks],
-    input  walk_job_t rel_job      [ Banks],
-    output logic      rel_ready    [ Banks],
-    output logic      wk_req_valid [ Banks],
-    output rd_req_t   wk_req       [ Banks],
-    input  logic      wk_gnt       [ Banks],
-    input  logic      ptr_valid    [Chains],
-    input  cell_id_t  ptr_next     [Chains],
-    input  logic      ptr_last     [Chains],
-    output logic      wk_free_valid[ Banks],
-    output rd_req_t   wk_free      [ Banks]
+    input  logic      walk_valid    [ Ports],
+    input  walk_job_t walk_job      [ Ports],
+    output logic      walk_ready    [ Ports],
+    input  logic      single_valid  [ Ports],
+    input  walk_job_t single_job    [ Ports],
+    input  logic      rel_valid     [ Banks],
+    input  walk_job_t rel_job       [ Banks],
+    output logic      rel_ready     [ Banks],
+    output logic      wk_req_valid  [ Banks],
+    output rd_req_t   wk_req        [ Banks],
+    input  logic      wk_gnt        [ Banks],
+    input  logic      ptr_valid     [Chains],
+    input  cell_id_t  ptr_next      [Chains],
+    input  logic      ptr_last      [Chains],
+    input  logic      read_free     [ Banks],
+    output logic      wk_free_valid [ Banks],
+    output rd_req_t   wk_free       [ Banks],
+    output logic      rel_free_valid[ Banks],
+    output rd_req_t   rel_free      [ Banks]
 );
 
   localparam int unsigned Lanes = 4;
@@ -34,9 +39,9 @@ module dtm_free_walker #(
   localparam int unsigned LanePorts = Ports / Lanes;
   localparam int unsigned LaneBanks = Banks / Lanes;
   localparam int unsigned LaneSources = LanePorts + LaneBanks;
-  localparam int unsigned DirectSources = Ports + 1;
-  localparam int unsigned DirectW = (DirectSources <= 2) ? 1 : $clog2(DirectSources);
   localparam int unsigned JobDepth = 8;
+  localparam int unsigned ReleaseDepth = 4;
+  localparam int unsigned ReleaseCountW = $clog2(ReleaseDepth + 1);
   localparam int unsigned JobCountW = $clog2(JobDepth + 1);
   localparam int unsigned BankW = dtm_pkg::bank_w(CFG);
   localparam int unsigned ChainW = dtm_pkg::clog2_min1(Chains);
@@ -56,7 +61,8 @@ module dtm_free_walker #(
   // ---------------------------------------------------------------------------
   // Lane k takes the jobs of ports and banks k, k + Lanes, ... that need a
   // pointer walk and starts them on its own group of chains. One-cell jobs
-  // skip the lanes and are freed by the one-cell arbiter of their bank.
+  // skip the lanes, discards on single_job and releases through the release
+  // queue of their bank.
 
   chain_state_e                 chain_state[Chains];
   logic         [   Chains-1:0] chain_idle;
@@ -71,22 +77,19 @@ module dtm_free_walker #(
     end
   end
 
-  // One-cell jobs and the rest
-  logic port_single [Ports];
+  // One-cell releases and the rest
   logic rel_single  [Banks];
   logic port_lane_ok[Ports];
   logic rel_lane_ok [Banks];
-  logic port_direct [Ports];
-  logic rel_direct  [Banks];
+  logic rel_queue_ok[Banks];
 
   for (genvar p = 0; p < Ports; p++) begin : g_port_path
-    assign port_single[p] = (walk_job[p].cells == CellsW'(1));
-    assign walk_ready[p]  = port_lane_ok[p] || port_direct[p];
+    assign walk_ready[p] = port_lane_ok[p];
   end
 
   for (genvar b = 0; b < Banks; b++) begin : g_release_path
     assign rel_single[b] = (rel_job[b].cells == CellsW'(1));
-    assign rel_ready[b]  = rel_lane_ok[b] || rel_direct[b];
+    assign rel_ready[b]  = rel_single[b] ? rel_valid[b] && rel_queue_ok[b] : rel_lane_ok[b];
   end
 
   for (genvar k = 0; k < Lanes; k++) begin : g_lane
@@ -95,7 +98,7 @@ module dtm_free_walker #(
     logic      src_ready[LaneSources];
 
     for (genvar s = 0; s < LanePorts; s++) begin : g_port_source
-      assign src_valid[s] = walk_valid[k+s*Lanes] && !port_single[k+s*Lanes];
+      assign src_valid[s] = walk_valid[k+s*Lanes];
       assign src_job[s] = walk_job[k+s*Lanes];
       assign port_lane_ok[k+s*Lanes] = src_ready[s];
     end
@@ -229,75 +232,87 @@ module dtm_free_walker #(
   end
 
   // ---------------------------------------------------------------------------
-  // One-cell frees
+  // One-cell discards
   // ---------------------------------------------------------------------------
-  // Each bank takes one one-cell job per cycle, round robin over the ports
-  // whose job head lies in the bank and the bank's own release source. The
-  // free leaves on wk_free one cycle later without a read, and the receivers
-  // take it in that cycle, so the arbiter never waits for room.
+  // Each discard arrives exactly one cycle after the grant of its cell, and a
+  // bank is granted at most once per cycle, so a bank never sees two at once
+  // and no discard waits.
 
-  logic [DirectSources-1:0] direct_pick[Banks];
-  logic [      DirectW-1:0] direct_idx [Banks];
-  logic                     direct_any [Banks];
-  walk_job_t                free_job   [Banks];
+  logic [Ports-1:0] single_hit[Banks];
 
-  for (genvar b = 0; b < Banks; b++) begin : g_direct
-    logic      [DirectSources-1:0] direct_want;
-    walk_job_t                     direct_job [DirectSources];
+  for (genvar b = 0; b < Banks; b++) begin : g_single
+    walk_job_t single_pick;
 
     always_comb begin
+      single_pick = '0;
       for (int p = 0; p < Ports; p++) begin
-        direct_want[p] = walk_valid[p] && port_single[p] && (walk_job[p].head.bank == BankW'(b));
-        direct_job[p]  = walk_job[p];
+        single_hit[b][p] = single_valid[p] && (single_job[p].head.bank == BankW'(b));
+        if (single_hit[b][p]) begin
+          single_pick = single_pick | single_job[p];
+        end
       end
-      direct_want[Ports] = rel_valid[b] && rel_single[b];
-      direct_job[Ports]  = rel_job[b];
     end
-
-    dtm_rr_arb #(
-        .N(DirectSources)
-    ) u_direct_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req        (direct_want),
-        .advance    (direct_any[b]),
-        .grant      (direct_pick[b]),
-        .grant_idx  (direct_idx[b]),
-        .grant_valid(direct_any[b])
-    );
-
-    assign free_job[b] = direct_job[direct_idx[b]];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         wk_free_valid[b] <= 1'b0;
       end else begin
-        wk_free_valid[b] <= direct_any[b];
+        wk_free_valid[b] <= (single_hit[b] != '0);
       end
     end
 
     always_ff @(posedge clk) begin
-      if (direct_any[b]) begin
+      if (single_hit[b] != '0) begin
         wk_free[b]      <= '0;
-        wk_free[b].addr <= free_job[b].head;
+        wk_free[b].addr <= single_pick.head;
         wk_free[b].free <= 1'b1;
-        wk_free[b].src  <= free_job[b].src;
-        wk_free[b].pg   <= free_job[b].pg;
+        wk_free[b].src  <= single_pick.src;
+        wk_free[b].pg   <= single_pick.pg;
       end
     end
   end
 
-  // One-cell handshakes
-  always_comb begin
-    for (int p = 0; p < Ports; p++) begin
-      port_direct[p] = 1'b0;
-      for (int b = 0; b < Banks; b++) begin
-        port_direct[p] |= direct_any[b] && direct_pick[b][p];
-      end
+  // ---------------------------------------------------------------------------
+  // One-cell releases
+  // ---------------------------------------------------------------------------
+  // The release queue of a bank frees its head into the bank's read list in
+  // every cycle in which bank_rd frees no row. The reference counts hold a
+  // release while the queue is full.
+
+  logic                          release_pop  [Banks];
+  logic                          release_empty[Banks];
+  logic                          release_full [Banks];
+  logic      [ReleaseCountW-1:0] release_count[Banks];
+  walk_job_t                     release_head [Banks];
+
+  for (genvar b = 0; b < Banks; b++) begin : g_release
+    assign rel_queue_ok[b] = !release_full[b];
+    assign release_pop[b]  = !release_empty[b] && !read_free[b];
+
+    dtm_fifo #(
+        .T    (walk_job_t),
+        .DEPTH(ReleaseDepth)
+    ) u_release (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (rel_single[b] && rel_ready[b]),
+        .push_data(rel_job[b]),
+        .pop      (release_pop[b]),
+        .head     (release_head[b]),
+        .empty    (release_empty[b]),
+        .full     (release_full[b]),
+        .count    (release_count[b])
+    );
+
+    always_comb begin
+      rel_free[b]      = '0;
+      rel_free[b].addr = release_head[b].head;
+      rel_free[b].free = 1'b1;
+      rel_free[b].src  = release_head[b].src;
+      rel_free[b].pg   = release_head[b].pg;
     end
-    for (int b = 0; b < Banks; b++) begin
-      rel_direct[b] = direct_any[b] && direct_pick[b][Ports];
-    end
+
+    assign rel_free_valid[b] = release_pop[b];
   end
 
   // ---------------------------------------------------------------------------
@@ -374,11 +389,14 @@ module dtm_free_walker #(
     bank_grants   = 0;
     for (int p = 0; p < Ports; p++) begin
       jobs_entering += int'(walk_valid[p] && walk_ready[p]);
+      jobs_entering += int'(single_valid[p]);
     end
     for (int b = 0; b < Banks; b++) begin
       jobs_entering += int'(rel_valid[b] && rel_ready[b]);
       jobs_offered += int'(wk_free_valid[b]);
       jobs_ending += int'(wk_free_valid[b]);
+      jobs_queued += int'(release_count[b]);
+      jobs_ending += int'(rel_free_valid[b]);
       bank_grants += int'(wk_gnt[b]);
     end
     for (int k = 0; k < Lanes; k++) begin
@@ -436,12 +454,11 @@ module dtm_free_walker #(
     logic                       slot_holds_chain;
     logic                       slot_one;
     logic [         ChainW-1:0] slot_tag;
-    int unsigned                direct_acks;
-    int unsigned                port_acks;
-    int unsigned                acks_last;
-    cell_id_t                   port_head;
-    logic [          PortW-1:0] port_src;
-    logic [ dtm_pkg::PG_W-1:0] port_pg;
+    int unsigned                singles;
+    logic                       single_seen;
+    cell_id_t                   single_head;
+    logic [          PortW-1:0] single_src;
+    logic [ dtm_pkg::PG_W-1:0] single_pg;
     cell_id_t                   head_last;
     logic [          PortW-1:0] src_last;
     logic [ dtm_pkg::PG_W-1:0] pg_last;
@@ -452,33 +469,20 @@ module dtm_free_walker #(
     assign slot_holds_chain = slot_one && slot_chain[b][slot_tag]
         && chain_state[slot_tag] == CHAIN_OFFERED;
 
+    // One-cell discards of this bank as the ports offered them. The free is
+    // checked against this copy rather than single_pick, which also loads
+    // wk_free.
     always_comb begin
-      direct_acks = int'(rel_valid[b] && rel_direct[b]);
+      singles     = 0;
+      single_head = '0;
+      single_src  = '0;
+      single_pg   = '0;
       for (int p = 0; p < Ports; p++) begin
-        direct_acks += int'(walk_valid[p] && port_direct[p] && walk_job[p].head.bank == BankW'(b));
-      end
-    end
-
-    // One-cell jobs of this bank as the ports handed them over. The free is
-    // checked against this copy rather than free_job, which also loads wk_free.
-    always_comb begin
-      port_acks = 0;
-      port_head = '0;
-      port_src  = '0;
-      port_pg   = '0;
-      if (rel_valid[b] && rel_ready[b] && rel_job[b].cells == CellsW'(1)) begin
-        port_acks++;
-        port_head = rel_job[b].head;
-        port_src  = rel_job[b].src;
-        port_pg   = rel_job[b].pg;
-      end
-      for (int p = 0; p < Ports; p++) begin
-        if (walk_valid[p] && walk_ready[p] && walk_job[p].cells == CellsW'(1)
-            && walk_job[p].head.bank == BankW'(b)) begin
-          port_acks++;
-          port_head = walk_job[p].head;
-          port_src  = walk_job[p].src;
-          port_pg   = walk_job[p].pg;
+        if (single_valid[p] && single_job[p].head.bank == BankW'(b)) begin
+          singles++;
+          single_head = single_job[p].head;
+          single_src  = single_job[p].src;
+          single_pg   = single_job[p].pg;
         end
       end
     end
@@ -486,18 +490,18 @@ module dtm_free_walker #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         req_waiting <= 1'b0;
-        acks_last   <= 0;
+        single_seen <= 1'b0;
       end else begin
         req_waiting <= wk_req_valid[b] && !wk_gnt[b];
-        acks_last   <= port_acks;
+        single_seen <= (singles != 0);
       end
     end
 
     always_ff @(posedge clk) begin
-      req_last <= req_bits;
-      head_last <= port_head;
-      src_last  <= port_src;
-      pg_last   <= port_pg;
+      req_last  <= req_bits;
+      head_last <= single_head;
+      src_last  <= single_src;
+      pg_last   <= single_pg;
     end
 
     a_gnt_has_req :
@@ -523,13 +527,13 @@ module dtm_free_walker #(
         rel_valid[b] && rel_single[b] |-> rel_job[b].head.bank == BankW'(b))
     else $error("one-cell release job of bank %0d names bank %0d", b, rel_job[b].head.bank);
 
-    // One acknowledgement per pick and one free per acknowledgement
-    a_direct_ack :
-    assert property (@(posedge clk) disable iff (!rst_n) direct_acks == int'(direct_any[b]))
-    else $error("bank %0d took %0d one-cell jobs in one cycle", b, direct_acks);
+    // One discard per bank and cycle, and one free per discard
+    a_single_once :
+    assert property (@(posedge clk) disable iff (!rst_n) singles <= 1)
+    else $error("bank %0d offered %0d one-cell discards in one cycle", b, singles);
 
     a_free_once :
-    assert property (@(posedge clk) disable iff (!rst_n) wk_free_valid[b] == (acks_last != 0))
+    assert property (@(posedge clk) disable iff (!rst_n) wk_free_valid[b] == single_seen)
     else $error("one-cell free on bank %0d does not follow its job", b);
 
     a_free_fields :
@@ -540,12 +544,29 @@ module dtm_free_walker #(
     else $error("one-cell free on bank %0d is %0d/%0d src %0d pg %0d, job %0d/%0d src %0d pg %0d",
                 b, wk_free[b].addr.bank, wk_free[b].addr.row, wk_free[b].src, wk_free[b].pg,
                 head_last.bank, head_last.row, src_last, pg_last);
+
+    // Release frees
+    a_release_free_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) rel_free_valid[b] |-> !read_free[b])
+    else $error("release free on bank %0d meets a read free", b);
+
+    a_release_free_fields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rel_free_valid[b] |-> rel_free[b].addr.bank == BankW'(b) && rel_free[b].free
+        && rel_free[b].tag == '0)
+    else $error("release free on bank %0d names bank %0d", b, rel_free[b].addr.bank);
   end
 
   for (genvar p = 0; p < Ports; p++) begin : g_port_checks
-    a_port_one_path :
-    assert property (@(posedge clk) disable iff (!rst_n) !(port_lane_ok[p] && port_direct[p]))
-    else $error("port %0d job taken by a lane and a one-cell arbiter", p);
+    a_port_chain_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        walk_valid[p] |-> walk_job[p].cells != CellsW'(1))
+    else $error("port %0d sent a one-cell job on the chain path", p);
+
+    a_single_one_cell :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        single_valid[p] |-> single_job[p].cells == CellsW'(1))
+    else $error("port %0d one-cell discard names %0d cells", p, single_job[p].cells);
   end
 
   for (genvar i = 0; i < Chains; i++) begin : g_chain_checks

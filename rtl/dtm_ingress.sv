@@ -40,6 +40,8 @@ module dtm_ingress #(
     output logic                                    walk_valid,
     output walk_job_t                               walk_job,
     input  logic                                    walk_ready,
+    output logic                                    single_valid,
+    output walk_job_t                               single_job,
     output charge_ret_t                             charge_ret,
     output port_event_t                             rx_event,
     input  rt_cfg_t                                 cfg
@@ -177,6 +179,8 @@ module dtm_ingress #(
       .walk_valid    (walk_valid),
       .walk_job      (walk_job),
       .walk_ready    (walk_ready),
+      .single_valid  (single_valid),
+      .single_job    (single_job),
       .charge_ret    (charge_ret),
       .rx_event      (rx_event)
   );

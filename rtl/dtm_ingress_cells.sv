@@ -41,6 +41,8 @@ module dtm_ingress_cells #(
     output logic                 walk_valid,
     output walk_job_t            walk_job,
     input  logic                 walk_ready,
+    output logic                 single_valid,
+    output walk_job_t            single_job,
     output charge_ret_t          charge_ret,
     output port_event_t          rx_event
 );
@@ -352,10 +354,15 @@ module dtm_ingress_cells #(
     return !entry.meta.ct && entry.payload.tag.last && !entry.meta.good;
   endfunction
 
+  // A discard of one written cell skips the walk FIFO
+  function automatic logic chain_discards(cell_entry_t entry);
+    return discards(entry) && !entry.meta.first;
+  endfunction
+
   // A cell takes a row only when its enqueue or walk job has room, so its
   // grant never has to wait on the downstream handshake.
   function automatic logic push_room(cell_entry_t entry, logic enq_ok, logic walk_ok);
-    return (!enqueues(entry) || enq_ok) && (!discards(entry) || walk_ok);
+    return (!enqueues(entry) || enq_ok) && (!chain_discards(entry) || walk_ok);
   endfunction
 
   always_comb begin
@@ -440,6 +447,7 @@ module dtm_ingress_cells #(
   cell_id_t               grant_head;
   logic                   eop;
   logic                   discard;
+  logic                   single_discard;
   logic      [CellsW-1:0] shortfall;
   enq_req_t               enq_in;
   walk_job_t              walk_in;
@@ -449,9 +457,10 @@ module dtm_ingress_cells #(
     grant_head     = head_entry.meta.first ? wr_gnt_cell : packet_head;
     eop            = wr_gnt_valid && head_entry.payload.tag.last;
     discard        = discards(head_entry);
+    single_discard = discard && head_entry.meta.first;
     shortfall      = head_entry.meta.reserved - committed_next;
     enq_push       = wr_gnt_valid && enqueues(head_entry);
-    walk_push      = wr_gnt_valid && discard;
+    walk_push      = wr_gnt_valid && discard && !single_discard;
   end
 
   // A cut-through descriptor names the reservation and the declared length,
@@ -553,6 +562,24 @@ module dtm_ingress_cells #(
   assign enq_valid  = !enq_empty;
   assign walk_valid = !walk_empty;
 
+  // One-cell discards
+  // The walker takes these in the cycle they are offered. Every one follows
+  // its grant by exactly one cycle, and a bank is granted once per cycle, so
+  // no two meet at one bank.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      single_valid <= 1'b0;
+    end else begin
+      single_valid <= wr_gnt_valid && single_discard;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_gnt_valid && single_discard) begin
+      single_job <= walk_in;
+    end
+  end
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -614,6 +641,28 @@ module dtm_ingress_cells #(
       enq_req
   ))
   else $error("enqueue request dropped or changed before it was taken");
+
+  // The walk FIFO fills only behind a chain job that the walker refused in
+  // the cycle before, because a cell takes the head only with room for its job
+  logic walk_refused;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_refused <= 1'b0;
+    end else begin
+      walk_refused <= walk_valid && !walk_ready;
+    end
+  end
+
+  a_walk_full_behind_chain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_full |-> walk_refused && walk_job.cells > CellsW'(1))
+  else $error("discard-job queue full without a chain job waiting at its head");
+
+  a_single_one_cell :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      single_valid |-> single_job.cells == CellsW'(1) && single_job.src == PortW'(PORT))
+  else $error("one-cell discard names %0d cells", single_job.cells);
 
   a_walk_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

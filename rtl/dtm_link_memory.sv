@@ -16,21 +16,25 @@ module dtm_link_memory #(
 ) (
     input  logic      clk,
     input  logic      rst_n,
-    input  link_wr_t  link_wr      [Banks],
-    input  bank_wr_t  bank_wr      [Banks],
-    input  bank_rd_t  bank_rd      [Banks],
-    output ptr_ret_t  ptr_ret      [Ports],
-    input  logic      walk_valid   [Ports],
-    input  walk_job_t walk_job     [Ports],
-    output logic      walk_ready   [Ports],
-    input  logic      rel_valid    [Banks],
-    input  walk_job_t rel_job      [Banks],
-    output logic      rel_ready    [Banks],
-    output logic      wk_req_valid [Banks],
-    output rd_req_t   wk_req       [Banks],
-    input  logic      wk_gnt       [Banks],
-    output logic      wk_free_valid[Banks],
-    output rd_req_t   wk_free      [Banks]
+    input  link_wr_t  link_wr       [Banks],
+    input  bank_wr_t  bank_wr       [Banks],
+    input  bank_rd_t  bank_rd       [Banks],
+    output ptr_ret_t  ptr_ret       [Ports],
+    input  logic      walk_valid    [Ports],
+    input  walk_job_t walk_job      [Ports],
+    output logic      walk_ready    [Ports],
+    input  logic      single_valid  [Ports],
+    input  walk_job_t single_job    [Ports],
+    input  logic      rel_valid     [Banks],
+    input  walk_job_t rel_job       [Banks],
+    output logic      rel_ready     [Banks],
+    output logic      wk_req_valid  [Banks],
+    output rd_req_t   wk_req        [Banks],
+    input  logic      wk_gnt        [Banks],
+    output logic      wk_free_valid [Banks],
+    output rd_req_t   wk_free       [Banks],
+    output logic      rel_free_valid[Banks],
+    output rd_req_t   rel_free      [Banks]
 );
 
   localparam int unsigned Rows = CFG.bank_rows;
@@ -287,28 +291,39 @@ module dtm_link_memory #(
   // Free walker
   // ---------------------------------------------------------------------------
 
+  logic read_free[Banks];
+
+  for (genvar b = 0; b < Banks; b++) begin : g_read_free
+    assign read_free[b] = bank_rd[b].valid && bank_rd[b].free;
+  end
+
   dtm_free_walker #(
       .CFG       (CFG),
       .cell_id_t (cell_id_t),
       .walk_job_t(walk_job_t),
       .rd_req_t  (rd_req_t)
   ) u_free_walker (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .walk_valid   (walk_valid),
-      .walk_job     (walk_job),
-      .walk_ready   (walk_ready),
-      .rel_valid    (rel_valid),
-      .rel_job      (rel_job),
-      .rel_ready    (rel_ready),
-      .wk_req_valid (wk_req_valid),
-      .wk_req       (wk_req),
-      .wk_gnt       (wk_gnt),
-      .ptr_valid    (chain_ptr_valid),
-      .ptr_next     (chain_ptr_next),
-      .ptr_last     (chain_ptr_last),
-      .wk_free_valid(wk_free_valid),
-      .wk_free      (wk_free)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .walk_valid    (walk_valid),
+      .walk_job      (walk_job),
+      .walk_ready    (walk_ready),
+      .single_valid  (single_valid),
+      .single_job    (single_job),
+      .rel_valid     (rel_valid),
+      .rel_job       (rel_job),
+      .rel_ready     (rel_ready),
+      .wk_req_valid  (wk_req_valid),
+      .wk_req        (wk_req),
+      .wk_gnt        (wk_gnt),
+      .ptr_valid     (chain_ptr_valid),
+      .ptr_next      (chain_ptr_next),
+      .ptr_last      (chain_ptr_last),
+      .read_free     (read_free),
+      .wk_free_valid (wk_free_valid),
+      .wk_free       (wk_free),
+      .rel_free_valid(rel_free_valid),
+      .rel_free      (rel_free)
   );
 
   // ---------------------------------------------------------------------------

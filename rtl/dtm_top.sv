@@ -122,6 +122,8 @@ module dtm_top #(
   bank_rd_t                                bank_rd       [ Banks];
   logic                                    wk_free_valid [ Banks];
   rd_req_t                                 wk_free       [ Banks];
+  logic                                    rel_free_valid[ Banks];
+  rd_req_t                                 rel_free      [ Banks];
   release_t                                release_cell  [ Banks];
   ptr_ret_t                                ptr_ret       [ Ports];
   rd_data_t                                rd_data       [ Ports];
@@ -130,6 +132,8 @@ module dtm_top #(
   logic                                    walk_valid    [ Ports];
   walk_job_t                               walk_job      [ Ports];
   logic                                    walk_ready    [ Ports];
+  logic                                    single_valid  [ Ports];
+  walk_job_t                               single_job    [ Ports];
   charge_ret_t                             charge_ret    [ Ports];
   logic        [CellCountW-1:0]            queue_cells   [Queues];
   logic        [       PGS-1:0]            xoff          [ Ports];
@@ -200,6 +204,8 @@ module dtm_top #(
         .walk_valid   (walk_valid[port]),
         .walk_job     (walk_job[port]),
         .walk_ready   (walk_ready[port]),
+        .single_valid (single_valid[port]),
+        .single_job   (single_job[port]),
         .charge_ret   (charge_ret[port]),
         .rx_event     (rx_event[port]),
         .cfg          (cfg)
@@ -278,6 +284,8 @@ module dtm_top #(
       .release_cell (release_cell),
       .wk_free_valid(wk_free_valid),
       .wk_free      (wk_free),
+      .rel_free_valid(rel_free_valid),
+      .rel_free     (rel_free),
       .charge_ret   (charge_ret),
       .deq_valid    (deq_desc_valid),
       .adm_event    (adm_event),
@@ -316,6 +324,8 @@ module dtm_top #(
       .bank_rd     (bank_rd),
       .wk_free_valid(wk_free_valid),
       .wk_free     (wk_free),
+      .rel_free_valid(rel_free_valid),
+      .rel_free    (rel_free),
       .free_cells  (free_cells)
   );
 
@@ -354,6 +364,8 @@ module dtm_top #(
       .walk_valid  (walk_valid),
       .walk_job    (walk_job),
       .walk_ready  (walk_ready),
+      .single_valid(single_valid),
+      .single_job  (single_job),
       .rel_valid   (rel_valid),
       .rel_job     (rel_job),
       .rel_ready   (rel_ready),
@@ -361,7 +373,9 @@ module dtm_top #(
       .wk_req      (wk_req),
       .wk_gnt      (wk_gnt),
       .wk_free_valid(wk_free_valid),
-      .wk_free     (wk_free)
+      .wk_free     (wk_free),
+      .rel_free_valid(rel_free_valid),
+      .rel_free    (rel_free)
   );
 
   // ---------------------------------------------------------------------------

@@ -14,6 +14,8 @@ module dtm_pnr_admission
     input  release_t    [     Banks-1:0]                   release_cell,
     input  logic        [     Banks-1:0]                   wk_free_valid,
     input  rd_req_t     [     Banks-1:0]                   wk_free,
+    input  logic        [     Banks-1:0]                   rel_free_valid,
+    input  rd_req_t     [     Banks-1:0]                   rel_free,
     input  charge_ret_t [     Ports-1:0]                   charge_ret,
     input  logic        [     Ports-1:0]                   deq_valid,
     output adm_event_t  [     Ports-1:0]                   adm_event,
@@ -28,19 +30,21 @@ module dtm_pnr_admission
   // Unpacked unit ports
   // ---------------------------------------------------------------------------
 
-  logic                           unit_adm_req_valid[ Ports];
-  adm_req_t                       unit_adm_req      [ Ports];
-  logic                           unit_adm_rsp_valid[ Ports];
-  adm_rsp_t                       unit_adm_rsp      [ Ports];
-  release_t                       unit_release_cell [ Banks];
-  logic                           unit_wk_free_valid[ Banks];
-  rd_req_t                        unit_wk_free      [ Banks];
-  charge_ret_t                    unit_charge_ret   [ Ports];
-  logic                           unit_deq_valid    [ Ports];
-  adm_event_t                     unit_adm_event    [ Ports];
-  logic        [  CellCountW-1:0] unit_queue_cells  [Queues];
-  pg_usage_t                      unit_pg_usage     [ Ports] [dtm_pkg::PGS];
-  logic        [dtm_pkg::PGS-1:0] unit_xoff         [ Ports];
+  logic                           unit_adm_req_valid [ Ports];
+  adm_req_t                       unit_adm_req       [ Ports];
+  logic                           unit_adm_rsp_valid [ Ports];
+  adm_rsp_t                       unit_adm_rsp       [ Ports];
+  release_t                       unit_release_cell  [ Banks];
+  logic                           unit_wk_free_valid [ Banks];
+  rd_req_t                        unit_wk_free       [ Banks];
+  logic                           unit_rel_free_valid[ Banks];
+  rd_req_t                        unit_rel_free      [ Banks];
+  charge_ret_t                    unit_charge_ret    [ Ports];
+  logic                           unit_deq_valid     [ Ports];
+  adm_event_t                     unit_adm_event     [ Ports];
+  logic        [  CellCountW-1:0] unit_queue_cells   [Queues];
+  pg_usage_t                      unit_pg_usage      [ Ports] [dtm_pkg::PGS];
+  logic        [dtm_pkg::PGS-1:0] unit_xoff          [ Ports];
 
   for (genvar port = 0; port < Ports; port++) begin : g_port
     assign unit_adm_req_valid[port] = adm_req_valid[port];
@@ -58,9 +62,11 @@ module dtm_pnr_admission
   end
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    assign unit_release_cell[bank]  = release_cell[bank];
-    assign unit_wk_free_valid[bank] = wk_free_valid[bank];
-    assign unit_wk_free[bank]       = wk_free[bank];
+    assign unit_release_cell[bank]   = release_cell[bank];
+    assign unit_wk_free_valid[bank]  = wk_free_valid[bank];
+    assign unit_wk_free[bank]        = wk_free[bank];
+    assign unit_rel_free_valid[bank] = rel_free_valid[bank];
+    assign unit_rel_free[bank]       = rel_free[bank];
   end
 
   for (genvar queue = 0; queue < Queues; queue++) begin : g_queue
@@ -91,6 +97,8 @@ module dtm_pnr_admission
       .release_cell     (unit_release_cell),
       .wk_free_valid    (unit_wk_free_valid),
       .wk_free          (unit_wk_free),
+      .rel_free_valid   (unit_rel_free_valid),
+      .rel_free         (unit_rel_free),
       .charge_ret       (unit_charge_ret),
       .deq_valid        (unit_deq_valid),
       .adm_event        (unit_adm_event),

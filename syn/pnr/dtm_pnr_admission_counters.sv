@@ -16,6 +16,8 @@ module dtm_pnr_admission_counters
     input  release_t    [     Banks-1:0]                                 release_cell,
     input  logic        [     Banks-1:0]                                 wk_free_valid,
     input  rd_req_t     [     Banks-1:0]                                 wk_free,
+    input  logic        [     Banks-1:0]                                 rel_free_valid,
+    input  rd_req_t     [     Banks-1:0]                                 rel_free,
     input  charge_ret_t [     Ports-1:0]                                 charge_ret,
     input  logic        [     Ports-1:0]                                 deq_valid,
     input  logic        [CellCountW-1:0]                                 shared_size,
@@ -63,6 +65,8 @@ module dtm_pnr_admission_counters
   release_t                     unit_release_cell [ Banks];
   logic                         unit_wk_free_valid[ Banks];
   rd_req_t                      unit_wk_free      [ Banks];
+  logic                         unit_rel_free_valid [ Banks];
+  rd_req_t                      unit_rel_free     [ Banks];
   charge_ret_t                  unit_charge_ret   [ Ports];
   logic                         unit_deq_valid    [ Ports];
   logic        [CellCountW-1:0] unit_min_used     [ Ports] [PGS];
@@ -93,6 +97,8 @@ module dtm_pnr_admission_counters
     assign unit_release_cell[bank]  = release_cell[bank];
     assign unit_wk_free_valid[bank] = wk_free_valid[bank];
     assign unit_wk_free[bank]       = wk_free[bank];
+    assign unit_rel_free_valid[bank] = rel_free_valid[bank];
+    assign unit_rel_free[bank]       = rel_free[bank];
   end
 
   for (genvar queue = 0; queue < Queues; queue++) begin : g_queue
@@ -128,6 +134,8 @@ module dtm_pnr_admission_counters
       .release_cell    (unit_release_cell),
       .wk_free_valid   (unit_wk_free_valid),
       .wk_free         (unit_wk_free),
+      .rel_free_valid     (unit_rel_free_valid),
+      .rel_free        (unit_rel_free),
       .charge_ret      (unit_charge_ret),
       .deq_valid       (unit_deq_valid),
       .shared_size     (shared_size),

@@ -14,6 +14,8 @@ module dtm_pnr_link_memory
     input  logic      [Ports-1:0] walk_valid,
     input  walk_job_t [Ports-1:0] walk_job,
     output logic      [Ports-1:0] walk_ready,
+    input  logic      [Ports-1:0] single_valid,
+    input  walk_job_t [Ports-1:0] single_job,
     input  logic      [Banks-1:0] rel_valid,
     input  walk_job_t [Banks-1:0] rel_job,
     output logic      [Banks-1:0] rel_ready,
@@ -21,34 +23,42 @@ module dtm_pnr_link_memory
     output rd_req_t   [Banks-1:0] wk_req,
     input  logic      [Banks-1:0] wk_gnt,
     output logic      [Banks-1:0] wk_free_valid,
-    output rd_req_t   [Banks-1:0] wk_free
+    output rd_req_t   [Banks-1:0] wk_free,
+    output logic      [Banks-1:0] rel_free_valid,
+    output rd_req_t   [Banks-1:0] rel_free
 );
 
   // ---------------------------------------------------------------------------
   // Unpacked unit ports
   // ---------------------------------------------------------------------------
 
-  link_wr_t  unit_link_wr      [Banks];
-  bank_wr_t  unit_bank_wr      [Banks];
-  bank_rd_t  unit_bank_rd      [Banks];
-  ptr_ret_t  unit_ptr_ret      [Ports];
-  logic      unit_walk_valid   [Ports];
-  walk_job_t unit_walk_job     [Ports];
-  logic      unit_walk_ready   [Ports];
-  logic      unit_rel_valid    [Banks];
-  walk_job_t unit_rel_job      [Banks];
-  logic      unit_rel_ready    [Banks];
-  logic      unit_wk_req_valid [Banks];
-  rd_req_t   unit_wk_req       [Banks];
-  logic      unit_wk_gnt       [Banks];
-  logic      unit_wk_free_valid[Banks];
-  rd_req_t   unit_wk_free      [Banks];
+  link_wr_t  unit_link_wr       [Banks];
+  bank_wr_t  unit_bank_wr       [Banks];
+  bank_rd_t  unit_bank_rd       [Banks];
+  ptr_ret_t  unit_ptr_ret       [Ports];
+  logic      unit_walk_valid    [Ports];
+  walk_job_t unit_walk_job      [Ports];
+  logic      unit_walk_ready    [Ports];
+  logic      unit_single_valid  [Ports];
+  walk_job_t unit_single_job    [Ports];
+  logic      unit_rel_valid     [Banks];
+  walk_job_t unit_rel_job       [Banks];
+  logic      unit_rel_ready     [Banks];
+  logic      unit_wk_req_valid  [Banks];
+  rd_req_t   unit_wk_req        [Banks];
+  logic      unit_wk_gnt        [Banks];
+  logic      unit_wk_free_valid [Banks];
+  rd_req_t   unit_wk_free       [Banks];
+  logic      unit_rel_free_valid[Banks];
+  rd_req_t   unit_rel_free      [Banks];
 
   for (genvar port = 0; port < Ports; port++) begin : g_port
-    assign ptr_ret[port]         = unit_ptr_ret[port];
-    assign unit_walk_valid[port] = walk_valid[port];
-    assign unit_walk_job[port]   = walk_job[port];
-    assign walk_ready[port]      = unit_walk_ready[port];
+    assign ptr_ret[port]           = unit_ptr_ret[port];
+    assign unit_walk_valid[port]   = walk_valid[port];
+    assign unit_walk_job[port]     = walk_job[port];
+    assign walk_ready[port]        = unit_walk_ready[port];
+    assign unit_single_valid[port] = single_valid[port];
+    assign unit_single_job[port]   = single_job[port];
   end
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
@@ -63,6 +73,8 @@ module dtm_pnr_link_memory
     assign unit_wk_gnt[bank]    = wk_gnt[bank];
     assign wk_free_valid[bank]  = unit_wk_free_valid[bank];
     assign wk_free[bank]        = unit_wk_free[bank];
+    assign rel_free_valid[bank] = unit_rel_free_valid[bank];
+    assign rel_free[bank]       = unit_rel_free[bank];
   end
 
   // ---------------------------------------------------------------------------
@@ -79,23 +91,27 @@ module dtm_pnr_link_memory
       .walk_job_t(walk_job_t),
       .rd_req_t  (rd_req_t)
   ) u_link_memory (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .link_wr      (unit_link_wr),
-      .bank_wr      (unit_bank_wr),
-      .bank_rd      (unit_bank_rd),
-      .ptr_ret      (unit_ptr_ret),
-      .walk_valid   (unit_walk_valid),
-      .walk_job     (unit_walk_job),
-      .walk_ready   (unit_walk_ready),
-      .rel_valid    (unit_rel_valid),
-      .rel_job      (unit_rel_job),
-      .rel_ready    (unit_rel_ready),
-      .wk_req_valid (unit_wk_req_valid),
-      .wk_req       (unit_wk_req),
-      .wk_gnt       (unit_wk_gnt),
-      .wk_free_valid(unit_wk_free_valid),
-      .wk_free      (unit_wk_free)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .link_wr       (unit_link_wr),
+      .bank_wr       (unit_bank_wr),
+      .bank_rd       (unit_bank_rd),
+      .ptr_ret       (unit_ptr_ret),
+      .walk_valid    (unit_walk_valid),
+      .walk_job      (unit_walk_job),
+      .walk_ready    (unit_walk_ready),
+      .single_valid  (unit_single_valid),
+      .single_job    (unit_single_job),
+      .rel_valid     (unit_rel_valid),
+      .rel_job       (unit_rel_job),
+      .rel_ready     (unit_rel_ready),
+      .wk_req_valid  (unit_wk_req_valid),
+      .wk_req        (unit_wk_req),
+      .wk_gnt        (unit_wk_gnt),
+      .wk_free_valid (unit_wk_free_valid),
+      .wk_free       (unit_wk_free),
+      .rel_free_valid(unit_rel_free_valid),
+      .rel_free      (unit_rel_free)
   );
 
 endmodule
