@@ -107,7 +107,9 @@ module dtm_distributor #(
   // compared one stage ahead of the match, which then sees grants and frees
   // up to two cycles late. Ties go to the lower bank number.
 
-  logic [Banks-1:0] bank_ahead[Banks];
+  logic [Banks-1:0] bank_ahead  [Banks];
+  logic [Banks-1:0] bank_before [Banks];
+  logic [Banks-1:0] bank_recent;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,6 +122,21 @@ module dtm_distributor #(
           bank_ahead[bank][other] <= (bank_occ[other] < bank_occ[bank]) ||
                                      ((bank_occ[other] == bank_occ[bank]) && (other < bank));
         end
+      end
+    end
+  end
+
+  // Banks written in the previous cycle go behind the others
+  // The rule reads the registered bank writes, so it adds one gate level to
+  // the flop-driven bank side and stays off the request ranks.
+  always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      bank_recent[bank] = bank_wr[bank].valid;
+    end
+    for (int bank = 0; bank < Banks; bank++) begin
+      for (int other = 0; other < Banks; other++) begin
+        bank_before[bank][other] = (bank_recent[other] == bank_recent[bank]) ?
+            bank_ahead[bank][other] : bank_recent[bank];
       end
     end
   end
@@ -303,7 +320,7 @@ module dtm_distributor #(
 
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
-      bank_rank[bank] = count_ones(CountN'(bank_open & bank_ahead[bank]));
+      bank_rank[bank] = count_ones(CountN'(bank_open & bank_before[bank]));
     end
   end
 
@@ -726,6 +743,23 @@ module dtm_distributor #(
   assert property (@(posedge clk) disable iff (!rst_n) !bank_order_bad)
   else $error("bank order is not strict");
 
+  // Spreading rule: a ranked write goes to a bank written last cycle only
+  // when every open bank that was not is taken too
+  logic [Banks-1:0] ranked_pop;
+  logic             fresh_left;
+
+  always_comb begin
+    fresh_left = 1'b0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      ranked_pop[bank] = bank_open[bank] && bank_rank[bank] < ranked_count;
+      if (bank_open[bank] && !bank_recent[bank] && !ranked_pop[bank]) fresh_left = 1'b1;
+    end
+  end
+
+  a_recent_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fresh_left |-> (ranked_pop & bank_recent) == '0)
+  else $error("ranked write into a bank written last cycle while another bank was open");
   a_port_order :
   assert property (@(posedge clk) disable iff (!rst_n) !port_order_bad)
   else $error("port order is not strict");
