@@ -246,7 +246,8 @@ longint unsigned chain_low_run     [MAX_PORTS];
 longint unsigned chain_longest_low [MAX_PORTS];
 
 // Discard-job queue of each ingress, counted at its ports. A job enters with
-// the grant of the last cell of an errored stored frame and leaves with the
+// the grant of the last cell of an errored stored frame that is not also its
+// first, because a one-cell discard bypasses the queue, and leaves with the
 // walker's handshake. The count is checked against walk_valid in every cycle,
 // so a probe that loses track fails the test rather than report a wrong fill.
 // The ingress ports are not in the gate-level netlist, so the count is kept
@@ -260,7 +261,8 @@ for (genvar p = 0; p < P; p++) begin : g_chain_probe
       if (jobs > 0 && !u_dut.g_ingress[p].u_ingress.walk_valid) chain_probe_errors[p]++;
       if (u_dut.g_ingress[p].u_ingress.wr_gnt_valid &&
           u_dut.g_ingress[p].u_ingress.cell_data.tag.last &&
-          u_dut.g_ingress[p].u_ingress.cell_data.tag.err) begin
+          u_dut.g_ingress[p].u_ingress.cell_data.tag.err &&
+          u_dut.g_ingress[p].u_ingress.wr_req.prev_valid) begin
         jobs++;
       end
       if (u_dut.g_ingress[p].u_ingress.walk_valid && u_dut.g_ingress[p].u_ingress.walk_ready) begin
@@ -652,10 +654,10 @@ endtask
 // in the other banks, so bank 0 ties for the least occupied and wins the
 // tie. The copies are then drained, each pair released through the release
 // source of bank 0, while every ingress sends errored one-cell frames at
-// line rate (first beats at least 2 cycles apart). The first write request
-// of every cycle takes bank 0, so its one-cell arbiter sees discard jobs
-// from the ports and release jobs in the same cycles. Such frees never wait
-// for a bank read, so s_axis_tready must stay high.
+// line rate (first beats at least 2 cycles apart). Bank 0 takes the first
+// write request of every cycle in which it was not written the cycle before,
+// so its discard and release frees meet in the same cycles. Such frees never
+// wait for a bank read, so s_axis_tready must stay high.
 task automatic test_release_meet();
   localparam int unsigned ROUNDS = 4;
   int unsigned periods;
@@ -709,6 +711,12 @@ task automatic test_release_meet();
 `endif
     end
     check_walker_run(what);
+
+    // The model keeps walker frees in its band for WALKER_WINDOW cycles, so
+    // the next fill waits them out. Its last lead frames meet the group's
+    // shared limit, and a copy the model cannot decide there is never settled,
+    // because no later frame of its flow follows.
+    cycles(WALKER_WINDOW);
   end
 
   // Discard-job queues

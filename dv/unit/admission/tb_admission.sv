@@ -38,6 +38,8 @@ module tb_admission;
   release_t                     release_cell     [ Banks];
   logic                         wk_free_valid    [ Banks];
   rd_req_t                      wk_free          [ Banks];
+  logic                         rel_free_valid   [ Banks];
+  rd_req_t                      rel_free         [ Banks];
   charge_ret_t                  charge_ret       [ Ports];
   logic                         deq_valid        [ Ports];
   adm_event_t                   adm_event        [ Ports];
@@ -70,6 +72,8 @@ module tb_admission;
       .release_cell     (release_cell),
       .wk_free_valid    (wk_free_valid),
       .wk_free          (wk_free),
+      .rel_free_valid   (rel_free_valid),
+      .rel_free         (rel_free),
       .charge_ret       (charge_ret),
       .deq_valid        (deq_valid),
       .adm_event        (adm_event),
@@ -123,6 +127,10 @@ module tb_admission;
   release_t      rel_drive       [  Banks];
   bit            wk_drive        [  Banks];
   rd_req_t       wk_data         [  Banks];
+  bit            rf_drive        [  Banks];
+  rd_req_t       rf_data         [  Banks];
+  bit            rf_late         [  Banks];
+  rd_req_t       rf_late_data    [  Banks];
   bit            wk_late         [  Banks];
   rd_req_t       wk_late_data    [  Banks];
   charge_ret_t   ret_drive       [  Ports];
@@ -154,6 +162,7 @@ module tb_admission;
   int unsigned   xoff_falls;
   int unsigned   walker_frees;
   int unsigned   walker_meets;
+  int unsigned   release_frees;
   int unsigned   reason_seen     [      8];
   int unsigned   last_rsp_cycle  [  Ports];
   port_mask_t    last_admitted   [  Ports];
@@ -500,32 +509,54 @@ module tb_admission;
     wk_data[b].pg             = PG_W'(pg);
   endtask
 
+  // A release free of the walker, on a bank whose release_cell frees no cell
+  task automatic release_free(input int b, input int src, input int pg);
+    rf_drive[b]          = 1'b1;
+    rf_data[b]           = '0;
+    rf_data[b].addr.bank = BankW'(b);
+    rf_data[b].addr.row  = RowW'($urandom);
+    rf_data[b].free      = 1'b1;
+    rf_data[b].src       = PortW'(src);
+    rf_data[b].pg        = PG_W'(pg);
+  endtask
+
   // Frees count buffer cells of a group in cycles that each carry up to
-  // Banks bank releases and Banks walker frees of that group
+  // Banks bank releases and Banks walker discard frees of that group, and
+  // release frees on the banks without a bank release
   task automatic free_mixed(input int src, input int pg, input int count);
     while (count > 0) begin
       int released;
       int walked;
+      int freed;
       released = 0;
       walked   = 0;
+      freed    = 0;
       foreach (packets[k]) begin
         if (packets[k].src != src || packets[k].pg != pg) continue;
-        while (packets[k].buf_owed > 0 && count > 0 && released + walked < 2 * Banks) begin
-          if (walked == Banks || (released < Banks && $urandom_range(1) == 0)) begin
+        while (packets[k].buf_owed > 0 && count > 0 && released + walked + freed < 2 * Banks) begin
+          int kind;
+          kind = $urandom_range(2);
+          if (kind == 0 && released + freed == Banks) kind = 1;
+          if (kind == 2 && released + freed == Banks) kind = 1;
+          if (kind == 1 && walked == Banks) kind = 0;
+          if (kind == 0) begin
             rel_drive[released].valid    = 1'b1;
             rel_drive[released].buf_cell = 1'b1;
             rel_drive[released].src      = PortW'(src);
             rel_drive[released].pg       = PG_W'(pg);
             released++;
-          end else begin
+          end else if (kind == 1) begin
             walker_free(walked, src, pg);
             walked++;
+          end else begin
+            release_free(Banks - 1 - freed, src, pg);
+            freed++;
           end
           packets[k].buf_owed--;
           count--;
         end
       end
-      if (released + walked == 0) fail("no cells left to free in the group");
+      if (released + walked + freed == 0) fail("no cells left to free in the group");
       step();
     end
   endtask
@@ -541,12 +572,14 @@ module tb_admission;
     return 1'b0;
   endfunction
 
-  // Walker frees and bank releases of one group in cycles w and w+1, which
-  // meet in the counter block's group sum
+  // Walker discard and release frees and bank releases of one group in
+  // cycles w and w+1, which meet in the counter block's group sum
   task automatic free_staggered(input int src, input int pg);
     for (int b = 0; b < Banks; b++) begin
       if (!owe_one(src, pg)) fail("no cells left to free in the group");
       walker_free(b, src, pg);
+      if (!owe_one(src, pg)) fail("no cells left to free in the group");
+      release_free(b, src, pg);
     end
     step();
     for (int b = 0; b < Banks; b++) begin
@@ -574,9 +607,16 @@ module tb_admission;
     end
     meet = 1'b0;
     for (int b = 0; b < Banks; b++) begin
-      if (!wk_drive[b]) continue;
-      walker_frees++;
-      if (released[wk_data[b].src][wk_data[b].pg]) meet = 1'b1;
+      if (wk_drive[b]) begin
+        walker_frees++;
+        if (released[wk_data[b].src][wk_data[b].pg]) meet = 1'b1;
+      end
+      if (rf_drive[b]) begin
+        walker_frees++;
+        release_frees++;
+        if (rel_drive[b].valid && rel_drive[b].buf_cell) fail("release free beside a read free");
+        if (released[rf_data[b].src][rf_data[b].pg]) meet = 1'b1;
+      end
     end
     if (meet) walker_meets++;
   endtask
@@ -868,6 +908,8 @@ module tb_admission;
       rel_drive[b] = '0;
       wk_drive[b]  = 1'b0;
       wk_data[b]   = '0;
+      rf_drive[b]  = 1'b0;
+      rf_data[b]   = '0;
     end
   endtask
 
@@ -888,6 +930,8 @@ module tb_admission;
       release_cell[b]  = rel_drive[b];
       wk_free_valid[b] = wk_drive[b];
       wk_free[b]       = wk_data[b];
+      rel_free_valid[b] = rf_drive[b];
+      rel_free[b]       = rf_data[b];
     end
     #3;
     if (in_reset) begin
@@ -927,8 +971,11 @@ module tb_admission;
       for (int b = 0; b < Banks; b++) begin
         model_release(rel_drive[b]);
         if (wk_late[b]) model_walker_free(wk_late_data[b]);
+        if (rf_late[b]) model_walker_free(rf_late_data[b]);
         wk_late[b]      = wk_drive[b];
         wk_late_data[b] = wk_data[b];
+        rf_late[b]      = rf_drive[b];
+        rf_late_data[b] = rf_data[b];
       end
       for (int p = 0; p < Ports; p++) begin
         model_return(ret_drive[p]);
@@ -958,7 +1005,10 @@ module tb_admission;
     for (int p = 0; p < Ports; p++) rsp_queue[p].delete();
     packets.delete();
     model_reset();
-    for (int b = 0; b < Banks; b++) wk_late[b] = 1'b0;
+    for (int b = 0; b < Banks; b++) begin
+      wk_late[b] = 1'b0;
+      rf_late[b] = 1'b0;
+    end
     split_exact     = 1'b1;
     hold_new        = 1'b0;
     hist_valid_from = cycle;
@@ -1667,6 +1717,7 @@ module tb_admission;
     keep_whole = 1'b0;
     drain();
     if (walker_meets == 0) fail("no walker free met a release of its group");
+    if (release_frees == 0) fail("no release free of the walker");
 
     // Random traffic with half the buffer-only frees from the walker
     walker_pct = 50;
@@ -1701,6 +1752,7 @@ module tb_admission;
     xoff_falls      = 0;
     walker_frees    = 0;
     walker_meets    = 0;
+    release_frees   = 0;
     walker_pct      = 0;
     keep_whole      = 1'b0;
     watch_queue     = -1;

@@ -39,6 +39,8 @@ module tb_distributor;
   bank_rd_t                  bank_rd      [Banks];
   logic                      wk_free_valid[Banks];
   rd_req_t                   wk_free      [Banks];
+  logic                      rel_free_valid[Banks];
+  rd_req_t                   rel_free     [Banks];
   logic     [CellCountW-1:0] free_cells;
 
   initial clk = 1'b0;
@@ -64,6 +66,8 @@ module tb_distributor;
       .bank_rd      (bank_rd),
       .wk_free_valid(wk_free_valid),
       .wk_free      (wk_free),
+      .rel_free_valid(rel_free_valid),
+      .rel_free     (rel_free),
       .free_cells   (free_cells)
   );
 
@@ -165,6 +169,9 @@ module tb_distributor;
   bank_rd_t    rd_drive          [Banks];
   bit          walk_drive_valid  [Banks];
   rd_req_t     walk_drive        [Banks];
+  bit          rel_drive_valid   [Banks];
+  rd_req_t     rel_drive         [Banks];
+  bit          written_before    [Banks];
 
   // Statistics
   int unsigned grants_total;
@@ -176,6 +183,7 @@ module tb_distributor;
   int unsigned spread_grants;
   int unsigned max_spread_wait;
   int unsigned walk_frees;
+  int unsigned release_frees;
   int unsigned paired_frees;
 
   localparam int unsigned PrevNone = 0;
@@ -377,6 +385,8 @@ module tb_distributor;
         for (int other = 0; other < Banks; other++) begin
           bit beaten;
           if (bank_port[other] != -1 || !settled[other]) continue;
+          // A bank written in the cycle before ranks behind one that was not
+          if (written_before[other] && !written_before[b]) continue;
           beaten = 1'b1;
           for (int unsigned k = 1; k <= RankLag; k++) begin
             if (used_hist[(cycle-k)%History][other] >= used_hist[(cycle-k)%History][b]) begin
@@ -445,6 +455,12 @@ module tb_distributor;
         model_free(b, rd_drive[b].row);
         fresh_order[b] = 1'b0;
       end
+      if (rel_drive_valid[b]) begin
+        if (!row_used[b][rel_drive[b].addr.row]) fail("testbench released a free row");
+        model_free(b, rel_drive[b].addr.row);
+        fresh_order[b] = 1'b0;
+        release_frees++;
+      end
       if (walk_drive_valid[b]) begin
         if (!row_used[b][walk_drive[b].addr.row]) fail("testbench walker freed a free row");
         model_free(b, walk_drive[b].addr.row);
@@ -453,7 +469,10 @@ module tb_distributor;
         if (rd_drive[b].valid && rd_drive[b].free) paired_frees++;
       end
     end
-    for (int b = 0; b < Banks; b++) used_hist[cycle%History][b] = used_rows(b);
+    for (int b = 0; b < Banks; b++) begin
+      used_hist[cycle%History][b] = used_rows(b);
+      written_before[b] = (bank_port[b] != -1);
+    end
     free_hist[cycle%History] = TotalCells - used_total;
 
     // Waiting is allowed only for link conflicts or missing rows
@@ -605,6 +624,23 @@ module tb_distributor;
         end
       end
     end
+
+    // Release frees, only in cycles without a read free of the bank
+    for (int b = 0; b < Banks; b++) begin
+      rel_drive_valid[b] = 1'b0;
+      rel_drive[b]       = walk_noise(b);
+      if (used_rows(b) == 0 || $urandom_range(99) >= walk_chance) continue;
+      if (rd_drive[b].valid && rd_drive[b].free) continue;
+      begin
+        int unsigned r;
+        r = row_list[b][$urandom_range(used_rows(b)-1)];
+        if (row_granted_at[b][r] + ReadDelay <= cycle &&
+            !(walk_drive_valid[b] && walk_drive[b].addr.row == RowW'(r))) begin
+          rel_drive_valid[b]    = 1'b1;
+          rel_drive[b].addr.row = RowW'(r);
+        end
+      end
+    end
   endtask
 
   // Fields of a walker free that the unit ignores are random
@@ -622,6 +658,8 @@ module tb_distributor;
       rd_drive[b]         = '0;
       walk_drive_valid[b] = 1'b0;
       walk_drive[b]       = '0;
+      rel_drive_valid[b]  = 1'b0;
+      rel_drive[b]        = '0;
     end
   endtask
 
@@ -656,6 +694,8 @@ module tb_distributor;
       bank_rd[b]       = rd_drive[b];
       wk_free_valid[b] = walk_drive_valid[b];
       wk_free[b]       = walk_drive[b];
+      rel_free_valid[b] = rel_drive_valid[b];
+      rel_free[b]       = rel_drive[b];
     end
     #3;
     if (in_reset) begin
@@ -1074,6 +1114,7 @@ module tb_distributor;
     if (paired_frees < 1000) begin
       fail($sformatf("%0d read and walker frees on one bank in one cycle", paired_frees));
     end
+    if (release_frees < 1000) fail($sformatf("only %0d release frees", release_frees));
 
     // Refill to the last row
     fill_all();
@@ -1145,6 +1186,7 @@ module tb_distributor;
     max_spread_wait   = 0;
     walk_frees        = 0;
     paired_frees      = 0;
+    release_frees     = 0;
     check_wait        = 1'b0;
     set_policy(0, PrevNone, 1, 0, 0, TotalCells);
     apply_reset(4);
@@ -1163,8 +1205,8 @@ module tb_distributor;
     if (rank_checks == 0) fail("bank ranking never checked");
     $display("%s: %0d grants, %0d ranking checks, longest wait %0d cycles", name, grants_total,
              rank_checks, max_wait_seen);
-    $display("%s: %0d walker frees, %0d of them beside a read free", name, walk_frees,
-             paired_frees);
+    $display("%s: %0d walker frees, %0d of them beside a read free, %0d release frees", name,
+             walk_frees, paired_frees, release_frees);
     $display("TEST %s PASS", name);
   endtask
 

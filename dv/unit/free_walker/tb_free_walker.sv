@@ -13,13 +13,16 @@ module tb_free_walker;
   localparam int unsigned ReuseGap = 4;
   localparam int unsigned PortLoadPct = 31;
   localparam int unsigned MaxSourceWait = 24;
-  // An ingress holds 2 discard jobs in its walk FIFO and, while that is full,
+  // An ingress holds 2 chain jobs in its walk FIFO and, while that is full,
   // up to 16 one-beat frames in its staging buffer before s_axis_tready falls
   localparam int unsigned PortJobLimit = 2 + 16;
   localparam int unsigned UrgentRun = 8;
 
-  // A one-cell job waits at most behind the other Ports sources of its bank
-  localparam int unsigned DirectWait = Ports;
+  // A one-cell discard reaches the walker one cycle after its commit and is
+  // never held there. The testbench offers one per bank and cycle, as the
+  // distributor's single write per bank guarantees, so only discards it
+  // creates on one bank in one cycle wait, and the pace tests create none.
+  localparam int unsigned DirectWait = 0;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and unit
@@ -34,6 +37,8 @@ module tb_free_walker;
   logic      walk_valid   [Ports];
   walk_job_t walk_job     [Ports];
   logic      walk_ready   [Ports];
+  logic      single_valid [Ports];
+  walk_job_t single_job   [Ports];
   logic      rel_valid    [Banks];
   walk_job_t rel_job      [Banks];
   logic      rel_ready    [Banks];
@@ -42,6 +47,8 @@ module tb_free_walker;
   logic      wk_gnt       [Banks];
   logic      wk_free_valid[Banks];
   rd_req_t   wk_free      [Banks];
+  logic      rel_free_valid[Banks];
+  rd_req_t   rel_free     [Banks];
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -65,6 +72,8 @@ module tb_free_walker;
       .walk_valid   (walk_valid),
       .walk_job     (walk_job),
       .walk_ready   (walk_ready),
+      .single_valid (single_valid),
+      .single_job   (single_job),
       .rel_valid    (rel_valid),
       .rel_job      (rel_job),
       .rel_ready    (rel_ready),
@@ -72,7 +81,9 @@ module tb_free_walker;
       .wk_req       (wk_req),
       .wk_gnt       (wk_gnt),
       .wk_free_valid(wk_free_valid),
-      .wk_free      (wk_free)
+      .wk_free      (wk_free),
+      .rel_free_valid(rel_free_valid),
+      .rel_free     (rel_free)
   );
 
   // ---------------------------------------------------------------------------
@@ -130,6 +141,8 @@ module tb_free_walker;
   int unsigned  job_source     [int];
   int           held_jobs      [          $];
   int           port_jobs      [      Ports] [   $];
+  int           port_singles   [      Ports] [   $];
+  bit           single_due     [      Banks];
   int           bank_jobs      [      Banks] [   $];
   int           next_job;
   int unsigned  jobs_open;
@@ -157,6 +170,10 @@ module tb_free_walker;
   int unsigned  direct_frees   [      Banks];
   int unsigned  direct_first   [      Banks];
   int unsigned  direct_last    [      Banks];
+  int unsigned  release_frees  [      Banks];
+  int unsigned  release_first  [      Banks];
+  int unsigned  release_last   [      Banks];
+  int unsigned  max_release_count;
 
   // Traffic settings of the running test
   int unsigned  port_load_pct;
@@ -225,9 +242,11 @@ module tb_free_walker;
       urgent_left[b] = 0;
       next_rd[b]     = '0;
       port_busy[b]   = 1'b0;
+      single_due[b]  = 1'b0;
     end
     for (int p = 0; p < Ports; p++) begin
       port_jobs[p].delete();
+      port_singles[p].delete();
       port_expect[p].delete();
     end
     foreach (source_wait[s]) source_wait[s] = 0;
@@ -326,7 +345,8 @@ module tb_free_walker;
   endfunction
 
   function automatic int unsigned source_depth(input int id);
-    return job_rel[id] ? bank_jobs[job_source[id]].size() : port_jobs[job_source[id]].size();
+    return job_rel[id] ? bank_jobs[job_source[id]].size() :
+        port_jobs[job_source[id]].size() + port_singles[job_source[id]].size();
   endfunction
 
   function automatic bit writes_pending();
@@ -339,7 +359,7 @@ module tb_free_walker;
   function automatic int unsigned direct_total();
     int unsigned total;
     total = 0;
-    foreach (direct_frees[b]) total += direct_frees[b];
+    foreach (direct_frees[b]) total += direct_frees[b] + release_frees[b];
     return total;
   endfunction
 
@@ -380,6 +400,26 @@ module tb_free_walker;
     for (int p = 0; p < Ports; p++) begin
       walk_valid[p] = (port_jobs[p].size() != 0);
       walk_job[p]   = walk_valid[p] ? job_desc[port_jobs[p][0]] : walk_job_t'($urandom);
+    end
+
+    // One-cell discards, one per bank and cycle, ports in random order
+    begin
+      bit bank_taken[Banks];
+      int order     [    $];
+      foreach (bank_taken[b]) bank_taken[b] = 1'b0;
+      for (int p = 0; p < Ports; p++) order.push_back(p);
+      order.shuffle();
+      foreach (order[k]) begin
+        int p;
+        p = order[k];
+        single_valid[p] = 1'b0;
+        single_job[p] = walk_job_t'($urandom);
+        if (port_singles[p].size() == 0) continue;
+        if (bank_taken[job_desc[port_singles[p][0]].head.bank]) continue;
+        bank_taken[job_desc[port_singles[p][0]].head.bank] = 1'b1;
+        single_valid[p] = 1'b1;
+        single_job[p] = job_desc[port_singles[p][0]];
+      end
     end
     for (int b = 0; b < Banks; b++) begin
       rel_valid[b] = (bank_jobs[b].size() != 0);
@@ -531,14 +571,15 @@ module tb_free_walker;
   endtask
 
   // A granted slot request frees a cell of a chain job and reads its row, and
-  // a one-cell free frees the only cell of its job without a read
-  task automatic check_free(input int unsigned b, input bit one_cell);
+  // a one-cell free frees the only cell of its job without a read, a discard
+  // on wk_free and a release on rel_free
+  task automatic check_free(input int unsigned b, input bit one_cell, input bit released = 1'b0);
     rd_req_t     request;
     string       path;
     int unsigned r;
     int          id;
-    request = one_cell ? wk_free[b] : wk_req[b];
-    path    = one_cell ? "one-cell free" : "walker request";
+    request = !one_cell ? wk_req[b] : released ? rel_free[b] : wk_free[b];
+    path    = !one_cell ? "walker request" : released ? "release free" : "one-cell free";
     r       = request.addr.row;
     if (request.addr.bank != BankW'(b))
       fail($sformatf("%s on bank %0d names bank %0d", path, b, request.addr.bank));
@@ -557,6 +598,15 @@ module tb_free_walker;
            ));
     end
     id = row_job[b][r];
+    if (one_cell && released != job_rel[id]) begin
+      fail($sformatf(
+           "cell %0d/%0d of a %s job freed by the %s path",
+           b,
+           r,
+           job_rel[id] ? "release" : "discard",
+           path
+           ));
+    end
     if (one_cell != (job_desc[id].cells == CELLS_W'(1))) begin
       fail($sformatf("cell %0d/%0d of a job of %0d cells freed by the %s path", b, r,
                      job_desc[id].cells, path));
@@ -596,6 +646,12 @@ module tb_free_walker;
     cells_queued--;
     if (job_freed[id] == job_length[id]) jobs_open--;
 
+    if (one_cell && released) begin
+      if (release_frees[b] == 0) release_first[b] = cycle;
+      release_last[b] = cycle;
+      release_frees[b]++;
+      return;
+    end
     if (one_cell) begin
       if (direct_frees[b] == 0) direct_first[b] = cycle;
       direct_last[b] = cycle;
@@ -687,16 +743,32 @@ module tb_free_walker;
   task automatic sample_cycle();
     int unsigned backlog;
 
+    // Discard frees of the singles offered in the cycle before
+    for (int b = 0; b < Banks; b++) begin
+      if (wk_free_valid[b] !== single_due[b]) begin
+        fail($sformatf(
+             "wk_free_valid[%0d] %0b, a discard was %0soffered the cycle before",
+             b,
+             wk_free_valid[b],
+             single_due[b] ? "" : "not "
+             ));
+      end
+      single_due[b] = 1'b0;
+    end
+
     // Job handshakes
     for (int p = 0; p < Ports; p++) begin
+      bit waiting;
       if (walk_ready[p] === 1'bx) fail($sformatf("walk_ready[%0d] unknown", p));
       if (walk_ready[p] && !walk_valid[p]) fail($sformatf("walk_ready[%0d] without a job", p));
-      if (walk_valid[p] && walk_ready[p]) begin
-        void'(port_jobs[p].pop_front());
-        source_wait[p] = 0;
-      end else if (walk_valid[p]) begin
-        source_wait[p]++;
+      waiting = (walk_valid[p] && !walk_ready[p]) ||
+                (port_singles[p].size() != 0 && !single_valid[p]);
+      if (single_valid[p]) begin
+        void'(port_singles[p].pop_front());
+        single_due[single_job[p].head.bank] = 1'b1;
       end
+      if (walk_valid[p] && walk_ready[p]) void'(port_jobs[p].pop_front());
+      source_wait[p] = waiting ? source_wait[p] + 1 : 0;
     end
     for (int b = 0; b < Banks; b++) begin
       if (rel_ready[b] === 1'bx) fail($sformatf("rel_ready[%0d] unknown", b));
@@ -722,7 +794,15 @@ module tb_free_walker;
       end
       if (wk_req_valid[b] === 1'bx) fail($sformatf("wk_req_valid[%0d] unknown", b));
       if (wk_free_valid[b] === 1'bx) fail($sformatf("wk_free_valid[%0d] unknown", b));
+      if (rel_free_valid[b] === 1'bx) fail($sformatf("rel_free_valid[%0d] unknown", b));
       if (wk_free_valid[b]) check_free(b, 1'b1);
+      if (rel_free_valid[b] && bank_rd[b].valid && bank_rd[b].free) begin
+        fail($sformatf("release free on bank %0d beside a read free", b));
+      end
+      if (rel_free_valid[b]) check_free(b, 1'b1, 1'b1);
+      if (32'(dut.u_free_walker.release_count[b]) > max_release_count) begin
+        max_release_count = 32'(dut.u_free_walker.release_count[b]);
+      end
       if (wk_gnt[b]) begin
         check_free(b, 1'b0);
         walker_wait[b] = 0;
@@ -762,6 +842,7 @@ module tb_free_walker;
         end
       end
       if (job_rel[id]) bank_jobs[job_source[id]].push_back(id);
+      else if (job_desc[id].cells == CELLS_W'(1)) port_singles[job_source[id]].push_back(id);
       else port_jobs[job_source[id]].push_back(id);
       cells_queued += job_length[id];
       jobs_submitted++;
@@ -771,7 +852,9 @@ module tb_free_walker;
     backlog = cells_queued;
     if (backlog > max_backlog) max_backlog = backlog;
     for (int p = 0; p < Ports; p++) begin
-      if (port_jobs[p].size() > max_port_queue) max_port_queue = port_jobs[p].size();
+      if (port_jobs[p].size() + port_singles[p].size() > max_port_queue) begin
+        max_port_queue = port_jobs[p].size() + port_singles[p].size();
+      end
     end
   endtask
 
@@ -784,6 +867,7 @@ module tb_free_walker;
       for (int b = 0; b < Banks; b++) begin
         if (wk_req_valid[b] !== 1'b0) fail($sformatf("walker request on bank %0d in reset", b));
         if (wk_free_valid[b] !== 1'b0) fail($sformatf("one-cell free on bank %0d in reset", b));
+        if (rel_free_valid[b] !== 1'b0) fail($sformatf("release free on bank %0d in reset", b));
       end
       for (int p = 0; p < Ports; p++) begin
         if (ptr_ret[p].valid !== 1'b0) fail($sformatf("pointer return to port %0d in reset", p));
@@ -809,8 +893,10 @@ module tb_free_walker;
       wk_gnt[b]    = 1'b0;
     end
     for (int p = 0; p < Ports; p++) begin
-      walk_valid[p] = 1'b0;
-      walk_job[p]   = '0;
+      walk_valid[p]   = 1'b0;
+      walk_job[p]     = '0;
+      single_valid[p] = 1'b0;
+      single_job[p]   = '0;
     end
   endtask
 
@@ -844,6 +930,7 @@ module tb_free_walker;
       for (int b = 0; b < Banks; b++) begin
         if (wk_req_valid[b]) fail($sformatf("walker still requests bank %0d when done", b));
         if (wk_free_valid[b]) fail($sformatf("walker still frees on bank %0d when done", b));
+        if (rel_free_valid[b]) fail($sformatf("walker still releases on bank %0d when done", b));
       end
     end
   endtask
@@ -1012,7 +1099,9 @@ module tb_free_walker;
   endtask
 
   // Every port offers a one-cell discard job every second cycle, next to
-  // 2-cell release jobs at 5 cells per cycle in bursts and 0.6 between them.
+  // 2-cell release jobs at 5 cells per cycle in bursts and 0.6 between them
+  // and one-cell releases at 2 per cycle, whose frees wait for cycles
+  // without a read free of their bank.
   // No port takes a bank, so the walker is granted every request in the cycle
   // it is offered. Discard cells go to banks without a pending write, so a job
   // reaches its port right after its commit, as from the ingress.
@@ -1050,6 +1139,10 @@ module tb_free_walker;
         credit -= 20;
         offered += 2;
       end
+      for (int k = 0; k < 2 && banks.size() != 0; k++) begin
+        if (!create_job(1, 1, 1, 0, banks.pop_front())) fail("no row for a one-cell release");
+        offered++;
+      end
       step();
     end
     drain(4000);
@@ -1058,6 +1151,7 @@ module tb_free_walker;
     $display(
         "longest wait %0d cycles at a port and %0d at a release source, %0d jobs queued at a port",
         max_port_wait, max_rel_wait, max_port_queue);
+    $display("release queue peak %0d", max_release_count);
     if (cells_freed - freed_start != offered) begin
       fail($sformatf("%0d cells offered, %0d freed", offered, cells_freed - freed_start));
     end
@@ -1122,8 +1216,9 @@ module tb_free_walker;
   // Every port and the release sources of one to four banks offer backlogs
   // of one-cell jobs on those banks, all handed over in one cycle, while no
   // walker request is ever granted. Chain jobs on those banks and one other
-  // bank hold their slots meanwhile. Each bank must free one cell in every
-  // cycle until its backlog is gone, and the slots must stay ungranted.
+  // bank hold their slots meanwhile. Each bank must free one discard and one
+  // release in every cycle until its backlogs are gone, and the slots must
+  // stay ungranted.
   task automatic test_one_cell_rate();
     localparam int unsigned Rounds = 24;
     localparam int unsigned JobsPerSource = 6;
@@ -1134,6 +1229,7 @@ module tb_free_walker;
       int          targets[$];
       int          chain_bank;
       int unsigned expected[Banks];
+      int unsigned expected_rel[Banks];
       int unsigned start;
       int unsigned waited;
       int unsigned total;
@@ -1143,7 +1239,10 @@ module tb_free_walker;
       banks.shuffle();
       chain_bank = banks.pop_front();
       repeat ($urandom_range(1, 4)) targets.push_back(banks.pop_front());
-      foreach (expected[b]) expected[b] = 0;
+      foreach (expected[b]) begin
+        expected[b]     = 0;
+        expected_rel[b] = 0;
+      end
 
       grant_block = 1'b1;
       hold_jobs   = 1'b1;
@@ -1162,7 +1261,7 @@ module tb_free_walker;
       foreach (targets[t]) begin
         for (int k = 0; k < int'(JobsPerSource); k++) begin
           if (!create_job(1, 1, 1, 0, targets[t])) fail("no rows for a one-cell release");
-          expected[targets[t]]++;
+          expected_rel[targets[t]]++;
         end
       end
 
@@ -1172,10 +1271,13 @@ module tb_free_walker;
         step();
         if (++waited > 2000) fail("commits of the backlog did not finish");
       end
-      foreach (direct_frees[b]) direct_frees[b] = 0;
+      foreach (direct_frees[b]) begin
+        direct_frees[b]  = 0;
+        release_frees[b] = 0;
+      end
       slot_before = slot_frees;
       total       = 0;
-      foreach (expected[b]) total += expected[b];
+      foreach (expected[b]) total += expected[b] + expected_rel[b];
       hold_jobs = 1'b0;
       start     = cycle;
       waited    = 0;
@@ -1185,19 +1287,53 @@ module tb_free_walker;
       end
       repeat (4) step();
 
+      // Discards and releases of a bank each free one cell per cycle
       foreach (expected[b]) begin
-        if (direct_frees[b] != expected[b]) begin
-          fail($sformatf("bank %0d freed %0d one-cell jobs, %0d offered", b, direct_frees[b],
-                         expected[b]));
+        if (direct_frees[b] != expected[b] || release_frees[b] != expected_rel[b]) begin
+          fail($sformatf(
+               "bank %0d freed %0d discards and %0d releases, %0d and %0d offered",
+               b,
+               direct_frees[b],
+               release_frees[b],
+               expected[b],
+               expected_rel[b]
+               ));
         end
-        if (expected[b] == 0) continue;
-        if (direct_first[b] > start + 3) begin
-          fail($sformatf("bank %0d freed its first one-cell job %0d cycles after the handover", b,
-                         direct_first[b] - start));
+        if (expected[b] != 0) begin
+          if (direct_first[b] > start + 3) begin
+            fail($sformatf(
+                 "bank %0d freed its first discard %0d cycles after the handover",
+                 b,
+                 direct_first[b] - start
+                 ));
+          end
+          if (direct_last[b] - direct_first[b] + 1 != expected[b]) begin
+            fail($sformatf(
+                 "bank %0d took %0d cycles for %0d discard frees",
+                 b,
+                 direct_last[b] - direct_first[b] + 1,
+                 expected[b]
+                 ));
+          end
         end
-        if (direct_last[b] - direct_first[b] + 1 != expected[b]) begin
-          fail($sformatf("bank %0d took %0d cycles for %0d one-cell frees", b,
-                         direct_last[b] - direct_first[b] + 1, expected[b]));
+        if (expected_rel[b] != 0) begin
+          // The bank's chain release goes ahead of these to its lane, whose
+          // intake serves Ports / 4 + Banks / 4 sources in turn
+          if (release_first[b] > start + 3 + Ports / 4 + Banks / 4) begin
+            fail($sformatf(
+                 "bank %0d freed its first release %0d cycles after the handover",
+                 b,
+                 release_first[b] - start
+                 ));
+          end
+          if (release_last[b] - release_first[b] + 1 != expected_rel[b]) begin
+            fail($sformatf(
+                 "bank %0d took %0d cycles for %0d release frees",
+                 b,
+                 release_last[b] - release_first[b] + 1,
+                 expected_rel[b]
+                 ));
+          end
         end
       end
       if (slot_frees != slot_before) fail("a walker request was granted with the grants held low");
@@ -1312,7 +1448,11 @@ module tb_free_walker;
     grant_block    = 1'b0;
     hold_jobs      = 1'b0;
     slot_frees     = 0;
-    foreach (direct_frees[b]) direct_frees[b] = 0;
+    max_release_count = 0;
+    foreach (direct_frees[b]) begin
+      direct_frees[b]  = 0;
+      release_frees[b] = 0;
+    end
     apply_reset(4);
     case (name)
       "directed":      test_directed();
