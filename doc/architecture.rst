@@ -514,17 +514,17 @@ the counters.
 A walker free (``wk_free`` or ``rel_free``) returns one buffer cell of its
 ``src`` and ``pg``, as a release with ``buf_cell`` set and ``queue_cell``
 clear does, and never a queue cell. A bank offers ``rel_free`` only in cycles
-in which its ``release_cell`` frees no cell, so a bank still returns at most
+in which its ``release_cell`` frees no cell, so a bank still frees at most
 two buffer cells per cycle. The walker frees of a cycle are counted per group
-in a registered stage ahead of stage A, and the count enters the group sum as a flop output. This keeps
-the walker's compares and count off the paths from ``charge_ret`` and
+in a registered stage ahead of stage A, and the count enters the group sum as
+a flop output. This keeps the walker's compares and count off the paths from ``charge_ret`` and
 ``release_cell``, which include the unit's worst path. A walker free
 therefore reaches the counters one cycle after a release of the same cycle.
 
 For a group, the returns are credited to headroom first, then to shared use,
 then to the minimum, after the admits of the same cycle. The returns of one
-cycle (one end-of-packet return, a release and a walker free per bank) are
-fewer than 2^8 cells, so a pool that they empty held fewer than 2^8 cells.
+cycle (one end-of-packet return, a release per bank and up to two walker
+frees per bank) are fewer than 2^8 cells, so a pool that they empty held fewer than 2^8 cells.
 Whether headroom and shared use are emptied is therefore found from the low
 8 bits of those counters, and every counter then takes one wide add of a
 narrow signed step. The slice counter is kept as its own register
@@ -738,8 +738,8 @@ are at most ``P - g`` when ``g`` banks were written in ``t-1``, while
 ``Banks - g >= P - g`` banks were not. One cycle therefore never forces a
 request into a recent bank, whereas two cycles could mark every bank recent
 when the ports alternate in step and would leave the order to occupancy alone.
-A bank then takes at most one ranked write every second cycle while another
-bank is open. Spread requests are not ranked and keep their reservations, and
+A bank therefore takes ranked writes in two consecutive cycles only when no
+other open bank is left in the second. Spread requests are not ranked and keep their reservations, and
 a reserved bank stays out of the match whatever its history.
 
 4.5 Buffer (``dtm_buffer``)
@@ -852,8 +852,11 @@ the chain no longer waits and is ignored, and it must carry the flag.
 
 A one-cell job uses neither the slot nor the read scheduler, and its row is
 not read. Discards and releases take separate free ports of the bank, because
-together they can reach two per cycle. The two paths are listed in the table
-below.
+together they can reach two per cycle. Releases share the read-list port
+instead of a third free-row list, which would add a ``Rows``-word RAM per bank
+(16 macros in the full build). That port is free in every cycle without a read
+free, and every one-cell release follows a read that did not free. The two
+paths are listed in the table below.
 
 ================  ===================================  ===================================
 Path              Discards (``single_job``)            Releases (one-cell ``rel_job``)

@@ -1381,7 +1381,7 @@ Egress scheduler  Port 0 of a 2-port build, all 18 shapers    None
 Distributor       2 ports, 2 banks of 8 rows                  Write requests held until granted, a free names an
                                                               allocated row, and a walker free names an allocated
                                                               row of its own bank that the read free of the same
-                                                              cycle does not name
+                                                              cycle does not name. Release frees are held low
 Reference counts  3 ports, 1 bank of 2 rows, jobs holding     A set names a row without a live packet and carries
                   only the packet ID                          2 or 3 copies. A completion names a live packet,
                                                               never one more than its copies, and is held until
@@ -1620,7 +1620,16 @@ slice             (k-induction, ``bitwuzla``)
 The target used 709 seconds of CPU time in all, on two cores. The
 distributor proof grew from 52 to 318 seconds with the walker's free-row
 list, which adds a second list and a second free to every bank of the
-harness.
+harness. With the spreading rule below it took 291 seconds of CPU time and
+its cover 25 seconds, on a crowded machine. The distributor harness also
+proves the spreading rule: the rank
+order with banks written in the previous cycle placed last is strict, and a
+ranked write goes to such a bank only when every other open bank is written
+too. Its release frees (``rel_free``) are held low. With them driven freely,
+as a separate free or as the read free of the same row, the induction ran
+past the 600-second limit in both forms tried, so the release path into the
+read list is checked in simulation only, by ``unit_distributor_walker_free``
+and the unit's assertions ``a_release_free_alone`` and ``a_no_bad_free``.
 
 The queue manager slice is proved unbounded at the sizes of Section 6.1, so no
 depth has to cover its pipelines or arbiters. Their lengths at these sizes are

@@ -58,6 +58,8 @@ module fv_distributor (
   bank_rd_t                  bank_rd     [Banks];
   logic                      wk_free_valid[Banks];
   rd_req_t                   wk_free     [Banks];
+  logic                      rel_free_valid[Banks];
+  rd_req_t                   rel_free    [Banks];
   logic     [CellCountW-1:0] free_cells;
 
   always_comb begin
@@ -65,10 +67,14 @@ module fv_distributor (
       wr_req_valid[p] = any_req_valid[p];
       wr_req[p]       = any_req[p];
     end
+    // Release frees are held off. With them free the induction ran past the
+    // CPU limit, so the read-list mux is checked in the unit testbench.
     for (int b = 0; b < Banks; b++) begin
-      bank_rd[b]       = any_bank_rd[b];
-      wk_free_valid[b] = any_wk_free_valid[b];
-      wk_free[b]       = any_wk_free[b];
+      bank_rd[b]        = any_bank_rd[b];
+      wk_free_valid[b]  = any_wk_free_valid[b];
+      wk_free[b]        = any_wk_free[b];
+      rel_free_valid[b] = 1'b0;
+      rel_free[b]       = '0;
     end
   end
 
@@ -92,26 +98,30 @@ module fv_distributor (
       .bank_rd      (bank_rd),
       .wk_free_valid(wk_free_valid),
       .wk_free      (wk_free),
+      .rel_free_valid(rel_free_valid),
+      .rel_free     (rel_free),
       .free_cells   (free_cells)
   );
 
   // ===========================================================================
   // Allocation map
   // ===========================================================================
-  // A row is allocated from its bank write until a read or the walker frees
-  // it.
+  // A row is allocated from its bank write until a read, a release or the
+  // walker frees it.
 
   logic                  allocated  [Banks] [Rows];
   logic [      OccW-1:0] bank_used  [Banks];
   logic [CellCountW-1:0] total_used;
   logic                  bank_frees [Banks];
   logic                  walk_frees [Banks];
+  logic                  rel_frees  [Banks];
 
   always_comb begin
     total_used = '0;
     for (int b = 0; b < Banks; b++) begin
       bank_frees[b] = bank_rd[b].valid && bank_rd[b].free;
       walk_frees[b] = wk_free_valid[b];
+      rel_frees[b]  = rel_free_valid[b];
       bank_used[b]  = '0;
       for (int r = 0; r < Rows; r++) begin
         bank_used[b] = bank_used[b] + OccW'(allocated[b][r]);
@@ -131,6 +141,8 @@ module fv_distributor (
           allocated[b][r] <= 1'b0;
         end else if (walk_frees[b] && wk_free[b].addr.row == RowW'(r)) begin
           allocated[b][r] <= 1'b0;
+        end else if (rel_frees[b] && rel_free[b].addr.row == RowW'(r)) begin
+          allocated[b][r] <= 1'b0;
         end
       end
     end
@@ -140,8 +152,8 @@ module fv_distributor (
   // Environment
   // ===========================================================================
   // A request is held until its grant, and only an allocated row is freed.
-  // A walker free names a row of its own bank that the read free of the same
-  // cycle does not name.
+  // A walker free names a row of its own bank that the read free or release
+  // free of the same cycle does not name.
 
   logic    req_waited[Ports];
   wr_req_t req_held  [Ports];
@@ -168,6 +180,11 @@ module fv_distributor (
           assume (allocated[b][wk_free[b].addr.row]);
           assume (wk_free[b].addr.bank == BankW'(b));
           assume (!bank_frees[b] || bank_rd[b].row != wk_free[b].addr.row);
+        end
+        if (rel_frees[b]) begin
+          assume (allocated[b][rel_free[b].addr.row]);
+          assume (rel_free[b].addr.bank == BankW'(b));
+          assume (!walk_frees[b] || rel_free[b].addr.row != wk_free[b].addr.row);
         end
       end
     end
@@ -332,6 +349,21 @@ module fv_distributor (
 
   logic [Banks-1:0] claimed;
 
+  // Spreading rule: a ranked write goes to a bank written in the previous
+  // cycle only when every open bank that was not is written too
+  logic [Banks-1:0] recent;
+  logic [Banks-1:0] ranked_pop;
+  logic             fresh_left;
+
+  always_comb begin
+    fresh_left = 1'b0;
+    for (int b = 0; b < Banks; b++) begin
+      recent[b]     = bank_wr[b].valid;
+      ranked_pop[b] = dut.bank_open[b] && dut.bank_rank[b] < dut.ranked_count;
+      if (dut.bank_open[b] && !recent[b] && !ranked_pop[b]) fresh_left = 1'b1;
+    end
+  end
+
   always_comb begin
     claimed = '0;
     for (int p = 0; p < Ports; p++) begin
@@ -357,8 +389,15 @@ module fv_distributor (
           assert (dut.port_ahead[i][j] != dut.port_ahead[j][i]);
         end
       end
+      for (int i = 0; i < Banks; i++) begin
+        assert (!dut.bank_before[i][i]);
+        for (int j = i + 1; j < Banks; j++) begin
+          assert (dut.bank_before[i][j] != dut.bank_before[j][i] || dut.bank_avail == '0);
+        end
+      end
       assert (dut.offer_base != '0 && (dut.offer_base & (dut.offer_base - 1'b1)) == '0);
       assert (dut.claim_mask == claimed);
+      assert (!(fresh_left && (ranked_pop & recent) != '0));
       for (int p = 0; p < Ports; p++) begin
         if (dut.resv_valid[p]) begin
           assert (dut.resv_bank[p] != '0 && (dut.resv_bank[p] & (dut.resv_bank[p] - 1'b1)) == '0);

@@ -191,10 +191,10 @@ tests every port sends to a different output in each round.
 | A busy port filled to its descriptor limit, copies over the limit refused | pass | pass | pass | `make test` (`desc_limit_busy`) |
 | Large-frame backlogs drained with urgent reads beside errored one-beat frames on every port, `s_axis_tready` high, no underrun | pass | pass on seeds 1, 2 and 3 | pass on seeds 1, 2 and 3, egress at 99.2% to 99.7% of line rate while draining | `make test` (`urgent_hold`) |
 | One-cell multicast copies drained beside errored one-beat frames on every port, `s_axis_tready` high | pass | pass on seeds 1, 2 and 3 | pass on seeds 1 to 10 | `make test` (`discard_fill`) |
-| Errored two-cell frames at line rate beside one-cell multicast drains with urgent reads, discard-job queues filled, no frame lost | pass | pass on seeds 1, 2 and 3, all 16 queues filled, `s_axis_tready` low for up to 43 cycles (Known issues, item 1) | pass on seeds 1, 2 and 3, no queue filled | `make test` (`chain_fill`) |
-| Aligned stored backlogs released on every port at once, and cut-through frames at line rate written mostly into one bank, beside errored two-cell frames, no underrun | pass | fails on seeds 1, 2 and 3, a cut-through frame ends in an underrun after one urgent read waits 6 or 7 cycles at bank 0 (Known issues, item 17) | pass on seeds 1 to 5, 86% to 89% of the cut-through cells in bank 0 | `make test` (`urgent_crowd`) |
-| Releases of one-cell copy pairs meeting errored one-cell frames at one bank, `s_axis_tready` high | pass | fails on seed 1, `s_axis_tready[0]` low for 675 cycles (Known issues, item 1) | fails on seeds 1 to 5, discard-job queues full for 287 to 356 cycles, `s_axis_tready` low in runs of up to 4 cycles (Known issues, item 1) | `make test` (`release_meet`) |
-| Top-level tests | | 74 of 76 pass, the 2 listed fail (`urgent_crowd`, `release_meet`) | 73 of 77 pass, the 4 listed fail | `make test` |
+| Errored two-cell frames at line rate beside one-cell multicast drains with urgent reads, discard-job queues filled, no frame lost | pass | pass on seed 1, all 16 queues filled, `s_axis_tready` low in runs of up to 18 cycles (Known issues, item 1), seeds 2 and 3 not rerun after the one-cell free change | pass on seed 1, no queue filled | `make test` (`chain_fill`) |
+| Aligned stored backlogs released on every port at once, and cut-through frames at line rate written mostly into one bank, beside errored two-cell frames, no underrun | pass | failed on seeds 1, 2 and 3 with a cut-through frame ending in an underrun (Known issues, item 17). With the spreading rule it passes on seed 1, 17.4% to 18.0% of the cut-through cells in bank 0, seeds 2 and 3 not run | pass on seed 1 with the spreading rule, 50.3% to 51.4% of the cut-through cells in bank 0, against 86% to 89% on seeds 1 to 5 before it | `make test` (`urgent_crowd`) |
+| Releases of one-cell copy pairs meeting errored one-cell frames at one bank, `s_axis_tready` high | pass | pass on seeds 1, 2 and 3, no discard-job queue ever holds a job, 8.1% to 8.5% of the errored cells in bank 0 (Known issues, item 1) | pass on seeds 1 to 5, no discard-job queue ever holds a job, 30.6% to 32.4% of the errored cells in bank 0 | `make test` (`release_meet`) |
+| Top-level tests | | after the one-cell free change, the 18 walker, multicast and urgent-read entries run pass, `urgent_crowd` included, and the other entries were not rerun | 78 of 81 pass, the 3 listed fail | `make test` |
 | Unit tests (six units) | | | 63 of 63 pass | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
@@ -411,47 +411,51 @@ could have been a lost or corrupted frame has been traced to its cause
 twelve units were not routed (item 7), no top-level test has run on the
 whole netlist (item 9), an egress port can underrun and flag a cut-through
 frame, which the MAC then discards, when many urgent ports crowd one bank
-(item 17, `urgent_crowd` on the full build), and `s_axis_tready` falls
-where the interface specification does not allow it when one-cell releases
-and discards meet at one bank (item 1, `release_meet`). Each line below
+(item 17, `urgent_crowd` on the full build). Each line below
 gives an open item and its reason. The tests named in
 `dv/known_failures.list` run in CI without failing it.
 
-1. One-cell discard and release jobs no longer use a bank read. Each bank
-   takes one such job per cycle, round robin over the ports and its release
-   source, and frees its row into a second free-row list of the bank with
-   its charge returned to admission (architecture, Sections 4.3, 4.4 and
-   4.6, design review DR-28). A bank therefore frees up to two rows per
-   cycle, and errored one-beat frames at line rate beside line-rate
-   multicast drains no longer stop an ingress. `discard_fill`, which failed
-   on reduced seed 4 and full seed 1 when these jobs waited for bank reads,
-   passes on both builds (seeds 1 to 10 reduced, 1 to 3 full). Jobs of two cells or more still
-   walk their chain through bank reads, which the read scheduler gives the
-   walker at least once in 33 cycles over urgent reads. `chain_fill` sends
-   errored two-cell frames at line rate beside urgent drains and fills every
-   discard-job queue of the full build, so `s_axis_tready` falls there for
-   up to 43 cycles (seeds 1 to 3), which the interface specification
+1. One-cell discard and release jobs use no bank read and no longer share a
+   free port. A discard of one written cell leaves its ingress on
+   `single_job` in the cycle after the grant of its cell, and the walker
+   frees it in the next cycle into the bank's walker list. The distributor
+   writes a bank at most once per cycle, so no two such discards meet at a
+   bank and none waits. A one-cell release enters a 4-entry release queue of
+   its bank and is freed into the read list in a cycle in which no read
+   frees a row of that bank, with its charge returned to admission
+   (architecture, Sections 4.3, 4.4 and 4.6). Each free port of a bank so
+   carries at most one cell per cycle whatever the traffic. The ingress
+   discard-job queue holds only chain jobs, and `a_walk_full_behind_chain`
+   in `dtm_ingress_cells` checks that it is full only while the walker
+   refuses the chain job at its head. It held in every top-level test run on
+   both builds. `release_meet` passes on reduced seeds 1 to 5 and full
+   seeds 1 to 3 with `s_axis_tready` high throughout and no discard-job
+   queue ever holding a job. The distributor's spreading rule now places
+   31% to 32% of its errored cells in bank 0 on the reduced build and 8%
+   on the full build, instead of 87% to 95%, so the test crowds that bank
+   far less than before. The unit test `one_cell_rate`
+   still offers every bank a discard and a release in every cycle. The test
+   also waits `WALKER_WINDOW` cycles after each round. Its first round used
+   to fail on `s_axis_tready`, so the later rounds had never run. In the
+   second, the reference model still held the first round's walker frees
+   in its band, could not decide the last lead frames at the group's shared
+   limit, which the design refused, and waited for them without end. Jobs
+   of two cells or more still walk their chain through bank reads, which
+   the read scheduler gives the walker at least once in 33 cycles over
+   urgent reads. `chain_fill` sends errored two-cell frames at line rate
+   beside urgent drains and fills every discard-job queue of the full
+   build, so `s_axis_tready` falls there, which the interface specification
    (Section 3.4) allows for such traffic, and no frame is lost. On the
    reduced build one port feeds each job lane and no queue fills. M44 (an
-   ingress discard-job queue taking one entry too many) is now killed by
-   the full-build `chain_fill` only. A one-cell job waits only behind the
-   one-cell jobs of the other 16 sources of its bank, at most 16 cycles,
-   and such jobs arrive no faster than the bank commits cells on average,
-   but a release and a new discard can meet at one bank in one cycle.
-   `release_meet` fills the 2-entry discard-job queues that way and fails on
-   the reduced build (seeds 1 to 5). A backlog of one-cell multicast copy
-   pairs is placed in bank 0 below paused frames in the other banks and is
-   released while every ingress sends errored one-cell frames at line rate,
-   87% to 95% of whose cells land in bank 0. Bank 0 then owes about one
-   discard per cycle and up to one release every second cycle, against one
-   one-cell free per cycle. The discard-job queue of every ingress holds 2
-   jobs for 287 to 356 cycles, and `s_axis_tready` falls for 230 to 338
-   cycles per port, in runs of at most 4 cycles. Every frame is delivered.
-   The interface specification (Section 3.4) lets `s_axis_tready` fall only
-   while discarded cells wait behind urgent reads, so this is a fault of
-   the design against the specification, and the test is listed. With the
-   copies held paused no queue fills. A second one-cell free per bank, or
-   releases on a path of their own, would remove it.
+   ingress discard-job queue taking one entry too many) is killed by the
+   full-build `chain_fill` only. The release queue has no fixed bound,
+   because the lag of the reference counts has none. When it is full the
+   job waits in the reference counts' release FIFO, which can hold the
+   completions of the egress ports but never an ingress. `discard_pace`
+   peaked at 3 of its 4 entries. The distributor proof holds the release
+   frees low, because with them free its induction ran past the CPU limit,
+   so their path into the read list is checked in simulation only
+   (verification plan, Section 6.4).
 2. The earlier untraced verdicts of `one_beat_ready` (full build seeds 1 and
    3, frames 13411 and 14540 out of order; reduced build seeds 2 and 3, a
    counter one off and an unknown 9-byte frame) and frame 28018 were all the
@@ -646,7 +650,12 @@ gives an open item and its reason. The tests named in
     cycles after its own grant. The flagged frame is discarded by the MAC,
     so it is a lost frame, which the interface specification (Section 4.3)
     allows when many ports below the mark read one bank. The reduced build passes
-    `urgent_crowd` on seeds 1 to 5. A read whose FIFO
+    `urgent_crowd` on seeds 1 to 5. The distributor now ranks a bank written
+    in the previous cycle behind the others (architecture, Section 4.4), so
+    only 17.4% to 18.0% of the cut-through cells of seed 1 land in bank 0,
+    and the full-build test passes on seed 1. Seeds 2 and 3 were not run
+    with it, and the test stays listed until the read side is changed too.
+    A read whose FIFO
     falls below `EGR_LOW` waits at most `2P + ceil(2P / 33)` cycles from
     that cycle (9 at 4 ports, 33 at 16), one more than the urgent bound
     because the urgent bit follows the FIFO a cycle late. The egress read
