@@ -202,7 +202,7 @@ tests every port sends to a different output in each round.
 | RTL line and branch coverage, unit and reduced-build tests | 90% | | 99.44% of lines, 99.57% of branches | `make coverage` |
 | Cover points of the verification plan | all hit | | 10 of 10 hit | `make coverage` |
 | Mutants killed, deliberate one-line faults | 30 | 31 of 31, none waived, M44 killed by the full-build `chain_fill` | | `make mutants` |
-| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | every unit meets, worst +21.3 ps (control), one whole run on the RTL of this tree | | `make synth` |
+| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | every unit meets, worst +21.0 ps (distributor), whole run on the RTL of this tree after the one-cell free change | | `make synth` |
 | Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 73.6 and 392.1 ps, 67.2 and 46.9 ps, final RTL (Layout) | `make pnr` |
 | Cell bank placed and routed (26,401 cells, 38 macros, die of 29,664 um²) | routed, slack 0 or more | | routed without DRC violations, setup 231.3 and 973.7 ps, hold 58.2 and 6.1 ps, 12,560 MB | `make pnr` |
 | Egress scheduler and replicator placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 82.0 and 803.7 ps, 40.8 and 40.6 ps; 498.6 and 956.0 ps, 47.9 and 32.3 ps | `make pnr` |
@@ -231,22 +231,31 @@ settled), at a peak of 8,478 MB, while a CI run used the other two cores.
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Failing endpoints | Worst path |
 |---|---|---|---|---|---|---|---|---|
 | buffer | 1 | 1,040,287 | 89,136 | 16 | 133,385 | +796.3 | 0 | bank read data to a bank flop |
-| distributor | 1 | 51,911 | 4,545 | 32 | 6,613 | +44.8 | 0 | `wr_req` to a distributor flop |
-| admission | 1 | 558,840 | 27,508 | 0 | 67,415 | +68.5 | 0 | counter flop to a counter flop |
+| distributor | 1 | 53,813 | 4,545 | 32 | 6,896 | +21.0 | 0 | `wr_req` to a distributor flop |
+| admission | 1 | 569,473 | 27,636 | 0 | 68,868 | +55.8 | 0 | `charge_ret` to a counter flop |
 | qm_slice | 8 | 85,593 | 8,262 | 24 | 10,663 | +90.2 | 0 | slice flop to an enqueue-arbiter flop |
-| link_memory | 1 | 92,534 | 7,620 | 16 | 11,451 | +258.5 | 0 | free-walker flop to a free-walker flop |
+| link_memory | 1 | 90,638 | 9,508 | 16 | 11,616 | +230.5 | 0 | free-walker flop to a free-walker flop |
 | mc_refcount | 1 | 43,075 | 4,336 | 16 | 5,300 | +102.8 | 0 | input flop to a count |
 | egress | 16 | 7,689 | 1,148 | 1 | 1,011 | +514.8 | 0 | `rd_gnt` to the read engine |
-| ingress | 16 | 47,235 | 9,558 | 0 | 7,055 | +86.4 | 0 | intake flop to the cell queue |
+| ingress | 16 | 46,782 | 9,584 | 0 | 7,037 | +119.6 | 0 | intake flop to the cell queue |
 | egress_sched | 16 | 16,725 | 1,686 | 0 | 2,252 | +432.6 | 0 | scheduler flop to a maximum shaper |
 | replicator | 1 | 35,221 | 7,248 | 17 | 5,065 | +960.2 | 0 | `stream_ack` to a stream flop |
 | read_sched | 1 | 41,009 | 736 | 0 | 4,226 | +430.9 | 0 | `rd_req` to a scheduler flop |
 | control | 1 | 629,023 | 80,106 | 1 | 87,119 | +21.3 | 0 | queue counter flop to queue counter flop |
-| top | | 4,323,028 | 485,603 | 306 | 570,957 | +21.3 | 0 | control |
+| top | | 4,329,727 | 488,035 | 306 | 572,942 | +21.0 | 0 | distributor |
 
 Every unit meets 1,876 ps at the slow corner with the settled port delays.
+The distributor, link memory, ingress and admission rows are from a second
+whole run with SYN_JOBS=3 on a crowded machine, after the separate discard
+and release frees and the spreading rule. There the distributor fell to
++21.0 ps (from +44.8 ps), now the worst slack of the build, the link memory
+to +230.5 ps, admission to +55.8 ps and the ingress rose to +119.6 ps. The
+other unit rows are those of the first run. In the second run their slack
+moved within ABC's run-to-run spread, down for the slice (+73.2 ps) and the
+reference counts (+71.3 ps) and up for control (+30.3 ps), and every unit
+met. The top row is the sum of the second run.
 The distributor's second free-row list per bank adds 16 macros and 576 flops
-to it, and its slack fell from +82.6 to +44.8 ps. Admission's walker returns
+to it, and its slack fell from +82.6 to +44.8 ps then. Admission's walker returns
 add 640 flops, and its worst path is now inside the counters (+68.5 ps
 against +38.5 ps from `charge_ret` before). Control's registered shadow
 read word adds 32 flops, and its queue counters stay the worst path of the
