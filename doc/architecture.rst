@@ -33,7 +33,9 @@ The units and the main paths between them are shown below.
                                            +--> m_axis[P]
 
 The block runs on one clock. ``rst_n`` is synchronized by ``dtm_reset_sync``
-and the synchronized reset drives the asynchronous reset of every flop.
+and the synchronized reset drives the asynchronous reset of every flop,
+except those of the control shadow registers, which are reset through one
+more flop (Section 4.11).
 
 2 Configuration and shared definitions
 ======================================
@@ -1382,6 +1384,15 @@ with ``cfg_commit`` high in that cycle, 2 cycles after the write fires.
 ``cfg`` changes at no other time. Reads of shadowed registers return the
 shadow copy.
 
+The flops of ``dtm_control_shadow`` take their reset from a one-stage
+``dtm_reset_sync`` of their own and leave reset one cycle after the rest of
+the block. Their reset tree is then driven by a flop inside the block, and
+not by ``rst_n`` with the input budget of a layout cut (Section 8.3). The
+earliest write or commit reaches the shadow block in the third cycle after
+reset ends, one cycle after the shadow block has left reset, so the later
+release cannot be seen at the ports. An assertion checks that no write or commit arrives while
+the shadow block is still in reset.
+
 A read passes through five stages after the address is accepted: decode,
 sample (local registers, the shadow register word, which the shadow block
 registers and gives one cycle later, and the first stage of the counter
@@ -1884,7 +1895,9 @@ link memory in seven (7,548 after the first). ``control_main`` was stopped
 at 10% of its second pass, so that the link memory could route. The
 ``control_shadow`` slack of -3.3 ps is the recovery check of a
 configuration flop's asynchronous set, reached from ``rst_n`` with the
-partition's input budget. Before the shadow read word was registered
+partition's input budget. The shadow block has since been given a reset flop
+of its own (Section 4.11), and ``control_shadow`` has not been laid out
+again. Before the shadow read word was registered
 (Section 4.11), ``control_shadow`` failed by 290.7 ps after clock tree
 synthesis on the read select, and the distributor with its free-row lists
 in flops synthesized to 98,484 cells on a die of 34,514 um2, and both runs

@@ -260,6 +260,24 @@ module dtm_control_shadow #(
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Local reset
+  // ---------------------------------------------------------------------------
+
+  // The shadow's flops take their reset from one flop of their own, released a
+  // cycle after rst_n, because rst_n fanned out to every configuration flop
+  // missed recovery with the input budget of a layout cut at these ports. The
+  // earliest write or commit arrives two cycles after the block leaves reset.
+  logic local_rst_n;
+
+  dtm_reset_sync #(
+      .STAGES(1)
+  ) u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(local_rst_n)
+  );
+
+  // ---------------------------------------------------------------------------
   // Shadow registers and commit
   // ---------------------------------------------------------------------------
 
@@ -280,8 +298,8 @@ module dtm_control_shadow #(
     return merge_bytes(old, wr_data, wr_strobe);
   endfunction
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       regs <= RegsReset;
     end else if (wr_valid) begin
       logic [      2:0] entry;
@@ -431,8 +449,8 @@ module dtm_control_shadow #(
     return result;
   endfunction
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       cfg        <= to_cfg(RegsReset);
       cfg_commit <= 1'b0;
     end else begin
@@ -450,16 +468,20 @@ module dtm_control_shadow #(
 
 `ifndef SYNTHESIS
   a_commit_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_commit |-> cfg == to_cfg(regs))
+  assert property (@(posedge clk) disable iff (!local_rst_n) cfg_commit |-> cfg == to_cfg(regs))
   else $error("active configuration differs from the shadow copy after a commit");
 
   a_cfg_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !cfg_commit |-> $stable(cfg))
+  assert property (@(posedge clk) disable iff (!local_rst_n) !cfg_commit |-> $stable(cfg))
   else $error("active configuration changed without a commit");
 
   a_no_write_at_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) !(commit && wr_valid))
+  assert property (@(posedge clk) disable iff (!local_rst_n) !(commit && wr_valid))
   else $error("shadow write in the cycle of a commit");
+
+  a_no_access_in_local_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !local_rst_n |-> !(wr_valid || commit))
+  else $error("shadow write or commit before the shadow left its reset");
 `endif
 
 endmodule

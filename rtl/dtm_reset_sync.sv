@@ -16,7 +16,7 @@ module dtm_reset_sync #(
     if (!rst_n) begin
       chain <= '0;
     end else begin
-      chain <= {chain[STAGES-2:0], 1'b1};
+      chain <= STAGES'({chain, 1'b1});
     end
   end
 
