@@ -43,15 +43,25 @@ module dtm_ram_1r1w #(
   // values, so a read of a location never written returns garbage. A read of
   // the address being written in the same cycle returns the old word.
 
+  // Simulation writes the array beside the macros as well, because assertions
+  // of the distributor and the reference counts read it by name.
+`ifdef SYNTHESIS
+  localparam bit WriteArray = !UseMacros;
+`else
+  localparam bit WriteArray = 1'b1;
+`endif
+
   logic [WIDTH-1:0] mem[DEPTH];
 
-  if (!UseMacros) begin : g_array
+  if (WriteArray) begin : g_array_write
     always_ff @(posedge clk) begin
       if (wr_en) begin
         mem[wr_addr] <= wr_data;
       end
     end
+  end
 
+  if (!UseMacros) begin : g_array
     always_ff @(posedge clk) begin
       if (rd_en) begin
         rd_data <= mem[rd_addr];
@@ -70,16 +80,6 @@ module dtm_ram_1r1w #(
         .rd_addr(rd_addr),
         .rd_data(rd_data)
     );
-
-`ifndef SYNTHESIS
-    // The behavioral array is still written in simulation, because assertions
-    // of the distributor and the reference counts read it by name.
-    always_ff @(posedge clk) begin
-      if (wr_en) begin
-        mem[wr_addr] <= wr_data;
-      end
-    end
-`endif
   end
 
   // ---------------------------------------------------------------------------
