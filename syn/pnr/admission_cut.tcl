@@ -2,8 +2,9 @@
 # admission_cut.tcl : cut the counters out of admission_main
 # =============================================================================
 
-set top      dtm_pnr_admission
-set instance u_counters
+source [file join [file dirname [info script]] cut_ports.tcl]
+
+set top dtm_pnr_admission
 
 set kept {admit shared_size pg_dt_shift queue_dt_shift slice_desc_limit port_desc_limit
           desc_reserve min_used shared_used headroom_used queue_cells slice_open port_open
@@ -29,18 +30,7 @@ flatten
 # Submodule ports to partition ports
 # -----------------------------------------------------------------------------
 
-expose -evert -sep __ $top/c:u_admission.$instance
-
-yosys cd $top
-foreach port $kept {
-  yosys rename u_admission.${instance}__$port counters_$port
-}
-yosys cd ..
-
-foreach port $dropped {
-  select -assert-count 1 $top/x:u_admission.${instance}__$port
-  delete -port $top/x:u_admission.${instance}__$port
-}
+cut_ports $top u_admission.u_counters $kept $dropped counters
 
 # -----------------------------------------------------------------------------
 # Unit ports of the counters partition

@@ -2,6 +2,8 @@
 # control_cut.tcl : cut the other control partitions out of control_main
 # =============================================================================
 
+source [file join [file dirname [info script]] cut_ports.tcl]
+
 set top dtm_pnr_control
 
 # Instance, ports kept at the cut, ports dropped
@@ -30,23 +32,9 @@ flatten
 # -----------------------------------------------------------------------------
 # Submodule ports to partition ports
 # -----------------------------------------------------------------------------
-# A dropped port is a clock, a reset or a unit port that the other partition
-# takes directly, so it is removed instead of fed through.
 
 foreach {instance kept dropped} $cuts {
-  set name [string range $instance 2 end]
-  expose -evert -sep __ $top/c:u_control.$instance
-
-  yosys cd $top
-  foreach port $kept {
-    yosys rename u_control.${instance}__$port ${name}_$port
-  }
-  yosys cd ..
-
-  foreach port $dropped {
-    select -assert-count 1 $top/x:u_control.${instance}__$port
-    delete -port $top/x:u_control.${instance}__$port
-  }
+  cut_ports $top u_control.$instance $kept $dropped [string range $instance 2 end]
 }
 
 # -----------------------------------------------------------------------------

@@ -2,6 +2,8 @@
 # qm_slice_cut.tcl : cut the descriptor pools out of qm_slice_main
 # =============================================================================
 
+source [file join [file dirname [info script]] cut_ports.tcl]
+
 set top   dtm_pnr_qm_slice
 set lanes 8
 
@@ -25,24 +27,9 @@ select -assert-count $lanes $top/c:u_qm_slice.g_lane*.u_pool
 # -----------------------------------------------------------------------------
 # Pool ports to partition ports
 # -----------------------------------------------------------------------------
-# Instance names hold brackets, which select reads as a character class, so
-# the exposed wires are renamed by their literal names before any selection.
-
-expose -evert -sep __ $top/c:u_qm_slice.g_lane*.u_pool
-
-yosys cd $top
-for {set lane 0} {$lane < $lanes} {incr lane} {
-  foreach port [concat $kept $dropped] {
-    yosys rename "u_qm_slice.g_lane\[$lane\].u_pool__$port" lane${lane}_$port
-  }
-}
-yosys cd ..
 
 for {set lane 0} {$lane < $lanes} {incr lane} {
-  foreach port $dropped {
-    select -assert-count 1 $top/x:lane${lane}_$port
-    delete -port $top/x:lane${lane}_$port
-  }
+  cut_ports $top "u_qm_slice.g_lane\[$lane\].u_pool" $kept $dropped lane$lane
 }
 
 select -assert-none $top/x:u_qm_slice.*
