@@ -6,6 +6,7 @@ module dtm_admission #(
     parameter  dtm_pkg::cfg_t CFG          = dtm_pkg::FULL_CFG,
     parameter  type           adm_req_t    = logic,
     parameter  type           adm_rsp_t    = logic,
+    parameter  type           admit_t      = logic,
     parameter  type           release_t    = logic,
     parameter  type           rd_req_t     = logic,
     parameter  type           charge_ret_t = logic,
@@ -40,16 +41,6 @@ module dtm_admission #(
   localparam int unsigned PGS = dtm_pkg::PGS;
   localparam int unsigned Classes = dtm_pkg::CLASSES;
   localparam int unsigned WredW = dtm_pkg::WRED_W;
-
-  typedef struct packed {
-    logic                        valid;
-    logic                        to_min;
-    logic                        to_headroom;
-    logic [dtm_pkg::PG_W-1:0]    pg;
-    logic [dtm_pkg::CLASS_W-1:0] tc;
-    logic [Ports-1:0]            targets;
-    logic [dtm_pkg::CELLS_W-1:0] cells;
-  } admit_t;
 
   // Registers read by admission
   typedef struct packed {

@@ -62,6 +62,17 @@ typedef struct packed {
   dtm_pkg::drop_e reason;
 } adm_rsp_t;
 
+// Admitted frame charged by the decider to the admission counters
+typedef struct packed {
+  logic                        valid;
+  logic                        to_min;
+  logic                        to_headroom;
+  logic [dtm_pkg::PG_W-1:0]    pg;
+  logic [dtm_pkg::CLASS_W-1:0] tc;
+  port_mask_t                  targets;
+  logic [dtm_pkg::CELLS_W-1:0] cells;
+} admit_t;
+
 // -----------------------------------------------------------------------------
 // Write path: ingress -> distributor -> buffer and link memory
 // -----------------------------------------------------------------------------

@@ -75,6 +75,7 @@ module dtm_pnr_admission
       .CFG         (CFG),
       .adm_req_t   (adm_req_t),
       .adm_rsp_t   (adm_rsp_t),
+      .admit_t     (admit_t),
       .release_t   (release_t),
       .rd_req_t    (rd_req_t),
       .charge_ret_t(charge_ret_t),

@@ -6,13 +6,11 @@ module dtm_pnr_admission_counters
   import dtm_pnr_pkg::*;
 #(
     localparam int unsigned PGS     = dtm_pkg::PGS,
-    localparam int unsigned Classes = dtm_pkg::CLASSES,
-    localparam int unsigned AdmitW  = 3 + dtm_pkg::PG_W + dtm_pkg::CLASS_W + Ports +
-                                      dtm_pkg::CELLS_W
+    localparam int unsigned Classes = dtm_pkg::CLASSES
 ) (
     input  logic                                                         clk,
     input  logic                                                         rst_n,
-    input  logic        [     Ports-1:0][    AdmitW-1:0]                 admit,
+    input  admit_t      [     Ports-1:0]                                 admit,
     input  release_t    [     Banks-1:0]                                 release_cell,
     input  logic        [     Banks-1:0]                                 wk_free_valid,
     input  rd_req_t     [     Banks-1:0]                                 wk_free,
@@ -35,23 +33,6 @@ module dtm_pnr_admission_counters
     output logic        [       PGS-1:0][CellCountW-1:0]                 pg_limit,
     output logic        [   Classes-1:0][CellCountW-1:0]                 class_limit
 );
-
-  // ---------------------------------------------------------------------------
-  // Admit record
-  // ---------------------------------------------------------------------------
-  // The record is local to the admission unit, so it is declared again here
-  // field for field. A change of its fields there must be made here as well,
-  // or the two partitions disagree on the admit ports.
-
-  typedef struct packed {
-    logic                        valid;
-    logic                        to_min;
-    logic                        to_headroom;
-    logic [dtm_pkg::PG_W-1:0]    pg;
-    logic [dtm_pkg::CLASS_W-1:0] tc;
-    logic [Ports-1:0]            targets;
-    logic [dtm_pkg::CELLS_W-1:0] cells;
-  } admit_t;
 
   // ---------------------------------------------------------------------------
   // Unpacked unit ports
@@ -77,7 +58,7 @@ module dtm_pnr_admission_counters
   logic        [CellCountW-1:0] unit_class_limit  [Classes];
 
   for (genvar port = 0; port < Ports; port++) begin : g_port
-    assign unit_admit[port]      = admit_t'(admit[port]);
+    assign unit_admit[port]      = admit[port];
     assign unit_charge_ret[port] = charge_ret[port];
     assign unit_deq_valid[port]  = deq_valid[port];
     assign port_open[port]       = unit_port_open[port];

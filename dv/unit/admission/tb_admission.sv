@@ -54,6 +54,7 @@ module tb_admission;
       .CFG         (CFG),
       .adm_req_t   (adm_req_t),
       .adm_rsp_t   (adm_rsp_t),
+      .admit_t     (admit_t),
       .release_t   (release_t),
       .rd_req_t    (rd_req_t),
       .charge_ret_t(charge_ret_t),
