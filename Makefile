@@ -239,8 +239,8 @@ $(SYN)/timing.done: $(foreach unit,$(SYN_UNITS),$(SYN)/$(unit)/netlist.v) \
 # -----------------------------------------------------------------------------
 
 PNR_UNITS   ?= read_sched distributor mc_refcount link_memory qm_slice_main qm_slice_lanes \
-               replicator ingress admission_main admission_counters control_main \
-               control_shadow control_queues \
+               replicator ingress_main ingress_intake admission_main admission_counters \
+               control_main control_shadow control_queues \
                egress egress_sched buffer_bank
 PNR_CORES   ?= 2
 PNR_WORK    := $(CURDIR)/$(BUILD)/pnr

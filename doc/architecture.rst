@@ -1586,10 +1586,11 @@ uses the same flow configuration and the same SDC. The build is placed unit
 by unit rather than whole, because the whole reduced build synthesizes to
 about 1,021,000 cells with 254 macros, one cell bank alone to about 26,400
 cells, and a flow run on the project's machine takes about 30,000 cells in
-an hour. ``PNR_UNITS`` names the twelve units, three of them as
+an hour. ``PNR_UNITS`` names the twelve units, four of them as
 partitions: the read scheduler, the distributor, the reference counts, the
 link memory, the queue-manager slice (``qm_slice_main`` and
-``qm_slice_lanes``), the replicator, the ingress, admission
+``qm_slice_lanes``), the replicator, the ingress (``ingress_main`` and
+``ingress_intake``), admission
 (``admission_main`` and ``admission_counters``), control (``control_main``,
 ``control_shadow`` and ``control_queues``), the egress, the egress
 scheduler and the cell bank. A unit whose ports use the build's types is
@@ -1603,7 +1604,10 @@ configuration and SDC, so the port budgets of Section 8.2 apply at the cut,
 and a path that cannot close within them is registered at the cut in the
 RTL. A ``*_main`` partition is synthesized from the whole-unit block, and a
 synthesis hook (``SYNTH_CANONICALIZE_TCL``) turns the cut submodules into
-black boxes and their ports into partition ports. The partitions are listed
+black boxes and their ports into partition ports. Both ingress partitions
+are synthesized from the whole-unit block in this way, because the records
+passed between its intake and its cell assembly are local to the ingress.
+The hooks share one procedure (``cut_ports.tcl``). The partitions are listed
 below.
 
 ======================  ==========================================  ======
@@ -1618,7 +1622,15 @@ Partition               Contents                                    Cells
 ``qm_slice_main``       Enqueue match, lane lists, prefetch         47,145
 ``qm_slice_lanes``      Two of the eight descriptor pools, taken    38,436
                         four times
+``ingress_main``        Cell assembly, write requests, enqueue,     22,087
+                        discard jobs
+``ingress_intake``      Beat intake, staging, decisions             31,896
 ======================  ==========================================  ======
+
+The ingress is cut at the ports between ``dtm_ingress_intake`` and
+``dtm_ingress_cells``, and no flop stands at this cut. The staging heads
+pass the staging buffer's read select, and the stage pops follow them in the
+same cycle, so that path crosses the cut twice.
 
 The die is sized from the utilization (40%, 52% for the cell bank and 20%
 for the egress) and the aspect ratio (1, 0.23 for the cell bank, 0.3 for

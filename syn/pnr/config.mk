@@ -18,6 +18,9 @@ PNR_UNIT ?= buffer_bank
 # in parts. It is synthesized from the whole-unit block, and its cut hook
 # removes the other partitions.
 PNR_BLOCK = $(PNR_UNIT:_main=)
+ifeq ($(PNR_UNIT),ingress_intake)
+PNR_BLOCK = ingress
+endif
 
 export PLATFORM          = asap7
 export DESIGN_NICKNAME   = dtm_$(PNR_UNIT)
@@ -86,6 +89,23 @@ endif
 # three parts apart, and the whole path must be checked on the assembled slice.
 ifeq ($(PNR_UNIT),qm_slice_main)
 export SYNTH_CANONICALIZE_TCL = $(PNR_DIR)/qm_slice_cut.tcl
+endif
+
+# The ingress is laid out as two partitions cut at the ports between its
+# intake and its cell assembly, both synthesized from the whole-unit block.
+# ingress_main holds the cell assembly, the write requests, the enqueue and
+# the discard jobs, and ingress_intake the beat intake, staging and
+# decisions. The intake's records are local to the ingress, so the hook cuts
+# the cell assembly out for ingress_intake instead of a wrapper repeating
+# them.
+#
+# No flop stands at this cut. The heads of the staging buffer are read through
+# its 16-entry select, and the stage pops follow them in the same cycle, so
+# the path from the staging flops through the cell assembly and back into the
+# staging pointers crosses the cut twice and must be checked on the assembled
+# unit.
+ifneq ($(filter $(PNR_UNIT),ingress_main ingress_intake),)
+export SYNTH_CANONICALIZE_TCL = $(PNR_DIR)/ingress_cut.tcl
 endif
 
 # Admission is laid out as two partitions cut at the ports of its counter

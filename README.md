@@ -308,9 +308,12 @@ queue-manager slice are laid out as partitions cut at their own submodule
 ports, each through the same configuration and SDC, so that the port
 budgets apply at the cuts. The `*_main` partition is synthesized from the
 whole-unit block with the other submodules cut out by a synthesis hook
-(`admission_cut.tcl`, `control_cut.tcl`, `qm_slice_cut.tcl`), and the other
-partitions have blocks of their own. The partitions are listed in the table
-below.
+(`admission_cut.tcl`, `control_cut.tcl`, `qm_slice_cut.tcl`,
+`ingress_cut.tcl`, all through `cut_ports.tcl`), and the other partitions
+have blocks of their own, except `ingress_intake`, which the ingress hook
+also cuts from the whole-unit block. The ingress is cut between its intake
+and its cell assembly. The partitions are listed in the table below, with
+the cells of the flow's synthesis step.
 
 | Unit | Partition | Contents | Cells |
 |---|---|---|---|
@@ -321,6 +324,8 @@ below.
 | Control | `control_queues` | Queue counters with 10 register-file macros | 41,546 |
 | Queue-manager slice | `qm_slice_main` | Enqueue match, lane lists, prefetch | 47,145 |
 | Queue-manager slice | `qm_slice_lanes` | Two of the eight descriptor pools, taken four times | 38,436 |
+| Ingress | `ingress_main` | Cell assembly, write requests, enqueue, discard jobs | 22,087 |
+| Ingress | `ingress_intake` | Beat intake, staging, decisions | 31,896 |
 
 The shadow register read was combinational across the control cut and
 failed by 290.7 ps after clock tree synthesis, so the shadow block now
@@ -334,7 +339,10 @@ pushes through a pool back into the enqueue match crosses the cut twice.
 The budgets time its three parts apart (1,458 ps in all at floorplan), and
 it has not been timed on the assembled slice. The cell bank's die is sized
 to its macros, 352.0 by 84.3 um at 52% utilization and aspect 0.23, with
-channels of at least 8.64 um. The ingress (54,638 cells) was not cut.
+channels of at least 8.64 um. The ingress (54,638 cells whole) has not
+been laid out as partitions yet. Its cut has no flop on either side, as the
+staging heads pass the staging buffer's read select and the stage pops
+follow them in the same cycle.
 
 Detailed routing needs memory in proportion to the die area. The router
 keeps the result of every window of a batch, each batch covering a quarter
@@ -510,7 +518,8 @@ gives an open item and its reason. The tests named in
    left 10,859 violations after its first detailed-routing pass at 14.0 GB
    and was stopped in its second. The ingress (54,638 cells, not cut) was
    stopped at 50% of its second pass with 11,603 violations at 17.5 GB
-   alone. The distributor (417.5 ps setup and 4.2 ps hold slack),
+   alone, and is now cut into `ingress_main` and `ingress_intake`, which
+   have not been laid out. The distributor (417.5 ps setup and 4.2 ps hold slack),
    `admission_counters` (2.8 and 37.5 ps), `control_shadow` (-3.3 and
    37.3 ps), `control_queues` (4.6 and 28.1 ps), `qm_slice_main` (14.4 and
    17.6 ps) and `qm_slice_lanes` (375.2 and 45.6 ps) finished global
