@@ -87,6 +87,8 @@ endif
 # so the path from the enqueue pushes of qm_slice_main through a pool and back
 # into the enqueue match crosses the cut twice. The port budgets time its
 # three parts apart, and the whole path must be checked on the assembled slice.
+# A flop on alloc_valid would offer a taken index again, so a lane could only
+# allocate every other cycle.
 ifeq ($(PNR_UNIT),qm_slice_main)
 export SYNTH_CANONICALIZE_TCL = $(PNR_DIR)/qm_slice_cut.tcl
 endif
@@ -111,6 +113,11 @@ endif
 # Admission is laid out as two partitions cut at the ports of its counter
 # block. admission_counters wraps the counters alone, and admission_main is
 # the whole unit with the counters cut out by the hook.
+#
+# slice_open and port_open are compares of the counter flops that the
+# deciders read in the same cycle. A flop at the cut would let a decision see
+# an admission's descriptors a cycle later than the interface allows, so the
+# path is left to be checked on the assembled unit.
 ifeq ($(PNR_UNIT),admission_main)
 export SYNTH_CANONICALIZE_TCL = $(PNR_DIR)/admission_cut.tcl
 endif

@@ -331,13 +331,32 @@ The shadow register read was combinational across the control cut and
 failed by 290.7 ps after clock tree synthesis, so the shadow block now
 registers its read word, and the register interface takes it one stage
 later with the read latency unchanged (architecture, Section 4.11). Two paths
-still cross a cut without a flop on either side. In admission the
-descriptor-limit compare that forms `slice_open` and `port_open` had
-132.3 ps of setup slack at floorplan. In the slice a pool's `alloc_valid`
-follows its `alloc_taken` in the same cycle, so the path from the enqueue
-pushes through a pool back into the enqueue match crosses the cut twice.
-The budgets time its three parts apart (1,458 ps in all at floorplan), and
-it has not been timed on the assembled slice. The cell bank's die is sized
+still cross a cut without a flop on either side, and both are left to be
+timed on the assembled unit, because a flop at the cut would change what
+the logic does in a cycle.
+
+In admission the descriptor-limit compare that forms `slice_open` and
+`port_open` had 132.3 ps of setup slack at floorplan. A decision now sees an
+admission's descriptors three cycles after it, the lag of two cycles that
+the interface specification (Section 6.2) allows. A flop on the compare
+would add a third cycle. Comparing the next count inside the counters would
+keep the lag, but it lengthens the counter update of `admission_counters`,
+whose worst path had 2.8 ps of slack after global routing, and applies a
+committed limit one cycle late.
+
+In the slice a pool's `alloc_valid` follows its `alloc_taken` in the same
+cycle, so the path from the enqueue pushes through a pool back into the
+enqueue match crosses the cut twice. The budgets time its three parts apart
+(1,458 ps in all at floorplan). A flop on `alloc_valid` would offer a taken
+index again in the next cycle, so a lane could allocate only every other
+cycle. Moving the pool's choice between its two ready halves into
+`qm_slice_main` would remove the second crossing with the same behaviour,
+but it changes the pool ports, the layout blocks and the slice proofs, and
+has not been done.
+
+Both paths lie inside one unit in `make synth`, which times them without
+wires and meets 1,876 ps in admission (+68.5 ps) and in the slice
+(+90.2 ps). The cell bank's die is sized
 to its macros, 352.0 by 84.3 um at 52% utilization and aspect 0.23, with
 channels of at least 8.64 um. The ingress (54,638 cells whole) has not
 been laid out as partitions yet. Its cut has no flop on either side, as the
@@ -529,7 +548,8 @@ gives an open item and its reason. The tests named in
    the recovery check of a configuration flop's asynchronous set by 3.3 ps,
    and two paths cross a partition cut without a flop on either side (the
    admission descriptor-limit compare and the slice's pool allocation),
-   neither timed on the assembled unit.
+   neither timed on the assembled unit (Layout gives why neither is
+   registered), and so does the ingress cut.
 8. Admission and control remain far larger than one layout run here, and
    are laid out as partitions (Layout). On the
    reduced build admission fell from 91,739 to 63,444 cells (one WRED
