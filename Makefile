@@ -264,13 +264,23 @@ pnr-lint:
 
 # Each unit runs through the whole flow, then its routed nets and slack at
 # both corners are read back, and one table checks every unit. A failing unit
-# does not stop the others, but fails the target.
+# does not stop the others, but fails the target. The logs and reports of
+# each run are copied into its results folder, so that they stay with the
+# results when these are gathered from several runs.
+PNR_KEEP = for folder in logs reports; do \
+             source=$(PNR_WORK)/$$folder/asap7/dtm_$$unit/base; \
+             kept=$(PNR_WORK)/results/asap7/dtm_$$unit/base/$$folder; \
+             rm -rf $$kept; \
+             if [ -d $$source ]; then mkdir -p $$(dirname $$kept) && cp -r $$source $$kept; fi; \
+           done
+
 pnr: pnr-lint
 	status=0; \
 	for unit in $(PNR_UNITS); do \
 	  $(PNR_FLOW) PNR_UNIT=$$unit finish && \
 	  $(PNR_FLOW) PNR_UNIT=$$unit run RUN_SCRIPT=$(CURDIR)/syn/pnr/signoff.tcl \
 	    RUN_LOG_NAME_STEM=dtm_signoff; \
+	  $(PNR_KEEP); \
 	done; \
 	syn/pnr/check.sh $(PNR_WORK) $(PNR_UNITS) || status=1; \
 	$(MAKE) gate || status=1; \

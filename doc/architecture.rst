@@ -1762,7 +1762,13 @@ unit at a time through the flow script of the target, two cores each).
 ``syn/pnr/check.sh`` prints one table of every unit in ``PNR_UNITS``, and
 ``make pnr-check`` prints it without running the flow. A unit fails on any
 missing report, section or number, and a unit without logs is shown as not
-run and fails. For a unit that did not finish, the table gives its last
+run and fails. A unit laid out as partitions has a row of its own after
+them, which sums their cells, area, violations and run time, takes the worst
+slack and the least advanced stage, and passes only when every partition
+passes. ``make pnr`` copies the logs and reports of each run into the unit's
+results folder, and ``check.sh`` reads these copies when the flow's own
+folders lack the unit, so results gathered from several runs into one work
+folder are checked in one table. For a unit that did not finish, the table gives its last
 finished stage, with die area and slack from the latest finished stage that
 reports them. The stage metrics hold only the worse of the two corners, and
 that value is printed in the WC column and marked. Run time is the sum of

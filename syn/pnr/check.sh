@@ -7,6 +7,8 @@
 # Every figure is read from a report of the run. A missing report or section,
 # or a value that is not a number, fails the unit and is printed as MISSING or
 # as found, never as zero. A unit without logs is shown as not run and fails.
+# A unit laid out as partitions (<block>_main and <block>_*) gets a row of
+# its own after them, which passes only when every partition passes.
 
 set -u
 
@@ -169,8 +171,86 @@ unfinished_figures() {
 }
 
 # -----------------------------------------------------------------------------
+# Partitioned units
+# -----------------------------------------------------------------------------
+# A unit's row sums the cells, macros, die area, violations and run time of its
+# partitions, each laid out once, and takes the least advanced last stage, the
+# worst slack and the largest peak memory. A value that a partition lacks
+# leaves the sum or minimum marked with ?.
+
+declare -A row
+
+stage_rank() {
+  local stage rank=0
+  if [[ $1 == - ]]; then
+    echo -1
+    return
+  fi
+  for stage in none $stages; do
+    [[ $stage == "$1" ]] && break
+    rank=$((rank + 1))
+  done
+  echo $rank
+}
+
+combine() {
+  local how=$1 total= corner= missing= value
+  shift
+  for value in "$@"; do
+    [[ $value == *'*' ]] && corner='*'
+    value=${value%'*'}
+    if ! is_number "$value"; then
+      missing='?'
+      continue
+    fi
+    if [[ -z $total ]]; then
+      total=$value
+    else
+      total=$(awk -v how="$how" -v a="$total" -v b="$value" \
+        'BEGIN { print (how == "sum") ? a + b : (how == "min") ? (b < a ? b : a) : (b > a ? b : a) }')
+    fi
+  done
+  printf '%s%s%s' "${total:--}" "$corner" "$missing"
+}
+
+unit_row() {
+  local block=$1 part field values last rank best result=PASS run=0
+  shift
+  last=6_report
+  best=$(stage_rank 6_report)
+  for part in "$@"; do
+    [[ ${row[$part,result]} == PASS ]] || result=FAIL
+    [[ ${row[$part,result]} == "NOT RUN" ]] || run=1
+    rank=$(stage_rank "${row[$part,last_stage]}")
+    if ((rank < best)); then
+      best=$rank
+      last=${row[$part,last_stage]}
+    fi
+  done
+  ((run)) || result="NOT RUN"
+  [[ $result == PASS ]] || status=1
+  for field in cells macros die_area drc seconds; do
+    values=()
+    for part in "$@"; do values+=("${row[$part,$field]}"); done
+    printf -v "sum_$field" '%s' "$(combine sum "${values[@]}")"
+  done
+  for field in setup_WC setup_BC hold_WC hold_BC; do
+    values=()
+    for part in "$@"; do values+=("${row[$part,$field]}"); done
+    printf -v "min_$field" '%s' "$(combine min "${values[@]}")"
+  done
+  values=()
+  for part in "$@"; do values+=("${row[$part,peak_mb]}"); done
+  printf "$row_format" "$block ($#)" "$sum_cells" "$sum_macros" "$(decimal "$sum_die_area")" \
+    "$last" "$min_setup_WC" "$min_setup_BC" "$min_hold_WC" "$min_hold_BC" "$sum_drc" \
+    "$sum_seconds" "$(combine max "${values[@]}")" "$result"
+}
+
+# -----------------------------------------------------------------------------
 # Table
 # -----------------------------------------------------------------------------
+# The logs and reports of a run are read from the flow's folders in the work
+# folder, or from the copies that make pnr keeps in the unit's results folder.
 
 row_format="%-18s %7s %6s %9s %-19s %8s %8s %7s %7s %6s %7s %7s  %s\n"
 printf "$row_format" Unit Cells Macros "Die um2" "Last stage" \
@@ -181,6 +261,10 @@ for unit in "${units[@]}"; do
   logs=$work/logs/asap7/$nickname/base
   reports=$work/reports/asap7/$nickname/base
   results=$work/results/asap7/$nickname/base
+  if [[ ! -d $logs && -d $results/logs ]]; then
+    logs=$results/logs
+    reports=$results/reports
+  fi
   cells=- macros=- die_area=- last_stage=- drc=- seconds=- peak_mb=-
   setup_WC=- setup_BC=- hold_WC=- hold_BC=-
   result=PASS
@@ -204,12 +288,29 @@ for unit in "${units[@]}"; do
   fi
 
   [[ $result == PASS ]] || status=1
+  setup_WC=$(decimal "$setup_WC") setup_BC=$(decimal "$setup_BC")
+  hold_WC=$(decimal "$hold_WC") hold_BC=$(decimal "$hold_BC")
   printf "$row_format" "$unit" "$cells" "$macros" "$(decimal "$die_area")" "$last_stage" \
-    "$(decimal "$setup_WC")" "$(decimal "$setup_BC")" "$(decimal "$hold_WC")" \
-    "$(decimal "$hold_BC")" "$drc" "$seconds" "$peak_mb" "$result"
+    "$setup_WC" "$setup_BC" "$hold_WC" "$hold_BC" "$drc" "$seconds" "$peak_mb" "$result"
+
+  for field in cells macros die_area last_stage setup_WC setup_BC hold_WC hold_BC drc \
+    seconds peak_mb result; do
+    row[$unit,$field]=${!field}
+  done
+done
+
+for unit in "${units[@]}"; do
+  [[ $unit == *_main ]] || continue
+  block=${unit%_main}
+  parts=()
+  for part in "${units[@]}"; do
+    [[ $part == "${block}"_* ]] && parts+=("$part")
+  done
+  unit_row "$block" "${parts[@]}"
 done
 
 echo "Slack in ps. A value marked * is the worse corner at the latest finished stage that reports it."
+echo "A unit row in parentheses covers its partitions. A value marked ? lacks a partition's figure."
 for line in "${failures[@]}"; do
   echo "$line"
 done

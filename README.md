@@ -394,7 +394,10 @@ Slack in ps. A value marked * is the worse corner at the latest finished stage t
 The read scheduler, the reference counts, the egress scheduler and the
 replicator were routed in earlier attempts and are not in this table,
 because their logs are not in this run's work folder. Their figures are
-given below (slow and fast corner).
+given below (slow and fast corner). `make pnr` now keeps the logs and
+reports of every run in the unit's results folder, and `check.sh` reads
+them there, so units gathered from several runs into one work folder print
+in one table, with a row for each partitioned unit after its partitions.
 
 | Unit | Cells | Die (um²) | Setup slack (ps) | Hold slack (ps) | Run time | Peak memory |
 |---|---|---|---|---|---|---|
