@@ -360,6 +360,7 @@ package dtm_tb_pkg;
     bit              group_charged;
     bit              any_admit;
     bit              gappy;
+    bit              ct;
     bit              loose_group;
     int unsigned     open_copies;
     int unsigned     delivered;
@@ -538,6 +539,9 @@ package dtm_tb_pkg;
 
     // Frames whose copies may carry the error flag, by their head word
     int unsigned            flag_head_id        [logic [31:0]];
+
+    // Every open frame of 4 bytes or more, by its head word
+    int unsigned            open_head_id        [logic [31:0]];
 
     // Charges the design may hold and the model does not: either-way
     // decisions the nominal view refused
@@ -744,6 +748,7 @@ package dtm_tb_pkg;
       recent.delete();
       walker.delete();
       frames.delete();
+      open_head_id.delete();
       unsure_cells   = 0;
       unsure_descs   = 0;
       loose_total_cells = 0;
@@ -1079,6 +1084,9 @@ package dtm_tb_pkg;
         loose_group_cells[frames[id].frame.src][frames[id].frame.pg] -= int'(frames[id].cells);
         loose_total_cells -= int'(frames[id].cells);
       end
+      if (open_head_id.exists(head_word_of(id)) && open_head_id[head_word_of(id)] == id) begin
+        open_head_id.delete(head_word_of(id));
+      end
       frames.delete(id);
     endfunction
 
@@ -1179,6 +1187,7 @@ package dtm_tb_pkg;
       rec.group_charged = 1'b0;
       rec.any_admit   = 1'b0;
       rec.gappy       = 1'b0;
+      rec.ct          = 1'b0;
       rec.loose_group = 1'b0;
       rec.open_copies = 0;
       rec.delivered   = 0;
@@ -1216,6 +1225,8 @@ package dtm_tb_pkg;
                               1'b0);
       possible_reasons(frame, targets, band, desc_band, reasons);
       ct = cut_through(frame.src, targets);
+      rec.ct = ct;
+      if (frame.len >= 4 && frame.bytes >= 4) open_head_id[head_word_of(frame.id)] = frame.id;
 
       // A flagged copy is known by its head word where the frame has one
       if ((ct || ecc_flags_allowed) && frame.len >= 4 && frame.bytes >= 4) begin
@@ -1831,6 +1842,7 @@ package dtm_tb_pkg;
       expect_t         options[$];
       int unsigned     head_id;
       note_wire_start(port, present_cycle);
+      check_underrun(port, bytes, present_cycle);
       head_id      = flag_head_id.exists(egress_head_word[port]) ? flag_head_id[egress_head_word[port]] : 0;
       best_src     = -1;
       best_skips   = 2 ** 30;
@@ -1956,6 +1968,31 @@ package dtm_tb_pkg;
         passed(best_src, port, best_tc, entry.seq);
       end
       settle_flags(port, 1'b0);
+    endfunction
+
+    // Interface specification, Section 4.3: a stored frame never ends in an
+    // underrun while its MAC keeps to the line rate, and a cut-through frame
+    // may only once its ingress stalled. The frame is found by its head word.
+    // Only good frames are judged, so the flag has no other cause unless ECC
+    // errors are injected, and then only the underrun length counts.
+    function void check_underrun(int unsigned port, int unsigned bytes,
+                                 longint unsigned present_cycle);
+      int unsigned id;
+      frame_t      frame;
+      string       kind;
+      if (!open_head_id.exists(egress_head_word[port])) return;
+      id = open_head_id[egress_head_word[port]];
+      if (!frames.exists(id)) return;
+      frame = frames[id].frame;
+      if (frame.err || frame.bytes != frame.len) return;
+      if (ecc_flags_allowed && (bytes == frame.len || bytes % CELL_BYTES != BEAT_BYTES)) return;
+      if (mac_rate_milli[port] > SPEED_MILLI[act.speed[port]]) return;
+      if (frames[id].ct && frames[id].gappy) return;
+
+      kind = frames[id].ct ? "cut-through frame, its ingress never stalled" : "stored frame";
+      fail($sformatf({"port %0d ended frame %0d (%s, ingress %0d, %0d bytes) in an underrun ",
+                      "after %0d bytes, first beat presented at cycle %0d"}, port, id, kind,
+                     frame.src, frame.len, bytes, present_cycle));
     endfunction
 
     // Bookkeeping of a copy sent with the error flag
