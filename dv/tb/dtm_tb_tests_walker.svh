@@ -726,6 +726,185 @@ task automatic test_release_meet();
 endtask
 
 // =============================================================================
+// Stored reads and releases crowding bank 0
+// =============================================================================
+
+// Bank 0 is emptied below a paused backlog of the other banks, which stays
+// for the whole test. The hold classes stay paused, and every later single
+// writer finds bank 0 the least occupied until it has written that many cells.
+task automatic empty_bank_zero(int unsigned periods, string what);
+  set_pause_all('1);
+  crowd_fill_begin();
+  fill_bank_zero(periods, 1'b0);
+  crowd_fill_end(what);
+  pause_hold_only();
+  wait_leads_out();
+  cycles(100);
+endtask
+
+task automatic crowd_write_begin();
+  src_rate_milli[0] = RATE_100G_MILLI / 2;
+  crowd_count_begin();
+endtask
+
+task automatic crowd_write_end(string what);
+  wait_sources();
+  cycles(50);
+  src_rate_milli[0] = SPEED_MILLI[sb.act.speed[0]] * src_load_pct[0] / 100;
+  crowd_count_end(what);
+endtask
+
+// Every port must have sent each frame of the round once, unflagged
+task automatic check_round_frames(string what, longint unsigned frames_before[MAX_PORTS],
+                                  int unsigned expected[MAX_PORTS]);
+  for (int p = 0; p < P; p++) begin
+    if (mac_frames[p] - frames_before[p] != expected[p]) begin
+      fail($sformatf("%s: egress %0d sent %0d frames, %0d were queued", what, p,
+                     mac_frames[p] - frames_before[p], expected[p]));
+    end
+  end
+endtask
+
+// Each round ingress 0 writes stored frames for every port into the lead
+// class at half rate, paused, so that nearly all their cells land in bank 0.
+// Each port gets one long frame first, which one read engine follows cell by
+// cell, and short frames behind it. The lead class is then released on every
+// port in one cycle, and every port reads its next cells from bank 0 while
+// its MAC takes them at line rate. EGR_CFG keeps its reset value. No frame
+// may be flagged or end in an underrun.
+task automatic test_stored_crowd();
+  localparam int unsigned ROUNDS = 4;
+  int unsigned long_cells;
+  int unsigned short_frames;
+  int unsigned periods;
+  watchdog_limit = 800000;
+  drain_limit    = 150000;
+  long_cells     = 16;
+  short_frames   = (P > 4) ? 2 : 4;
+  periods        = P * (long_cells + 2 * short_frames);
+  clear_stats();
+  walker_watch_start();
+  empty_bank_zero(periods, "stored_crowd fill");
+
+  for (int round = 0; round < ROUNDS; round++) begin
+    string           what;
+    int unsigned     queued[MAX_PORTS];
+    longint unsigned frames_before[MAX_PORTS];
+    what = $sformatf("stored_crowd round %0d", round);
+
+    // Crowd frames, paused
+    set_pause_all('1);
+    crowd_write_begin();
+    for (int p = 0; p < P; p++) begin
+      int unsigned len;
+      len = CELL_BYTES * (long_cells - 1) + 1 + $urandom % CELL_BYTES;
+      send(make_frame(0, p, len, LEAD_CLASS, $urandom % LEAD_GROUP));
+      for (int n = 0; n < short_frames; n++) begin
+        len = CELL_BYTES + 1 + $urandom % CELL_BYTES;
+        send(make_frame(0, p, len, LEAD_CLASS, $urandom % LEAD_GROUP));
+      end
+      queued[p] = 1 + short_frames;
+      frames_before[p] = mac_frames[p];
+    end
+    crowd_write_end(what);
+
+    // Every port released in one cycle
+    pause_hold_only();
+    wait_leads_out();
+    check_round_frames(what, frames_before, queued);
+    check_walker_run(what, 1'b0);
+  end
+
+  set_pause_all('0);
+  drain();
+  walker_watch = 1'b0;
+  restore_defaults();
+  finish_pass();
+endtask
+
+// Each round ingress 0 writes one-cell copy pairs into the lead class of
+// every port, paused, so that they land in bank 0. The lead class is then
+// released on every port in one cycle while every ingress sends errored
+// one-beat frames of 27 to 32 bytes at line rate, one every second cycle,
+// whose cells take bank 0 first. Every port dequeues a copy every second
+// cycle, the most its scheduler gives, and the reads of the two ports of a
+// pair come close together, so the releases of bank 0 come at the highest
+// rate the egress ports can make while the discard jobs meet them. Every job
+// is one cell, so s_axis_tready must stay high.
+task automatic test_release_meet_max();
+  localparam int unsigned ROUNDS = 4;
+  int unsigned pairs;
+  int unsigned periods;
+  watchdog_limit = 800000;
+  drain_limit    = 150000;
+  pairs          = (P > 4) ? 256 : 120;
+  periods        = pairs;
+  clear_stats();
+  walker_watch_start();
+  set_slice_desc_limit(320);
+  set_port_desc_limit(160);
+  commit();
+  empty_bank_zero(periods, "release_meet_max fill");
+
+  for (int round = 0; round < ROUNDS; round++) begin
+    string           what;
+    int unsigned     queued[MAX_PORTS];
+    longint unsigned frames_before[MAX_PORTS];
+    int unsigned     errored;
+    what = $sformatf("release_meet_max round %0d", round);
+
+    // Copy pairs in bank 0, paused
+    set_pause_all('1);
+    for (int p = 0; p < P; p++) begin
+      queued[p] = 0;
+      frames_before[p] = mac_frames[p];
+    end
+    crowd_write_begin();
+    for (int n = 0; n < pairs; n++) begin
+      frame_t      lead;
+      int unsigned dst;
+      dst  = n % P;
+      lead = bitmap_frame(0, (16'(1) << dst) | (16'(1) << ((dst + 1) % P)), 1 + $urandom % 26,
+                          LEAD_CLASS, $urandom % (LEAD_GROUP + 1));
+      lead.gap = 4;
+      send(lead);
+      queued[dst]++;
+      queued[(dst + 1) % P]++;
+    end
+    crowd_write_end(what);
+
+    // Releases and discards meeting at bank 0
+    errored = 2 * pairs / P + 40;
+    crowd_count_begin();
+    for (int n = 0; n < errored; n++) begin
+      for (int p = 0; p < P; p++) begin
+        frame_t frame;
+        frame     = make_frame(p, $urandom % P, 27 + $urandom % 6, ERRORED_CLASS, PGS - 1);
+        frame.err = 1'b1;
+        frame.gap = 1;
+        send(frame);
+      end
+    end
+    pause_hold_only();
+    wait_sources();
+    wait_leads_out();
+    crowd_count_end(what);
+    for (int p = 0; p < P; p++) begin
+      $display("INFO %s: ingress %0d s_axis_tready low %0d cycles from cycle %0d", what, p,
+               walker_ready_low[p], walker_first_low[p]);
+    end
+    check_walker_run(what);
+    check_round_frames(what, frames_before, queued);
+  end
+
+  set_pause_all('0);
+  drain();
+  walker_watch = 1'b0;
+  restore_defaults();
+  finish_pass();
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -737,6 +916,8 @@ task automatic run_test_walker(string name, output bit found);
     "chain_fill":   test_chain_fill();
     "urgent_crowd": test_urgent_crowd();
     "release_meet": test_release_meet();
+    "stored_crowd": test_stored_crowd();
+    "release_meet_max": test_release_meet_max();
     default:        found = 1'b0;
   endcase
 endtask
