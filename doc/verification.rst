@@ -355,6 +355,18 @@ and so do its other cells (Interface Specification, Section 4.4). A
 duplicated flagged copy of that length can therefore pass where another copy
 of the same length was discarded.
 
+The head word also finds the underruns that the specification rules out.
+When it names an open good frame (no error flag, byte count equal to
+``len``) and the sink of that port runs no faster than the port's line rate,
+a flag on that frame can only come from an underrun, because the other
+causes are an uncorrectable ECC error and an errored frame (Debrecen-TM
+Architecture, Section 4.10.4). The test then fails if the frame is stored
+and forwarded (Interface Specification, Section 4.3), or if it is cut
+through and its ingress never stalled (Section 4.4). Whether a frame is
+cut through is the model's decision at its first beat. While ECC errors are
+injected, only a flagged frame of the underrun length, ``128 k + 32`` bytes
+and not ``len``, is judged. The check runs in every top-level test.
+
 A flagged frame matched by its byte count can fit copies of several queues
 that share that count. Copies of errored cut-through frames
 fit when their length is one that Interface Specification Section 4.4
@@ -552,6 +564,33 @@ Test                   Stimulus and checks                                      
                        bank 0. Checks: ``s_axis_tready`` high in every cycle,
                        every frame intact and in order. The low cycles, the
                        longest low run and the discard-job queue peaks are
+                       reported
+``stored_crowd``       Bank 0 is emptied below a paused backlog in the other      4.1, 4.3
+                       banks, as in the cut-through rounds of
+                       ``urgent_crowd``, and four rounds follow. In each,
+                       ingress 0 writes at half rate, into paused queues of
+                       class 6, one frame of 16 cells and then short frames
+                       of two cells (two per port full, four reduced) to
+                       every port, and about 90% of their cells land in
+                       bank 0. Class 6 is released on every port in one
+                       cycle, with the MACs at 100 Gb/s and ``EGR_CFG`` at
+                       its reset value. Checks: every frame of the round
+                       sent once, no flagged frame and no underrun beat,
+                       ``TX_UNDERRUN``, ``TX_ERR`` and ``INT_STATUS`` bit 3
+                       zero after each round, every frame intact and in
+                       order. The share of the cells in bank 0 is reported
+``release_meet_max``   Bank 0 is emptied as in ``stored_crowd`` and four          3.4, 8
+                       rounds follow. In each, ingress 0 writes one-cell copy
+                       pairs (120 reduced, 256 full) to every port into
+                       paused queues, and they land in bank 0. The pairs are
+                       released on every port in one cycle while every
+                       ingress sends errored one-beat frames of 27 to 32
+                       bytes, one every second cycle, whose cells go mostly
+                       to bank 0. Every egress port dequeues a copy every
+                       second cycle as far as bank 0 allows. Checks:
+                       ``s_axis_tready`` high in every cycle, every copy
+                       sent once, no flagged frame, every frame intact and
+                       in order. The low cycles of ``s_axis_tready`` are
                        reported
 ``adm_edge``           One-cell frames spaced into paused queues with             6.2
                        ``SHARED_SIZE`` 160, until the queue threshold
