@@ -1073,6 +1073,9 @@ package dtm_tb_pkg;
         loose_total_cells += int'(rec.cells);
       end
       frames[rec.frame.id] = rec;
+      if (rec.frame.len >= 4 && rec.frame.bytes >= 4) begin
+        open_head_id[head_word_of(rec.frame.id)] = rec.frame.id;
+      end
     endfunction
 
     function void forget_frame(int unsigned id);
@@ -1226,7 +1229,6 @@ package dtm_tb_pkg;
       possible_reasons(frame, targets, band, desc_band, reasons);
       ct = cut_through(frame.src, targets);
       rec.ct = ct;
-      if (frame.len >= 4 && frame.bytes >= 4) open_head_id[head_word_of(frame.id)] = frame.id;
 
       // A flagged copy is known by its head word where the frame has one
       if ((ct || ecc_flags_allowed) && frame.len >= 4 && frame.bytes >= 4) begin
