@@ -33,7 +33,9 @@ The units and the main paths between them are shown below.
                                            +--> m_axis[P]
 
 The block runs on one clock. ``rst_n`` is synchronized by ``dtm_reset_sync``
-and the synchronized reset drives the asynchronous reset of every flop.
+and the synchronized reset drives the asynchronous reset of every flop,
+except those of the control shadow registers, which are reset through one
+more flop (Section 4.11).
 
 2 Configuration and shared definitions
 ======================================
@@ -1482,6 +1484,15 @@ with ``cfg_commit`` high in that cycle, 2 cycles after the write fires.
 ``cfg`` changes at no other time. Reads of shadowed registers return the
 shadow copy.
 
+The flops of ``dtm_control_shadow`` take their reset from a one-stage
+``dtm_reset_sync`` of their own and leave reset one cycle after the rest of
+the block. Their reset tree is then driven by a flop inside the block, and
+not by ``rst_n`` with the input budget of a layout cut (Section 8.3). The
+earliest write or commit reaches the shadow block in the third cycle after
+reset ends, one cycle after the shadow block has left reset, so the later
+release cannot be seen at the ports. An assertion checks that no write or commit arrives while
+the shadow block is still in reset.
+
 A read passes through five stages after the address is accepted: decode,
 sample (local registers, the shadow register word, which the shadow block
 registers and gives one cycle later, and the first stage of the counter
@@ -1675,10 +1686,11 @@ uses the same flow configuration and the same SDC. The build is placed unit
 by unit rather than whole, because the whole reduced build synthesizes to
 about 1,021,000 cells with 254 macros, one cell bank alone to about 26,400
 cells, and a flow run on the project's machine takes about 30,000 cells in
-an hour. ``PNR_UNITS`` names the twelve units, three of them as
+an hour. ``PNR_UNITS`` names the twelve units, four of them as
 partitions: the read scheduler, the distributor, the reference counts, the
 link memory, the queue-manager slice (``qm_slice_main`` and
-``qm_slice_lanes``), the replicator, the ingress, admission
+``qm_slice_lanes``), the replicator, the ingress (``ingress_main`` and
+``ingress_intake``), admission
 (``admission_main`` and ``admission_counters``), control (``control_main``,
 ``control_shadow`` and ``control_queues``), the egress, the egress
 scheduler and the cell bank. A unit whose ports use the build's types is
@@ -1692,7 +1704,10 @@ configuration and SDC, so the port budgets of Section 8.2 apply at the cut,
 and a path that cannot close within them is registered at the cut in the
 RTL. A ``*_main`` partition is synthesized from the whole-unit block, and a
 synthesis hook (``SYNTH_CANONICALIZE_TCL``) turns the cut submodules into
-black boxes and their ports into partition ports. The partitions are listed
+black boxes and their ports into partition ports. Both ingress partitions
+are synthesized from the whole-unit block in this way, because the records
+passed between its intake and its cell assembly are local to the ingress.
+The hooks share one procedure (``cut_ports.tcl``). The partitions are listed
 below.
 
 ======================  ==========================================  ======
@@ -1707,7 +1722,15 @@ Partition               Contents                                    Cells
 ``qm_slice_main``       Enqueue match, lane lists, prefetch         47,145
 ``qm_slice_lanes``      Two of the eight descriptor pools, taken    38,436
                         four times
+``ingress_main``        Cell assembly, write requests, enqueue,     22,087
+                        discard jobs
+``ingress_intake``      Beat intake, staging, decisions             31,896
 ======================  ==========================================  ======
+
+The ingress is cut at the ports between ``dtm_ingress_intake`` and
+``dtm_ingress_cells``, and no flop stands at this cut. The staging heads
+pass the staging buffer's read select, and the stage pops follow them in the
+same cycle, so that path crosses the cut twice.
 
 The die is sized from the utilization (40%, 52% for the cell bank and 20%
 for the egress) and the aspect ratio (1, 0.23 for the cell bank, 0.3 for
@@ -1839,7 +1862,13 @@ unit at a time through the flow script of the target, two cores each).
 ``syn/pnr/check.sh`` prints one table of every unit in ``PNR_UNITS``, and
 ``make pnr-check`` prints it without running the flow. A unit fails on any
 missing report, section or number, and a unit without logs is shown as not
-run and fails. For a unit that did not finish, the table gives its last
+run and fails. A unit laid out as partitions has a row of its own after
+them, which sums their cells, area, violations and run time, takes the worst
+slack and the least advanced stage, and passes only when every partition
+passes. ``make pnr`` copies the logs and reports of each run into the unit's
+results folder, and ``check.sh`` reads these copies when the flow's own
+folders lack the unit, so results gathered from several runs into one work
+folder are checked in one table. For a unit that did not finish, the table gives its last
 finished stage, with die area and slack from the latest finished stage that
 reports them. The stage metrics hold only the worse of the two corners, and
 that value is printed in the WC column and marked. Run time is the sum of
@@ -1984,7 +2013,9 @@ link memory in seven (7,548 after the first). ``control_main`` was stopped
 at 10% of its second pass, so that the link memory could route. The
 ``control_shadow`` slack of -3.3 ps is the recovery check of a
 configuration flop's asynchronous set, reached from ``rst_n`` with the
-partition's input budget. Before the shadow read word was registered
+partition's input budget. The shadow block has since been given a reset flop
+of its own (Section 4.11), and ``control_shadow`` has not been laid out
+again. Before the shadow read word was registered
 (Section 4.11), ``control_shadow`` failed by 290.7 ps after clock tree
 synthesis on the read select, and the distributor with its free-row lists
 in flops synthesized to 98,484 cells on a die of 34,514 um2, and both runs

@@ -317,9 +317,12 @@ queue-manager slice are laid out as partitions cut at their own submodule
 ports, each through the same configuration and SDC, so that the port
 budgets apply at the cuts. The `*_main` partition is synthesized from the
 whole-unit block with the other submodules cut out by a synthesis hook
-(`admission_cut.tcl`, `control_cut.tcl`, `qm_slice_cut.tcl`), and the other
-partitions have blocks of their own. The partitions are listed in the table
-below.
+(`admission_cut.tcl`, `control_cut.tcl`, `qm_slice_cut.tcl`,
+`ingress_cut.tcl`, all through `cut_ports.tcl`), and the other partitions
+have blocks of their own, except `ingress_intake`, which the ingress hook
+also cuts from the whole-unit block. The ingress is cut between its intake
+and its cell assembly. The partitions are listed in the table below, with
+the cells of the flow's synthesis step.
 
 | Unit | Partition | Contents | Cells |
 |---|---|---|---|
@@ -330,20 +333,44 @@ below.
 | Control | `control_queues` | Queue counters with 10 register-file macros | 41,546 |
 | Queue-manager slice | `qm_slice_main` | Enqueue match, lane lists, prefetch | 47,145 |
 | Queue-manager slice | `qm_slice_lanes` | Two of the eight descriptor pools, taken four times | 38,436 |
+| Ingress | `ingress_main` | Cell assembly, write requests, enqueue, discard jobs | 22,087 |
+| Ingress | `ingress_intake` | Beat intake, staging, decisions | 31,896 |
 
 The shadow register read was combinational across the control cut and
 failed by 290.7 ps after clock tree synthesis, so the shadow block now
 registers its read word, and the register interface takes it one stage
 later with the read latency unchanged (architecture, Section 4.11). Two paths
-still cross a cut without a flop on either side. In admission the
-descriptor-limit compare that forms `slice_open` and `port_open` had
-132.3 ps of setup slack at floorplan. In the slice a pool's `alloc_valid`
-follows its `alloc_taken` in the same cycle, so the path from the enqueue
-pushes through a pool back into the enqueue match crosses the cut twice.
-The budgets time its three parts apart (1,458 ps in all at floorplan), and
-it has not been timed on the assembled slice. The cell bank's die is sized
+still cross a cut without a flop on either side, and both are left to be
+timed on the assembled unit, because a flop at the cut would change what
+the logic does in a cycle.
+
+In admission the descriptor-limit compare that forms `slice_open` and
+`port_open` had 132.3 ps of setup slack at floorplan. A decision now sees an
+admission's descriptors three cycles after it, the lag of two cycles that
+the interface specification (Section 6.2) allows. A flop on the compare
+would add a third cycle. Comparing the next count inside the counters would
+keep the lag, but it lengthens the counter update of `admission_counters`,
+whose worst path had 2.8 ps of slack after global routing, and applies a
+committed limit one cycle late.
+
+In the slice a pool's `alloc_valid` follows its `alloc_taken` in the same
+cycle, so the path from the enqueue pushes through a pool back into the
+enqueue match crosses the cut twice. The budgets time its three parts apart
+(1,458 ps in all at floorplan). A flop on `alloc_valid` would offer a taken
+index again in the next cycle, so a lane could allocate only every other
+cycle. Moving the pool's choice between its two ready halves into
+`qm_slice_main` would remove the second crossing with the same behaviour,
+but it changes the pool ports, the layout blocks and the slice proofs, and
+has not been done.
+
+Both paths lie inside one unit in `make synth`, which times them without
+wires and meets 1,876 ps in admission (+68.5 ps) and in the slice
+(+90.2 ps). The cell bank's die is sized
 to its macros, 352.0 by 84.3 um at 52% utilization and aspect 0.23, with
-channels of at least 8.64 um. The ingress (54,638 cells) was not cut.
+channels of at least 8.64 um. The ingress (54,638 cells whole) has not
+been laid out as partitions yet. Its cut has no flop on either side, as the
+staging heads pass the staging buffer's read select and the stage pops
+follow them in the same cycle.
 
 Detailed routing needs memory in proportion to the die area. The router
 keeps the result of every window of a batch, each batch covering a quarter
@@ -376,7 +403,10 @@ Slack in ps. A value marked * is the worse corner at the latest finished stage t
 The read scheduler, the reference counts, the egress scheduler and the
 replicator were routed in earlier attempts and are not in this table,
 because their logs are not in this run's work folder. Their figures are
-given below (slow and fast corner).
+given below (slow and fast corner). `make pnr` now keeps the logs and
+reports of every run in the unit's results folder, and `check.sh` reads
+them there, so units gathered from several runs into one work folder print
+in one table, with a row for each partitioned unit after its partitions.
 
 | Unit | Cells | Die (um²) | Setup slack (ps) | Hold slack (ps) | Run time | Peak memory |
 |---|---|---|---|---|---|---|
@@ -523,7 +553,8 @@ gives an open item and its reason. The tests named in
    left 10,859 violations after its first detailed-routing pass at 14.0 GB
    and was stopped in its second. The ingress (54,638 cells, not cut) was
    stopped at 50% of its second pass with 11,603 violations at 17.5 GB
-   alone. The distributor (417.5 ps setup and 4.2 ps hold slack),
+   alone, and is now cut into `ingress_main` and `ingress_intake`, which
+   have not been laid out. The distributor (417.5 ps setup and 4.2 ps hold slack),
    `admission_counters` (2.8 and 37.5 ps), `control_shadow` (-3.3 and
    37.3 ps), `control_queues` (4.6 and 28.1 ps), `qm_slice_main` (14.4 and
    17.6 ps) and `qm_slice_lanes` (375.2 and 45.6 ps) finished global
@@ -533,7 +564,8 @@ gives an open item and its reason. The tests named in
    the recovery check of a configuration flop's asynchronous set by 3.3 ps,
    and two paths cross a partition cut without a flop on either side (the
    admission descriptor-limit compare and the slice's pool allocation),
-   neither timed on the assembled unit.
+   neither timed on the assembled unit (Layout gives why neither is
+   registered), and so does the ingress cut.
 8. Admission and control remain far larger than one layout run here, and
    are laid out as partitions (Layout). On the
    reduced build admission fell from 91,739 to 63,444 cells (one WRED
