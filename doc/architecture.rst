@@ -866,10 +866,11 @@ Path              Discards (``single_job``)            Releases (one-cell ``rel_
 Source            Ingress, the cycle after the grant   Reference counts of the bank,
                   of the cell                          through ``rel_ready``
 Storage           Output register of the bank          Release queue of 4 entries per bank
-Free port         ``wk_free``, into the walker list    ``rel_free``, into the read list
+Free port         ``wk_free``, into the walker list    ``rel_free``, into the read list,
+                                                       or ``wk_free`` without a discard
 Rate bound        Writes of the bank, one per cycle    Reads of the bank, one per cycle
-Issued            One cycle after it is offered        In a cycle without a read free of
-                                                       the bank
+Issued            One cycle after it is offered        In a cycle without a read free, or
+                                                       without a discard, of the bank
 ================  ===================================  ===================================
 
 Every one-cell discard reaches the walker exactly one cycle after the grant
@@ -881,22 +882,33 @@ arbitration is needed and no discard waits. The distributor and admission
 take every free in the cycle it is offered.
 
 A one-cell release always names a cell of its own bank and enters that
-bank's release queue. The head of the queue leaves on ``rel_free_valid`` and
-``rel_free`` (fields as for ``wk_free``) in every cycle in which ``bank_rd``
-of the bank does not free a row, and it takes the bank's read-list write in
-that cycle. The release queue is a FIFO served in order. Its bound follows
-from the read port. Every one-cell release follows a read of its cell without
-``free`` (the last copy), and that read occupies a cycle of the bank in which
-no read free is possible. Over any stretch in which the queue is not empty it
-is therefore served at least once for each such read in the stretch. The
-queue so never holds more releases than the reads without ``free`` of its
-bank in the ``L`` cycles before it last ran empty, where ``L`` is the lag
-from the read of the last copy to the release reaching the walker. That lag
-is set by the egress report and the reference counts (Section 4.2.1), and it
-grows while the reference counts hold completions of many ports for one bank,
-so it has no fixed bound. The 4 entries match the reference counts' 4 cycles
-from a completion to its release job. When the queue is full, ``rel_ready`` of a one-cell job is low and the job waits in the
-reference counts' own 4-entry release FIFO. Releases never hold an ingress.
+bank's release queue of 4 entries, which is served in order. In a cycle in
+which ``bank_rd`` of the bank does not free a row, the head leaves on
+``rel_free_valid`` and ``rel_free`` (fields as for ``wk_free``) and takes the
+bank's read-list write. In a cycle with a read free but no one-cell discard
+for the bank, the head is registered into ``wk_free`` instead and is offered
+on the walker list in the next cycle, where no discard can meet it. Discards
+keep priority on ``wk_free``, and the read-list port is tried first. A bank
+therefore frees at most two cells per cycle, one on each list, and every
+release leaves the queue exactly once.
+
+The head waits only in a cycle that has both a read free and a discard for
+its bank. A discard in cycle ``t`` follows the write of its cell in cycle
+``t`` - 1, and a bank is written at most once per cycle. Over a stretch of
+such cycles every write of the bank is a discarded one-cell frame, so every
+read free in the stretch names a row allocated before it began. The stretch
+is therefore no longer than the rows of the bank. The head of a release queue
+waits at most ``bank_rows`` cycles (2,048 in the full build, 256 in the
+reduced build), and a release waits at most 4 times that from entering the
+queue. The walker asserts the head bound. The bound holds whatever the read
+scheduler grants, because a read without ``free`` or an idle read cycle
+releases the head at once. No due flag or walker slot is used for releases,
+so the read-lead budget of Section 4.9 is unchanged.
+
+When the queue is full, ``rel_ready`` of a one-cell job is low and the job
+waits in the reference counts' own 4-entry release FIFO. A full queue drains
+at least once every ``bank_rows`` cycles by the bound above, and in every
+cycle with a free port in practice. Releases never hold an ingress.
 The walker's own ports are listed below.
 
 =============================  ====  ================  ==================================================
@@ -1644,7 +1656,8 @@ cell arrival rate, so it keeps 32 chains in flight and may take a grant from
 every bank in one cycle. Its release-job queues are sized for that rate. A
 one-cell release job skips the chains and is freed without a read through the
 release queue of its bank, on the bank's read-list port in a cycle without a
-read free (Section 4.6).
+read free or on its walker-list port in a cycle without a discard (Section
+4.6).
 
 The cells of one multicast packet must be spread over banks, because every
 copy reads every cell. The distributor treats the banks holding the last

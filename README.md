@@ -461,7 +461,8 @@ gives an open item and its reason. The tests named in
    writes a bank at most once per cycle, so no two such discards meet at a
    bank and none waits. A one-cell release enters a 4-entry release queue of
    its bank and is freed into the read list in a cycle in which no read
-   frees a row of that bank, with its charge returned to admission
+   frees a row of that bank, or into the walker list in a cycle without a
+   discard for that bank, with its charge returned to admission
    (architecture, Sections 4.3, 4.4 and 4.6). Each free port of a bank so
    carries at most one cell per cycle whatever the traffic. The ingress
    discard-job queue holds only chain jobs, and `a_walk_full_behind_chain`
@@ -487,8 +488,11 @@ gives an open item and its reason. The tests named in
    (Section 3.4) allows for such traffic, and no frame is lost. On the
    reduced build one port feeds each job lane and no queue fills. M44 (an
    ingress discard-job queue taking one entry too many) is killed by the
-   full-build `chain_fill` only. The release queue has no fixed bound,
-   because the lag of the reference counts has none. When it is full the
+   full-build `chain_fill` only. The head of a release queue waits at most
+   the bank's rows (2,048 full, 256 reduced), because it waits only while
+   the bank has both a read free and a discard in the same cycle. The
+   number of releases queued has no fixed bound, because the lag of the
+   reference counts has none. When it is full the
    job waits in the reference counts' release FIFO, which can hold the
    completions of the egress ports but never an ingress. `discard_pace`
    peaked at 3 of its 4 entries. The distributor proof holds the release
