@@ -159,16 +159,16 @@ module dtm_free_walker #(
   // Each bank holds one chain request until the read scheduler grants it, and
   // refills in the cycle of the grant.
 
-  logic                    slot_valid[Banks];
-  logic       [Chains-1:0] slot_chain[Banks];
-  rd_req_t                 slot_req  [Banks];
-  logic                    slot_room [Banks];
-  logic       [Chains-1:0] bank_pick [Banks];
-  logic       [ChainW-1:0] pick_idx  [Banks];
-  logic                    pick_any  [Banks];
-  logic                    take_chain[Banks];
-  logic       [Chains-1:0] picked;
-  logic       [Chains-1:0] granted;
+  logic                 slot_valid[Banks];
+  logic    [Chains-1:0] slot_chain[Banks];
+  rd_req_t              slot_req  [Banks];
+  logic                 slot_room [Banks];
+  logic    [Chains-1:0] bank_pick [Banks];
+  logic    [ChainW-1:0] pick_idx  [Banks];
+  logic                 pick_any  [Banks];
+  logic                 take_chain[Banks];
+  logic    [Chains-1:0] picked;
+  logic    [Chains-1:0] granted;
 
   for (genvar b = 0; b < Banks; b++) begin : g_slot
     logic [Chains-1:0] bank_want;
@@ -238,7 +238,14 @@ module dtm_free_walker #(
   // bank is granted at most once per cycle, so a bank never sees two at once
   // and no discard waits.
 
-  logic [Ports-1:0] single_hit[Banks];
+  logic                          release_pop  [Banks];
+  logic                          release_read [Banks];
+  logic                          release_walk [Banks];
+  logic                          release_empty[Banks];
+  logic                          release_full [Banks];
+  logic      [ReleaseCountW-1:0] release_count[Banks];
+  walk_job_t                     release_head [Banks];
+  logic      [        Ports-1:0] single_hit   [Banks];
 
   for (genvar b = 0; b < Banks; b++) begin : g_single
     walk_job_t single_pick;
@@ -257,7 +264,7 @@ module dtm_free_walker #(
       if (!rst_n) begin
         wk_free_valid[b] <= 1'b0;
       end else begin
-        wk_free_valid[b] <= (single_hit[b] != '0);
+        wk_free_valid[b] <= (single_hit[b] != '0) || release_walk[b];
       end
     end
 
@@ -268,6 +275,12 @@ module dtm_free_walker #(
         wk_free[b].free <= 1'b1;
         wk_free[b].src  <= single_pick.src;
         wk_free[b].pg   <= single_pick.pg;
+      end else if (release_walk[b]) begin
+        wk_free[b]      <= '0;
+        wk_free[b].addr <= release_head[b].head;
+        wk_free[b].free <= 1'b1;
+        wk_free[b].src  <= release_head[b].src;
+        wk_free[b].pg   <= release_head[b].pg;
       end
     end
   end
@@ -275,19 +288,16 @@ module dtm_free_walker #(
   // ---------------------------------------------------------------------------
   // One-cell releases
   // ---------------------------------------------------------------------------
-  // The release queue of a bank frees its head into the bank's read list in
-  // every cycle in which bank_rd frees no row. The reference counts hold a
-  // release while the queue is full.
+  // The head goes to the read list in a cycle without a read free, else to
+  // the walker-list register in a cycle without a discard. It stalls only
+  // while the bank has both, which its rows bound.
 
-  logic                          release_pop  [Banks];
-  logic                          release_empty[Banks];
-  logic                          release_full [Banks];
-  logic      [ReleaseCountW-1:0] release_count[Banks];
-  walk_job_t                     release_head [Banks];
 
   for (genvar b = 0; b < Banks; b++) begin : g_release
     assign rel_queue_ok[b] = !release_full[b];
-    assign release_pop[b]  = !release_empty[b] && !read_free[b];
+    assign release_read[b] = !release_empty[b] && !read_free[b];
+    assign release_walk[b] = !release_empty[b] && read_free[b] && (single_hit[b] == '0);
+    assign release_pop[b]  = release_read[b] || release_walk[b];
 
     dtm_fifo #(
         .T    (walk_job_t),
@@ -312,7 +322,7 @@ module dtm_free_walker #(
       rel_free[b].pg   = release_head[b].pg;
     end
 
-    assign rel_free_valid[b] = release_pop[b];
+    assign rel_free_valid[b] = release_read[b];
   end
 
   // ---------------------------------------------------------------------------
@@ -423,7 +433,7 @@ module dtm_free_walker #(
       end
     end else begin
       jobs_taken <= jobs_taken + jobs_entering;
-      jobs_done  <= jobs_done + jobs_ending;
+      jobs_done <= jobs_done + jobs_ending;
       grant_hist[0] <= granted;
       grant_hist[1] <= grant_hist[0];
       grant_hist[2] <= grant_hist[1];
@@ -448,20 +458,23 @@ module dtm_free_walker #(
   else $error("walker grants on two banks went to one chain");
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank_checks
-    logic [$bits(rd_req_t)-1:0] req_bits;
-    logic [$bits(rd_req_t)-1:0] req_last;
-    logic                       req_waiting;
-    logic                       slot_holds_chain;
-    logic                       slot_one;
-    logic [         ChainW-1:0] slot_tag;
-    int unsigned                singles;
-    logic                       single_seen;
-    cell_id_t                   single_head;
-    logic [          PortW-1:0] single_src;
-    logic [ dtm_pkg::PG_W-1:0] single_pg;
-    cell_id_t                   head_last;
-    logic [          PortW-1:0] src_last;
-    logic [ dtm_pkg::PG_W-1:0] pg_last;
+    logic        [$bits(rd_req_t)-1:0] req_bits;
+    logic        [$bits(rd_req_t)-1:0] req_last;
+    logic                              req_waiting;
+    logic                              slot_holds_chain;
+    logic                              slot_one;
+    logic        [         ChainW-1:0] slot_tag;
+    int unsigned                       singles;
+    logic                              single_seen;
+    cell_id_t                          single_head;
+    logic        [          PortW-1:0] single_src;
+    logic        [  dtm_pkg::PG_W-1:0] single_pg;
+    cell_id_t                          head_last;
+    logic        [          PortW-1:0] src_last;
+    logic        [  dtm_pkg::PG_W-1:0] pg_last;
+    logic                              walk_seen;
+    walk_job_t                         walk_last;
+    int unsigned                       head_wait;
 
     assign req_bits = wk_req[b];
     assign slot_tag = wk_req[b].tag[ChainW-1:0];
@@ -491,9 +504,13 @@ module dtm_free_walker #(
       if (!rst_n) begin
         req_waiting <= 1'b0;
         single_seen <= 1'b0;
+        walk_seen   <= 1'b0;
+        head_wait   <= 0;
       end else begin
         req_waiting <= wk_req_valid[b] && !wk_gnt[b];
         single_seen <= (singles != 0);
+        walk_seen   <= release_walk[b];
+        head_wait   <= (release_empty[b] || release_pop[b]) ? 0 : head_wait + 1;
       end
     end
 
@@ -502,6 +519,7 @@ module dtm_free_walker #(
       head_last <= single_head;
       src_last  <= single_src;
       pg_last   <= single_pg;
+      walk_last <= release_head[b];
     end
 
     a_gnt_has_req :
@@ -533,19 +551,42 @@ module dtm_free_walker #(
     else $error("bank %0d offered %0d one-cell discards in one cycle", b, singles);
 
     a_free_once :
-    assert property (@(posedge clk) disable iff (!rst_n) wk_free_valid[b] == single_seen)
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wk_free_valid[b] == (single_seen || walk_seen) && !(single_seen && walk_seen))
     else $error("one-cell free on bank %0d does not follow its job", b);
 
     a_free_fields :
     assert property (@(posedge clk) disable iff (!rst_n)
-        wk_free_valid[b] |-> wk_free[b].addr == head_last && wk_free[b].addr.bank == BankW'(b)
+        single_seen |-> wk_free[b].addr == head_last && wk_free[b].addr.bank == BankW'(b)
         && wk_free[b].free && wk_free[b].tag == '0 && wk_free[b].src == src_last
         && wk_free[b].pg == pg_last)
-    else $error("one-cell free on bank %0d is %0d/%0d src %0d pg %0d, job %0d/%0d src %0d pg %0d",
-                b, wk_free[b].addr.bank, wk_free[b].addr.row, wk_free[b].src, wk_free[b].pg,
-                head_last.bank, head_last.row, src_last, pg_last);
+    else
+      $error(
+          "one-cell free on bank %0d is %0d/%0d src %0d pg %0d, job %0d/%0d src %0d pg %0d",
+          b,
+          wk_free[b].addr.bank,
+          wk_free[b].addr.row,
+          wk_free[b].src,
+          wk_free[b].pg,
+          head_last.bank,
+          head_last.row,
+          src_last,
+          pg_last
+      );
 
     // Release frees
+    a_release_walk_fields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        walk_seen |-> wk_free[b].addr == walk_last.head && wk_free[b].free && wk_free[b].tag == '0
+        && wk_free[b].src == walk_last.src && wk_free[b].pg == walk_last.pg)
+    else $error("release free on the walker list of bank %0d does not match its job", b);
+
+    // The head stalls only while the bank has a read free and a discard in
+    // every cycle, which needs a distinct row of the bank per cycle.
+    a_release_head_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) head_wait < CFG.bank_rows)
+    else $error("release head of bank %0d waited %0d cycles", b, head_wait);
+
     a_release_free_slot :
     assert property (@(posedge clk) disable iff (!rst_n) rel_free_valid[b] |-> !read_free[b])
     else $error("release free on bank %0d meets a read free", b);
