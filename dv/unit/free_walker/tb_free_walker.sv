@@ -30,25 +30,25 @@ module tb_free_walker;
 
   logic      clk;
   logic      rst_n;
-  link_wr_t  link_wr      [Banks];
-  bank_wr_t  bank_wr      [Banks];
-  bank_rd_t  bank_rd      [Banks];
-  ptr_ret_t  ptr_ret      [Ports];
-  logic      walk_valid   [Ports];
-  walk_job_t walk_job     [Ports];
-  logic      walk_ready   [Ports];
-  logic      single_valid [Ports];
-  walk_job_t single_job   [Ports];
-  logic      rel_valid    [Banks];
-  walk_job_t rel_job      [Banks];
-  logic      rel_ready    [Banks];
-  logic      wk_req_valid [Banks];
-  rd_req_t   wk_req       [Banks];
-  logic      wk_gnt       [Banks];
-  logic      wk_free_valid[Banks];
-  rd_req_t   wk_free      [Banks];
+  link_wr_t  link_wr       [Banks];
+  bank_wr_t  bank_wr       [Banks];
+  bank_rd_t  bank_rd       [Banks];
+  ptr_ret_t  ptr_ret       [Ports];
+  logic      walk_valid    [Ports];
+  walk_job_t walk_job      [Ports];
+  logic      walk_ready    [Ports];
+  logic      single_valid  [Ports];
+  walk_job_t single_job    [Ports];
+  logic      rel_valid     [Banks];
+  walk_job_t rel_job       [Banks];
+  logic      rel_ready     [Banks];
+  logic      wk_req_valid  [Banks];
+  rd_req_t   wk_req        [Banks];
+  logic      wk_gnt        [Banks];
+  logic      wk_free_valid [Banks];
+  rd_req_t   wk_free       [Banks];
   logic      rel_free_valid[Banks];
-  rd_req_t   rel_free     [Banks];
+  rd_req_t   rel_free      [Banks];
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -63,27 +63,27 @@ module tb_free_walker;
       .walk_job_t(walk_job_t),
       .rd_req_t  (rd_req_t)
   ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .link_wr      (link_wr),
-      .bank_wr      (bank_wr),
-      .bank_rd      (bank_rd),
-      .ptr_ret      (ptr_ret),
-      .walk_valid   (walk_valid),
-      .walk_job     (walk_job),
-      .walk_ready   (walk_ready),
-      .single_valid (single_valid),
-      .single_job   (single_job),
-      .rel_valid    (rel_valid),
-      .rel_job      (rel_job),
-      .rel_ready    (rel_ready),
-      .wk_req_valid (wk_req_valid),
-      .wk_req       (wk_req),
-      .wk_gnt       (wk_gnt),
-      .wk_free_valid(wk_free_valid),
-      .wk_free      (wk_free),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .link_wr       (link_wr),
+      .bank_wr       (bank_wr),
+      .bank_rd       (bank_rd),
+      .ptr_ret       (ptr_ret),
+      .walk_valid    (walk_valid),
+      .walk_job      (walk_job),
+      .walk_ready    (walk_ready),
+      .single_valid  (single_valid),
+      .single_job    (single_job),
+      .rel_valid     (rel_valid),
+      .rel_job       (rel_job),
+      .rel_ready     (rel_ready),
+      .wk_req_valid  (wk_req_valid),
+      .wk_req        (wk_req),
+      .wk_gnt        (wk_gnt),
+      .wk_free_valid (wk_free_valid),
+      .wk_free       (wk_free),
       .rel_free_valid(rel_free_valid),
-      .rel_free     (rel_free)
+      .rel_free      (rel_free)
   );
 
   // ---------------------------------------------------------------------------
@@ -121,58 +121,60 @@ module tb_free_walker;
   bit           trace;
 
   // Rows and their chains
-  row_state_e   row_state      [      Banks] [Rows];
-  int           row_job        [      Banks] [Rows];
-  cell_id_t     row_next       [      Banks] [Rows];
-  bit           row_last       [      Banks] [Rows];
-  int unsigned  row_freed      [      Banks] [Rows];
-  int unsigned  free_rows      [      Banks] [   $];
-  flag_write_t  flag_queue     [      Banks] [   $];
-  link_write_t  link_queue     [      Banks] [   $];
+  row_state_e   row_state            [      Banks] [Rows];
+  int           row_job              [      Banks] [Rows];
+  cell_id_t     row_next             [      Banks] [Rows];
+  bit           row_last             [      Banks] [Rows];
+  int unsigned  row_freed            [      Banks] [Rows];
+  int unsigned  free_rows            [      Banks] [   $];
+  flag_write_t  flag_queue           [      Banks] [   $];
+  link_write_t  link_queue           [      Banks] [   $];
 
   // Jobs
-  walk_job_t    job_desc       [int];
-  int unsigned  job_length     [int];
-  int unsigned  job_freed      [int];
-  cell_id_t     job_next       [int];
-  int unsigned  job_writes     [int];
-  int unsigned  job_due        [int];
-  bit           job_rel        [int];
-  int unsigned  job_source     [int];
-  int           held_jobs      [          $];
-  int           port_jobs      [      Ports] [   $];
-  int           port_singles   [      Ports] [   $];
-  bit           single_due     [      Banks];
-  int           bank_jobs      [      Banks] [   $];
+  walk_job_t    job_desc             [int];
+  int unsigned  job_length           [int];
+  int unsigned  job_freed            [int];
+  cell_id_t     job_next             [int];
+  int unsigned  job_writes           [int];
+  int unsigned  job_due              [int];
+  bit           job_rel              [int];
+  int unsigned  job_source           [int];
+  int           held_jobs            [          $];
+  int           port_jobs            [      Ports] [   $];
+  int           port_singles         [      Ports] [   $];
+  bit           single_due           [      Banks];
+  int           bank_jobs            [      Banks] [   $];
   int           next_job;
   int unsigned  jobs_open;
   bit           hold_jobs;
 
   // Read scheduler and egress models
-  bit           port_busy      [      Banks];
-  int unsigned  walker_wait    [      Banks];
-  bank_rd_t     next_rd        [      Banks];
-  port_return_t port_expect    [      Ports] [   $];
+  bit           port_busy            [      Banks];
+  int unsigned  walker_wait          [      Banks];
+  bank_rd_t     next_rd              [      Banks];
+  port_return_t port_expect          [      Ports] [   $];
   bit           grant_block;
+  bit           read_free_before     [      Banks];
+  int unsigned  release_walker_frees;
 
   // Measurements
   int unsigned  cells_freed;
   int unsigned  cells_queued;
   int unsigned  jobs_submitted;
   int unsigned  port_reads;
-  int unsigned  source_wait    [Ports+Banks];
+  int unsigned  source_wait          [Ports+Banks];
   int unsigned  max_wait;
   int unsigned  max_backlog;
   int unsigned  max_port_wait;
   int unsigned  max_rel_wait;
   int unsigned  max_port_queue;
   int unsigned  slot_frees;
-  int unsigned  direct_frees   [      Banks];
-  int unsigned  direct_first   [      Banks];
-  int unsigned  direct_last    [      Banks];
-  int unsigned  release_frees  [      Banks];
-  int unsigned  release_first  [      Banks];
-  int unsigned  release_last   [      Banks];
+  int unsigned  direct_frees         [      Banks];
+  int unsigned  direct_first         [      Banks];
+  int unsigned  direct_last          [      Banks];
+  int unsigned  release_frees        [      Banks];
+  int unsigned  release_first        [      Banks];
+  int unsigned  release_last         [      Banks];
   int unsigned  max_release_count;
 
   // Traffic settings of the running test
@@ -180,7 +182,7 @@ module tb_free_walker;
   int unsigned  rel_pct;
   int unsigned  port_read_pct;
   int unsigned  urgent_run_pct;
-  int unsigned  urgent_left    [      Banks];
+  int unsigned  urgent_left          [      Banks];
 
   // Link word test: one bank, ingress port tails and the rows' last events
   typedef enum int {
@@ -573,12 +575,13 @@ module tb_free_walker;
   // A granted slot request frees a cell of a chain job and reads its row, and
   // a one-cell free frees the only cell of its job without a read, a discard
   // on wk_free and a release on rel_free
-  task automatic check_free(input int unsigned b, input bit one_cell, input bit released = 1'b0);
+  task automatic check_free(input int unsigned b, input bit one_cell, input bit released = 1'b0,
+                            input bit walker_list = 1'b0);
     rd_req_t     request;
     string       path;
     int unsigned r;
     int          id;
-    request = !one_cell ? wk_req[b] : released ? rel_free[b] : wk_free[b];
+    request = !one_cell ? wk_req[b] : (released && !walker_list) ? rel_free[b] : wk_free[b];
     path    = !one_cell ? "walker request" : released ? "release free" : "one-cell free";
     r       = request.addr.row;
     if (request.addr.bank != BankW'(b))
@@ -586,8 +589,8 @@ module tb_free_walker;
     if (!request.free) fail($sformatf("%s on bank %0d does not free", path, b));
     if (request.urgent) fail($sformatf("%s on bank %0d is urgent", path, b));
     if (one_cell && (request.tag != '0 || request.tc != '0)) begin
-      fail($sformatf("one-cell free on bank %0d carries tag %0d class %0d", b, request.tag,
-                     request.tc));
+      fail($sformatf(
+           "one-cell free on bank %0d carries tag %0d class %0d", b, request.tag, request.tc));
     end
     if (row_state[b][r] != ROW_QUEUED) begin
       fail($sformatf(
@@ -608,8 +611,9 @@ module tb_free_walker;
            ));
     end
     if (one_cell != (job_desc[id].cells == CELLS_W'(1))) begin
-      fail($sformatf("cell %0d/%0d of a job of %0d cells freed by the %s path", b, r,
-                     job_desc[id].cells, path));
+      fail($sformatf(
+           "cell %0d/%0d of a job of %0d cells freed by the %s path", b, r, job_desc[id].cells, path
+           ));
     end
     if (make_cell(b, r) != job_next[id]) begin
       fail($sformatf(
@@ -647,6 +651,7 @@ module tb_free_walker;
     if (job_freed[id] == job_length[id]) jobs_open--;
 
     if (one_cell && released) begin
+      if (walker_list) release_walker_frees++;
       if (release_frees[b] == 0) release_first[b] = cycle;
       release_last[b] = cycle;
       release_frees[b]++;
@@ -742,18 +747,20 @@ module tb_free_walker;
 
   task automatic sample_cycle();
     int unsigned backlog;
+    bit          walker_release[Banks];
 
-    // Discard frees of the singles offered in the cycle before
+    // Discard frees of the singles offered in the cycle before, and releases
+    // on the walker list only after a cycle with a read free and no discard
     for (int b = 0; b < Banks; b++) begin
-      if (wk_free_valid[b] !== single_due[b]) begin
-        fail($sformatf(
-             "wk_free_valid[%0d] %0b, a discard was %0soffered the cycle before",
-             b,
-             wk_free_valid[b],
-             single_due[b] ? "" : "not "
-             ));
+      if (single_due[b] && wk_free_valid[b] !== 1'b1) begin
+        fail($sformatf("wk_free_valid[%0d] low, a discard was offered the cycle before", b));
       end
-      single_due[b] = 1'b0;
+      walker_release[b] = wk_free_valid[b] && !single_due[b];
+      if (walker_release[b] && !read_free_before[b]) begin
+        fail($sformatf("release on the walker list of bank %0d without a read free before", b));
+      end
+      single_due[b]       = 1'b0;
+      read_free_before[b] = dut.read_free[b];
     end
 
     // Job handshakes
@@ -795,7 +802,7 @@ module tb_free_walker;
       if (wk_req_valid[b] === 1'bx) fail($sformatf("wk_req_valid[%0d] unknown", b));
       if (wk_free_valid[b] === 1'bx) fail($sformatf("wk_free_valid[%0d] unknown", b));
       if (rel_free_valid[b] === 1'bx) fail($sformatf("rel_free_valid[%0d] unknown", b));
-      if (wk_free_valid[b]) check_free(b, 1'b1);
+      if (wk_free_valid[b]) check_free(b, 1'b1, walker_release[b], walker_release[b]);
       if (rel_free_valid[b] && bank_rd[b].valid && bank_rd[b].free) begin
         fail($sformatf("release free on bank %0d beside a read free", b));
       end
@@ -1225,10 +1232,10 @@ module tb_free_walker;
     port_load_pct = 0;
     port_read_pct = 0;
     for (int round = 0; round < int'(Rounds); round++) begin
-      int          banks[$];
-      int          targets[$];
+      int          banks       [    $];
+      int          targets     [    $];
       int          chain_bank;
-      int unsigned expected[Banks];
+      int unsigned expected    [Banks];
       int unsigned expected_rel[Banks];
       int unsigned start;
       int unsigned waited;
@@ -1252,7 +1259,7 @@ module tb_free_walker;
       end
       for (int p = 0; p < Ports; p++) begin
         int bank;
-        bank = targets[$urandom_range(targets.size() - 1)];
+        bank = targets[$urandom_range(targets.size()-1)];
         for (int k = 0; k < int'(JobsPerSource); k++) begin
           if (!create_job(1, 1, 0, 0, bank, p)) fail("no rows for a one-cell job");
           expected[bank]++;
@@ -1353,6 +1360,61 @@ module tb_free_walker;
     end
   endtask
 
+  // Bank 0 reports a read free in every cycle, so its read list never takes
+  // a release. Its releases must leave on the walker list between discards,
+  // which every port offers on bank 0 at random.
+  task automatic test_release_starve();
+    localparam int unsigned Releases = 40;
+    localparam int unsigned Discards = 60;
+    int unsigned expected;
+    int unsigned waited;
+    port_load_pct = 0;
+    port_read_pct = 0;
+    grant_block   = 1'b1;
+    hold_jobs     = 1'b1;
+    for (int k = 0; k < int'(Releases); k++) begin
+      if (!create_job(1, 1, 1, 0, 0)) fail("no rows for a one-cell release");
+    end
+    for (int k = 0; k < int'(Discards); k++) begin
+      if (!create_job(1, 1, 0, 0, 0, $urandom_range(Ports - 1))) fail("no rows for a discard");
+    end
+    waited = 0;
+    while (writes_pending()) begin
+      step();
+      if (++waited > 2000) fail("commits of the backlog did not finish");
+    end
+
+    force dut.read_free[0] = 1'b1;
+    foreach (direct_frees[b]) begin
+      direct_frees[b]  = 0;
+      release_frees[b] = 0;
+    end
+    expected  = Releases + Discards;
+    hold_jobs = 1'b0;
+    waited    = 0;
+    while (direct_frees[0] + release_frees[0] < expected) begin
+      step();
+      if (++waited > 4 * expected) fail("releases on a starved read list not freed");
+    end
+    release dut.read_free[0];
+    grant_block = 1'b0;
+
+    $display("%0d releases freed on the walker list, %0d discards, in %0d cycles",
+             release_walker_frees, direct_frees[0], waited);
+    if (release_frees[0] != Releases || release_walker_frees != Releases) begin
+      fail($sformatf(
+           "%0d of %0d releases freed, %0d on the walker list",
+           release_frees[0],
+           Releases,
+           release_walker_frees
+           ));
+    end
+    if (direct_frees[0] != Discards) begin
+      fail($sformatf("%0d of %0d discards freed", direct_frees[0], Discards));
+    end
+    drain(400);
+  endtask
+
   // Last flags and pointers share a RAM word per row. Bursts in which every
   // port with a cell waiting on the bank ends its frame there fill all
   // pending slots, and random traffic reads rows while their flag is pending
@@ -1428,26 +1490,28 @@ module tb_free_walker;
   // ---------------------------------------------------------------------------
 
   task automatic run_one(input string name);
-    test_name      = name;
-    cycle          = 0;
-    cycle_limit    = 200000;
-    cells_freed    = 0;
-    jobs_submitted = 0;
-    port_reads     = 0;
-    max_wait       = 0;
-    max_backlog    = 0;
-    max_port_wait  = 0;
-    max_rel_wait   = 0;
-    max_port_queue = 0;
-    next_job       = 0;
-    port_load_pct  = 30;
-    port_read_pct  = 30;
-    urgent_run_pct = 0;
-    rel_pct        = 50;
-    link_mode      = 1'b0;
-    grant_block    = 1'b0;
-    hold_jobs      = 1'b0;
-    slot_frees     = 0;
+    test_name            = name;
+    cycle                = 0;
+    cycle_limit          = 200000;
+    cells_freed          = 0;
+    jobs_submitted       = 0;
+    port_reads           = 0;
+    max_wait             = 0;
+    max_backlog          = 0;
+    max_port_wait        = 0;
+    max_rel_wait         = 0;
+    max_port_queue       = 0;
+    next_job             = 0;
+    port_load_pct        = 30;
+    port_read_pct        = 30;
+    urgent_run_pct       = 0;
+    rel_pct              = 50;
+    link_mode            = 1'b0;
+    grant_block          = 1'b0;
+    hold_jobs            = 1'b0;
+    slot_frees           = 0;
+    release_walker_frees = 0;
+    foreach (read_free_before[b]) read_free_before[b] = 1'b0;
     max_release_count = 0;
     foreach (direct_frees[b]) begin
       direct_frees[b]  = 0;
@@ -1455,17 +1519,18 @@ module tb_free_walker;
     end
     apply_reset(4);
     case (name)
-      "directed":      test_directed();
-      "short_count":   test_short_count();
-      "random":        test_random();
-      "rate":          run_rate(50, 6, 400, 20000, 256);
-      "peak":          test_peak();
-      "discard_pace":  test_discard_pace();
-      "discard_busy":  test_discard_busy();
-      "one_cell_rate": test_one_cell_rate();
-      "reset":         test_reset();
-      "link_flags":    test_link_flags();
-      default:         fail("unknown test");
+      "directed":       test_directed();
+      "short_count":    test_short_count();
+      "random":         test_random();
+      "rate":           run_rate(50, 6, 400, 20000, 256);
+      "peak":           test_peak();
+      "discard_pace":   test_discard_pace();
+      "discard_busy":   test_discard_busy();
+      "one_cell_rate":  test_one_cell_rate();
+      "release_starve": test_release_starve();
+      "reset":          test_reset();
+      "link_flags":     test_link_flags();
+      default:          fail("unknown test");
     endcase
     if (jobs_submitted == 0 && name != "link_flags") fail("no job was submitted");
     $display("TEST %s PASS", name);
@@ -1483,6 +1548,7 @@ module tb_free_walker;
         "discard_pace",
         "discard_busy",
         "one_cell_rate",
+        "release_starve",
         "reset",
         "link_flags"
     };
