@@ -1089,19 +1089,26 @@ Port                           Dir   Type              Function
                                                        ``queue_cell`` = not walker
 =============================  ====  ================  ==================================================
 
-Urgent requests win over others. Among requests of equal urgency ports are
-served round robin. The two requests of a port take turns. Request 0 goes
-first, but when it is granted while request 1 waits, request 1 has the turn
-until it is granted. The walker gets a bank that no port requests. A walker
-request that has waited 16 cycles (aged) wins its bank over plain requests,
-and one that has waited 32 cycles (due) wins it over urgent requests as well.
-The levels of a bank are listed below, highest first.
+Urgent requests win over others. Among urgent requests, those of the ports
+that hold the fewest cells go first, and requests at one level are served
+round robin. A port's holding is carried in ``rd_req.held`` (Section 4.10.1):
+the cells in its output FIFO whose data has arrived or whose read has been
+granted, 0 to 3, with 3 standing for 3 or more and for a port that is not
+sending a frame. The two requests of a port take turns. Request 0 goes first,
+but when it is granted while request 1 waits, request 1 has the turn until it
+is granted. The walker gets a bank that no port requests. A walker request
+that has waited 16 cycles (aged) wins its bank over plain requests, and one
+that has waited 32 cycles (due) wins it over urgent requests as well. The
+levels of a bank are listed below, highest first.
 
 =========================  ==================================================
 Level                      Requests
 =========================  ==================================================
 Due walker                 Walker request that has waited 32 cycles
-Urgent                     Port requests with ``urgent`` set
+Urgent, held 0             Port requests with ``urgent`` set and ``held`` = 0
+Urgent, held 1             Port requests with ``urgent`` set and ``held`` = 1
+Urgent, held 2             Port requests with ``urgent`` set and ``held`` = 2
+Urgent, held 3             Port requests with ``urgent`` set and ``held`` = 3
 Aged walker                Walker request that has waited 16 cycles
 Plain                      Port requests with ``urgent`` clear
 Walker                     Walker request on a bank no port requests
@@ -1109,15 +1116,18 @@ Walker                     Walker request on a bank no port requests
 
 The waiting bounds that follow from these levels are given in the table
 below, for ``P`` ports. A wait is counted in the cycles in which the request
-is valid and not granted. The urgent bound holds while the request stays
-urgent, whatever the other ports do. The plain bound holds while no port
-request is urgent. At 4 ports the walker and urgent bounds are proved in the
+is valid and not granted. The urgent bound is counted in the cycles in which
+the request is urgent and no urgent request of its bank holds fewer cells,
+whatever the other ports do. The plain bound holds while no port request is
+urgent. At 4 ports the walker and urgent bounds are proved in the
 read-scheduler deadline proof and the others in the read-scheduler proof, and
-all are asserted in the unit. The bound of a request whose FIFO is low is
-counted over the cycles in which the request waits and its FIFO holds fewer
-than ``EGR_LOW`` cells of arrived data. It is asserted in the egress read
-side (``a_low_wait``) and checked by the top-level tests. The count restarts
-in a cycle in which the FIFO holds ``EGR_LOW`` cells or more, because such a
+all are asserted in the unit. The read-scheduler proof also shows that no
+urgent request is granted while another port's urgent request for the same
+bank holds fewer cells. The bound of a request whose FIFO is low is counted
+over the cycles in which the request waits and its FIFO holds fewer than
+``EGR_LOW`` cells of arrived data. It is asserted in the egress read side
+(``a_low_wait``) and checked by the top-level tests. The count restarts in a
+cycle in which the FIFO holds ``EGR_LOW`` cells or more, because such a
 request may turn plain again and is then not at risk.
 
 ======================  ==============================  ==========  ==========
@@ -1145,23 +1155,9 @@ applies. The urgent bit is loaded from the FIFO level, so it lags the FIFO by
 one cycle, and a request can lose that cycle as a plain one. This gives the
 bound of a request whose FIFO is low, one cycle above the urgent bound. A port
 whose FIFO does not run low is not at risk of an underrun, so the plain
-request then only waits for bank cycles that it does not need yet.
-
-The due walker read costs an egress port at most one cycle per read, and the
-reads of one chain meet it at most once per bank in 33 cycles. A start of 2
-cells leaves the read of the next cell one cell of lead (4 beats), which
-covers the cycle. A chain whose every read met a due walker read would
-still be read at one cell per 5 cycles, faster than a 100 Gb/s port sends a
-128-byte cell (5.46 cycles). The due walker read is therefore a smaller
-delay than one more urgent port in the bank's round. Note that the urgent
-bound itself (32 cycles at 16 ports) is longer than the 8 beats that the
-default ``EGR_LOW`` of 3 cells leaves, so an egress port can still underrun
-when many urgent ports crowd one bank. The walker does not add to that. A
-cut-through frame at a start of 2 has the least lead: each next-cell read
-issues 4 cycles after the previous grant and its data arrives 5 cycles after
-its own grant, so a wait of 6 or 7 cycles behind other urgent ports of the
-same bank ends the frame in an underrun. The full-build ``urgent_crowd``
-test shows this with 16 ports writing cut-through frames mostly into one
+request then only waits for bank cycles that it does not need yet. In the
+same way an urgent request that holds more cells can wait behind needier
+ones, and its wait ends at the latest when it holds the fewest cells of its
 bank.
 
 The turns are needed because the egress engines take packets in turn, so
@@ -1169,9 +1165,9 @@ either request can carry the next cell of the frame being sent. A request
 that lost every pick of its bank to the other request of its port would
 leave that frame to underrun.
 
-Each bank picks from the ``2P`` requests as one vector, with the urgent and
-the plain level picked side by side, so the grant of a request is an OR over
-the banks' picks. The aged and due flags of each bank are flops, loaded one
+Each bank picks from the ``2P`` requests as one vector, with the four urgent
+levels and the plain level picked side by side, so the grant of a request is
+an OR over the banks' picks. The aged and due flags of each bank are flops, loaded one
 cycle ahead from the walker's age counter. A due flag hides every port
 request of its bank at the bank match, beside the bank compare, so the pick
 itself is unchanged. A request is left out of a bank's pick when the other
@@ -1185,6 +1181,103 @@ cycle. An urgent request 0 granted this way gives a waiting request 1 the
 turn, as any grant of request 0 does. For a walker grant,
 ``bank_rd.walker`` is set, ``bank_rd.tag`` carries the chain index from the
 request, and ``bank_rd.port`` and ``release_cell.dst`` are 0.
+
+4.9.1 Read lead
+~~~~~~~~~~~~~~~
+
+An egress port underruns when the output needs a cell whose data has not
+arrived. The lead of a read is the number of cycles from the arrival of its
+data to the cycle in which the output needs the cell. The figures that set it
+are given in the table below, for a port at 100 Gb/s. The MAC is taken to
+accept its beats at line rate with at most two beats of burst, as the
+interface specification (Section 4.3) requires on average.
+
+===========================================  ==============
+Figure                                       Value
+===========================================  ==============
+Cell time at 100 Gb/s (128 bytes)            5.46 cycles
+Chain loop of one read engine                4 cycles
+Grant to data at the egress                  5 cycles
+Output FIFO                                  8 cells
+Reads requested and not returned, per port   4
+Reads of one bank                            1 per cycle
+Due walker reads of one bank                 1 in 33 cycles
+===========================================  ==============
+
+A packet is read by one engine, and each read of its chain is requested
+4 cycles after the grant of the previous one. A read that waits ``W``
+cycles therefore changes the lead by ``1.46 - W`` cycles against the read
+before it. Reads granted at once gain 1.46 cycles each until the FIFO stops
+new reads, and a port that waits more than 1.46 cycles per read on average
+loses lead whatever its low mark. A bound on one wait is therefore not
+enough, and the argument below counts the reads of a bank.
+
+A stored frame starts at the reset ``EGR_START`` of 2 when its second cell
+has arrived. Its third cell is needed 8 beats later, about 9 cycles at line
+rate less the burst, and its read was requested 4 cycles after the second
+grant, so it has a lead of about 4 cycles. From there the lead grows by 1.46
+cycles per read granted without wait.
+
+Each bank gives one read per cycle, less one due walker read in 33 cycles.
+Five ports at 100 Gb/s need 0.92 reads per cycle and six need 1.10. When up
+to four ports read consecutive cells from one bank, each request meets at
+most three others in the 4 cycles of its loop and is granted at once. Five
+ports settle into a round of 5 cycles per cell, which still gains 0.46 cycles
+per read. Six or more ports lose at least 0.10 cells per cycle between them
+under any order of the reads, until their leads are spent.
+
+Among urgent requests the port holding the fewest cells goes first. At one
+speed the port with the fewest cells arrived or granted is the one whose
+FIFO empties first, so the order is earliest deadline first. Each read takes
+the bank for one cycle, and earliest deadline first then meets every
+deadline of a bank whenever some order of its reads does. A slower port
+holds each cell longer, so the order is conservative for it. A due walker
+read costs the reads of a chain at most one cycle per 33 cycles of their
+bank, which is less than one more port in the round.
+
+Note that ``held`` stops at 3, and a port not yet sending counts as 3. The
+ports holding 3 cells or more are served round robin, because their lead of
+at least about 11 cycles covers the rounds of up to five ports.
+
+Stored frames started at once, whose third cells lie in one bank, all hold 2
+cells. The k-th of them to be granted waits k - 1 cycles, so up to five such
+starts keep their lead of about 4 cycles. The round of five ports above then
+keeps the lead.
+
+A cut-through frame at the reset ``PORT_CT_START`` of 2 has less lead. The
+read of cell ``k`` is requested only once cell ``k+1`` is committed (Section
+4.10.2), and the ingress writes at the rate at which the port sends. The lead
+therefore does not grow, and every read keeps about the 4 cycles of the start.
+Each of its reads holds 1 or 2 cells and goes ahead of every urgent request
+holding more. Its rivals are the reads of other cut-through frames whose
+cells were written to the same bank. The distributor counts a bank written in
+the last two cycles as not free while another bank is free (Section 4.4), so
+the cells of one bank are written at least 3 cycles apart, and the reads of
+cut-through frames become ready there at least 2 cycles apart, because each
+follows the commit of the next cell of its own frame one cell time later.
+Such a read waits for at most one other of them and one due walker read,
+2 cycles, inside its lead of 4.
+
+The cases in the table below are not covered, because no order of the reads
+of a bank can supply them.
+
+=================================================  ==================================================
+Placement and timing                               Result
+=================================================  ==================================================
+Six or more ports at 100 Gb/s reading consecutive  Each loses lead until one of them underruns
+cells of stored frames from one bank
+Six or more stored frames started at once at a     The sixth read granted has no lead left
+start of 2, their third cells in one bank
+Cut-through cells of several frames written to     The reads become ready up to once per cycle and
+one bank in consecutive cycles, which happens      the lead of 4 cycles can be spent
+only when no other bank has a free row
+=================================================  ==================================================
+
+The distributor places a unicast cell by occupancy alone, so a bank left
+emptier than the others takes most of the cells written until it catches up,
+and the first two placements are allowed by its rules. The egress output side
+asserts that a stored frame never underruns (``a_stored_underrun``), so a test
+that reaches one of these cases fails.
 
 4.10 Egress (``dtm_egress``, one per port)
 ------------------------------------------
@@ -1234,8 +1327,12 @@ request is urgent while the FIFO holds fewer than ``EGR_LOW`` cells whose data
 has arrived or ``port_urgent`` is high. The urgent bit of both request
 registers is loaded from this condition in every cycle, for a new and a
 waiting request alike, so it lags the FIFO by one cycle and a waiting request
-can also become plain again. The two requests of a port are therefore always
-at the same level, and urgency decides only between ports.
+can also become plain again. ``held`` is loaded the same way. While the output
+is sending a frame it is the number of cells in the FIFO whose data has
+arrived plus the reads granted and not yet returned, up to 3. Otherwise it
+is 3, because a frame that has not started cannot underrun. The two requests
+of a port are therefore always at the same level, and urgency and ``held``
+decide only between ports (Section 4.9.1).
 
 A chain ends at the cell whose last-cell flag returns on ``ptr_ret``, or at the
 cell count of the descriptor, whichever comes first. A cut-through frame that
@@ -1297,6 +1394,10 @@ Last cell with ``tag.err`` before start     No beat, cells read and popped      
 Next cell missing inside a frame            One extra beat: ``tlast``, error flag,          ``pkt``, ``err``, ``underrun``
 (underrun)                                  ``tkeep`` all ones, data zero
 ==========================================  ==============================================  =============================================
+
+An underrun ends only a cut-through frame whose ingress stalled or a frame
+in one of the cases of Section 4.9.1. The output side asserts that no
+store-and-forward frame underruns (``a_stored_underrun``).
 
 After an underrun the rest of the packet is still read, and its cells are
 popped from the FIFO as they arrive without a beat. A packet dropped before

@@ -240,13 +240,14 @@ while the MAC takes at most one beat per cycle at an average no faster than
 its line rate.
 
 A port whose FIFO holds fewer than ``EGR_LOW`` cells of arrived data has its
-reads placed ahead of those of ports above the mark, from the next cycle on,
-and each such read then waits a bounded number of cycles (Debrecen-TM
-Architecture, Section 4.9). A port above the mark can wait longer for its
-reads, which costs it no beat because its FIFO still holds data. Note that at
-16 ports the bound is longer than the reset ``EGR_LOW`` of 3 cells covers, so
-a frame can still end in an underrun when many ports below the mark read one
-bank.
+reads placed ahead of those of ports above the mark, from the next cycle on.
+Among such ports, the reads of a port sending a frame that holds fewer cells,
+arrived or being read, go first (Debrecen-TM Architecture, Section 4.9). A
+port above the mark can wait longer for its reads, which costs it no beat
+because its FIFO still holds data. Each bank delivers one cell per cycle, so
+the reads of one bank keep every frame supplied while at most five ports at
+100 Gb/s read consecutive cells of their frames from it (Debrecen-TM
+Architecture, Section 4.9.1).
 
 The egress reads cell ``k`` of a cut-through frame that its ingress is still
 writing only once cell ``k+1`` has been written, or once cell ``k`` has been
