@@ -71,6 +71,8 @@ module dtm_egress #(
   logic                        slot_free;
   logic       [     SlotW-1:0] alloc_slot;
   logic       [    CountW-1:0] filled_count;
+  logic       [    CountW-1:0] flight_count;
+  logic                        sending;
   logic                        create;
   slot_meta_t                  create_meta;
   logic                        hold_valid      [2];
@@ -98,6 +100,8 @@ module dtm_egress #(
       .slot_free      (slot_free),
       .alloc_slot     (alloc_slot),
       .filled_count   (filled_count),
+      .flight_count   (flight_count),
+      .sending        (sending),
       .create         (create),
       .create_meta    (create_meta),
       .rd_req_valid   (rd_req_valid),
@@ -130,6 +134,8 @@ module dtm_egress #(
       .alloc_slot   (alloc_slot),
       .slot_free    (slot_free),
       .filled_count (filled_count),
+      .flight_count (flight_count),
+      .sending      (sending),
       .ptr_ret      (ptr_ret),
       .rd_data      (rd_data),
       .hold_valid   (hold_valid),

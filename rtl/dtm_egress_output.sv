@@ -19,6 +19,8 @@ module dtm_egress_output #(
     output logic               [          SlotW-1:0] alloc_slot,
     output logic                                     slot_free,
     output logic               [         CountW-1:0] filled_count,
+    output logic               [         CountW-1:0] flight_count,
+    output logic                                     sending,
     input  ptr_ret_t                                 ptr_ret,
     input  rd_data_t                                 rd_data,
     input  logic                                     hold_valid   [2],
@@ -254,10 +256,13 @@ module dtm_egress_output #(
     end
   end
 
-  assign cell_done   = issue_beat && (beat_idx == cell_last_beat);
-  assign discard_pop = discarding && head_ready;
-  assign pop         = cell_done || discard_pop;
-  assign ram_rd_en   = issue_beat;
+  assign sending      = in_frame;
+  assign flight_count = outstanding;
+
+  assign cell_done    = issue_beat && (beat_idx == cell_last_beat);
+  assign discard_pop  = discarding && head_ready;
+  assign pop          = cell_done || discard_pop;
+  assign ram_rd_en    = issue_beat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -323,12 +328,12 @@ module dtm_egress_output #(
   // The byte count of a frame is that of its transferred beats, so a frame
   // cut short or ended by an underrun counts what the MAC received.
 
-  logic                frame_sent;
-  logic                frame_started;
-  logic                output_in_frame;
-  logic [  ByteIdxW:0] out_bytes;
-  logic [   LEN_W-1:0] sent_bytes;
-  logic                out_abort;
+  logic              frame_sent;
+  logic              frame_started;
+  logic              output_in_frame;
+  logic [ByteIdxW:0] out_bytes;
+  logic [ LEN_W-1:0] sent_bytes;
+  logic              out_abort;
 
   assign frame_sent    = m_axis_tvalid && m_axis_tready && m_axis_tlast;
   assign frame_started = m_axis_tvalid && m_axis_tready && !output_in_frame;
@@ -411,6 +416,14 @@ module dtm_egress_output #(
 
   logic [BEAT_W+KEEP_W+OUT_USER_W:0] out_beat;
   logic [BEAT_W+KEEP_W+OUT_USER_W:0] out_beat_last;
+  logic                              frame_ct;
+
+  // Mode of the frame being sent, for the underrun check
+  always_ff @(posedge clk) begin
+    if (issue_beat && !in_frame) begin
+      frame_ct <= head_meta.ct;
+    end
+  end
 
   assign out_beat = {m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tuser};
 
@@ -461,6 +474,9 @@ module dtm_egress_output #(
   a_pop_filled :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_ready)
   else $error("port %0d: pop of an empty slot", PORT);
+  a_stored_underrun :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_abort |-> frame_ct)
+  else $error("port %0d: store-and-forward frame ended by an underrun", PORT);
   a_drop_whole :
   assert property (@(posedge clk) disable iff (!rst_n) issue_drop |-> whole_packet && !in_frame)
   else $error("port %0d: packet dropped before it was whole", PORT);

@@ -26,6 +26,8 @@ module dtm_egress_read #(
     input  logic                        slot_free,
     input  logic       [     SlotW-1:0] alloc_slot,
     input  logic       [    CountW-1:0] filled_count,
+    input  logic       [    CountW-1:0] flight_count,
+    input  logic                        sending,
     output logic                        create,
     output slot_meta_t                  create_meta,
     output logic                        rd_req_valid   [    2],
@@ -52,6 +54,7 @@ module dtm_egress_read #(
   localparam int unsigned PortW = dtm_pkg::port_w(CFG);
   localparam int unsigned AddrW = dtm_pkg::bank_w(CFG) + dtm_pkg::row_w(CFG);
   localparam int unsigned Slots = EGR_FIFO_CELLS;
+  localparam int unsigned HeldMax = 2 ** HELD_W - 1;
 
   typedef logic [AddrW-1:0] addr_t;
 
@@ -112,10 +115,10 @@ module dtm_egress_read #(
 
   localparam int unsigned MinStart = 2;
 
-  logic  [CELLS_W-1:0] mode_cells;
-  logic    [NeedW-1:0] mode_start;
-  logic    [NeedW-1:0] start_cells;
-  packet_t             desc_packet;
+  logic    [CELLS_W-1:0] mode_cells;
+  logic    [  NeedW-1:0] mode_start;
+  logic    [  NeedW-1:0] start_cells;
+  packet_t               desc_packet;
 
   always_comb begin
     mode_cells = desc_head.ct ? cfg.ct_start[PORT] : CELLS_W'(cfg.egr_start);
@@ -264,6 +267,16 @@ module dtm_egress_read #(
 
   assign urgent_now = (filled_count < CountW'(cfg.egr_low_mark)) || port_urgent;
 
+  // Cells held for the frame being sent, saturated
+  logic [CountW-1:0] pending_count;
+  logic [CountW-1:0] held_count;
+  logic [HELD_W-1:0] held_now;
+
+  assign pending_count = CountW'(request_valid_q[0]) + CountW'(request_valid_q[1]);
+  assign held_count = filled_count + flight_count - pending_count;
+  assign held_now      = (!sending || held_count > CountW'(HeldMax)) ? HELD_W'(HeldMax)
+                                                                     : HELD_W'(held_count);
+
   logic create_engine;
 
   assign create_engine = engine_create[1];
@@ -348,6 +361,7 @@ module dtm_egress_read #(
         request_q[e].tc   <= create_packet[e].tc;
       end
       request_q[e].urgent <= urgent_now;
+      request_q[e].held   <= held_now;
       if (engine_create[e] && create_first[e]) begin
         engine_sop_slot[e] <= alloc_slot;
       end
@@ -449,6 +463,7 @@ module dtm_egress_read #(
     for (int e = 0; e < 2; e++) begin
       request_fixed[e]        = request_q[e];
       request_fixed[e].urgent = 1'b0;
+      request_fixed[e].held   = '0;
     end
   end
 
@@ -484,6 +499,20 @@ module dtm_egress_read #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_req_valid[0] && rd_req_valid[1] |-> rd_req[0].urgent == rd_req[1].urgent)
   else $error("port %0d: requests at different urgency", PORT);
+  a_held_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid[0] && rd_req_valid[1] |-> rd_req[0].held == rd_req[1].held)
+  else $error("port %0d: requests with different held cells", PORT);
+  a_held_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid[0] || rd_req_valid[1] |-> rd_req[rd_req_valid[1]].held == $past(
+      held_now
+  ))
+  else $error("port %0d: held cells do not follow the FIFO", PORT);
+  a_held_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flight_count >= pending_count && held_count <= CountW'(Slots))
+  else $error("port %0d: held cell count out of range", PORT);
   a_urgent_low_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_req_valid[0] |-> rd_req[0].urgent == $past(

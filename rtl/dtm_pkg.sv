@@ -62,6 +62,7 @@ package dtm_pkg;
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned EGR_FIFO_CELLS = 8;
   localparam int unsigned TAG_W = 5;
+  localparam int unsigned HELD_W = 2;
   localparam int unsigned RD_DATA_LAT = 4;
   localparam int unsigned PTR_RET_LAT = 2;
   localparam int unsigned ADM_LAT_MAX = 8;

@@ -88,22 +88,32 @@ module dtm_read_sched #(
   // ---------------------------------------------------------------------------
   // Port requests come in two levels, urgent and plain. An aged walker request
   // sits between them, and a fresh one below both. A due walker request is
-  // above all of them. The walker offers at most one request per bank.
+  // above all of them. The walker offers at most one request per bank. Urgent
+  // requests are narrowed to those whose port holds the fewest cells before
+  // the round-robin pick.
   //
   // The grant is on the path from the egress request flops back into the
   // egress, so each bank picks among the 2P requests as one vector and picks
   // both levels side by side. The grant of a request is then an OR over banks.
   // Request 0 of a port goes ahead of its request 1 unless request 1 has the
   // turn, in which case request 0 is hidden from a bank that request 1 also
-  // asks for, at the same level.
+  // asks for, at the same level and count of held cells.
 
   localparam int unsigned Slots = 2 * Ports;
+  localparam int unsigned HeldLevels = 2 ** dtm_pkg::HELD_W;
 
   logic [Slots-1:0] slot_pick  [Banks];
   logic [PortW-1:0] port_idx   [Banks];
   logic             port_valid [Banks];
   logic             port_second[Banks];
   logic             walk_valid [Banks];
+  logic             same_held  [Ports];
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      same_held[p] = (rd_req[p][0].held == rd_req[p][1].held);
+    end
+  end
 
   // First set slot at or after the round-robin pointer, else the first set.
   // The masked slots sit below a second copy of all slots, and the lowest set
@@ -127,6 +137,8 @@ module dtm_read_sched #(
     logic [Slots-1:0] slot_hit_urgent;
     logic [Slots-1:0] slot_req;
     logic [Slots-1:0] slot_urgent;
+    logic [Slots-1:0] slot_held       [HeldLevels];
+    logic [Slots-1:0] slot_neediest;
     logic [Slots-1:0] pick_urgent;
     logic [Slots-1:0] pick_plain;
     logic [Slots-1:0] upper_slots;
@@ -150,10 +162,27 @@ module dtm_read_sched #(
     // Turn order within a port
     always_comb begin
       for (int p = 0; p < Ports; p++) begin
-        slot_req[2*p]      = slot_hit[2*p] && !(second_turn[p] && slot_hit[2*p+1]);
-        slot_req[2*p+1]    = slot_hit[2*p+1];
-        slot_urgent[2*p]   = slot_hit_urgent[2*p] && !(second_turn[p] && slot_hit_urgent[2*p+1]);
+        slot_req[2*p] = slot_hit[2*p] && !(second_turn[p] && slot_hit[2*p+1]);
+        slot_req[2*p+1] = slot_hit[2*p+1];
+        slot_urgent[2*p]   = slot_hit_urgent[2*p] &&
+                             !(second_turn[p] && slot_hit_urgent[2*p+1] && same_held[p]);
         slot_urgent[2*p+1] = slot_hit_urgent[2*p+1];
+      end
+    end
+
+    // Fewest held cells among the urgent requests
+    always_comb begin
+      for (int level = 0; level < HeldLevels; level++) begin
+        for (int slot = 0; slot < Slots; slot++) begin
+          slot_held[level][slot] = slot_urgent[slot] &&
+                                   (rd_req[slot/2][slot%2].held == dtm_pkg::HELD_W'(level));
+        end
+      end
+      slot_neediest = slot_held[HeldLevels-1];
+      for (int level = HeldLevels - 2; level >= 0; level--) begin
+        if (slot_held[level] != '0) begin
+          slot_neediest = slot_held[level];
+        end
       end
     end
 
@@ -170,7 +199,7 @@ module dtm_read_sched #(
       end
     end
 
-    assign pick_urgent = rr_pick(slot_urgent, upper_slots);
+    assign pick_urgent = rr_pick(slot_neediest, upper_slots);
     assign pick_plain = rr_pick(slot_req, upper_slots);
 
     assign port_valid[b] = any_port && !walk_first;
@@ -210,10 +239,14 @@ module dtm_read_sched #(
     assert property (@(posedge clk) disable iff (!rst_n)
         port_valid[b] && any_urgent |-> (slot_pick[b] & ~slot_urgent) == '0)
     else $error("plain request picked over an urgent one");
+    a_neediest_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_valid[b] && any_urgent |-> (slot_pick[b] & ~slot_neediest) == '0)
+    else $error("urgent request picked over one holding fewer cells");
     a_turn_order :
     assert property (@(posedge clk) disable iff (!rst_n)
         port_valid[b] && (port_second[b] != second_turn[port_idx[b]]) |->
-        !(any_urgent ? slot_hit_urgent[2*port_idx[b]+!port_second[b]]
+        !(any_urgent ? slot_hit_urgent[2*port_idx[b]+!port_second[b]] && same_held[port_idx[b]]
                      : slot_hit[2*port_idx[b]+!port_second[b]]))
     else $error("request of a port picked out of its turn");
     a_walk_yields :
@@ -405,7 +438,9 @@ module dtm_read_sched #(
   // Waiting bounds
   // ---------------------------------------------------------------------------
   // The plain bounds are counted only while no port request is urgent,
-  // because an urgent request holds off plain ones by design. A port request
+  // because an urgent request holds off plain ones by design. In the same way
+  // the urgent bound restarts while another urgent request of the bank holds
+  // fewer cells. A port request
   // sees every other port twice and loses one pick to the other request of
   // its port. Walker reads that win a requested bank are at least 17 cycles
   // apart, so they add one cycle per 16 of the window. An urgent request has
@@ -421,6 +456,7 @@ module dtm_read_sched #(
 
   logic        any_urgent_req;
   logic        urgent_at_bank [Banks];
+  logic        needier_rival  [Ports] [2];
   int unsigned port_wait      [Ports] [2];
   int unsigned urgent_wait    [Ports] [2];
   int unsigned walker_wait    [Banks];
@@ -435,6 +471,20 @@ module dtm_read_sched #(
         if (rd_req_valid[p][r] && rd_req[p][r].urgent) begin
           any_urgent_req = 1'b1;
           urgent_at_bank[rd_req[p][r].addr.bank] = 1'b1;
+        end
+      end
+    end
+    for (int p = 0; p < Ports; p++) begin
+      for (int r = 0; r < 2; r++) begin
+        needier_rival[p][r] = 1'b0;
+        for (int q = 0; q < Ports; q++) begin
+          for (int s = 0; s < 2; s++) begin
+            if (rd_req_valid[q][s] && rd_req[q][s].urgent &&
+                rd_req[q][s].addr.bank == rd_req[p][r].addr.bank &&
+                rd_req[q][s].held < rd_req[p][r].held) begin
+              needier_rival[p][r] = 1'b1;
+            end
+          end
         end
       end
     end
@@ -459,7 +509,8 @@ module dtm_read_sched #(
           end else begin
             port_wait[p][r] <= port_wait[p][r] + 1;
           end
-          if (!rd_req_valid[p][r] || rd_gnt[p][r] || !rd_req[p][r].urgent) begin
+          if (!rd_req_valid[p][r] || rd_gnt[p][r] || !rd_req[p][r].urgent ||
+              needier_rival[p][r]) begin
             urgent_wait[p][r] <= 0;
           end else begin
             urgent_wait[p][r] <= urgent_wait[p][r] + 1;

@@ -123,6 +123,7 @@ typedef struct packed {
   logic [dtm_pkg::TAG_W-1:0]   tag;
   logic                        free;
   logic                        urgent;
+  logic [dtm_pkg::HELD_W-1:0]  held;
   logic [PortW-1:0]            src;
   logic [dtm_pkg::PG_W-1:0]    pg;
   logic [dtm_pkg::CLASS_W-1:0] tc;

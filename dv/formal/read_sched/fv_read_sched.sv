@@ -110,8 +110,8 @@ module fv_read_sched (
   // Environment
   // ===========================================================================
   // Requests are held until granted, as the egress and the walker register
-  // them. Urgency is left free in every cycle, because the egress sets it from
-  // its FIFO level also while a request waits.
+  // them. Urgency and the held cells are left free in every cycle, because
+  // the egress sets them from its FIFO also while a request waits.
 
   logic    port_waited[Ports][2];
   rd_req_t port_fixed [Ports][2];
@@ -124,6 +124,7 @@ module fv_read_sched (
       for (int r = 0; r < 2; r++) begin
         port_fixed[p][r]        = rd_req[p][r];
         port_fixed[p][r].urgent = 1'b0;
+        port_fixed[p][r].held   = '0;
       end
     end
   end
@@ -222,19 +223,32 @@ module fv_read_sched (
   // ===========================================================================
   // A plain request of a port is granted over its urgent one only when
   // another port asks for the urgent one's bank urgently, or the walker takes
-  // that bank.
+  // that bank. No request is granted while another port asks for its bank
+  // urgently and holds fewer cells, or urgently against a plain request.
 
-  logic urgent_rival[Ports][2];
+  logic urgent_rival [Ports][2];
+  logic needier_rival[Ports][2];
+  logic better_rival [Ports][2];
 
   always_comb begin
     for (int p = 0; p < Ports; p++) begin
       for (int r = 0; r < 2; r++) begin
-        urgent_rival[p][r] = 1'b0;
+        urgent_rival[p][r]  = 1'b0;
+        needier_rival[p][r] = 1'b0;
+        better_rival[p][r]  = 1'b0;
         for (int q = 0; q < Ports; q++) begin
           for (int s = 0; s < 2; s++) begin
             if (q != p && rd_req_valid[q][s] && rd_req[q][s].urgent &&
                 rd_req[q][s].addr.bank == rd_req[p][r].addr.bank) begin
               urgent_rival[p][r] = 1'b1;
+              if (!rd_req[p][r].urgent || rd_req[q][s].held < rd_req[p][r].held) begin
+                better_rival[p][r] = 1'b1;
+              end
+            end
+            if ((q != p || s != r) && rd_req_valid[q][s] && rd_req[q][s].urgent &&
+                rd_req[q][s].addr.bank == rd_req[p][r].addr.bank &&
+                rd_req[q][s].held < rd_req[p][r].held) begin
+              needier_rival[p][r] = 1'b1;
             end
           end
         end
@@ -251,6 +265,10 @@ module fv_read_sched (
               rd_req[p][1-r].urgent) begin
             assert (urgent_rival[p][1-r] || wk_gnt[rd_req[p][1-r].addr.bank]);
           end
+          // Fewest held cells first among urgent requests of other ports
+          if (rd_gnt[p][r]) begin
+            assert (!better_rival[p][r]);
+          end
         end
       end
     end
@@ -262,7 +280,8 @@ module fv_read_sched (
   // ===========================================================================
   // Plain requests are counted while no port request is urgent, because an
   // urgent request holds them off by design. An urgent request is counted
-  // while it stays urgent, and a walker request in every cycle.
+  // while it stays urgent and no urgent request of its bank holds fewer
+  // cells, and a walker request in every cycle.
 
   logic [WaitW-1:0] port_wait      [Ports] [2];
   logic [WaitW-1:0] urgent_wait    [Ports] [2];
@@ -280,7 +299,8 @@ module fv_read_sched (
         end else if (port_wait[p][r] != '1) begin
           port_wait[p][r] <= port_wait[p][r] + 1'b1;
         end
-        if (!rst_n || !rd_req_valid[p][r] || rd_gnt[p][r] || !rd_req[p][r].urgent) begin
+        if (!rst_n || !rd_req_valid[p][r] || rd_gnt[p][r] || !rd_req[p][r].urgent ||
+            needier_rival[p][r]) begin
           urgent_wait[p][r] <= '0;
         end else if (urgent_wait[p][r] != '1) begin
           urgent_wait[p][r] <= urgent_wait[p][r] + 1'b1;

@@ -69,28 +69,28 @@ module tb_read_sched;
   bit          trace;
 
   // Requests held by the port and walker models, one walker request per bank
-  bit          port_valid       [Ports] [2];
-  rd_req_t     port_req         [Ports] [2];
-  bit          walker_valid     [Banks];
-  rd_req_t     walker_req       [Banks];
-  int unsigned walker_age       [Banks];
-  int unsigned port_wait        [Ports];
+  bit          port_valid          [Ports] [2];
+  rd_req_t     port_req            [Ports] [2];
+  bit          walker_valid        [Banks];
+  rd_req_t     walker_req          [Banks];
+  int unsigned walker_age          [Banks];
+  int unsigned port_wait           [Ports];
   bit          check_port_wait;
 
   // Turn of each port, calm and urgent waiting of each request
-  bit          second_turn      [Ports];
-  int unsigned request_wait     [Ports] [2];
-  int unsigned urgent_wait      [Ports] [2];
+  bit          second_turn         [Ports];
+  int unsigned request_wait        [Ports] [2];
+  int unsigned urgent_wait         [Ports] [2];
   int unsigned longest_urgent_wait;
   int unsigned turn_contests;
 
   // Grants seen in the current cycle
-  bit          granted_port     [Ports] [2];
-  bit          granted_walker   [Banks];
+  bit          granted_port        [Ports] [2];
+  bit          granted_walker      [Banks];
 
   // Expected bank reads one cycle after the grant
-  bit          expect_valid     [Banks];
-  bank_rd_t    expect_rd        [Banks];
+  bit          expect_valid        [Banks];
+  bank_rd_t    expect_rd           [Banks];
 
   // Statistics for coverage checks
   int unsigned total_grants;
@@ -98,6 +98,7 @@ module tb_read_sched;
   int unsigned aged_walker_wins;
   int unsigned due_walker_wins;
   int unsigned urgent_contests;
+  int unsigned held_contests;
 
   // ---------------------------------------------------------------------------
   // Pass and fail
@@ -115,6 +116,7 @@ module tb_read_sched;
     request.tag       = TAG_W'($urandom);
     request.free      = 1'($urandom);
     request.urgent    = urgent;
+    request.held      = '0;
     request.src       = PortW'($urandom_range(Ports - 1));
     request.pg        = PG_W'($urandom);
     request.tc        = CLASS_W'($urandom);
@@ -221,6 +223,7 @@ module tb_read_sched;
   task automatic check_grants();
     int bank_owner  [Banks];
     bit bank_urgent [Banks];
+    int bank_held   [Banks];
     bit bank_walker [Banks];
     bit port_wants  [Banks];
     bit urgent_wants[Banks];
@@ -229,6 +232,7 @@ module tb_read_sched;
     for (int b = 0; b < Banks; b++) begin
       bank_owner[b]   = -1;
       bank_urgent[b]  = 1'b0;
+      bank_held[b]    = 0;
       bank_walker[b]  = 1'b0;
       port_wants[b]   = 1'b0;
       urgent_wants[b] = 1'b0;
@@ -254,6 +258,7 @@ module tb_read_sched;
           port_got[p]        = 1'b1;
           bank_owner[b]      = p;
           bank_urgent[b]     = port_req[p][r].urgent;
+          bank_held[b]       = int'(port_req[p][r].held);
           granted_port[p][r] = 1'b1;
         end
       end
@@ -283,6 +288,17 @@ module tb_read_sched;
         if (bank_walker[b] && walker_age[b] >= WalkerDeadline) continue;
         if (bank_owner[b] != -1 && (bank_walker[b] || !bank_urgent[b])) begin
           fail($sformatf("urgent port %0d lost bank %0d to a non-urgent request", p, b));
+        end
+        if (bank_owner[b] != -1 && !bank_walker[b] && bank_held[b] != int'(port_req[p][r].held))
+          held_contests++;
+        if (bank_owner[b] != -1 && !bank_walker[b] && bank_held[b] > int'(port_req[p][r].held)) begin
+          fail($sformatf(
+               "urgent port %0d holding %0d cells lost bank %0d to one holding %0d",
+               p,
+               port_req[p][r].held,
+               b,
+               bank_held[b]
+               ));
         end
       end
     end
@@ -344,7 +360,8 @@ module tb_read_sched;
       end
       if (walker_age[b] >= WalkerDeadline) begin
         if (!granted_walker[b]) begin
-          fail($sformatf("walker waited %0d cycles and was not granted bank %0d", walker_age[b], b));
+          fail($sformatf("walker waited %0d cycles and was not granted bank %0d", walker_age[b], b
+               ));
         end
         if (urgent_wants[b]) due_walker_wins++;
       end
@@ -420,10 +437,22 @@ module tb_read_sched;
       end
     end
 
-    // Waiting time per request while it stays urgent, whatever the others do
+    // Waiting time per request while it stays urgent and no urgent request of
+    // its bank holds fewer cells, whatever the others do
     for (int p = 0; p < Ports; p++) begin
       for (int r = 0; r < 2; r++) begin
-        if (port_valid[p][r] && port_req[p][r].urgent && !granted_port[p][r]) begin
+        bit needier;
+        needier = 1'b0;
+        for (int q = 0; q < Ports; q++) begin
+          for (int s = 0; s < 2; s++) begin
+            if (port_valid[q][s] && port_req[q][s].urgent &&
+                port_req[q][s].addr.bank == port_req[p][r].addr.bank &&
+                port_req[q][s].held < port_req[p][r].held) begin
+              needier = 1'b1;
+            end
+          end
+        end
+        if (port_valid[p][r] && port_req[p][r].urgent && !granted_port[p][r] && !needier) begin
           urgent_wait[p][r]++;
           if (urgent_wait[p][r] > longest_urgent_wait) longest_urgent_wait = urgent_wait[p][r];
           if (urgent_wait[p][r] > UrgentWaitLimit) begin
@@ -545,16 +574,21 @@ module tb_read_sched;
 
   // Random traffic: each free request slot is refilled with some probability
   task automatic refill_random(input int unsigned load_pct, input int unsigned urgent_pct,
-                               input int unsigned walker_pct, input int unsigned bank_span);
+                               input int unsigned walker_pct, input int unsigned bank_span,
+                               input bit vary_held = 1'b0);
     for (int p = 0; p < Ports; p++) begin
-      bit urgent;
+      bit                urgent;
+      logic [HELD_W-1:0] held;
       urgent = ($urandom_range(99) < urgent_pct);
+      held   = vary_held ? HELD_W'($urandom) : '0;
       for (int r = 0; r < 2; r++) begin
         if (port_valid[p][r]) begin
           port_req[p][r].urgent = urgent;
+          port_req[p][r].held   = held;
         end else if ($urandom_range(99) < load_pct) begin
-          port_valid[p][r] = 1'b1;
-          port_req[p][r]   = random_req(urgent, $urandom_range(bank_span - 1));
+          port_valid[p][r]    = 1'b1;
+          port_req[p][r]      = random_req(urgent, $urandom_range(bank_span - 1));
+          port_req[p][r].held = held;
         end
       end
     end
@@ -745,7 +779,8 @@ module tb_read_sched;
           waited++;
         end
       end
-      if (due_walker_wins != 4) fail($sformatf("%0d due walker grants in 4 deadlines", due_walker_wins));
+      if (due_walker_wins != 4)
+        fail($sformatf("%0d due walker grants in 4 deadlines", due_walker_wins));
       clear_requests();
       idle(2);
     end
@@ -862,10 +897,64 @@ module tb_read_sched;
     end
   endtask
 
+  // Urgent ports crowd one bank, each holding 0 to 3 cells, as at the egress
+  // both requests of a port at one count. A port that drops to fewer cells
+  // than the crowd is served next, and the crowd keeps its round robin.
+  task automatic test_held_order();
+    int unsigned jumps;
+    check_port_wait = 1'b0;
+    jumps           = 0;
+    for (int round = 0; round < 200; round++) begin
+      int                bank;
+      int                needy;
+      logic [HELD_W-1:0] crowd_held;
+      bank       = $urandom_range(Banks - 1);
+      needy      = $urandom_range(Ports - 1);
+      crowd_held = HELD_W'($urandom_range(1, 2 ** HELD_W - 1));
+      for (int c = 0; c < 3 * Ports; c++) begin
+        for (int p = 0; p < Ports; p++) begin
+          if (p == needy) continue;
+          for (int r = 0; r < 2; r++) begin
+            if (!port_valid[p][r] && $urandom_range(99) < 60) begin
+              port_valid[p][r]    = 1'b1;
+              port_req[p][r]      = random_req(1'b1, bank);
+              port_req[p][r].held = crowd_held;
+            end
+          end
+        end
+        step();
+      end
+
+      // The needy port turns up holding fewer cells than the crowd
+      port_valid[needy][0]    = 1'b1;
+      port_req[needy][0]      = random_req(1'b1, bank);
+      port_req[needy][0].held = HELD_W'($urandom_range(0, int'(crowd_held) - 1));
+      step();
+      if (!granted_port[needy][0]) begin
+        fail($sformatf(
+             "port %0d holding %0d cells not served ahead of a crowd holding %0d",
+             needy,
+             port_req[needy][0].held,
+             crowd_held
+             ));
+      end
+      jumps++;
+      clear_requests();
+      idle(2);
+    end
+
+    // Random counts on few banks, checked by the rules of every cycle
+    for (int c = 0; c < 10000; c++) begin
+      refill_random(80, 90, 20, 2, 1'b1);
+      step();
+    end
+    if (held_contests == 0 || jumps != 200) fail("no urgent request met one holding other counts");
+  endtask
+
   task automatic test_random();
     check_port_wait = 1'b0;
     for (int c = 0; c < 20000; c++) begin
-      refill_random($urandom_range(20, 90), $urandom_range(0, 40), 30, Banks);
+      refill_random($urandom_range(20, 90), $urandom_range(0, 40), 30, Banks, 1'b1);
       step();
     end
     if (walker_grants == 0 || total_grants < 20000) fail("random traffic too thin");
@@ -875,7 +964,7 @@ module tb_read_sched;
     check_port_wait = 1'b0;
     for (int round = 0; round < 4; round++) begin
       for (int c = 0; c < 500 + $urandom_range(200); c++) begin
-        refill_random(70, 20, 30, Banks);
+        refill_random(70, 20, 30, Banks, 1'b1);
         step();
       end
       apply_reset(1 + $urandom_range(4));
@@ -891,17 +980,18 @@ module tb_read_sched;
   // ---------------------------------------------------------------------------
 
   task automatic run_one(input string name);
-    test_name        = name;
-    cycle            = 0;
-    cycle_limit      = 100000;
-    total_grants     = 0;
-    walker_grants    = 0;
-    aged_walker_wins = 0;
-    due_walker_wins  = 0;
-    urgent_contests  = 0;
+    test_name           = name;
+    cycle               = 0;
+    cycle_limit         = 100000;
+    total_grants        = 0;
+    walker_grants       = 0;
+    aged_walker_wins    = 0;
+    due_walker_wins     = 0;
+    urgent_contests     = 0;
+    held_contests       = 0;
     longest_urgent_wait = 0;
-    turn_contests    = 0;
-    check_port_wait  = 1'b0;
+    turn_contests       = 0;
+    check_port_wait     = 1'b0;
     apply_reset(4);
     case (name)
       "basic":         test_basic();
@@ -913,6 +1003,7 @@ module tb_read_sched;
       "fairness":      test_fairness();
       "second_wait":   test_second_wait();
       "urgent_turn":   test_urgent_turn();
+      "held_order":    test_held_order();
       "random":        test_random();
       "reset":         test_reset();
       default:         fail("unknown test");
@@ -935,6 +1026,7 @@ module tb_read_sched;
         "fairness",
         "second_wait",
         "urgent_turn",
+        "held_order",
         "random",
         "reset"
     };
