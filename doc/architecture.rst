@@ -1125,10 +1125,13 @@ all are asserted in the unit. The read-scheduler proof also shows that no
 urgent request is granted while another port's urgent request for the same
 bank holds fewer cells. The bound of a request whose FIFO is low is counted
 over the cycles in which the request waits and its FIFO holds fewer than
-``EGR_LOW`` cells of arrived data. It is asserted in the egress read side
-(``a_low_wait``) and checked by the top-level tests. The count restarts in a
-cycle in which the FIFO holds ``EGR_LOW`` cells or more, because such a
-request may turn plain again and is then not at risk.
+``EGR_LOW`` cells of arrived data. The count restarts in a cycle in which the
+FIFO holds ``EGR_LOW`` cells or more, because such a request may turn plain
+again and is then not at risk. Like the urgent bound, it holds while no urgent
+request of the bank holds fewer cells. The egress read side asserts it
+without that condition (``a_low_wait``), because the egress does not see the
+other ports, so a test in which needier ports keep a low port from its bank
+for longer fails on it.
 
 ======================  ==============================  ==========  ==========
 Request                 Most cycles waited              4 ports     16 ports

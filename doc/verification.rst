@@ -1375,8 +1375,9 @@ table below.
 Unit              Size                                        Assumptions
 ================  ==========================================  ====================================================
 Read scheduler    4 ports, 4 banks                            Port and walker requests held until granted, with
-                                                              the urgency of a port request free in every
-                                                              cycle, a walker request names its own bank
+                                                              the urgency and held cells of a port request free
+                                                              in every cycle, a walker request names its own
+                                                              bank
 Egress scheduler  Port 0 of a 2-port build, all 18 shapers    None
 Distributor       2 ports, 2 banks of 8 rows                  Write requests held until granted, a free names an
                                                               allocated row, and a walker free names an allocated
@@ -1436,8 +1437,12 @@ Read scheduler    At most one read per bank per cycle, and ``bank_rd`` follows  
                   A plain request of a port is granted while its other request   ``a_port_urgent_first``
                   is urgent only when another port asks for that bank urgently
                   or a due walker request takes it
+                  No request is granted while another port asks for its bank     ``a_neediest_first``,
+                  urgently and holds fewer cells, or urgently against a plain    ``a_urgent_first``
+                  request
                   A port request waits at most ``2P - 1 + ceil(2P / 33)``        ``a_first_urgent_wait``,
-                  cycles while it stays urgent (8 at 4 ports, 32 at 16)          ``a_second_urgent_wait``
+                  cycles while it stays urgent and no urgent request of its      ``a_second_urgent_wait``
+                  bank holds fewer cells (8 at 4 ports, 32 at 16)
                   A walker request waits at most 32 cycles whatever the          ``a_walker_due_wait``,
                   urgency of the port requests, and a request whose due flag     ``a_walk_due``
                   is set is granted in that cycle
@@ -1446,6 +1451,10 @@ Egress read       A request is urgent when its FIFO held fewer than ``EGR_LOW`` 
                   most ``2P + ceil(2P / 33)`` cycles from the first cycle in     ``a_low_wait``
                   which it is valid with its FIFO below that mark (9 at 4
                   ports, 33 at 16)
+                  Both requests of a port carry the cells held in the previous   ``a_held_level``,
+                  cycle, arrived or granted, up to 3, and 3 while no frame is    ``a_held_follows``,
+                  being sent                                                     ``a_held_range``
+Egress output     No store-and-forward frame ends in an underrun                 ``a_stored_underrun``
 Egress scheduler  A class whose ``pause`` is high in cycle ``t`` is not           ``a_pause_bound``
                   dequeued in cycle ``t+2``
                   Dequeues at least 2 cycles apart, each of a class that had a   ``a_spacing``,
