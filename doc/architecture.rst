@@ -1224,7 +1224,8 @@ cycles per read granted without wait.
 Each bank gives one read per cycle, less one due walker read in 33 cycles.
 Five ports at 100 Gb/s need 0.92 reads per cycle and six need 1.10. When up
 to four ports read consecutive cells from one bank, each request meets at
-most three others in the 4 cycles of its loop and is granted at once. Five
+most three others in the 4 cycles of its loop, and after the first round
+each is granted as it is made. Five
 ports settle into a round of 5 cycles per cell, which still gains 0.46 cycles
 per read. Six or more ports lose at least 0.10 cells per cycle between them
 under any order of the reads, until their leads are spent.
@@ -1253,13 +1254,14 @@ read of cell ``k`` is requested only once cell ``k+1`` is committed (Section
 therefore does not grow, and every read keeps about the 4 cycles of the start.
 Each of its reads holds 1 or 2 cells and goes ahead of every urgent request
 holding more. Its rivals are the reads of other cut-through frames whose
-cells were written to the same bank. The distributor counts a bank written in
-the last two cycles as not free while another bank is free (Section 4.4), so
-the cells of one bank are written at least 3 cycles apart, and the reads of
-cut-through frames become ready there at least 2 cycles apart, because each
-follows the commit of the next cell of its own frame one cell time later.
-Such a read waits for at most one other of them and one due walker read,
-2 cycles, inside its lead of 4.
+cells were written to the same bank. The argument needs the distributor rule
+that ranks a bank written in the last two cycles behind every other bank with
+a free row (Section 4.4). The cells of one bank are then written at least 3
+cycles apart, and the reads of cut-through frames become ready there at least
+2 cycles apart, because each follows the commit of the next cell of its own
+frame one cell time later. Such a read waits for at most one other of them
+and one due walker read, 2 cycles, inside its lead of 4. Without the rule a
+bank can be written in every cycle, which is the third case below.
 
 The cases in the table below are not covered, because no order of the reads
 of a bank can supply them.
@@ -1272,8 +1274,9 @@ cells of stored frames from one bank
 Six or more stored frames started at once at a     The sixth read granted has no lead left
 start of 2, their third cells in one bank
 Cut-through cells of several frames written to     The reads become ready up to once per cycle and
-one bank in consecutive cycles, which happens      the lead of 4 cycles can be spent
-only when no other bank has a free row
+one bank in consecutive cycles, which the          the lead of 4 cycles can be spent
+distributor rule above allows only when no
+other bank has a free row
 =================================================  ==================================================
 
 The distributor places a unicast cell by occupancy alone, so a bank left
