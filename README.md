@@ -192,7 +192,7 @@ tests every port sends to a different output in each round.
 | Large-frame backlogs drained with urgent reads beside errored one-beat frames on every port, `s_axis_tready` high, no underrun | pass | pass on seeds 1, 2 and 3 | pass on seeds 1, 2 and 3, egress at 99.2% to 99.7% of line rate while draining | `make test` (`urgent_hold`) |
 | One-cell multicast copies drained beside errored one-beat frames on every port, `s_axis_tready` high | pass | pass on seeds 1, 2 and 3 | pass on seeds 1 to 10 | `make test` (`discard_fill`) |
 | Errored two-cell frames at line rate beside one-cell multicast drains with urgent reads, discard-job queues filled, no frame lost | pass | pass on seeds 1, 2 and 3, all 16 queues filled, `s_axis_tready` low for up to 43 cycles (Known issues, item 1) | pass on seeds 1, 2 and 3, no queue filled | `make test` (`chain_fill`) |
-| Aligned stored backlogs released on every port at once, and cut-through frames at line rate written mostly into one bank, beside errored two-cell frames, no underrun | pass | fails on seeds 1, 2 and 3, a cut-through frame ends in an underrun after one urgent read waits 6 or 7 cycles at bank 0 (Known issues, item 17) | pass on seeds 1 to 5, 86% to 89% of the cut-through cells in bank 0 | `make test` (`urgent_crowd`) |
+| Aligned stored backlogs released on every port at once, and cut-through frames at line rate written mostly into one bank, beside errored two-cell frames, no underrun | pass | fails on seeds 2, 3, 5, 6, 8 and 10, a cut-through frame ends in an underrun at its third or fourth cell while bank 0 is written in nearly every cycle, passes on 1, 4, 7 and 9 (Known issues, item 17) | pass on seeds 1 to 5, 86% to 89% of the cut-through cells in bank 0 | `make test` (`urgent_crowd`) |
 | Releases of one-cell copy pairs meeting errored one-cell frames at one bank, `s_axis_tready` high | pass | fails on seed 1, `s_axis_tready[0]` low for 675 cycles (Known issues, item 1) | fails on seeds 1 to 5, discard-job queues full for 287 to 356 cycles, `s_axis_tready` low in runs of up to 4 cycles (Known issues, item 1) | `make test` (`release_meet`) |
 | Top-level tests | | 74 of 76 pass, the 2 listed fail (`urgent_crowd`, `release_meet`) | 73 of 77 pass, the 4 listed fail | `make test` |
 | Unit tests (six units) | | | 63 of 63 pass | `make test` |
@@ -245,6 +245,18 @@ settled), at a peak of 8,478 MB, while a CI run used the other two cores.
 | top | | 4,323,028 | 485,603 | 306 | 570,957 | +21.3 | 0 | control |
 
 Every unit meets 1,876 ps at the slow corner with the settled port delays.
+The read scheduler and the egress changed after that run, when urgent reads
+were ordered by the cells each port holds. Both were then synthesized and
+timed alone, with the port delays between them settled and every input
+from another unit taken at 50 ps of wire, because the other units were not
+synthesized in that run. The results are given in the table below, beside
+the whole run.
+
+| Unit | Cells, whole run | Cells, alone | Area (um2), alone | Worst slack (ps), whole run | Worst slack (ps), alone | Worst path, alone |
+|---|---|---|---|---|---|---|
+| read_sched | 41,009 | 45,566 | 4,640 | +430.9 | +133.0 | `rd_req` to a scheduler flop |
+| egress | 7,689 | 7,711 | 1,016 | +514.8 | +207.3 | `rd_gnt` to the read engine |
+
 The distributor's second free-row list per bank adds 16 macros and 576 flops
 to it, and its slack fell from +82.6 to +44.8 ps. Admission's walker returns
 add 640 flops, and its worst path is now inside the counters (+68.5 ps
@@ -410,8 +422,8 @@ could have been a lost or corrupted frame has been traced to its cause
 (items 2 and 3). The block is not ready for release because five of its
 twelve units were not routed (item 7), no top-level test has run on the
 whole netlist (item 9), an egress port can underrun and flag a cut-through
-frame, which the MAC then discards, when many urgent ports crowd one bank
-(item 17, `urgent_crowd` on the full build), and `s_axis_tready` falls
+frame, which the MAC then discards, while the distributor writes one bank in
+nearly every cycle (item 17, `urgent_crowd` on the full build), and `s_axis_tready` falls
 where the interface specification does not allow it when one-cell releases
 and discards meet at one bank (item 1, `release_meet`). Each line below
 gives an open item and its reason. The tests named in
@@ -479,10 +491,9 @@ gives an open item and its reason. The tests named in
    so one cycle of read-scheduler wait cut the frame, and stored frames were
    cut the same way. Start thresholds below 2 now count as 2 (interface
    specification, Section 4.3, design review DR-23), and `start_zero` passes
-   on both builds with seeds 1, 2 and 3. The read scheduler bounds an
-   urgent read's wait to 32 cycles at 16 ports, which is longer than the
-   lead of a start of 2 cells, so that such a start never underruns still
-   rests on these runs.
+   on both builds with seeds 1, 2 and 3. The lead of a start of 2
+   cells, and the placements that can still spend it, are given in the
+   architecture (Section 4.9.1) and in item 17.
 4. `top_r_perf_random_64` and `top_r_perf_random_mixed` fail on the reduced
    build (99.30% and 91.41%). The ideal output-queued switch itself holds 341
    frames for one port, against a reduced `PORT_DESC_LIMIT` of 48, and 4,660
@@ -621,35 +632,45 @@ gives an open item and its reason. The tests named in
 16. CI's time on 8 cores was not measured with this tree. The aim is 30
     minutes, and the last 8-core run, before the mutants ran one per core,
     took 66.4 minutes on a machine shared with two layout flows.
-17. Each egress request takes its urgency from the output FIFO level of the
-    previous cycle, also while it waits, and a port picked by two banks
-    keeps its urgent request over a plain one (architecture, Section 4.9).
-    A walker request waits at most 32 cycles and an urgent request at most
-    `2P - 1 + ceil(2P / 33)` cycles (8 at 4 ports, 32 at 16), both proved at
-    4 ports with urgency left free in the read-scheduler deadline proof and
-    asserted in the unit testbench. Urgent requests can still hold off a
-    plain request without bound until its own port turns urgent, and the
-    plain wait bounds hold only while no port request is urgent. The urgent
-    bound of 32 cycles at 16 ports is longer than the 8 beats that the reset
-    `EGR_LOW` leaves, so an egress port can underrun when many urgent
-    ports crowd one bank. `urgent_crowd` shows it on the full build with
-    seeds 1, 2 and 3 and is listed. Every ingress sends line-rate frames cut
-    through to the next port at a start of 2 cells, most cells are written
-    to bank 0, and no ingress is held off. One cell read of a cut-through
-    frame waited 6 or 7 cycles at bank 0, urgent throughout, while six or
-    seven other urgent ports were granted in round-robin order, and the
-    frame was ended by an underrun one or two cycles before the cell
-    arrived (seed 1: frame 1237 on port 5, sent as 288 bytes and flagged).
-    These waits are far inside the 32-cycle bound, because at a start of 2
-    each read of a cut-through frame has only about one cell of lead: the
-    next read issues 4 cycles after the previous grant and its data comes 5
-    cycles after its own grant. The flagged frame is discarded by the MAC,
-    so it is a lost frame, which the interface specification (Section 4.3)
-    allows when many ports below the mark read one bank. The reduced build passes
-    `urgent_crowd` on seeds 1 to 5. A read whose FIFO
-    falls below `EGR_LOW` waits at most `2P + ceil(2P / 33)` cycles from
-    that cycle (9 at 4 ports, 33 at 16), one more than the urgent bound
-    because the urgent bit follows the FIFO a cycle late. The egress read
-    engine asserts it (`a_low_wait`) in every top-level test. It held in
-    every run, and the random tests reach a plain request that turns urgent
-    (`c_low_turned_urgent`), but only directed tests wait half the bound.
+17. Each egress request carries its urgency and the cells its port holds
+    for the frame being sent (arrived or granted, up to 3), both taken from
+    the output FIFO of the previous cycle, also while it waits. Each bank
+    serves the urgent requests holding the fewest cells first, then round
+    robin (architecture, Section 4.9). A walker request waits at most 32
+    cycles and an urgent request at most `2P - 1 + ceil(2P / 33)` cycles
+    (8 at 4 ports, 32 at 16) while no urgent request of its bank holds fewer
+    cells, both proved at 4 ports with urgency and held cells left free. The
+    read-scheduler proof also shows that no grant passes another port's
+    urgent request of the same bank holding fewer cells. Urgent requests can
+    still hold off a plain request without bound until its own port turns
+    urgent, and needier ports can hold off an urgent one in the same way.
+    The worst case is worked out in the architecture (Section 4.9.1). A
+    stored frame at 100 Gb/s keeps its lead while at most five ports read
+    consecutive cells from one bank, and a cut-through frame at a start of 2
+    has about 4 cycles of lead per read, which its place among the neediest
+    requests covers only while the cells of one bank are written at least 3
+    cycles apart. The egress output asserts that no stored frame underruns
+    (`a_stored_underrun`).
+    `urgent_crowd` still fails on the full build with seeds 2, 3, 5, 6, 8
+    and 10, and these entries are listed. It passes on seeds 1, 4, 7 and 9.
+    Seeds 4 to 10 were not run before this change. Every ingress sends line-rate cut-through
+    frames to the next port at a start of 2, and the distributor writes a
+    cell into bank 0 in nearly every cycle, because bank 0 stays the least
+    occupied below a paused backlog. The cut-through reads of bank 0 then
+    come at about one per cycle beside the walker's reads, and a read of
+    the third or fourth cell of a frame waits longer than its lead (seed 2:
+    frame 1025 on port 1, sent as 288 bytes and flagged). No order of the
+    reads keeps up with that load (architecture, Section 4.9.1, third case),
+    so it needs the distributor rule that ranks a bank written in the
+    last two cycles behind the others while another bank has a free row. A
+    scratch copy of this tree with that rule in the distributor's bank
+    ranking, not committed here, passes `urgent_crowd` on the full build with
+    seeds 1 to 10, with 13.6% to 14.5% of the cut-through cells in bank
+    0. The reduced build passes `urgent_crowd` on seeds 1 to 5. The flagged
+    frame is discarded by the MAC, so it is a lost frame. No test yet crowds
+    the stored reads of every port on one bank at line rate. A read whose
+    FIFO falls below `EGR_LOW` waits at most `2P + ceil(2P / 33)` cycles from
+    that cycle (9 at 4 ports, 33 at 16) while no urgent request of its bank
+    holds fewer cells. The egress read engine asserts this bound without
+    that condition (`a_low_wait`) in every top-level test, and it held in
+    every run.
