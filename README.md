@@ -194,8 +194,8 @@ tests every port sends to a different output in each round.
 | Errored two-cell frames at line rate beside one-cell multicast drains with urgent reads, discard-job queues filled, no frame lost | pass | pass on seeds 1, 2 and 3, all 16 queues filled, `s_axis_tready` low for up to 43 cycles (Known issues, item 1) | pass on seeds 1, 2 and 3, no queue filled | `make test` (`chain_fill`) |
 | Aligned stored backlogs released on every port at once, and cut-through frames at line rate written mostly into one bank, beside errored two-cell frames, no underrun | pass | fails on seeds 2, 3, 5, 6, 8 and 10, a cut-through frame ends in an underrun at its third or fourth cell while bank 0 is written in nearly every cycle, passes on 1, 4, 7 and 9 (Known issues, item 17) | pass on seeds 1 to 5, 86% to 89% of the cut-through cells in bank 0 | `make test` (`urgent_crowd`) |
 | Releases of one-cell copy pairs meeting errored one-cell frames at one bank, `s_axis_tready` high | pass | fails on seed 1, `s_axis_tready[0]` low for 675 cycles (Known issues, item 1) | fails on seeds 1 to 5, discard-job queues full for 287 to 356 cycles, `s_axis_tready` low in runs of up to 4 cycles (Known issues, item 1) | `make test` (`release_meet`) |
-| Top-level tests | | 74 of 76 pass, the 2 listed fail (`urgent_crowd`, `release_meet`) | 73 of 77 pass, the 4 listed fail | `make test` |
-| Unit tests (six units) | | | 63 of 63 pass | `make test` |
+| Top-level tests | | 73 of 80 pass, the 7 listed fail (`urgent_crowd` seeds 2, 3, 5, 6, 8 and 10, `release_meet`), run two at a time outside `make test` after the fewest-held order | 77 of 81 pass, the 4 listed fail, run the same way | `make test` |
+| Unit tests (six units) | | | 63 of 63 pass in the last CI run, and the 12 read-scheduler tests pass after the fewest-held order (the other units not rerun) | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
 | Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 709 s of CPU time in all on 2 cores | | `make formal` |
