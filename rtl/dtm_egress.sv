@@ -44,6 +44,7 @@ module dtm_egress #(
 
   localparam int unsigned SlotW = $clog2(EGR_FIFO_CELLS);
   localparam int unsigned CountW = SlotW + 1;
+  localparam int unsigned Slots = dtm_pkg::EGR_FIFO_CELLS;
   localparam int unsigned NeedW = SlotW + 1;
   localparam int unsigned TailW = $clog2(CELL_BYTES);
   localparam int unsigned PortW = dtm_pkg::port_w(CFG);
@@ -73,6 +74,8 @@ module dtm_egress #(
   logic       [    CountW-1:0] filled_count;
   logic       [    CountW-1:0] flight_count;
   logic                        sending;
+  logic       [     Slots-1:0] pending_slots;
+  logic       [    CountW-1:0] frame_held;
   logic                        create;
   slot_meta_t                  create_meta;
   logic                        hold_valid      [2];
@@ -102,6 +105,8 @@ module dtm_egress #(
       .filled_count   (filled_count),
       .flight_count   (flight_count),
       .sending        (sending),
+      .pending_slots  (pending_slots),
+      .frame_held     (frame_held),
       .create         (create),
       .create_meta    (create_meta),
       .rd_req_valid   (rd_req_valid),
@@ -136,6 +141,8 @@ module dtm_egress #(
       .filled_count (filled_count),
       .flight_count (flight_count),
       .sending      (sending),
+      .pending_slots(pending_slots),
+      .frame_held   (frame_held),
       .ptr_ret      (ptr_ret),
       .rd_data      (rd_data),
       .hold_valid   (hold_valid),

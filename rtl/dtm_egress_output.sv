@@ -9,7 +9,8 @@ module dtm_egress_output #(
     parameter  type         port_event_t = logic,
     parameter  type         rt_cfg_t     = logic,
     parameter  type         slot_meta_t  = logic,
-    localparam int unsigned SlotW        = $clog2(dtm_pkg::EGR_FIFO_CELLS),
+    localparam int unsigned Slots        = dtm_pkg::EGR_FIFO_CELLS,
+    localparam int unsigned SlotW        = $clog2(Slots),
     localparam int unsigned CountW       = SlotW + 1
 ) (
     input  logic                                     clk,
@@ -21,6 +22,8 @@ module dtm_egress_output #(
     output logic               [         CountW-1:0] filled_count,
     output logic               [         CountW-1:0] flight_count,
     output logic                                     sending,
+    input  logic               [          Slots-1:0] pending_slots,
+    output logic               [         CountW-1:0] frame_held,
     input  ptr_ret_t                                 ptr_ret,
     input  rd_data_t                                 rd_data,
     input  logic                                     hold_valid   [2],
@@ -39,7 +42,6 @@ module dtm_egress_output #(
 
   import dtm_pkg::*;
 
-  localparam int unsigned Slots = EGR_FIFO_CELLS;
   localparam int unsigned BeatIdxW = $clog2(CELL_BEATS);
   localparam int unsigned ByteIdxW = $clog2(BEAT_BYTES);
   localparam int unsigned TailW = BeatIdxW + ByteIdxW;
@@ -259,10 +261,29 @@ module dtm_egress_output #(
   assign sending      = in_frame;
   assign flight_count = outstanding;
 
-  assign cell_done    = issue_beat && (beat_idx == cell_last_beat);
-  assign discard_pop  = discarding && head_ready;
-  assign pop          = cell_done || discard_pop;
-  assign ram_rd_en    = issue_beat;
+  // Cells held for the frame being sent
+  // The run from the head stops at the frame's last cell or at a read not yet
+  // granted, so cells of the next packet and reads still waiting never count.
+  always_comb begin
+    logic             in_run;
+    logic [SlotW-1:0] slot;
+
+    in_run     = 1'b1;
+    frame_held = '0;
+    for (int i = 0; i < Slots; i++) begin
+      slot   = head_slot + SlotW'(i);
+      in_run = in_run && (CountW'(i) < reserved_count) && !pending_slots[slot];
+      if (in_run) begin
+        frame_held = frame_held + 1'b1;
+      end
+      in_run = in_run && !slot_eop[slot];
+    end
+  end
+
+  assign cell_done   = issue_beat && (beat_idx == cell_last_beat);
+  assign discard_pop = discarding && head_ready;
+  assign pop         = cell_done || discard_pop;
+  assign ram_rd_en   = issue_beat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -18,31 +18,33 @@ module dtm_egress_read #(
     localparam int unsigned   DescDepth   = 4,
     localparam int unsigned   DescCountW  = $clog2(DescDepth + 1)
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        deq_desc_valid,
-    input  desc_t                       deq_desc,
-    output logic       [DescCountW-1:0] desc_count_next,
-    input  logic                        slot_free,
-    input  logic       [     SlotW-1:0] alloc_slot,
-    input  logic       [    CountW-1:0] filled_count,
-    input  logic       [    CountW-1:0] flight_count,
-    input  logic                        sending,
-    output logic                        create,
-    output slot_meta_t                  create_meta,
-    output logic                        rd_req_valid   [    2],
-    output rd_req_t                     rd_req         [    2],
-    input  logic                        rd_gnt         [    2],
-    input  ptr_ret_t                    ptr_ret,
-    input  progress_t                   progress       [Ports],
-    input  logic                        port_urgent,
-    output logic                        mc_done_valid,
-    output walk_job_t                   mc_done,
-    input  logic                        mc_done_ready,
-    output logic                        hold_valid     [    2],
-    output logic       [     SlotW-1:0] hold_slot      [    2],
-    output logic                        read_idle,
-    input  rt_cfg_t                     cfg
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     deq_desc_valid,
+    input  desc_t                                    deq_desc,
+    output logic       [             DescCountW-1:0] desc_count_next,
+    input  logic                                     slot_free,
+    input  logic       [                  SlotW-1:0] alloc_slot,
+    input  logic       [                 CountW-1:0] filled_count,
+    input  logic       [                 CountW-1:0] flight_count,
+    input  logic                                     sending,
+    output logic       [dtm_pkg::EGR_FIFO_CELLS-1:0] pending_slots,
+    input  logic       [                 CountW-1:0] frame_held,
+    output logic                                     create,
+    output slot_meta_t                               create_meta,
+    output logic                                     rd_req_valid   [    2],
+    output rd_req_t                                  rd_req         [    2],
+    input  logic                                     rd_gnt         [    2],
+    input  ptr_ret_t                                 ptr_ret,
+    input  progress_t                                progress       [Ports],
+    input  logic                                     port_urgent,
+    output logic                                     mc_done_valid,
+    output walk_job_t                                mc_done,
+    input  logic                                     mc_done_ready,
+    output logic                                     hold_valid     [    2],
+    output logic       [                  SlotW-1:0] hold_slot      [    2],
+    output logic                                     read_idle,
+    input  rt_cfg_t                                  cfg
 );
 
   import dtm_pkg::*;
@@ -267,15 +269,34 @@ module dtm_egress_read #(
 
   assign urgent_now = (filled_count < CountW'(cfg.egr_low_mark)) || port_urgent;
 
-  // Cells held for the frame being sent, saturated
+  // Cells held for the frame being sent
   logic [CountW-1:0] pending_count;
-  logic [CountW-1:0] held_count;
+  logic [       3:0] held_scaled;
   logic [HELD_W-1:0] held_now;
 
+  always_comb begin
+    pending_slots = '0;
+    for (int e = 0; e < 2; e++) begin
+      if (request_valid_q[e]) begin
+        pending_slots[SlotW'(request_q[e].tag)] = 1'b1;
+      end
+    end
+  end
+
   assign pending_count = CountW'(request_valid_q[0]) + CountW'(request_valid_q[1]);
-  assign held_count = filled_count + flight_count - pending_count;
-  assign held_now      = (!sending || held_count > CountW'(HeldMax)) ? HELD_W'(HeldMax)
-                                                                     : HELD_W'(held_count);
+
+  // Held cells in cell times of a 100 Gb/s port
+  // A 10 Gb/s cell lasts ten of them, so any cell it holds saturates the count.
+  always_comb begin
+    unique case (cfg.port_speed[PORT])
+      SPEED_100G: held_scaled = 4'(frame_held);
+      SPEED_50G:  held_scaled = 4'(frame_held) << 1;
+      SPEED_25G:  held_scaled = 4'(frame_held) << 2;
+      default:    held_scaled = (frame_held == '0) ? 4'd0 : 4'd15;
+    endcase
+  end
+
+  assign held_now = (!sending || held_scaled > 4'(HeldMax)) ? HELD_W'(HeldMax) : HELD_W'(held_scaled);
 
   logic create_engine;
 
@@ -511,7 +532,7 @@ module dtm_egress_read #(
   else $error("port %0d: held cells do not follow the FIFO", PORT);
   a_held_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flight_count >= pending_count && held_count <= CountW'(Slots))
+      flight_count >= pending_count && frame_held <= filled_count + flight_count - pending_count)
   else $error("port %0d: held cell count out of range", PORT);
   a_urgent_low_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -568,16 +589,18 @@ module dtm_egress_read #(
   // Read waits from a low FIFO
   // ---------------------------------------------------------------------------
   // The count runs over the waiting cycles in which the FIFO is below the low
-  // mark and restarts when it is not. The urgent bit follows the FIFO a cycle
-  // late, so the first such cycle can still be lost as a plain request, and
-  // the limit is one above the urgent bound of the read scheduler.
+  // mark and the port holds no cell of its frame, and restarts otherwise. A
+  // port holding more can wait behind needier ports of other egresses, which
+  // this unit cannot see, so the bound is checked only where no request can
+  // rank above it. The urgent bit follows the FIFO a cycle late, so the first
+  // such cycle can still be lost, and the limit is one above the urgent bound.
 
   localparam int unsigned UrgentWaitBound = 2 * Ports - 1 + (2 * Ports + 32) / 33;
   localparam int unsigned LowWaitLimit = UrgentWaitBound + 1;
 
-  logic fifo_low;
+  logic frame_dry;
 
-  assign fifo_low = filled_count < CountW'(cfg.egr_low_mark);
+  assign frame_dry = (filled_count < CountW'(cfg.egr_low_mark)) && (held_now == '0);
 
   for (genvar e = 0; e < 2; e++) begin : g_low_wait
     logic        low_seen;
@@ -585,7 +608,7 @@ module dtm_egress_read #(
     int unsigned low_wait;
     logic        low_started;
 
-    assign low_started = rd_req_valid[e] && fifo_low;
+    assign low_started = rd_req_valid[e] && frame_dry;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
