@@ -235,19 +235,21 @@ effective start of 2, and a write above 8 (9 to 15 for ``EGR_START``, 9 to
 127 for ``PORT_CT_START``) gives 8. A start of one cell is not offered,
 because the next cell's data could then arrive only as the last beat of the
 first cell leaves, and one cycle of wait in the read scheduler would end the
-frame in an underrun. With these rules no underrun occurs in a stored frame
-while the MAC takes at most one beat per cycle at an average no faster than
-its line rate.
+frame in an underrun.
+
+The MAC must keep to its line rate as measured by a credit bucket. The bucket
+gains the rate of the port's speed code (``PORT_CFG``) in every cycle, holds
+at most two beats and loses one beat for every beat taken. A beat may be
+taken only while the bucket holds a full beat, so a MAC that has been idle
+takes at most two beats ahead of its line rate. While the MAC keeps to this
+rule, no store-and-forward frame ends in an underrun.
 
 A port whose FIFO holds fewer than ``EGR_LOW`` cells of arrived data has its
 reads placed ahead of those of ports above the mark, from the next cycle on.
 Among such ports, the reads of a port sending a frame that holds fewer cells,
 arrived or being read, go first (Debrecen-TM Architecture, Section 4.9). A
 port above the mark can wait longer for its reads, which costs it no beat
-because its FIFO still holds data. Each bank delivers one cell per cycle, so
-the reads of one bank keep every frame supplied while at most five ports at
-100 Gb/s read consecutive cells of their frames from it (Debrecen-TM
-Architecture, Section 4.9.1).
+because its FIFO still holds data.
 
 The egress reads cell ``k`` of a cut-through frame that its ingress is still
 writing only once cell ``k+1`` has been written, or once cell ``k`` has been
