@@ -1092,9 +1092,9 @@ Port                           Dir   Type              Function
 Urgent requests win over others. Among urgent requests, those of the ports
 that hold the fewest cells go first, and requests at one level are served
 round robin. A port's holding is carried in ``rd_req.held`` (Section 4.10.1):
-the cells in its output FIFO whose data has arrived or whose read has been
-granted, 0 to 3, with 3 standing for 3 or more and for a port that is not
-sending a frame. The two requests of a port take turns. Request 0 goes first,
+the cells of the frame being sent whose data has arrived or whose read has
+been granted, in cell times of a 100 Gb/s port, 0 to 3. The value 3 stands
+for 3 or more and for a port that is not sending a frame. The two requests of a port take turns. Request 0 goes first,
 but when it is granted while request 1 waits, request 1 has the turn until it
 is granted. The walker gets a bank that no port requests. A walker request
 that has waited 16 cycles (aged) wins its bank over plain requests, and one
@@ -1128,10 +1128,10 @@ over the cycles in which the request waits and its FIFO holds fewer than
 ``EGR_LOW`` cells of arrived data. The count restarts in a cycle in which the
 FIFO holds ``EGR_LOW`` cells or more, because such a request may turn plain
 again and is then not at risk. Like the urgent bound, it holds while no urgent
-request of the bank holds fewer cells. The egress read side asserts it
-without that condition (``a_low_wait``), because the egress does not see the
-other ports, so a test in which needier ports keep a low port from its bank
-for longer fails on it.
+request of the bank holds fewer cells. The egress does not see the other
+ports, so it asserts the bound (``a_low_wait``) only over the cycles in which
+its port also holds no cell of its frame, where no request can rank above it.
+The read scheduler asserts the urgent bound with the full condition.
 
 ======================  ==============================  ==========  ==========
 Request                 Most cycles waited              4 ports     16 ports
@@ -1190,10 +1190,11 @@ request, and ``bank_rd.port`` and ``release_cell.dst`` are 0.
 
 An egress port underruns when the output needs a cell whose data has not
 arrived. The lead of a read is the number of cycles from the arrival of its
-data to the cycle in which the output needs the cell. The figures that set it
-are given in the table below, for a port at 100 Gb/s. The MAC is taken to
-accept its beats at line rate with at most two beats of burst, as the
-interface specification (Section 4.3) requires on average.
+data, had it been granted at once, to the cycle in which the output needs the
+cell. A read is supplied when it waits no longer than its lead. The figures
+that set the lead are given in the table below, for a port at 100 Gb/s. The
+MAC keeps to the credit bucket of the interface specification (Section 4.3),
+which lets it take at most two beats ahead of its line rate.
 
 ===========================================  ==============
 Figure                                       Value
@@ -1210,80 +1211,100 @@ Due walker reads of one bank                 1 in 33 cycles
 A packet is read by one engine, and each read of its chain is requested
 4 cycles after the grant of the previous one. A read that waits ``W``
 cycles therefore changes the lead by ``1.46 - W`` cycles against the read
-before it. Reads granted at once gain 1.46 cycles each until the FIFO stops
-new reads, and a port that waits more than 1.46 cycles per read on average
-loses lead whatever its low mark. A bound on one wait is therefore not
-enough, and the argument below counts the reads of a bank.
+before it. A port that waits more than 1.46 cycles per read on average loses
+lead whatever its low mark, so the argument counts the reads of a bank rather
+than bounding one wait.
 
-A stored frame starts at the reset ``EGR_START`` of 2 when its second cell
-has arrived. Its third cell is needed 8 beats later, about 9 cycles at line
-rate less the burst, and its read was requested 4 cycles after the second
-grant, so it has a lead of about 4 cycles. From there the lead grows by 1.46
-cycles per read granted without wait.
+The leads at the reset settings are given in the table below. A stored
+frame starts at the reset ``EGR_START`` of 2 when its second cell has
+arrived. Its third cell is needed 8 beats later, about 9 cycles with the
+two-beat burst, and was requested 4 cycles after the second grant. A
+cut-through frame at the reset ``PORT_CT_START`` of 2 requests cell ``k``
+only once cell ``k+1`` is committed (Section 4.10.2), and its ingress writes
+at the rate at which the port sends, so its lead does not grow past that of
+its start.
 
-Each bank gives one read per cycle, less one due walker read in 33 cycles.
-Five ports at 100 Gb/s need 0.92 reads per cycle and six need 1.10. When up
-to four ports read consecutive cells from one bank, each request meets at
-most three others in the 4 cycles of its loop, and after the first round
-each is granted as it is made. Five
-ports settle into a round of 5 cycles per cell, which still gains 0.46 cycles
-per read. Six or more ports lose at least 0.10 cells per cycle between them
-under any order of the reads, until their leads are spent.
+=========================================  ==========  ============
+Read                                       ``held``    Lead
+=========================================  ==========  ============
+Third cell of a stored frame at its start  2           about 4
+Any read of a cut-through frame            1 or 2      about 4
+Stored frame after reads without wait      3           11 or more
+=========================================  ==========  ============
 
-Among urgent requests the port holding the fewest cells goes first. At one
-speed the port with the fewest cells arrived or granted is the one whose
-FIFO empties first, so the order is earliest deadline first. Each read takes
-the bank for one cycle, and earliest deadline first then meets every
-deadline of a bank whenever some order of its reads does. A slower port
-holds each cell longer, so the order is conservative for it. A due walker
-read costs the reads of a chain at most one cycle per 33 cycles of their
-bank, which is less than one more port in the round.
+Among urgent requests, those of the port holding the fewest cells go first.
+``held`` counts the cells of the frame being sent, from the head up to the
+first read not yet granted, in cell times of a 100 Gb/s port (Section
+4.10.1). A port's deadline is set by these cells, so the order is earliest
+deadline first across speeds, to within the part of the head cell already
+sent. Each read takes its bank for one cycle, and earliest deadline first
+then supplies every read of a bank whenever some order of its reads does.
 
-Note that ``held`` stops at 3, and a port not yet sending counts as 3. The
-ports holding 3 cells or more are served round robin, because their lead of
-at least about 11 cycles covers the rounds of up to five ports.
+The coverage is one budget per bank. In any window of ``L + 1`` cycles at
+one bank, with ``L`` the smallest lead of the reads ready in the window, at
+most ``L + 1`` reads may fall due in it. These are the urgent reads whose lead
+ends in the window, the due walker read, and a due release read if the free
+paths add one (each at most 1 in 33 cycles). At the reset settings ``L`` is
+about 4, so five reads fit in five cycles. The margin of a case is ``L``
+less the longest wait, with the due walker read counted.
 
-Stored frames started at once, whose third cells lie in one bank, all hold 2
-cells. The k-th of them to be granted waits k - 1 cycles, so up to five such
-starts keep their lead of about 4 cycles. The round of five ports above then
-keeps the lead.
+The distributor ranks a bank written in the previous cycle behind every other
+open bank (Section 4.4). The cut-through cells of one bank are therefore
+written at least 2 cycles apart while another bank is open. A cut-through
+read becomes ready when the next cell of its frame commits, 5 or 6 cycles
+after its own cell for a full cell at line rate, but only 2 to 4 cycles after
+it when the next cell is a short last cell. Cells written at ``t``, ``t+2``
+and ``t+4`` can thus make three reads ready in cycle ``t+6``, and no fourth
+cut-through read of the bank can join them. In a longer window the writes
+2 cycles apart keep the count below one read per cycle. The covered cases are
+given in the table below.
 
-A cut-through frame at the reset ``PORT_CT_START`` of 2 has less lead. The
-read of cell ``k`` is requested only once cell ``k+1`` is committed (Section
-4.10.2), and the ingress writes at the rate at which the port sends. The lead
-therefore does not grow, and every read keeps about the 4 cycles of the start.
-Each of its reads holds 1 or 2 cells and goes ahead of every urgent request
-holding more. Its rivals are the reads of other cut-through frames whose
-cells were written to the same bank. The argument needs the distributor rule
-that ranks a bank written in the last two cycles behind every other bank with
-a free row (Section 4.4). The cells of one bank are then written at least 3
-cycles apart, and the reads of cut-through frames become ready there at least
-2 cycles apart, because each follows the commit of the next cell of its own
-frame one cell time later. Such a read waits for at most one other of them
-and one due walker read, 2 cycles, inside its lead of 4. Without the rule a
-bank can be written in every cycle, which is the third case below.
+=================================================  ============  ==========
+Reads of one bank                                  Longest wait  Margin
+=================================================  ============  ==========
+Up to five 100 Gb/s ports reading consecutive      5             6 or more
+stored cells after their starts, and the due
+walker read
+Up to three cut-through reads ready at once, and   3             1
+the due walker read
+Five reads due in five cycles: reads at a lead of  4             0
+about 4 (stored starts and cut-through reads),
+the due walker read and a due release read
+=================================================  ============  ==========
 
-The cases in the table below are not covered, because no order of the reads
-of a bank can supply them.
+Five ports at 100 Gb/s need 0.92 reads per cycle, the due walker read
+included. They settle into a round of 5 cycles per cell, which still gains
+0.46 cycles per read, and their reads hold 3 cells or more.
+
+The cases in the table below are not covered, and they remain a known
+weakness of the design. The distributor's rules allow each placement. The
+first three exceed the budget, so no order of the reads of the bank supplies
+them, and the last follows from counting the head cell whole.
 
 =================================================  ==================================================
 Placement and timing                               Result
 =================================================  ==================================================
-Six or more ports at 100 Gb/s reading consecutive  Each loses lead until one of them underruns
-cells of stored frames from one bank
-Six or more stored frames started at once at a     The sixth read granted has no lead left
-start of 2, their third cells in one bank
-Cut-through cells of several frames written to     The reads become ready up to once per cycle and
-one bank in consecutive cycles, which the          the lead of 4 cycles can be spent
-distributor rule above allows only when no
-other bank has a free row
+Six or more ports at 100 Gb/s reading consecutive  1.10 reads per cycle or more, each port loses lead
+stored cells from one bank                         until one of them underruns
+Six or more reads due within five cycles at a      The last read waits 5 cycles or more. Examples
+lead of about 4, the due walker read and a due     are five stored starts with their third cells in
+release read counted                               the bank beside the due walker read, and four
+                                                   such starts beside one cut-through read and the
+                                                   due walker read
+Cut-through cells of several frames written to     The reads become ready up to once per cycle, and
+one bank in consecutive cycles, which the          the lead of about 4 is spent
+distributor allows only when no other bank is
+open
+A port below 100 Gb/s near the end of a part-sent  It ranks with ports holding 3 while its deadline
+head cell, with no other cell of its frame held    may be nearer, up to one of its own cell times
 =================================================  ==================================================
 
-The distributor places a unicast cell by occupancy alone, so a bank left
-emptier than the others takes most of the cells written until it catches up,
-and the first two placements are allowed by its rules. The egress output side
-asserts that a stored frame never underruns (``a_stored_underrun``), so a test
-that reaches one of these cases fails.
+A reset ``EGR_START`` of 3 would give the third cell of a stored start a lead
+of about 9 cycles and take stored starts out of the budget at a lead of 4, at
+the cost of one cell time (5.46 cycles at 100 Gb/s) of stored latency. It
+has no effect on cut-through frames. The reset value is 2. The egress output
+asserts that a stored frame never underruns (``a_stored_underrun``), so a
+test that reaches one of the uncovered cases fails.
 
 4.10 Egress (``dtm_egress``, one per port)
 ------------------------------------------
@@ -1334,9 +1355,13 @@ has arrived or ``port_urgent`` is high. The urgent bit of both request
 registers is loaded from this condition in every cycle, for a new and a
 waiting request alike, so it lags the FIFO by one cycle and a waiting request
 can also become plain again. ``held`` is loaded the same way. While the output
-is sending a frame it is the number of cells in the FIFO whose data has
-arrived plus the reads granted and not yet returned, up to 3. Otherwise it
-is 3, because a frame that has not started cannot underrun. The two requests
+is sending a frame, the cells of the FIFO are counted from the head up to the
+frame's last cell or to the first read not yet granted, whichever comes
+first, so that cells of the next packet are never counted. The count is
+scaled by the port's speed code to cell times of a 100 Gb/s port (times 1,
+2, 4 and 10 for 100, 50, 25 and 10 Gb/s) and capped at 3. While no frame is
+being sent ``held`` is 3, because a frame that has not started cannot
+underrun. The two requests
 of a port are therefore always at the same level, and urgency and ``held``
 decide only between ports (Section 4.9.1).
 
@@ -1401,8 +1426,9 @@ Next cell missing inside a frame            One extra beat: ``tlast``, error fla
 (underrun)                                  ``tkeep`` all ones, data zero
 ==========================================  ==============================================  =============================================
 
-An underrun ends only a cut-through frame whose ingress stalled or a frame
-in one of the cases of Section 4.9.1. The output side asserts that no
+An underrun is expected only in a cut-through frame whose ingress stalled.
+The placements of Section 4.9.1 that the reads of a bank cannot supply are a
+known weakness of the design. The output side asserts that no
 store-and-forward frame underruns (``a_stored_underrun``).
 
 After an underrun the rest of the packet is still read, and its cells are
