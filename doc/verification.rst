@@ -1448,12 +1448,13 @@ Read scheduler    At most one read per bank per cycle, and ``bank_rd`` follows  
                   is set is granted in that cycle
 Egress read       A request is urgent when its FIFO held fewer than ``EGR_LOW``  ``a_urgent_low_0``,
                   cells of arrived data in the previous cycle, and waits at      ``a_urgent_low_1``,
-                  most ``2P + ceil(2P / 33)`` cycles from the first cycle in     ``a_low_wait``
-                  which it is valid with its FIFO below that mark (9 at 4
-                  ports, 33 at 16)
-                  Both requests of a port carry the cells held in the previous   ``a_held_level``,
-                  cycle, arrived or granted, up to 3, and 3 while no frame is    ``a_held_follows``,
-                  being sent                                                     ``a_held_range``
+                  most ``2P + ceil(2P / 33)`` cycles (9 at 4 ports, 33 at 16)    ``a_low_wait``
+                  over the cycles in which it is valid, its FIFO is below that
+                  mark and its port holds no cell of the frame being sent
+                  Both requests of a port carry the cells of the frame being     ``a_held_level``,
+                  sent held in the previous cycle, arrived or granted up to the  ``a_held_follows``,
+                  first read not granted, scaled to 100 Gb/s cell times and      ``a_held_range``
+                  capped at 3, and 3 while no frame is being sent
 Egress output     No store-and-forward frame ends in an underrun                 ``a_stored_underrun``
 Egress scheduler  A class whose ``pause`` is high in cycle ``t`` is not           ``a_pause_bound``
                   dequeued in cycle ``t+2``
