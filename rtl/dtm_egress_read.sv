@@ -271,6 +271,7 @@ module dtm_egress_read #(
 
   // Cells held for the frame being sent
   logic [CountW-1:0] pending_count;
+  logic [HELD_W-1:0] held_cells;
   logic [       3:0] held_scaled;
   logic [HELD_W-1:0] held_now;
 
@@ -286,13 +287,16 @@ module dtm_egress_read #(
   assign pending_count = CountW'(request_valid_q[0]) + CountW'(request_valid_q[1]);
 
   // Held cells in cell times of a 100 Gb/s port
-  // A 10 Gb/s cell lasts ten of them, so any cell it holds saturates the count.
+  // The cells are capped before the shift to avoid a wrap of the 4-bit count.
+  // A 10 Gb/s cell lasts ten of them, so any cell it holds saturates.
+  assign held_cells = (frame_held > CountW'(HeldMax)) ? HELD_W'(HeldMax) : HELD_W'(frame_held);
+
   always_comb begin
     unique case (cfg.port_speed[PORT])
-      SPEED_100G: held_scaled = 4'(frame_held);
-      SPEED_50G:  held_scaled = 4'(frame_held) << 1;
-      SPEED_25G:  held_scaled = 4'(frame_held) << 2;
-      default:    held_scaled = (frame_held == '0) ? 4'd0 : 4'd15;
+      SPEED_100G: held_scaled = 4'(held_cells);
+      SPEED_50G:  held_scaled = 4'(held_cells) << 1;
+      SPEED_25G:  held_scaled = 4'(held_cells) << 2;
+      default:    held_scaled = (held_cells == '0) ? 4'd0 : 4'd15;
     endcase
   end
 
@@ -534,6 +538,10 @@ module dtm_egress_read #(
   assert property (@(posedge clk) disable iff (!rst_n)
       flight_count >= pending_count && frame_held <= filled_count + flight_count - pending_count)
   else $error("port %0d: held cell count out of range", PORT);
+  a_held_scaled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sending |-> (held_now == '0) == (frame_held == '0) && held_now >= held_cells)
+  else $error("port %0d: scaled held count below the cells held", PORT);
   a_urgent_low_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_req_valid[0] |-> rd_req[0].urgent == $past(
