@@ -1284,8 +1284,10 @@ them, and the last follows from counting the head cell whole.
 =================================================  ==================================================
 Placement and timing                               Result
 =================================================  ==================================================
-Six or more ports at 100 Gb/s reading consecutive  1.10 reads per cycle or more, each port loses lead
-stored cells from one bank                         until one of them underruns
+Reads of one bank above one per cycle over a long  Each port loses lead until one of them underruns.
+stretch, such as six or more ports at 100 Gb/s     Six ports need 1.10 reads per cycle
+reading consecutive stored cells, or five beside
+a steady stream of cut-through reads
 Six or more reads due within five cycles at a      The last read waits 5 cycles or more. Examples
 lead of about 4, the due walker read and a due     are five stored starts with their third cells in
 release read counted                               the bank beside the due walker read, and four

@@ -168,13 +168,13 @@ frees      oversubscribed at the largest rates of the          free per cycle on
            banks (4.5 on 4 in the reduced build). No walker    DR-25 is removed.
            priority or FIFO depth fits that, so
            ``s_axis_tready`` fell in ``discard_fill``.
-DR-29      Urgent reads of a bank were served round robin, so  Urgent requests carry the cells their port holds   ``unit_read_sched_held_order``, the
-read       a port about to run dry waited behind every other   for the frame being sent (arrived or granted, up    read-scheduler proofs (fewest held
-lead       urgent port of the bank, up to 32 cycles at 16      to 3), and each bank serves those holding the       first, urgent bound among the
-           ports. A cut-through frame at a start of 2 has      fewest cells first, then round robin. The egress    neediest), ``top_r_urgent_crowd``
-           about 4 cycles of lead per read, and in             output asserts that no stored frame underruns. The  (seeds 1 to 5). ``top_urgent_crowd``
-           ``urgent_crowd`` one read waited 6 or 7 cycles and  placements that no read order can supply are given  (seeds 1 to 10) still fails on some
-           ended its frame in an underrun. One engine gains    in the architecture (Section 4.9.1).                seeds until the distributor spreads
-           only 1.46 cycles per cell at 100 Gb/s, so a bound                                                       writes of one bank (README known
-           on one wait does not keep a long frame supplied.                                                        issues).
+DR-29      Urgent reads of a bank were served round robin, so  Urgent requests carry the cells of the frame being  ``unit_read_sched_held_order``, the
+read       a port about to run dry waited behind every other   sent that their port holds, arrived or granted up   read-scheduler proofs (fewest held
+lead       urgent port of the bank, up to 32 cycles at 16      to the first read not granted, in cell times of a   first, urgent bound among the
+           ports. A cut-through frame at a start of 2 has      100 Gb/s port and capped at 3. Each bank serves     neediest), ``top_r_urgent_crowd``
+           about 4 cycles of lead per read, and in             those holding the fewest first, then round robin.   (seeds 1 to 5), ``top_urgent_crowd``
+           ``urgent_crowd`` one read waited 6 or 7 cycles and  The egress output asserts that no stored frame      (seeds 1 to 10). No top-level test
+           ended its frame in an underrun. One engine gains    underruns. The read lead is one budget per bank,    starts stored frames of mixed speeds
+           only 1.46 cycles per cell at 100 Gb/s, so a bound   and the placements beyond it are a known weakness   in one bank yet.
+           on one wait does not keep a long frame supplied.    (architecture, Section 4.9.1).
 =========  ==================================================  ==================================================  ==========================================
