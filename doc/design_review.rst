@@ -173,8 +173,8 @@ read       a port about to run dry waited behind every other   sent that their p
 lead       urgent port of the bank, up to 32 cycles at 16      to the first read not granted, in cell times of a   first, urgent bound among the
            ports. A cut-through frame at a start of 2 has      100 Gb/s port and capped at 3. Each bank serves     neediest), ``top_r_urgent_crowd``
            about 4 cycles of lead per read, and in             those holding the fewest first, then round robin.   (seeds 1 to 5), ``top_urgent_crowd``
-           ``urgent_crowd`` one read waited 6 or 7 cycles and  The egress output asserts that no stored frame      (seeds 1 to 10). No top-level test
-           ended its frame in an underrun. One engine gains    underruns. The read lead is one budget per bank,    starts stored frames of mixed speeds
-           only 1.46 cycles per cell at 100 Gb/s, so a bound   and the placements beyond it are a known weakness   in one bank yet.
-           on one wait does not keep a long frame supplied.    (architecture, Section 4.9.1).
+           ``urgent_crowd`` one read waited 6 or 7 cycles and  The egress output asserts that no stored frame      (seeds 1 to 10, with the distributor's
+           ended its frame in an underrun. One engine gains    underruns. The read lead is one budget per bank,    spreading rule). No top-level test
+           only 1.46 cycles per cell at 100 Gb/s, so a bound   and the placements beyond it are a known weakness   starts stored frames of mixed speeds
+           on one wait does not keep a long frame supplied.    (architecture, Section 4.9.1).                      in one bank yet.
 =========  ==================================================  ==================================================  ==========================================

@@ -192,10 +192,10 @@ tests every port sends to a different output in each round.
 | Large-frame backlogs drained with urgent reads beside errored one-beat frames on every port, `s_axis_tready` high, no underrun | pass | pass on seeds 1, 2 and 3 | pass on seeds 1, 2 and 3, egress at 99.2% to 99.7% of line rate while draining | `make test` (`urgent_hold`) |
 | One-cell multicast copies drained beside errored one-beat frames on every port, `s_axis_tready` high | pass | pass on seeds 1, 2 and 3 | pass on seeds 1 to 10 | `make test` (`discard_fill`) |
 | Errored two-cell frames at line rate beside one-cell multicast drains with urgent reads, discard-job queues filled, no frame lost | pass | pass on seeds 1, 2 and 3, all 16 queues filled, `s_axis_tready` low for up to 43 cycles (Known issues, item 1) | pass on seeds 1, 2 and 3, no queue filled | `make test` (`chain_fill`) |
-| Aligned stored backlogs released on every port at once, and cut-through frames at line rate written mostly into one bank, beside errored two-cell frames, no underrun | pass | fails on seeds 2, 3, 5, 6, 8 and 10, a cut-through frame ends in an underrun at its third or fourth cell while bank 0 is written in nearly every cycle, passes on 1, 4, 7 and 9 (Known issues, item 17) | pass on seeds 1 to 5, 86% to 89% of the cut-through cells in bank 0 | `make test` (`urgent_crowd`) |
+| Aligned stored backlogs released on every port at once, and cut-through frames at line rate written mostly into one bank, beside errored two-cell frames, no underrun | pass | fails on seeds 1 to 8, a cut-through frame ends in an underrun while bank 0 is written in nearly every cycle, passes on 9 and 10 (Known issues, item 17) | pass on seeds 1 to 5, 86% to 89% of the cut-through cells in bank 0 | `make test` (`urgent_crowd`) |
 | Releases of one-cell copy pairs meeting errored one-cell frames at one bank, `s_axis_tready` high | pass | fails on seed 1, `s_axis_tready[0]` low for 675 cycles (Known issues, item 1) | fails on seeds 1 to 5, discard-job queues full for 287 to 356 cycles, `s_axis_tready` low in runs of up to 4 cycles (Known issues, item 1) | `make test` (`release_meet`) |
-| Top-level tests | | 73 of 80 pass, the 7 listed fail (`urgent_crowd` seeds 2, 3, 5, 6, 8 and 10, `release_meet`), run two at a time outside `make test` after the fewest-held order | 77 of 81 pass, the 4 listed fail, run the same way | `make test` |
-| Unit tests (six units) | | | 63 of 63 pass in the last CI run, and the 12 read-scheduler tests pass after the fewest-held order (the other units not rerun) | `make test` |
+| Top-level tests | | the 8 listed `urgent_crowd` entries fail, and every other test named in Known issues item 17 passes. The rest of the list was not rerun after the held cells were limited to the frame being sent | the listed tests named in item 17 pass, and the rest was not rerun | `make test` |
+| Unit tests (six units) | | | 63 of 63 pass in the last CI run, and the 12 read-scheduler tests pass on this tree (the other units not rerun) | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
 | Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 709 s of CPU time in all on 2 cores | | `make formal` |
@@ -246,7 +246,7 @@ settled), at a peak of 8,478 MB, while a CI run used the other two cores.
 
 Every unit meets 1,876 ps at the slow corner with the settled port delays.
 The read scheduler and the egress changed after that run, when urgent reads
-were ordered by the cells each port holds. Both were then synthesized and
+were ordered by the cells each port holds for the frame being sent. Both were then synthesized and
 timed alone, with the port delays between them settled and every input
 from another unit taken at 50 ps of wire, because the other units were not
 synthesized in that run. The results are given in the table below, beside
@@ -255,7 +255,7 @@ the whole run.
 | Unit | Cells, whole run | Cells, alone | Area (um2), alone | Worst slack (ps), whole run | Worst slack (ps), alone | Worst path, alone |
 |---|---|---|---|---|---|---|
 | read_sched | 41,009 | 45,566 | 4,640 | +430.9 | +133.0 | `rd_req` to a scheduler flop |
-| egress | 7,689 | 7,711 | 1,016 | +514.8 | +207.3 | `rd_gnt` to the read engine |
+| egress | 7,689 | 7,774 | 1,021 | +514.8 | +207.2 | `rd_gnt` to the read engine |
 
 The distributor's second free-row list per bank adds 16 macros and 576 flops
 to it, and its slack fell from +82.6 to +44.8 ps. Admission's walker returns
@@ -633,44 +633,46 @@ gives an open item and its reason. The tests named in
     minutes, and the last 8-core run, before the mutants ran one per core,
     took 66.4 minutes on a machine shared with two layout flows.
 17. Each egress request carries its urgency and the cells its port holds
-    for the frame being sent (arrived or granted, up to 3), both taken from
-    the output FIFO of the previous cycle, also while it waits. Each bank
-    serves the urgent requests holding the fewest cells first, then round
-    robin (architecture, Section 4.9). A walker request waits at most 32
-    cycles and an urgent request at most `2P - 1 + ceil(2P / 33)` cycles
-    (8 at 4 ports, 32 at 16) while no urgent request of its bank holds fewer
-    cells, both proved at 4 ports with urgency and held cells left free. The
-    read-scheduler proof also shows that no grant passes another port's
-    urgent request of the same bank holding fewer cells. Urgent requests can
-    still hold off a plain request without bound until its own port turns
-    urgent, and needier ports can hold off an urgent one in the same way.
-    The worst case is worked out in the architecture (Section 4.9.1). A
-    stored frame at 100 Gb/s keeps its lead while at most five ports read
-    consecutive cells from one bank, and a cut-through frame at a start of 2
-    has about 4 cycles of lead per read, which its place among the neediest
-    requests covers only while the cells of one bank are written at least 3
-    cycles apart. The egress output asserts that no stored frame underruns
-    (`a_stored_underrun`).
-    `urgent_crowd` still fails on the full build with seeds 2, 3, 5, 6, 8
-    and 10, and these entries are listed. It passes on seeds 1, 4, 7 and 9.
-    Seeds 4 to 10 were not run before this change. Every ingress sends line-rate cut-through
-    frames to the next port at a start of 2, and the distributor writes a
-    cell into bank 0 in nearly every cycle, because bank 0 stays the least
-    occupied below a paused backlog. The cut-through reads of bank 0 then
-    come at about one per cycle beside the walker's reads, and a read of
-    the third or fourth cell of a frame waits longer than its lead (seed 2:
-    frame 1025 on port 1, sent as 288 bytes and flagged). No order of the
-    reads keeps up with that load (architecture, Section 4.9.1, third case),
-    so it needs the distributor rule that ranks a bank written in the
-    last two cycles behind the others while another bank has a free row. A
-    scratch copy of this tree with that rule in the distributor's bank
-    ranking, not committed here, passes `urgent_crowd` on the full build with
-    seeds 1 to 10, with 13.6% to 14.5% of the cut-through cells in bank
-    0. The reduced build passes `urgent_crowd` on seeds 1 to 5. The flagged
-    frame is discarded by the MAC, so it is a lost frame. No test yet crowds
-    the stored reads of every port on one bank at line rate. A read whose
-    FIFO falls below `EGR_LOW` waits at most `2P + ceil(2P / 33)` cycles from
-    that cycle (9 at 4 ports, 33 at 16) while no urgent request of its bank
-    holds fewer cells. The egress read engine asserts this bound without
-    that condition (`a_low_wait`) in every top-level test, and it held in
-    every run.
+    for the frame being sent, both taken from the output FIFO of the
+    previous cycle, also while it waits. The held cells are counted from
+    the head up to the frame's last cell or the first read not yet granted,
+    in cell times of a 100 Gb/s port, up to 3. Each bank serves the urgent
+    requests holding the fewest first, then round robin (architecture,
+    Section 4.9). A walker request waits at most 32 cycles and an urgent
+    request at most `2P - 1 + ceil(2P / 33)` cycles (8 at 4 ports, 32 at 16)
+    while no urgent request of its bank holds fewer cells, both proved at 4
+    ports with urgency and held cells left free. The read-scheduler proof
+    also shows that no grant passes another port's urgent request of the
+    same bank holding fewer cells. The read lead is worked out in the
+    architecture (Section 4.9.1) as one budget per bank: at the reset
+    settings at most five reads may fall due in any five cycles of a bank,
+    the due walker read included. Three cut-through reads can become ready
+    in one cycle under the distributor's one-cycle spreading rule, which
+    leaves a margin of 1 cycle. The placements beyond the budget are a
+    known weakness of the design. They are six or more 100 Gb/s ports
+    reading consecutive stored cells from one bank, six or more reads due
+    in five cycles at a lead of about 4 (for example five stored starts at
+    a start of 2 with their third cells in one bank beside the due walker
+    read), cut-through cells written to one bank in consecutive cycles, and
+    a slower port near the end of a part-sent head cell. A reset
+    `EGR_START` of 3 would take the stored starts out of the budget at a
+    cost of one cell time of stored latency, and the reset value is still
+    2. The egress
+    output asserts that no stored frame underruns (`a_stored_underrun`),
+    and the egress read engine asserts the low-FIFO wait bound while its
+    port holds no cell of its frame (`a_low_wait`). The flagged frame of an
+    underrun is discarded by the MAC, so it is a lost frame. No test yet
+    starts stored frames of mixed speeds in one bank or crowds the stored
+    reads of every port on one bank at line rate.
+    `urgent_crowd` fails on the full build with seeds 1 to 8, and these
+    entries are listed. It passes on seeds 9 and 10. Every ingress sends
+    line-rate cut-through frames to the next port at a start of 2, and the
+    distributor writes a cell into bank 0 in nearly every cycle, because
+    bank 0 stays the least occupied below a paused backlog. This is the
+    uncovered case of cut-through cells written to one bank in consecutive
+    cycles (seed 4: frame 1008 on port 0, sent as 672 bytes and flagged).
+    With the distributor's one-cycle spreading rule (architecture, Section
+    4.4) in a scratch merge, not committed here, `urgent_crowd` passes on
+    the full build with seeds 1 to 10, with 16.9% to 18.1% of the
+    cut-through cells in bank 0. The reduced build passes `urgent_crowd` on
+    seeds 1 to 5.
