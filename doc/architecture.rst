@@ -1203,19 +1203,26 @@ Port                           Dir   Type              Function
                                                        ``queue_cell`` = not walker
 =============================  ====  ================  ==================================================
 
-Urgent requests win over others. Among requests of equal urgency ports are
-served round robin. The two requests of a port take turns. Request 0 goes
-first, but when it is granted while request 1 waits, request 1 has the turn
-until it is granted. The walker gets a bank that no port requests. A walker
-request that has waited 16 cycles (aged) wins its bank over plain requests,
-and one that has waited 32 cycles (due) wins it over urgent requests as well.
-The levels of a bank are listed below, highest first.
+Urgent requests win over others. Among urgent requests, those of the ports
+that hold the fewest cells go first, and requests at one level are served
+round robin. A port's holding is carried in ``rd_req.held`` (Section 4.10.1):
+the cells of the frame being sent whose data has arrived or whose read has
+been granted, in cell times of a 100 Gb/s port, 0 to 3. The value 3 stands
+for 3 or more and for a port that is not sending a frame. The two requests of a port take turns. Request 0 goes first,
+but when it is granted while request 1 waits, request 1 has the turn until it
+is granted. The walker gets a bank that no port requests. A walker request
+that has waited 16 cycles (aged) wins its bank over plain requests, and one
+that has waited 32 cycles (due) wins it over urgent requests as well. The
+levels of a bank are listed below, highest first.
 
 =========================  ==================================================
 Level                      Requests
 =========================  ==================================================
 Due walker                 Walker request that has waited 32 cycles
-Urgent                     Port requests with ``urgent`` set
+Urgent, held 0             Port requests with ``urgent`` set and ``held`` = 0
+Urgent, held 1             Port requests with ``urgent`` set and ``held`` = 1
+Urgent, held 2             Port requests with ``urgent`` set and ``held`` = 2
+Urgent, held 3             Port requests with ``urgent`` set and ``held`` = 3
 Aged walker                Walker request that has waited 16 cycles
 Plain                      Port requests with ``urgent`` clear
 Walker                     Walker request on a bank no port requests
@@ -1223,16 +1230,22 @@ Walker                     Walker request on a bank no port requests
 
 The waiting bounds that follow from these levels are given in the table
 below, for ``P`` ports. A wait is counted in the cycles in which the request
-is valid and not granted. The urgent bound holds while the request stays
-urgent, whatever the other ports do. The plain bound holds while no port
-request is urgent. At 4 ports the walker and urgent bounds are proved in the
+is valid and not granted. The urgent bound is counted in the cycles in which
+the request is urgent and no urgent request of its bank holds fewer cells,
+whatever the other ports do. The plain bound holds while no port request is
+urgent. At 4 ports the walker and urgent bounds are proved in the
 read-scheduler deadline proof and the others in the read-scheduler proof, and
-all are asserted in the unit. The bound of a request whose FIFO is low is
-counted over the cycles in which the request waits and its FIFO holds fewer
-than ``EGR_LOW`` cells of arrived data. It is asserted in the egress read
-side (``a_low_wait``) and checked by the top-level tests. The count restarts
-in a cycle in which the FIFO holds ``EGR_LOW`` cells or more, because such a
-request may turn plain again and is then not at risk.
+all are asserted in the unit. The read-scheduler proof also shows that no
+urgent request is granted while another port's urgent request for the same
+bank holds fewer cells. The bound of a request whose FIFO is low is counted
+over the cycles in which the request waits and its FIFO holds fewer than
+``EGR_LOW`` cells of arrived data. The count restarts in a cycle in which the
+FIFO holds ``EGR_LOW`` cells or more, because such a request may turn plain
+again and is then not at risk. Like the urgent bound, it holds while no urgent
+request of the bank holds fewer cells. The egress does not see the other
+ports, so it asserts the bound (``a_low_wait``) only over the cycles in which
+its port also holds no cell of its frame, where no request can rank above it.
+The read scheduler asserts the urgent bound with the full condition.
 
 ======================  ==============================  ==========  ==========
 Request                 Most cycles waited              4 ports     16 ports
@@ -1259,23 +1272,9 @@ applies. The urgent bit is loaded from the FIFO level, so it lags the FIFO by
 one cycle, and a request can lose that cycle as a plain one. This gives the
 bound of a request whose FIFO is low, one cycle above the urgent bound. A port
 whose FIFO does not run low is not at risk of an underrun, so the plain
-request then only waits for bank cycles that it does not need yet.
-
-The due walker read costs an egress port at most one cycle per read, and the
-reads of one chain meet it at most once per bank in 33 cycles. A start of 2
-cells leaves the read of the next cell one cell of lead (4 beats), which
-covers the cycle. A chain whose every read met a due walker read would
-still be read at one cell per 5 cycles, faster than a 100 Gb/s port sends a
-128-byte cell (5.46 cycles). The due walker read is therefore a smaller
-delay than one more urgent port in the bank's round. Note that the urgent
-bound itself (32 cycles at 16 ports) is longer than the 8 beats that the
-default ``EGR_LOW`` of 3 cells leaves, so an egress port can still underrun
-when many urgent ports crowd one bank. The walker does not add to that. A
-cut-through frame at a start of 2 has the least lead: each next-cell read
-issues 4 cycles after the previous grant and its data arrives 5 cycles after
-its own grant, so a wait of 6 or 7 cycles behind other urgent ports of the
-same bank ends the frame in an underrun. The full-build ``urgent_crowd``
-test shows this with 16 ports writing cut-through frames mostly into one
+request then only waits for bank cycles that it does not need yet. In the
+same way an urgent request that holds more cells can wait behind needier
+ones, and its wait ends at the latest when it holds the fewest cells of its
 bank.
 
 The turns are needed because the egress engines take packets in turn, so
@@ -1283,9 +1282,9 @@ either request can carry the next cell of the frame being sent. A request
 that lost every pick of its bank to the other request of its port would
 leave that frame to underrun.
 
-Each bank picks from the ``2P`` requests as one vector, with the urgent and
-the plain level picked side by side, so the grant of a request is an OR over
-the banks' picks. The aged and due flags of each bank are flops, loaded one
+Each bank picks from the ``2P`` requests as one vector, with the four urgent
+levels and the plain level picked side by side, so the grant of a request is
+an OR over the banks' picks. The aged and due flags of each bank are flops, loaded one
 cycle ahead from the walker's age counter. A due flag hides every port
 request of its bank at the bank match, beside the bank compare, so the pick
 itself is unchanged. A request is left out of a bank's pick when the other
@@ -1299,6 +1298,129 @@ cycle. An urgent request 0 granted this way gives a waiting request 1 the
 turn, as any grant of request 0 does. For a walker grant,
 ``bank_rd.walker`` is set, ``bank_rd.tag`` carries the chain index from the
 request, and ``bank_rd.port`` and ``release_cell.dst`` are 0.
+
+4.9.1 Read lead
+~~~~~~~~~~~~~~~
+
+An egress port underruns when the output needs a cell whose data has not
+arrived. The lead of a read is the number of cycles from the arrival of its
+data, had it been granted at once, to the cycle in which the output needs the
+cell. A read is supplied when it waits no longer than its lead. The figures
+that set the lead are given in the table below, for a port at 100 Gb/s. The
+MAC keeps to the credit bucket of the interface specification (Section 4.3),
+which lets it take at most two beats ahead of its line rate.
+
+===========================================  ==============
+Figure                                       Value
+===========================================  ==============
+Cell time at 100 Gb/s (128 bytes)            5.46 cycles
+Chain loop of one read engine                4 cycles
+Grant to data at the egress                  5 cycles
+Output FIFO                                  8 cells
+Reads requested and not returned, per port   4
+Reads of one bank                            1 per cycle
+Due walker reads of one bank                 1 in 33 cycles
+===========================================  ==============
+
+A packet is read by one engine, and each read of its chain is requested
+4 cycles after the grant of the previous one. A read that waits ``W``
+cycles therefore changes the lead by ``1.46 - W`` cycles against the read
+before it. A port that waits more than 1.46 cycles per read on average loses
+lead whatever its low mark, so the argument counts the reads of a bank rather
+than bounding one wait.
+
+The leads at the reset settings are given in the table below. A stored
+frame starts at the reset ``EGR_START`` of 2 when its second cell has
+arrived. Its third cell is needed 8 beats later, about 9 cycles with the
+two-beat burst, and was requested 4 cycles after the second grant. A
+cut-through frame at the reset ``PORT_CT_START`` of 2 requests cell ``k``
+only once cell ``k+1`` is committed (Section 4.10.2), and its ingress writes
+at the rate at which the port sends, so its lead does not grow past that of
+its start.
+
+=========================================  ==========  ============
+Read                                       ``held``    Lead
+=========================================  ==========  ============
+Third cell of a stored frame at its start  2           about 4
+Any read of a cut-through frame            1 or 2      about 4
+Stored frame after reads without wait      3           11 or more
+=========================================  ==========  ============
+
+Among urgent requests, those of the port holding the fewest cells go first.
+``held`` counts the cells of the frame being sent, from the head up to the
+first read not yet granted, in cell times of a 100 Gb/s port (Section
+4.10.1). A port's deadline is set by these cells, so the order is earliest
+deadline first across speeds, to within the part of the head cell already
+sent. Each read takes its bank for one cycle, and earliest deadline first
+then supplies every read of a bank whenever some order of its reads does.
+
+The coverage is one budget per bank. In any window of ``L + 1`` cycles at
+one bank, with ``L`` the smallest lead of the reads ready in the window, at
+most ``L + 1`` reads may fall due in it. These are the urgent reads whose lead
+ends in the window, the due walker read, and a due release read if the free
+paths add one (each at most 1 in 33 cycles). At the reset settings ``L`` is
+about 4, so five reads fit in five cycles. The margin of a case is ``L``
+less the longest wait, with the due walker read counted.
+
+The distributor ranks a bank written in the previous cycle behind every other
+open bank (Section 4.4). The cut-through cells of one bank are therefore
+written at least 2 cycles apart while another bank is open. A cut-through
+read becomes ready when the next cell of its frame commits, 5 or 6 cycles
+after its own cell for a full cell at line rate, but only 2 to 4 cycles after
+it when the next cell is a short last cell. Cells written at ``t``, ``t+2``
+and ``t+4`` can thus make three reads ready in cycle ``t+6``, and no fourth
+cut-through read of the bank can join them. In a longer window the writes
+2 cycles apart keep the count below one read per cycle. The covered cases are
+given in the table below.
+
+=================================================  ============  ==========
+Reads of one bank                                  Longest wait  Margin
+=================================================  ============  ==========
+Up to five 100 Gb/s ports reading consecutive      5             6 or more
+stored cells after their starts, and the due
+walker read
+Up to three cut-through reads ready at once, and   3             1
+the due walker read
+Five reads due in five cycles: reads at a lead of  4             0
+about 4 (stored starts and cut-through reads),
+the due walker read and a due release read
+=================================================  ============  ==========
+
+Five ports at 100 Gb/s need 0.92 reads per cycle, the due walker read
+included. They settle into a round of 5 cycles per cell, which still gains
+0.46 cycles per read, and their reads hold 3 cells or more.
+
+The cases in the table below are not covered, and they remain a known
+weakness of the design. The distributor's rules allow each placement. The
+first three exceed the budget, so no order of the reads of the bank supplies
+them, and the last follows from counting the head cell whole.
+
+=================================================  ==================================================
+Placement and timing                               Result
+=================================================  ==================================================
+Reads of one bank above one per cycle over a long  Each port loses lead until one of them underruns.
+stretch, such as six or more ports at 100 Gb/s     Six ports need 1.10 reads per cycle
+reading consecutive stored cells, or five beside
+a steady stream of cut-through reads
+Six or more reads due within five cycles at a      The last read waits 5 cycles or more. Examples
+lead of about 4, the due walker read and a due     are five stored starts with their third cells in
+release read counted                               the bank beside the due walker read, and four
+                                                   such starts beside one cut-through read and the
+                                                   due walker read
+Cut-through cells of several frames written to     The reads become ready up to once per cycle, and
+one bank in consecutive cycles, which the          the lead of about 4 is spent
+distributor allows only when no other bank is
+open
+A port below 100 Gb/s near the end of a part-sent  It ranks with ports holding 3 while its deadline
+head cell, with no other cell of its frame held    may be nearer, up to one of its own cell times
+=================================================  ==================================================
+
+A reset ``EGR_START`` of 3 would give the third cell of a stored start a lead
+of about 9 cycles and take stored starts out of the budget at a lead of 4, at
+the cost of one cell time (5.46 cycles at 100 Gb/s) of stored latency. It
+has no effect on cut-through frames. The reset value is 2. The egress output
+asserts that a stored frame never underruns (``a_stored_underrun``), so a
+test that reaches one of the uncovered cases fails.
 
 4.10 Egress (``dtm_egress``, one per port)
 ------------------------------------------
@@ -1348,8 +1470,16 @@ request is urgent while the FIFO holds fewer than ``EGR_LOW`` cells whose data
 has arrived or ``port_urgent`` is high. The urgent bit of both request
 registers is loaded from this condition in every cycle, for a new and a
 waiting request alike, so it lags the FIFO by one cycle and a waiting request
-can also become plain again. The two requests of a port are therefore always
-at the same level, and urgency decides only between ports.
+can also become plain again. ``held`` is loaded the same way. While the output
+is sending a frame, the cells of the FIFO are counted from the head up to the
+frame's last cell or to the first read not yet granted, whichever comes
+first, so that cells of the next packet are never counted. The count is
+scaled by the port's speed code to cell times of a 100 Gb/s port (times 1,
+2, 4 and 10 for 100, 50, 25 and 10 Gb/s) and capped at 3. While no frame is
+being sent ``held`` is 3, because a frame that has not started cannot
+underrun. The two requests
+of a port are therefore always at the same level, and urgency and ``held``
+decide only between ports (Section 4.9.1).
 
 A chain ends at the cell whose last-cell flag returns on ``ptr_ret``, or at the
 cell count of the descriptor, whichever comes first. A cut-through frame that
@@ -1411,6 +1541,11 @@ Last cell with ``tag.err`` before start     No beat, cells read and popped      
 Next cell missing inside a frame            One extra beat: ``tlast``, error flag,          ``pkt``, ``err``, ``underrun``
 (underrun)                                  ``tkeep`` all ones, data zero
 ==========================================  ==============================================  =============================================
+
+An underrun is expected only in a cut-through frame whose ingress stalled.
+The placements of Section 4.9.1 that the reads of a bank cannot supply are a
+known weakness of the design. The output side asserts that no
+store-and-forward frame underruns (``a_stored_underrun``).
 
 After an underrun the rest of the packet is still read, and its cells are
 popped from the FIFO as they arrive without a beat. A packet dropped before
