@@ -578,7 +578,8 @@ module dtm_free_walker #(
     a_release_walk_fields :
     assert property (@(posedge clk) disable iff (!rst_n)
         walk_seen |-> wk_free[b].addr == walk_last.head && wk_free[b].free && wk_free[b].tag == '0
-        && wk_free[b].src == walk_last.src && wk_free[b].pg == walk_last.pg)
+        && wk_free[b].src == walk_last.src && wk_free[b].pg == walk_last.pg
+        && walk_last.cells == dtm_pkg::CELLS_W'(1))
     else $error("release free on the walker list of bank %0d does not match its job", b);
 
     // The head stalls only while the bank has a read free and a discard in
