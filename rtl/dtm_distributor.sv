@@ -110,6 +110,8 @@ module dtm_distributor #(
   logic [Banks-1:0] bank_ahead  [Banks];
   logic [Banks-1:0] bank_before [Banks];
   logic [Banks-1:0] bank_recent;
+  logic [Banks-1:0] bank_ct_write;
+  logic [Banks-1:0] bank_ct_write_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,12 +128,13 @@ module dtm_distributor #(
     end
   end
 
-  // Banks written in the previous cycle go behind the others
-  // The rule reads the registered bank writes, so it adds one gate level to
-  // the flop-driven bank side and stays off the request ranks.
+  // Banks given a cut-through cell in the previous cycle go behind the others
+  // The rule reads a flop loaded with the bank writes, so it adds one gate
+  // level to the flop-driven bank side and stays off the request ranks. Only
+  // cut-through cells count, because only their reads follow the writes.
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
-      bank_recent[bank] = bank_wr[bank].valid;
+      bank_recent[bank] = bank_ct_write[bank];
     end
     for (int bank = 0; bank < Banks; bank++) begin
       for (int other = 0; other < Banks; other++) begin
@@ -409,6 +412,15 @@ module dtm_distributor #(
     end
   end
 
+  always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      bank_ct_write_d[bank] = 1'b0;
+      for (int port = 0; port < Ports; port++) begin
+        if (match[port][bank] && wr_req[port].ct) bank_ct_write_d[bank] = bank_pop[bank];
+      end
+    end
+  end
+
   // Link writes of the granted ports that carry a previous cell
   always_comb begin
     for (int link = 0; link < Banks; link++) begin
@@ -438,6 +450,7 @@ module dtm_distributor #(
         bank_wr[bank] <= '0;
         link_wr[bank] <= '0;
       end
+      bank_ct_write <= '0;
     end else begin
       for (int port = 0; port < Ports; port++) begin
         wr_gnt_valid[port] <= port_gnt[port];
@@ -447,6 +460,7 @@ module dtm_distributor #(
         bank_wr[bank] <= bank_wr_d[bank];
         link_wr[bank] <= link_wr_d[bank];
       end
+      bank_ct_write <= bank_ct_write_d;
     end
   end
 

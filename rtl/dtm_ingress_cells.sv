@@ -430,6 +430,7 @@ module dtm_ingress_cells #(
       wr_req.first      <= head_next.meta.first;
       wr_req.last       <= head_next.payload.tag.last;
       wr_req.mcast      <= head_next.meta.mcast;
+      wr_req.ct         <= head_next.meta.ct;
       wr_req.copies     <= head_next.meta.copies;
     end
   end

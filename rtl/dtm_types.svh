@@ -85,6 +85,7 @@ typedef struct packed {
   logic             first;
   logic             last;
   logic             mcast;
+  logic             ct;
   logic [PortW:0]   copies;
 } wr_req_t;
 

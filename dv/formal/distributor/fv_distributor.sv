@@ -349,8 +349,9 @@ module fv_distributor (
 
   logic [Banks-1:0] claimed;
 
-  // Spreading rule: a ranked write goes to a bank written in the previous
-  // cycle only when every open bank that was not is written too
+  // Spreading rule: a ranked write goes to a bank given a cut-through cell in
+  // the previous cycle only when every open bank that was not is written too.
+  // The recent flags are the design's own, and each must follow a bank write.
   logic [Banks-1:0] recent;
   logic [Banks-1:0] ranked_pop;
   logic             fresh_left;
@@ -358,7 +359,7 @@ module fv_distributor (
   always_comb begin
     fresh_left = 1'b0;
     for (int b = 0; b < Banks; b++) begin
-      recent[b]     = bank_wr[b].valid;
+      recent[b]     = dut.bank_recent[b];
       ranked_pop[b] = dut.bank_open[b] && dut.bank_rank[b] < dut.ranked_count;
       if (dut.bank_open[b] && !recent[b] && !ranked_pop[b]) fresh_left = 1'b1;
     end
@@ -398,6 +399,9 @@ module fv_distributor (
       assert (dut.offer_base != '0 && (dut.offer_base & (dut.offer_base - 1'b1)) == '0);
       assert (dut.claim_mask == claimed);
       assert (!(fresh_left && (ranked_pop & recent) != '0));
+      for (int b = 0; b < Banks; b++) begin
+        assert (!recent[b] || bank_wr[b].valid);
+      end
       for (int p = 0; p < Ports; p++) begin
         if (dut.resv_valid[p]) begin
           assert (dut.resv_bank[p] != '0 && (dut.resv_bank[p] & (dut.resv_bank[p] - 1'b1)) == '0);

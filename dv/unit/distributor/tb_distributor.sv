@@ -146,6 +146,7 @@ module tb_distributor;
   bit          granted_now       [Ports];
   cell_id_t    granted_cell      [Ports];
   bit          pkt_mcast         [Ports];
+  bit          pkt_ct            [Ports];
   int unsigned pkt_copies        [Ports];
   int unsigned pkt_cells         [Ports];
   int unsigned pkt_banks         [Ports] [$];
@@ -471,7 +472,7 @@ module tb_distributor;
     end
     for (int b = 0; b < Banks; b++) begin
       used_hist[cycle%History][b] = used_rows(b);
-      written_before[b] = (bank_port[b] != -1);
+      written_before[b] = (bank_port[b] != -1) && pkt_ct[bank_port[b]];
     end
     free_hist[cycle%History] = TotalCells - used_total;
 
@@ -522,6 +523,7 @@ module tb_distributor;
     end
     if (!chain_on[p]) begin
       pkt_mcast[p]  = ($urandom_range(99) < mcast_pct);
+      pkt_ct[p]     = $urandom_range(1);
       pkt_copies[p] = pkt_mcast[p] ? $urandom_range(2, Ports) : 1;
       pkt_cells[p]  = 0;
       pkt_banks[p].delete();
@@ -532,6 +534,7 @@ module tb_distributor;
     req[p].first  = (pkt_cells[p] == 0);
     req[p].last   = (cells_left[p] == 1);
     req[p].mcast  = pkt_mcast[p];
+    req[p].ct     = pkt_ct[p];
     req[p].copies = (PortW + 1)'(pkt_copies[p]);
     case (prev_mode)
       PrevChain: begin
@@ -671,6 +674,7 @@ module tb_distributor;
       chain_on[p]   = 1'b0;
       chain_last[p] = '0;
       pkt_mcast[p]  = 1'b0;
+      pkt_ct[p]     = 1'b0;
       pkt_copies[p] = 1;
       pkt_cells[p]  = 0;
       pkt_banks[p].delete();
