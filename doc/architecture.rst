@@ -249,6 +249,7 @@ Field           Value
 ``last``        Last cell written for the packet, also the last written cell of a
                 frame that was cut or ended short
 ``mcast``       The decision admitted more than one target
+``ct``          The frame is cut through, for the spreading rule (Section 4.4)
 ``copies``      Number of admitted targets
 ==============  ======================================================================
 
@@ -682,8 +683,8 @@ straight into the prefetch, the read-list free ahead of the walker-list free.
 The occupancy count and ``free_cells`` take both frees of the cycle.
 
 Banks are ranked by occupancy from counts at most two cycles old, ties to the
-lower bank number, except that a bank written in the previous cycle ranks
-behind every bank that was not (the spreading rule below). Requests are taken in rotating port order and the k-th
+lower bank number, except that a bank given a cut-through cell in the previous
+cycle ranks behind every bank that was not (the spreading rule below). Requests are taken in rotating port order and the k-th
 ranked request gets the k-th least-occupied open bank. A bank is open when it
 has a prefetched row and is not reserved for a multicast cell in that cycle.
 The cell at every rank is formed from the bank side, which comes from flops,
@@ -715,33 +716,39 @@ banks than ranked requests have a free row. A spread request may also wait for
 an allowed offer with two prefetched rows. Each bank is offered to each port
 once every ``Banks`` cycles, and at least ``Banks - S`` of them are allowed.
 
-The spreading rule keeps the writes of consecutive cycles out of one bank.
-Because the occupancy counts lag the grants, the least-occupied bank would
-otherwise win every cycle until its count caught up, and the cut-through
+The spreading rule keeps the cut-through cells of consecutive cycles out of
+one bank. Because the occupancy counts lag the grants, the least-occupied bank
+would otherwise win every cycle until its count caught up, and the cut-through
 frames written in those cycles would then be read from that one bank at more
-than one cell per cycle. The rule takes the grants of the previous cycle from
-the registered ``bank_wr`` valid bits and is applied on the bank side, where
-it adds one gate level to the flop-driven order ahead of the rank count. The
-rank order is given in the table below.
+than one cell per cycle. Each write request carries ``ct``, the mode of its
+frame, and a flop per bank records a grant of a cut-through cell. The rule
+reads these flops on the bank side, where it adds one gate level to the
+flop-driven order ahead of the rank count. Stored cells are placed by
+occupancy alone and do not mark a bank, because their reads do not follow
+their writes. Applied to every write, the rule also moved stored cells, and
+the start times that ``shaper_min_strict`` measures on the full build shifted
+past its limit on seed 1. The rank order is given in the table below.
 
 ==========================  ==================================================
 Order                       Key
 ==========================  ==================================================
-First                       Open banks not written in the previous cycle
-Then                        Open banks written in the previous cycle
+First                       Open banks not given a cut-through cell in the
+                            previous cycle
+Then                        Open banks given a cut-through cell in the
+                            previous cycle
 Within each group           Lower occupancy first, ties to the lower bank
 ==========================  ==================================================
 
 A cell is so placed in the least-occupied bank of those it may use, and in a
-bank written in the previous cycle only when every other open bank is taken
-in that cycle. One cycle of history is used rather than two. A port is
+bank given a cut-through cell in the previous cycle only when every other
+open bank is taken in that cycle. One cycle of history is used rather than two. A port is
 granted at most every second cycle, so the ports requesting in cycle ``t``
 are at most ``P - g`` when ``g`` banks were written in ``t-1``, while
 ``Banks - g >= P - g`` banks were not. One cycle therefore never forces a
 request into a recent bank, whereas two cycles could mark every bank recent
 when the ports alternate in step and would leave the order to occupancy alone.
-A bank therefore takes ranked writes in two consecutive cycles only when no
-other open bank is left in the second. Spread requests are not ranked and keep their reservations, and
+A bank therefore takes a ranked write in the cycle after a cut-through cell
+only when no other open bank is left. Spread requests are not ranked and keep their reservations, and
 a reserved bank stays out of the match whatever its history.
 
 4.5 Buffer (``dtm_buffer``)
@@ -1362,8 +1369,8 @@ paths add one (each at most 1 in 33 cycles). At the reset settings ``L`` is
 about 4, so five reads fit in five cycles. The margin of a case is ``L``
 less the longest wait, with the due walker read counted.
 
-The distributor ranks a bank written in the previous cycle behind every other
-open bank (Section 4.4). The cut-through cells of one bank are therefore
+The distributor ranks a bank given a cut-through cell in the previous cycle
+behind every other open bank (Section 4.4). The cut-through cells of one bank are therefore
 written at least 2 cycles apart while another bank is open. A cut-through
 read becomes ready when the next cell of its frame commits, 5 or 6 cycles
 after its own cell for a full cell at line rate, but only 2 to 4 cycles after

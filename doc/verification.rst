@@ -1672,9 +1672,12 @@ list, which adds a second list and a second free to every bank of the
 harness. With the spreading rule below it took 291 seconds of CPU time and
 its cover 25 seconds, on a crowded machine. The distributor harness also
 proves the spreading rule: the rank
-order with banks written in the previous cycle placed last is strict, and a
-ranked write goes to such a bank only when every other open bank is written
-too. Its release frees (``rel_free``) are held low. With them driven freely,
+order with banks given a cut-through cell in the previous cycle placed last
+is strict, a ranked write goes to such a bank only when every other open bank
+is written too, and a bank so marked was written. The marks are taken from
+the design, so that they follow the cut-through grants is checked in the
+distributor unit test, whose model marks the banks of its own cut-through
+grants. Its release frees (``rel_free``) are held low. With them driven freely,
 as a separate free or as the read free of the same row, the induction ran
 past the 600-second limit in both forms tried, so the release path into the
 read list is checked in simulation only, by ``unit_distributor_walker_free``
