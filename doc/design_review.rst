@@ -178,3 +178,123 @@ lead       urgent port of the bank, up to 32 cycles at 16      to the first read
            only 1.46 cycles per cell at 100 Gb/s, so a bound   and the placements beyond it are a known weakness   starts stored frames of mixed speeds
            on one wait does not keep a long frame supplied.    (architecture, Section 4.9.1).                      in one bank yet.
 =========  ==================================================  ==================================================  ==========================================
+
+4 Review of the separate free paths and the read lead
+=====================================================
+
+A review of the separate free paths for one-cell discards and releases, the
+spreading rule and the ordering of urgent reads by the cells each port holds
+(Debrecen-TM Architecture, Sections 4.4, 4.6, 4.9 and 4.9.1, and Interface
+Specification, Sections 3.4 and 4.3) reported the cases below. It read the
+documents only. Four findings are of high severity, because each ends a frame
+in an underrun where the specification promises none, or holds egress ports
+with no bound. They are listed in the table below.
+
+=========  ==================================================  ==================================================  ==========================================
+ID         Failing case                                        Fix                                                 Covered by
+=========  ==================================================  ==================================================  ==========================================
+DR-29      A 100 Gb/s port and six 10 Gb/s ports start stored  Count ``held`` in cell times of a 100 Gb/s port,    New ``top_mixed_speed_start`` (one 100
+           frames at once at a start of 2, their third cells   scaled by the speed code before the cap of 3, and   Gb/s and six 10 Gb/s ports, full build),
+           in one bank. All seven reads are urgent with        count only the cells of the frame being sent up to  new ``unit_read_sched_held_order``.
+           ``held`` = 2 and are served round robin, so the     the first cell not yet granted. The claim that
+           100 Gb/s read can be granted last and wait 6        ordering by ``held`` is earliest deadline first
+           cycles against a lead of about 4, and its frame     then holds across speeds.
+           underruns. Granting it first meets every deadline,
+           because a 10 Gb/s port needs its third cell about
+           100 cycles after its start, and only one 100 Gb/s
+           port reads the bank. ``held`` also counts the
+           cells of the next packet. Once the younger
+           engine's first read is granted, the last read of a
+           3-cell stored frame ranks at ``held`` = 3, for
+           which the read-lead argument assumes about 11
+           cycles of lead, while it has about 4.
+DR-30      Five 100 Gb/s ports start stored frames at once at  State the coverage as one budget per bank, the      New ``top_start_walker`` (five starts and
+           a start of 2 with their third cells in one bank,    reads of urgent ports and the due walker read       cut-through reads in bank 0, beside
+           while a cut-through read of another port holding 1  within any window of the smallest lead, list the    errored two-cell frames in bank 0 that age
+           cell waits there and the bank's walker request is   combinations beyond it as uncovered, and state the  the walker request).
+           due. The due walker read and the cut-through read   margin. Raising the reset ``EGR_START`` to 3 would
+           go first, so the fifth start waits 6 cycles         give the stored starts one cell of margin.
+           against a lead of about 4 (about 5.5 at line rate
+           with the two-beat burst) and underruns. In the
+           same way a cut-through read holding 2 cells ties
+           with four such starts and can wait 5 cycles behind
+           them and the due walker read. The read-lead
+           section covers each of these cases alone, no
+           combination is in its table of uncovered cases,
+           and the interface specification (Section 4.3)
+           promises supply while at most five 100 Gb/s ports
+           read one bank.
+DR-31      Six 100 Gb/s ports start stored frames at once at   The interface specification states the placements   ``top_urgent_crowd`` (stored rounds, with
+           a start of 2 with their third cells in one bank, a  and rates under which a frame, stored or cut        a six-port start added and the check taken
+           placement the distributor allows. The architecture  through, may end in an underrun and how it is       from the interface specification).
+           (Section 4.9.1) lets the sixth underrun, and        counted. ``a_stored_underrun`` is then kept only
+           ``a_stored_underrun`` then fires. The interface     in tests that stay within that rule. Otherwise the
+           specification (Section 4.3) says that no stored     design must prevent the placement.
+           frame underruns while the MAC keeps to line rate,
+           and its Section 4.4 names only a stalled ingress
+           as a cause of an underrun. The sentence that
+           allowed underruns when many ports below the mark
+           read one bank was removed. A verifier following
+           the interface specification fails the design where
+           the architecture intends the underrun.
+DR-32      Five 100 Gb/s ports drain unicast backlogs placed   Let a release take either free port of its bank,    New ``top_release_starve``, and an
+           in one bank (0.92 reads per cycle, which the        the walker list in a cycle without a discard, and   assertion in the reference counts that a
+           read-lead section covers), and the walker reads     give the head of the release queue a due flag       one-cell release job waits at most the due
+           the cells of errored two-cell frames in that bank   after 32 cycles that hides the bank's port          bound.
+           in the remaining cycles. Every cycle of the bank    requests for one cycle, as for the walker. Add
+           then has a read free, so ``rel_free`` is never      that cycle to the read-lead budget.
+           offered. The reference counts still hold
+           completions of one-cell copy pairs read from the
+           bank just before, because many ports completed
+           copies of that bank at once (architecture, Section
+           4.2.1), and their releases fill its release queue
+           and the reference counts' release FIFO of the
+           bank, the decrement stage of the bank holds,
+           ``mc_done_ready`` falls at every port whose next
+           completion names the bank, and those egress ports
+           take no new packet until the backlogs are drained
+           (about 800 cycles at 150 cells per port). The
+           released cells stay charged meanwhile. The bound
+           in the architecture (Section 4.6) counts reads
+           without ``free`` during the stretch, but none need
+           occur in it.
+=========  ==================================================  ==================================================  ==========================================
+
+Two findings of moderate severity, where the documents disagree with each
+other and a verifier cannot tell which rule to check, are listed below.
+
+=========  ==================================================  ==================================================  ==========================================
+ID         Failing case                                        Fix                                                 Covered by
+=========  ==================================================  ==================================================  ==========================================
+DR-33      The distributor (architecture, Section 4.4) ranks   Quote the one-cycle rule in the read-lead section,  New ``unit_distributor_recent_bank``, new
+           behind the others only a bank written in the        count the short last cells and state the margin of  ``top_ct_short_tail`` (cut-through frames
+           previous cycle, so one bank can be written in       1 cycle. The distributor unit test checks the rule  with short last cells written mostly into
+           cycles t, t+2 and t+4 while other banks are open.   as the architecture (Section 4.4) gives it.         one bank).
+           The read-lead section instead takes banks written
+           in the last two cycles as not free and cells of
+           one bank as at least 3 cycles apart. Its second
+           premise, that cut-through reads of one bank become
+           ready at least 2 cycles apart, fails as well. A
+           read becomes ready when the next cell of its frame
+           commits, which is 5 or 6 cycles later for a full
+           cell at line rate but 2 to 4 cycles for a short
+           last cell. Writes at t, t+2 and t+4 whose next
+           cells commit 6, 4 and 2 cycles later make three
+           reads ready in cycle t+6, so a read waits for two
+           others and the due walker read, 3 cycles against a
+           lead of about 4, not 2.
+DR-34      The interface specification (Section 4.3) bounds    The interface specification gives the MAC rule as   ``top_urgent_read`` with a jumbo stored
+           the MAC only to one beat per cycle at an average    a bucket filled at line rate and holding at most    frame started with the sink's bucket full,
+           no faster than line rate, with no window, while     two beats, as the MAC sink of the verification      and the MAC sink as it is.
+           the read-lead section takes that rule to be a       plan (Section 2.2) already models it.
+           burst of at most two beats. A MAC idle for 400
+           cycles that then takes a 9,216-byte stored frame
+           at one beat per cycle keeps to the stated rule
+           (288 beats in 688 cycles, 0.42 per cycle against
+           0.73). A cell then leaves every 4 cycles, as fast
+           as the read loop, so the lead of about 4 cycles at
+           the start never grows, and 5 cycles of wait over
+           the 72 reads (due walker reads or one other urgent
+           port in a bank) end the stored frame in an
+           underrun.
+=========  ==================================================  ==================================================  ==========================================
