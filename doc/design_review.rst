@@ -193,7 +193,7 @@ with no bound. They are listed in the table below.
 =========  ==================================================  ==================================================  ==========================================
 ID         Failing case                                        Fix                                                 Covered by
 =========  ==================================================  ==================================================  ==========================================
-DR-29      A 100 Gb/s port and six 10 Gb/s ports start stored  Count ``held`` in cell times of a 100 Gb/s port,    New ``top_mixed_speed_start`` (one 100
+DR-30      A 100 Gb/s port and six 10 Gb/s ports start stored  Count ``held`` in cell times of a 100 Gb/s port,    New ``top_mixed_speed_start`` (one 100
            frames at once at a start of 2, their third cells   scaled by the speed code before the cap of 3, and   Gb/s and six 10 Gb/s ports, full build),
            in one bank. All seven reads are urgent with        count only the cells of the frame being sent up to  new ``unit_read_sched_held_order``.
            ``held`` = 2 and are served round robin, so the     the first cell not yet granted. The claim that
@@ -208,7 +208,7 @@ DR-29      A 100 Gb/s port and six 10 Gb/s ports start stored  Count ``held`` in
            3-cell stored frame ranks at ``held`` = 3, for
            which the read-lead argument assumes about 11
            cycles of lead, while it has about 4.
-DR-30      Five 100 Gb/s ports start stored frames at once at  State the coverage as one budget per bank, the      New ``top_start_walker`` (five starts and
+DR-31      Five 100 Gb/s ports start stored frames at once at  State the coverage as one budget per bank, the      New ``top_start_walker`` (five starts and
            a start of 2 with their third cells in one bank,    reads of urgent ports and the due walker read       cut-through reads in bank 0, beside
            while a cut-through read of another port holding 1  within any window of the smallest lead, list the    errored two-cell frames in bank 0 that age
            cell waits there and the bank's walker request is   combinations beyond it as uncovered, and state the  the walker request).
@@ -224,7 +224,7 @@ DR-30      Five 100 Gb/s ports start stored frames at once at  State the coverag
            and the interface specification (Section 4.3)
            promises supply while at most five 100 Gb/s ports
            read one bank.
-DR-31      Six 100 Gb/s ports start stored frames at once at   The interface specification states the placements   ``top_urgent_crowd`` (stored rounds, with
+DR-32      Six 100 Gb/s ports start stored frames at once at   The interface specification states the placements   ``top_urgent_crowd`` (stored rounds, with
            a start of 2 with their third cells in one bank, a  and rates under which a frame, stored or cut        a six-port start added and the check taken
            placement the distributor allows. The architecture  through, may end in an underrun and how it is       from the interface specification).
            (Section 4.9.1) lets the sixth underrun, and        counted. ``a_stored_underrun`` is then kept only
@@ -237,7 +237,7 @@ DR-31      Six 100 Gb/s ports start stored frames at once at   The interface spe
            read one bank was removed. A verifier following
            the interface specification fails the design where
            the architecture intends the underrun.
-DR-32      Five 100 Gb/s ports drain unicast backlogs placed   Let a release take either free port of its bank,    New ``top_release_starve``, and an
+DR-33      Five 100 Gb/s ports drain unicast backlogs placed   Let a release take either free port of its bank,    New ``top_release_starve``, and an
            in one bank (0.92 reads per cycle, which the        the walker list in a cycle without a discard, and   assertion in the reference counts that a
            read-lead section covers), and the walker reads     give the head of the release queue a due flag       one-cell release job waits at most the due
            the cells of errored two-cell frames in that bank   after 32 cycles that hides the bank's port          bound.
@@ -266,7 +266,7 @@ other and a verifier cannot tell which rule to check, are listed below.
 =========  ==================================================  ==================================================  ==========================================
 ID         Failing case                                        Fix                                                 Covered by
 =========  ==================================================  ==================================================  ==========================================
-DR-33      The distributor (architecture, Section 4.4) ranks   Quote the one-cycle rule in the read-lead section,  New ``unit_distributor_recent_bank``, new
+DR-34      The distributor (architecture, Section 4.4) ranks   Quote the one-cycle rule in the read-lead section,  New ``unit_distributor_recent_bank``, new
            behind the others only a bank written in the        count the short last cells and state the margin of  ``top_ct_short_tail`` (cut-through frames
            previous cycle, so one bank can be written in       1 cycle. The distributor unit test checks the rule  with short last cells written mostly into
            cycles t, t+2 and t+4 while other banks are open.   as the architecture (Section 4.4) gives it.         one bank).
@@ -283,7 +283,7 @@ DR-33      The distributor (architecture, Section 4.4) ranks   Quote the one-cyc
            reads ready in cycle t+6, so a read waits for two
            others and the due walker read, 3 cycles against a
            lead of about 4, not 2.
-DR-34      The interface specification (Section 4.3) bounds    The interface specification gives the MAC rule as   ``top_urgent_read`` with a jumbo stored
+DR-35      The interface specification (Section 4.3) bounds    The interface specification gives the MAC rule as   ``top_urgent_read`` with a jumbo stored
            the MAC only to one beat per cycle at an average    a bucket filled at line rate and holding at most    frame started with the sink's bucket full,
            no faster than line rate, with no window, while     two beats, as the MAC sink of the verification      and the MAC sink as it is.
            the read-lead section takes that rule to be a       plan (Section 2.2) already models it.
@@ -298,3 +298,31 @@ DR-34      The interface specification (Section 4.3) bounds    The interface spe
            port in a bank) end the stored frame in an
            underrun.
 =========  ==================================================  ==================================================  ==========================================
+
+The fixes taken after the review are given in the table below. A test named
+"not written" in it does not exist yet.
+
+=========  ==========================================================================  ==========================================
+ID         Fix taken                                                                   Covered by
+=========  ==========================================================================  ==========================================
+DR-30      ``held`` counts only the cells of the frame being sent, up to its last      ``unit_read_sched_held_order`` (the
+           cell or the first read not granted, capped at 3, scaled by the speed code   order only), ``a_held_scaled``.
+           (1, 2, 4 and 10 for 100, 50, 25 and 10 Gb/s) and capped at 3 again.         ``top_mixed_speed_start`` not written.
+DR-31      Section 4.9.1 is one budget per bank over the smallest lead, with the due   ``top_urgent_crowd`` (seeds 1 to 10).
+           walker read counted, and lists every combination beyond it as not           ``top_start_walker`` not written.
+           covered. The reset ``EGR_START`` stays at 2.
+DR-32      The interface specification keeps that no stored frame underruns. The      ``top_stored_crowd`` (full build, fails
+           placements that no read order can supply stay a known weakness of the       and is listed).
+           design, and the distributor does not yet prevent them.
+DR-33      A release also leaves on the walker list in a cycle without a discard of    ``unit_free_walker_release_starve``,
+           its bank, so its queue head waits at most the bank's rows (2,048 cycles     ``a_release_head_wait``.
+           in the full build), while the bank has a read free and a discard in every   ``top_release_starve`` not written.
+           cycle. No due flag was added, so that bound stays long.
+DR-34      Section 4.9.1 quotes the one-cycle spreading rule of Section 4.4, which     ``unit_distributor_random`` (its model
+           now marks only banks given a cut-through cell, counts short last cells      marks the banks of its cut-through
+           and gives a margin of 1 cycle for three reads ready at once.                grants). ``top_ct_short_tail`` not
+                                                                                       written.
+DR-35      The interface specification (Section 4.3) gives the MAC rule as a bucket    The MAC sink of the testbench. The
+           filled at line rate and holding at most two beats.                          jumbo start of ``top_urgent_read`` not
+                                                                                       written.
+=========  ==========================================================================  ==========================================
