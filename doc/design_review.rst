@@ -311,7 +311,7 @@ DR-30      ``held`` counts only the cells of the frame being sent, up to its las
 DR-31      Section 4.9.1 is one budget per bank over the smallest lead, with the due   ``top_urgent_crowd`` (seeds 1 to 10).
            walker read counted, and lists every combination beyond it as not           ``top_start_walker`` not written.
            covered. The reset ``EGR_START`` stays at 2.
-DR-32      The interface specification keeps that no stored frame underruns. The      ``top_stored_crowd`` (full build, fails
+DR-32      The interface specification keeps that no stored frame underruns. The       ``top_stored_crowd`` (full build, fails
            placements that no read order can supply stay a known weakness of the       and is listed).
            design, and the distributor does not yet prevent them.
 DR-33      A release also leaves on the walker list in a cycle without a discard of    ``unit_free_walker_release_starve``,
