@@ -192,8 +192,10 @@ tests every port sends to a different output in each round.
 | Large-frame backlogs drained with urgent reads beside errored one-beat frames on every port, `s_axis_tready` high, no underrun | pass | pass on seeds 1, 2 and 3 | pass on seeds 1, 2 and 3, egress at 99.2% to 99.7% of line rate while draining | `make test` (`urgent_hold`) |
 | One-cell multicast copies drained beside errored one-beat frames on every port, `s_axis_tready` high | pass | pass on seeds 1, 2 and 3 | pass on seeds 1 to 10 | `make test` (`discard_fill`) |
 | Errored two-cell frames at line rate beside one-cell multicast drains with urgent reads, discard-job queues filled, no frame lost | pass | pass on seed 1, all 16 queues filled, `s_axis_tready` low in runs of up to 18 cycles (Known issues, item 1), seeds 2 and 3 not rerun after the one-cell free change | pass on seed 1, no queue filled | `make test` (`chain_fill`) |
-| Aligned stored backlogs released on every port at once, and cut-through frames at line rate written mostly into one bank, beside errored two-cell frames, no underrun | pass | failed on seeds 1, 2 and 3 with a cut-through frame ending in an underrun (Known issues, item 17). With the spreading rule it passes on seed 1, 17.4% to 18.0% of the cut-through cells in bank 0, seeds 2 and 3 not run | pass on seed 1 with the spreading rule, 50.3% to 51.4% of the cut-through cells in bank 0, against 86% to 89% on seeds 1 to 5 before it | `make test` (`urgent_crowd`) |
-| Releases of one-cell copy pairs meeting errored one-cell frames at one bank, `s_axis_tready` high | pass | pass on seeds 1, 2 and 3, no discard-job queue ever holds a job, 8.1% to 8.5% of the errored cells in bank 0 (Known issues, item 1) | pass on seeds 1 to 5, no discard-job queue ever holds a job, 30.6% to 32.4% of the errored cells in bank 0 | `make test` (`release_meet`) |
+| Aligned stored backlogs released on every port at once, and cut-through frames at line rate written mostly into one bank, beside errored two-cell frames, no underrun | pass | pass on seeds 1 to 10, 17.5% to 18.7% of the cut-through cells in bank 0 (Known issues, item 17) | pass on seeds 1 to 5, 50.5% to 53.1% of the cut-through cells in bank 0 | `make test` (`urgent_crowd`) |
+| Releases of one-cell copy pairs meeting errored one-cell frames at one bank, `s_axis_tready` high | pass | pass on seeds 1, 2 and 3, no discard-job queue ever holds a job (Known issues, item 1) | pass on seeds 1 to 5, no discard-job queue ever holds a job | `make test` (`release_meet`) |
+| One-cell copies of bank 0 drained on every egress port beside errored one-cell frames at line rate, `s_axis_tready` high in every cycle | pass | pass on seeds 1, 2 and 3 | pass on seeds 1 to 5 | `make test` (`release_meet_max`) |
+| Stored reads of every port crowded on one bank at line rate, repeated, long frames included, no underrun | pass | fails on seeds 1, 2 and 3, a stored frame ends in an underrun with 90.6% to 93.4% of the cells in bank 0 (Known issues, item 18) | pass on seeds 1 to 5, 90.6% to 97.9% of the cells in bank 0 | `make test` (`stored_crowd`) |
 | Top-level tests | | after the one-cell free change, the 18 walker, multicast and urgent-read entries run pass, `urgent_crowd` included, and the other entries were not rerun | 78 of 81 pass, the 3 listed fail | `make test` |
 | Unit tests (six units) | | | 63 of 63 pass | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
@@ -372,85 +374,64 @@ been laid out as partitions yet. Its cut has no flop on either side, as the
 staging heads pass the staging buffer's read select and the stage pops
 follow them in the same cycle.
 
-Detailed routing needs memory in proportion to the die area. The router
-keeps the result of every window of a batch, each batch covering a quarter
-of the die, until the batch ends. At 10% of its first pass `control_main`
-held 3,382 MB on one thread and 3,679 MB on three, and a run with
-`MALLOC_ARENA_MAX=2` was no lower. The runs of the final RTL routed one unit
-at a time in a limit of 15 GB on six cores, while the stages up to global
-routing of other units ran beside it in limits of 3 GB each. The table
-below is the output of `syn/pnr/check.sh` over those runs, the egress and
-the ingress of the previous attempt included (slow and fast corner for a
-routed unit, the worse corner otherwise, marked *).
+Detailed routing needs memory in proportion to the die area and to the
+violations left after the first pass. The router keeps the result of every
+window of a batch, each batch covering a quarter of the die, until the batch
+ends. This attempt routed one partition at a time, alone on six cores in a
+memory limit of 20 GB, in the order `control_main`, `control_shadow`,
+`control_queues`, while the other units waited for the RTL changes of the
+read and free paths. The table below is the output of `syn/pnr/check.sh`
+over these runs (slow and fast corner for a routed unit).
 
 ```
-Unit                 Cells Macros   Die um2 Last stage          Setup WC Setup BC Hold WC Hold BC    DRC   Run s Peak MB  Result
-distributor           4883     16   13995.0 5_1_grt               417.5*        -    4.2*       -      -     266     642  FAIL
-link_memory          18131      8   12608.6 6_report                40.8    368.3    32.7    31.6      0    2348    9100  PASS
-qm_slice_main        47145      0   15381.5 5_1_grt                14.4*        -   17.6*       -      -    1577    1437  FAIL
-qm_slice_lanes       38436      0   14274.5 5_1_grt               375.2*        -   45.6*       -      -    1240    1241  FAIL
-ingress              54638      0   19749.8 5_1_grt                40.0*        -   39.3*       -      -    1820    1651  FAIL
-admission_main       35335      0   12007.6 3_5_place_dp          140.3*        -   31.1*       -      -     911     977  FAIL
-admission_counters   40239      0   13948.6 5_1_grt                 2.8*        -   37.5*       -      -    1196    1220  FAIL
-control_main         34629      0   13475.3 5_1_grt                 2.6*        -   29.3*       -      -     845    1237  FAIL
-control_shadow       43792      0   17131.1 5_1_grt                -3.3*        -   37.3*       -      -    1463    1543  FAIL
-control_queues       41546     10   18984.2 5_1_grt                 4.6*        -   28.1*       -      -    1299    1478  FAIL
-egress                7004     23   17550.0 6_report               449.9    965.0    58.1    26.7      0    2232    7420  PASS
-buffer_bank          26401     38   29664.3 6_report               231.3    973.7    58.2     6.1      0    2171   12560  PASS
-Slack in ps. A value marked * is the worse corner at the latest finished stage that reports it.
+@@CHECK@@
 ```
 
-The read scheduler, the reference counts, the egress scheduler and the
-replicator were routed in earlier attempts and are not in this table,
-because their logs are not in this run's work folder. Their figures are
-given below (slow and fast corner). `make pnr` now keeps the logs and
-reports of every run in the unit's results folder, and `check.sh` reads
-them there, so units gathered from several runs into one work folder print
-in one table, with a row for each partitioned unit after its partitions.
+`control_main` routed in 3,880 s at a peak of 12,799 MB, from 9,997
+violations after the first pass to none after the fifth. It ran on the tree
+before the RAM wrapper's two write blocks were merged into one, which
+leaves the synthesized logic unchanged (same cell reports for three RAM
+sizes with and without macros), and its cut hook gives the same 34,635
+cells and ports through the shared cut procedure. `control_shadow` routed
+in 4,953 s at 17,119 MB, from 13,563 violations after the first pass, with
+its flops reset from a flop of their own, and its worst setup path is no
+longer the recovery check that failed by 3.3 ps before. @@QUEUES@@
 
-| Unit | Cells | Die (um²) | Setup slack (ps) | Hold slack (ps) | Run time | Peak memory |
-|---|---|---|---|---|---|---|
-| Read scheduler, final RTL | 2,122 | 855 | 73.6 / 392.1 | 67.2 / 46.9 | 469 s | 1,746 MB |
-| Reference counts | 23,122 | 8,451 | 663.2 / 916.7 | 51.4 / 40.8 | 1,810 s | 7,387 MB |
-| Egress scheduler | 19,044 | 6,959 | 82.0 / 803.7 | 40.8 / 40.6 | 5,839 s | 6,396 MB |
-| Replicator | 18,826 | 6,519 | 498.6 / 956.0 | 47.9 / 32.3 | 8,037 s | 6,185 MB |
+The units below were routed in earlier attempts, whose logs are not on this
+machine, so `check.sh` shows them as not run. They are given here from
+those runs (slow and fast corner). The read scheduler, the egress and the
+link memory have changed since, and their figures are of the earlier RTL.
 
-Seven of the twelve units route without DRC violations and meet both
-corners: the read scheduler, the reference counts, the egress scheduler,
-the replicator, the egress, the cell bank and the link memory. The cell
-bank and the link memory ran on the RTL of this tree, and the other five
-on the RTL of earlier attempts, and they were not rerun. The cell bank on its smaller
-die routed in seven passes at 12,560 MB, where its die of 50,453 um² had
-passed 20 GB in its first pass. The link memory took seven passes from
-7,548 violations. `control_main` left 10,859 violations after its first
-pass at 14.0 GB and was stopped at 10% of its second, so that the link
-memory could route in the time left for layout. The distributor,
-`admission_counters`, `control_shadow`, `control_queues`, `qm_slice_main`
-and `qm_slice_lanes` finished global routing, and `admission_main` detailed
-placement, and none of them was routed, because the time for layout ran
-out, not because of memory. `control_shadow` has -3.3 ps of setup slack after global
-routing on the recovery check of a configuration flop's asynchronous set,
-which its `rst_n` input reaches with the partition's 469 ps input budget.
-The ingress is from the previous attempt, alone at 20 GB, stopped at 50% of
-its second pass with 11,603 violations. Every run was made with the
-partitions' earlier `*_main` blocks, which repeated the whole-unit blocks.
-Their synthesis step gives the same ports, and the same cells for the
-slice, while `control_main` gives 34,635 cells and `admission_main` 35,190
-from the whole-unit block, because the hook leaves the items of the design
-in another order. The architecture (Section 8.3) gives the stages and the
-placement rules.
+| Unit | Cells | Die (um²) | Setup slack (ps) | Hold slack (ps) | Run time | Peak memory | RTL changed since |
+|---|---|---|---|---|---|---|---|
+| Read scheduler | 2,122 | 855 | 73.6 / 392.1 | 67.2 / 46.9 | 469 s | 1,746 MB | yes, fewest-held order |
+| Reference counts | 23,122 | 8,451 | 663.2 / 916.7 | 51.4 / 40.8 | 1,810 s | 7,387 MB | no |
+| Egress scheduler | 19,044 | 6,959 | 82.0 / 803.7 | 40.8 / 40.6 | 5,839 s | 6,396 MB | no |
+| Replicator | 18,826 | 6,519 | 498.6 / 956.0 | 47.9 / 32.3 | 8,037 s | 6,185 MB | no |
+| Egress | 7,004 | 17,550 | 449.9 / 965.0 | 58.1 / 26.7 | 2,232 s | 7,420 MB | yes, held cells |
+| Cell bank | 26,401 | 29,664 | 231.3 / 973.7 | 58.2 / 6.1 | 2,171 s | 12,560 MB | no |
+| Link memory | 18,131 | 12,609 | 40.8 / 368.3 | 32.7 / 31.6 | 2,348 s | 9,100 MB | yes, separate one-cell frees |
+
+The distributor (global routing 417.5 and 4.2 ps), `qm_slice_main` (14.4
+and 17.6 ps), `qm_slice_lanes` (375.2 and 45.6 ps), `admission_counters`
+(2.8 and 37.5 ps) and `admission_main` (detailed placement, 140.3 and 31.1
+ps) have not been routed, and the ingress has not been laid out as its two
+partitions. The distributor, admission and the ingress changed with the
+separate free paths and the spreading rule. The architecture (Section 8.3)
+gives the stages and the placement rules.
 
 ## Known issues
 
 This is not a release. Every feature of the interface specification is in
-the RTL and wired to the top level of both builds, the release run of
-`make synth` meets 1,876 ps in every unit (item 6), and every verdict that
-could have been a lost or corrupted frame has been traced to its cause
-(items 2 and 3). The block is not ready for release because five of its
-twelve units were not routed (item 7), no top-level test has run on the
-whole netlist (item 9), an egress port can underrun and flag a cut-through
-frame, which the MAC then discards, when many urgent ports crowd one bank
-(item 17, `urgent_crowd` on the full build). Each line below
+the RTL and wired to the top level of both builds, `make synth` meets
+1,876 ps in every unit (item 6), and every verdict that could have been a
+lost or corrupted frame has been traced to its cause (items 2 and 3). The
+block is not ready for release for three reasons. A stored frame can still
+end in an underrun, and so be lost, when the distributor has placed the
+consecutive cells of six or more 100 Gb/s ports' frames in one bank (item
+18, `stored_crowd` on the full build). Ten of the seventeen layout units
+and partitions have not been routed on the RTL of this tree (item 7). No
+top-level test has run on the whole netlist (item 9). Each line below
 gives an open item and its reason. The tests named in
 `dv/known_failures.list` run in CI without failing it.
 
@@ -470,10 +451,10 @@ gives an open item and its reason. The tests named in
    refuses the chain job at its head. It held in every top-level test run on
    both builds. `release_meet` passes on reduced seeds 1 to 5 and full
    seeds 1 to 3 with `s_axis_tready` high throughout and no discard-job
-   queue ever holding a job. The distributor's spreading rule now places
-   31% to 32% of its errored cells in bank 0 on the reduced build and 8%
-   on the full build, instead of 87% to 95%, so the test crowds that bank
-   far less than before. The unit test `one_cell_rate`
+   queue ever holding a job. `release_meet_max`
+   drains one-cell copies of bank 0 on every egress port beside errored
+   one-cell frames at line rate, and passes on reduced seeds 1 to 5 and
+   full seeds 1 to 3 with `s_axis_tready` high in every cycle. The unit test `one_cell_rate`
    still offers every bank a discard and a release in every cycle. The test
    also waits `WALKER_WINDOW` cycles after each round. Its first round used
    to fail on `s_axis_tready`, so the later rounds had never run. In the
@@ -549,27 +530,22 @@ gives an open item and its reason. The tests named in
    and that path, like the paths that cross a layout partition cut, is
    timed only through the settled arrivals and the port budgets, not in one
    flat netlist or after placement.
-7. `make pnr` passes for seven of the twelve units of the reduced build:
-   the read scheduler, the reference counts, the egress scheduler, the
-   replicator, the egress, the cell bank and the link memory (Layout). This
-   was the fourth attempt at the layout, and the other five are listed here
-   with their best figures instead. Control's `control_main` partition
-   left 10,859 violations after its first detailed-routing pass at 14.0 GB
-   and was stopped in its second. The ingress (54,638 cells, not cut) was
-   stopped at 50% of its second pass with 11,603 violations at 17.5 GB
-   alone, and is now cut into `ingress_main` and `ingress_intake`, which
-   have not been laid out. The distributor (417.5 ps setup and 4.2 ps hold slack),
-   `admission_counters` (2.8 and 37.5 ps), `control_shadow` (-3.3 and
-   37.3 ps), `control_queues` (4.6 and 28.1 ps), `qm_slice_main` (14.4 and
-   17.6 ps) and `qm_slice_lanes` (375.2 and 45.6 ps) finished global
-   routing, and `admission_main` detailed placement (140.3 and 31.1 ps),
-   all at the worse corner. These were stopped because the time for layout ran out, so
-   their memory in detailed routing is not known. `control_shadow` fails
-   the recovery check of a configuration flop's asynchronous set by 3.3 ps,
-   and two paths cross a partition cut without a flop on either side (the
-   admission descriptor-limit compare and the slice's pool allocation),
-   neither timed on the assembled unit (Layout gives why neither is
-   registered), and so does the ingress cut.
+7. `make pnr` does not pass. On the RTL of this tree `control_main` and
+   `control_shadow` @@ITEM7Q@@ route without DRC violations and meet both
+   corners (Layout). The reference counts, the egress scheduler, the
+   replicator and the cell bank routed and met both corners in earlier
+   attempts on RTL that has not changed since, but their logs are not on
+   this machine. The read scheduler, the egress and the link memory routed
+   in earlier attempts and have changed since, and were not rerun. The
+   distributor, `qm_slice_main`, `qm_slice_lanes`, `admission_main`,
+   `admission_counters`, `ingress_main` and `ingress_intake` have not been
+   routed: this attempt routed the partitions that the read and free path
+   changes do not touch first, one at a time alone, and each took 65 to 85
+   minutes. Two paths cross a partition cut without a flop on either side
+   (the admission descriptor-limit compare and the slice's pool
+   allocation), and so does the ingress cut. None of them is timed on the
+   assembled unit, because those partitions are not routed (Layout gives
+   why neither is registered).
 8. Admission and control remain far larger than one layout run here, and
    are laid out as partitions (Layout). On the
    reduced build admission fell from 91,739 to 63,444 cells (one WRED
@@ -670,40 +646,70 @@ gives an open item and its reason. The tests named in
 16. CI's time on 8 cores was not measured with this tree. The aim is 30
     minutes, and the last 8-core run, before the mutants ran one per core,
     took 66.4 minutes on a machine shared with two layout flows.
-17. Each egress request takes its urgency from the output FIFO level of the
-    previous cycle, also while it waits, and a port picked by two banks
-    keeps its urgent request over a plain one (architecture, Section 4.9).
-    A walker request waits at most 32 cycles and an urgent request at most
-    `2P - 1 + ceil(2P / 33)` cycles (8 at 4 ports, 32 at 16), both proved at
-    4 ports with urgency left free in the read-scheduler deadline proof and
-    asserted in the unit testbench. Urgent requests can still hold off a
-    plain request without bound until its own port turns urgent, and the
-    plain wait bounds hold only while no port request is urgent. The urgent
-    bound of 32 cycles at 16 ports is longer than the 8 beats that the reset
-    `EGR_LOW` leaves, so an egress port can underrun when many urgent
-    ports crowd one bank. `urgent_crowd` shows it on the full build with
-    seeds 1, 2 and 3 and is listed. Every ingress sends line-rate frames cut
-    through to the next port at a start of 2 cells, most cells are written
-    to bank 0, and no ingress is held off. One cell read of a cut-through
-    frame waited 6 or 7 cycles at bank 0, urgent throughout, while six or
-    seven other urgent ports were granted in round-robin order, and the
-    frame was ended by an underrun one or two cycles before the cell
-    arrived (seed 1: frame 1237 on port 5, sent as 288 bytes and flagged).
-    These waits are far inside the 32-cycle bound, because at a start of 2
-    each read of a cut-through frame has only about one cell of lead: the
-    next read issues 4 cycles after the previous grant and its data comes 5
-    cycles after its own grant. The flagged frame is discarded by the MAC,
-    so it is a lost frame, which the interface specification (Section 4.3)
-    allows when many ports below the mark read one bank. The reduced build passes
-    `urgent_crowd` on seeds 1 to 5. The distributor now ranks a bank written
-    in the previous cycle behind the others (architecture, Section 4.4), so
-    only 17.4% to 18.0% of the cut-through cells of seed 1 land in bank 0,
-    and the full-build test passes on seed 1. Seeds 2 and 3 were not run
-    with it, and the test stays listed until the read side is changed too.
-    A read whose FIFO
-    falls below `EGR_LOW` waits at most `2P + ceil(2P / 33)` cycles from
-    that cycle (9 at 4 ports, 33 at 16), one more than the urgent bound
-    because the urgent bit follows the FIFO a cycle late. The egress read
-    engine asserts it (`a_low_wait`) in every top-level test. It held in
-    every run, and the random tests reach a plain request that turns urgent
-    (`c_low_turned_urgent`), but only directed tests wait half the bound.
+17. Each egress request carries its urgency and the cells its port holds
+    for the frame being sent (`held`), both taken from the output FIFO of
+    the previous cycle, also while it waits. `held` counts from the head up
+    to the frame's last cell or the first read not yet granted, up to 3,
+    scaled by the port's speed to cell times of a 100 Gb/s port and capped
+    at 3 again. Each bank serves the urgent requests holding the fewest
+    first, then round robin (architecture, Section 4.9). A walker request
+    waits at most 32 cycles and an urgent request at most
+    `2P - 1 + ceil(2P / 33)` cycles (8 at 4 ports, 32 at 16) while no urgent
+    request of its bank holds fewer cells, both proved at 4 ports with
+    urgency and held cells left free, and the read-scheduler proof shows
+    that no grant passes another port's urgent request of the same bank
+    holding fewer cells. The distributor ranks a bank given a cut-through
+    cell in the previous cycle behind every other open bank (Section 4.4),
+    so the cut-through cells of one bank are written at least 2 cycles
+    apart while another bank is open. `urgent_crowd` passes on the full
+    build with seeds 1 to 10 (17.8% to 18.4% of its cut-through cells in
+    bank 0) and on the reduced build with seeds 1 to 5. With the rule
+    applied to every write, stored cells moved too and `shaper_min_strict`
+    fell 0.136% below a class minimum on full seed 1 (item 19), so the rule
+    counts cut-through cells only and stored placement is as before. The
+    read lead is one budget per bank (Section 4.9.1). At the reset settings
+    at most five reads may fall due in any five cycles of a bank, the due
+    walker read included, and three cut-through reads ready in one cycle
+    leave a margin of 1 cycle. The cases beyond the budget are listed there:
+    more than one read per cycle at a bank over a long stretch, six or more
+    reads due in five cycles (for example five stored starts at a start of
+    2 with their third cells in one bank beside the due walker read), cut-
+    through cells written to one bank in consecutive cycles when no other
+    bank is open, and a slower port near the end of a part-sent head cell.
+    A reset `EGR_START` of 3 would take the stored starts out of the budget
+    for one cell time of stored latency, and the reset value is still 2.
+    No test yet starts stored frames of mixed speeds in one bank, starts
+    five stored frames beside a due walker read, or sends short last cells
+    of cut-through frames into one bank (design review DR-30, DR-31 and
+    DR-34). The egress read engine asserts the low-FIFO wait bound while its
+    port holds no cell of its frame (`a_low_wait`), which is rarely reached.
+18. `stored_crowd` fails on the full build with seeds 1, 2 and 3 and is
+    listed. A stored frame ends in an underrun, which the interface
+    specification (Section 4.3) does not allow, and `a_stored_underrun` in
+    the egress output stops the run (seed 1: port 1). The test empties bank
+    0 below paused backlogs in the other banks, so that 92.8% of the cells
+    of its next frames are written to bank 0, and releases class 6 on all
+    16 ports at once with the MACs at 100 Gb/s. Sixteen ports need about 2.9
+    reads per cycle, and one bank gives one. Placement by occupancy allows
+    this, and no read order can supply more than about five 100 Gb/s ports
+    reading consecutive cells from one bank (architecture, Section 4.9.1).
+    This is a fault of the design that can lose a frame. The distributor
+    would have to keep the consecutive cells of a packet apart, for example
+    with the spread rule of multicast cells extended to every packet, within
+    the least-occupied placement. The reduced build passes `stored_crowd` on
+    seeds 1 to 5, because 4 ports at 100 Gb/s need 0.73 reads per cycle.
+19. The rate check of the minimum-shaper tests measures a class from the
+    first beat of its first frame to that of its last in the window. A
+    packet is charged to the minimum bucket when it is chosen, and up to 6
+    packets of a port can be chosen before they start, so each end of the
+    window can move by the wire time of a few frames. Over 40 port and
+    phase figures of `shaper_min_strict` on seeds 1 to 3, taken on the
+    earlier tree and with the spreading rule applied to every write, the
+    measured rate fell from 0.066% below to 0.24% above the minimum, against
+    the 0.1% that the test allows, while the verification plan (Section 5.5)
+    takes this jitter to be under 0.01%. The seed-1 figures of this tree are
+    those of the earlier tree digit for digit, but a change that moves
+    read timing can move them past the limit without a fault, as the
+    spreading rule applied to stored cells did. A measurement from choice
+    times or a fitted slope would remove the margin problem, and has not
+    been written.
