@@ -17,6 +17,10 @@ link_design $unit
 create_clock -name clk -period $period [get_ports clk]
 set_clock_uncertainty $uncertainty [get_clocks clk]
 set_false_path -from [get_ports rst_n]
+
+# A reset synchronizer inside a unit drives its reset tree unbuffered, as
+# rst_n does, so recovery and removal are left to the timing after placement
+set sta_recovery_removal_checks_enabled 0
 set_load 2 [all_outputs]
 
 # -----------------------------------------------------------------------------

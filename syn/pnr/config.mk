@@ -71,6 +71,13 @@ ifeq ($(PNR_UNIT),distributor)
 export CORE_ASPECT_RATIO   = 0.5
 endif
 
+# Hold is repaired at the clock tree with 20 ps to spare in the distributor,
+# because with none a free-row list pointer missed the 50 ps hold of its
+# macro's input by 1.2 ps at the fast corner after routing.
+ifeq ($(PNR_UNIT),distributor)
+export HOLD_SLACK_MARGIN   = 20
+endif
+
 # Control is laid out as three partitions cut at its submodule ports. The
 # shadow registers and the queue counters have wrappers of their own, and
 # control_main is the whole unit with those submodules cut out by the hook.

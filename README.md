@@ -380,11 +380,35 @@ window of a batch, each batch covering a quarter of the die, until the batch
 ends. This attempt routed one partition at a time, alone on six cores in a
 memory limit of 20 GB, in the order `control_main`, `control_shadow`,
 `control_queues`, while the other units waited for the RTL changes of the
-read and free paths. The table below is the output of `syn/pnr/check.sh`
+read and free paths. The read scheduler and the distributor then ran on the
+final RTL, side by side in 10 GB each. The table below is the output of `syn/pnr/check.sh`
 over these runs (slow and fast corner for a routed unit).
 
 ```
-@@CHECK@@
+Unit                 Cells Macros   Die um2 Last stage          Setup WC Setup BC Hold WC Hold BC    DRC   Run s Peak MB  Result
+read_sched            2563      0    1004.6 6_report              -122.1    300.9    65.8    47.0      0     459    1831  FAIL
+distributor           5207     16   14069.3 6_report               369.4    954.4    58.9    14.8      0     568    5126  PASS
+mc_refcount              -      -         - -                          -        -       -       -      -       -       -  NOT RUN
+link_memory              -      -         - -                          -        -       -       -      -       -       -  NOT RUN
+qm_slice_main            -      -         - -                          -        -       -       -      -       -       -  NOT RUN
+qm_slice_lanes           -      -         - -                          -        -       -       -      -       -       -  NOT RUN
+replicator               -      -         - -                          -        -       -       -      -       -       -  NOT RUN
+ingress_main             -      -         - -                          -        -       -       -      -       -       -  NOT RUN
+ingress_intake           -      -         - -                          -        -       -       -      -       -       -  NOT RUN
+admission_main           -      -         - -                          -        -       -       -      -       -       -  NOT RUN
+admission_counters       -      -         - -                          -        -       -       -      -       -       -  NOT RUN
+control_main         34635      0   13203.6 6_report                88.3    348.1    36.1    26.0      0    3880   12799  PASS
+control_shadow       43343      0   17133.8 6_report               183.3    769.3    33.6    33.4      0    4953   17119  PASS
+control_queues       41546     10   18984.2 6_report                52.5    601.8    34.2    24.6      0    3411   16263  PASS
+egress                   -      -         - -                          -        -       -       -      -       -       -  NOT RUN
+egress_sched             -      -         - -                          -        -       -       -      -       -       -  NOT RUN
+buffer_bank              -      -         - -                          -        -       -       -      -       -       -  NOT RUN
+qm_slice (2)            -?     -?        -? -                         -?       -?      -?      -?     -?      -?      -?  NOT RUN
+ingress (2)             -?     -?        -? -                         -?       -?      -?      -?     -?      -?      -?  NOT RUN
+admission (2)           -?     -?        -? -                         -?       -?      -?      -?     -?      -?      -?  NOT RUN
+control (3)         119524     10   49321.6 6_report                52.5    348.1    33.6    24.6      0   12244   17119  PASS
+Slack in ps. A value marked * is the worse corner at the latest finished stage that reports it.
+A unit row in parentheses covers its partitions. A value marked ? lacks a partition's figure.
 ```
 
 `control_main` routed in 3,880 s at a peak of 12,799 MB, from 9,997
@@ -395,7 +419,23 @@ sizes with and without macros), and its cut hook gives the same 34,635
 cells and ports through the shared cut procedure. `control_shadow` routed
 in 4,953 s at 17,119 MB, from 13,563 violations after the first pass, with
 its flops reset from a flop of their own, and its worst setup path is no
-longer the recovery check that failed by 3.3 ps before. @@QUEUES@@
+longer the recovery check that failed by 3.3 ps before. `control_queues` routed in 3,411 s at 16,263 MB, from 11,043 violations
+after the first pass, so control routes as its three partitions and its row
+in the table passes.
+
+The read scheduler routed without DRC violations but fails setup by
+122.1 ps at the slow corner on the path from `rd_req` to `rd_gnt`, which
+passes the bank pick in the same cycle. The SDC gives that path 469 ps of
+input and 750 ps of output budget, and the fewest-held narrowing added to
+it has no room there, where the earlier RTL had 73.6 ps. In `make synth`,
+with the egress's registered `rd_req` arriving at its settled time, the
+unit meets 1,876 ps (Synthesis). The fix belongs in the RTL, for example a
+per-bank fewest-held mask formed one cycle ahead from the request
+registers, and has not been made. The distributor routed and met both
+corners once hold was repaired at the clock tree with 20 ps to spare
+(`HOLD_SLACK_MARGIN` in `config.mk`). Its first run, with no margin, missed
+the 50 ps input hold of a free-row list macro by 1.2 ps at the fast corner
+after routing.
 
 The units below were routed in earlier attempts, whose logs are not on this
 machine, so `check.sh` shows them as not run. They are given here from
@@ -412,12 +452,11 @@ link memory have changed since, and their figures are of the earlier RTL.
 | Cell bank | 26,401 | 29,664 | 231.3 / 973.7 | 58.2 / 6.1 | 2,171 s | 12,560 MB | no |
 | Link memory | 18,131 | 12,609 | 40.8 / 368.3 | 32.7 / 31.6 | 2,348 s | 9,100 MB | yes, separate one-cell frees |
 
-The distributor (global routing 417.5 and 4.2 ps), `qm_slice_main` (14.4
-and 17.6 ps), `qm_slice_lanes` (375.2 and 45.6 ps), `admission_counters`
+`qm_slice_main` (global routing 14.4 and 17.6 ps), `qm_slice_lanes` (375.2 and 45.6 ps), `admission_counters`
 (2.8 and 37.5 ps) and `admission_main` (detailed placement, 140.3 and 31.1
 ps) have not been routed, and the ingress has not been laid out as its two
-partitions. The distributor, admission and the ingress changed with the
-separate free paths and the spreading rule. The architecture (Section 8.3)
+partitions. Admission and the ingress changed with the separate free paths and
+the spreading rule. The architecture (Section 8.3)
 gives the stages and the placement rules.
 
 ## Known issues
@@ -530,8 +569,8 @@ gives an open item and its reason. The tests named in
    and that path, like the paths that cross a layout partition cut, is
    timed only through the settled arrivals and the port budgets, not in one
    flat netlist or after placement.
-7. `make pnr` does not pass. On the RTL of this tree `control_main` and
-   `control_shadow` @@ITEM7Q@@ route without DRC violations and meet both
+7. `make pnr` does not pass. On the RTL of this tree `control_main`,
+   `control_shadow` and `control_queues` route without DRC violations and meet both
    corners (Layout). The reference counts, the egress scheduler, the
    replicator and the cell bank routed and met both corners in earlier
    attempts on RTL that has not changed since, but their logs are not on
