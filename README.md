@@ -468,8 +468,9 @@ lost or corrupted frame has been traced to its cause (items 2 and 3). The
 block is not ready for release for three reasons. A stored frame can still
 end in an underrun, and so be lost, when the distributor has placed the
 consecutive cells of six or more 100 Gb/s ports' frames in one bank (item
-18, `stored_crowd` on the full build). Ten of the seventeen layout units
-and partitions have not been routed on the RTL of this tree (item 7). No
+18, `stored_crowd` on the full build). Nine of the seventeen layout units
+and partitions have not been routed to a pass on the RTL of this tree, the
+read scheduler among them, which fails setup by 122.1 ps (item 7). No
 top-level test has run on the whole netlist (item 9). Each line below
 gives an open item and its reason. The tests named in
 `dv/known_failures.list` run in CI without failing it.
@@ -570,21 +571,24 @@ gives an open item and its reason. The tests named in
    timed only through the settled arrivals and the port budgets, not in one
    flat netlist or after placement.
 7. `make pnr` does not pass. On the RTL of this tree `control_main`,
-   `control_shadow` and `control_queues` route without DRC violations and meet both
-   corners (Layout). The reference counts, the egress scheduler, the
+   `control_shadow`, `control_queues` and the distributor route without DRC
+   violations and meet both corners (Layout). The read scheduler routes
+   without DRC violations and fails setup by 122.1 ps at the slow corner on
+   its `rd_req` to `rd_gnt` path after the fewest-held narrowing, which
+   needs an RTL change. The reference counts, the egress scheduler, the
    replicator and the cell bank routed and met both corners in earlier
    attempts on RTL that has not changed since, but their logs are not on
-   this machine. The read scheduler, the egress and the link memory routed
-   in earlier attempts and have changed since, and were not rerun. The
-   distributor, `qm_slice_main`, `qm_slice_lanes`, `admission_main`,
-   `admission_counters`, `ingress_main` and `ingress_intake` have not been
-   routed: this attempt routed the partitions that the read and free path
-   changes do not touch first, one at a time alone, and each took 65 to 85
-   minutes. Two paths cross a partition cut without a flop on either side
-   (the admission descriptor-limit compare and the slice's pool
-   allocation), and so does the ingress cut. None of them is timed on the
-   assembled unit, because those partitions are not routed (Layout gives
-   why neither is registered).
+   this machine. The egress and the link memory routed in earlier attempts
+   and have changed since, and were not rerun. `qm_slice_main`,
+   `qm_slice_lanes`, `admission_main`, `admission_counters`, `ingress_main`
+   and `ingress_intake` have not been routed. This attempt routed the
+   partitions that the read and free path changes do not touch first, one
+   at a time alone, and each took 57 to 83 minutes, then the read scheduler
+   and the distributor on the final RTL. Two paths cross a partition cut
+   without a flop on either side (the admission descriptor-limit compare
+   and the slice's pool allocation), and so does the ingress cut. None of
+   them is timed on the assembled unit, because those partitions are not
+   routed (Layout gives why neither is registered).
 8. Admission and control remain far larger than one layout run here, and
    are laid out as partitions (Layout). On the
    reduced build admission fell from 91,739 to 63,444 cells (one WRED
