@@ -610,27 +610,36 @@ module dtm_egress_read #(
 
   assign frame_dry = (filled_count < CountW'(cfg.egr_low_mark)) && (held_now == '0);
 
+  logic fifo_low;
+
+  assign fifo_low = filled_count < CountW'(cfg.egr_low_mark);
+
   for (genvar e = 0; e < 2; e++) begin : g_low_wait
     logic        low_seen;
     logic        plain_waited;
     int unsigned low_wait;
+    int unsigned fifo_low_wait;
     logic        low_started;
 
     assign low_started = rd_req_valid[e] && frame_dry;
 
+    // The covers count every wait with the FIFO low, as the urgent bit does
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        low_seen     <= 1'b0;
-        plain_waited <= 1'b0;
-        low_wait     <= 0;
+        low_seen      <= 1'b0;
+        plain_waited  <= 1'b0;
+        low_wait      <= 0;
+        fifo_low_wait <= 0;
       end else if (!rd_req_valid[e] || rd_gnt[e]) begin
-        low_seen     <= 1'b0;
-        plain_waited <= 1'b0;
-        low_wait     <= 0;
+        low_seen      <= 1'b0;
+        plain_waited  <= 1'b0;
+        low_wait      <= 0;
+        fifo_low_wait <= 0;
       end else begin
-        low_seen     <= low_seen || low_started;
-        plain_waited <= plain_waited || !rd_req[e].urgent;
-        low_wait     <= low_started ? low_wait + 1 : 0;
+        low_seen      <= low_seen || fifo_low;
+        plain_waited  <= plain_waited || !rd_req[e].urgent;
+        low_wait      <= low_started ? low_wait + 1 : 0;
+        fifo_low_wait <= fifo_low ? fifo_low_wait + 1 : 0;
       end
     end
 
@@ -642,7 +651,8 @@ module dtm_egress_read #(
     cover property (@(posedge clk) disable iff (!rst_n)
         rd_gnt[e] && rd_req[e].urgent && plain_waited && low_seen);
     c_low_wait_half :
-    cover property (@(posedge clk) disable iff (!rst_n) low_wait >= (UrgentWaitBound + 1) / 2);
+    cover property (@(posedge clk) disable iff (!rst_n)
+        fifo_low_wait >= (UrgentWaitBound + 1) / 2);
   end
 `endif
 

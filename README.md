@@ -120,26 +120,32 @@ below.
 | Each test run of a mutant | 1,200 s | `MUTANT_CPU_LIMIT` | ten times the limit |
 | Each proof, all its processes together | 600 s | `FORMAL_CPU_LIMIT` | ten times the limit (`FORMAL_WALL_LIMIT`) |
 
-One `.ci/run` of this tree's code and tests, from a clean clone with an
-empty HOME, restricted to 2 cores with `taskset` (cores 0 and 1, where
-`nproc` gives 2), passed in 4,608 s (76.8 minutes) and 8,607 s of CPU time,
-against the limit of 120 minutes. Only this README and the architecture and
-verification documents changed after it. `top_urgent_crowd` and
-`top_release_meet` were listed for that run before their first full-build
-run, and both failed in it as described under Known issues. Synthesis and
-gate-level runs used the other cores of the machine meanwhile. Its stages
-are given in the table below, beside the last 8-core run, made before the
-mutants ran one per core.
+One `.ci/run` of this tree, from a clean clone with an empty HOME,
+restricted to 2 cores with `taskset` (cores 0 and 1, where `nproc` gives
+2), ran its builds and its tests and coverage in 4,655 s (77.6 minutes) and
+8,348 s of CPU time, and then failed. Every test passed or was a listed
+failure (247 passed, the 6 listed failed), but the two cover points of the
+egress read side, `c_low_turned_urgent` and `c_low_wait_half`, were never
+hit, because they had been moved onto the narrower count of `a_low_wait`.
+They now count every wait with the FIFO low again, as the verification plan
+(Section 7) defines them, and were hit again in a reduced-build run of the
+tests named there. The 2-core run was not repeated after that fix for lack
+of time, so its mutants stage was not timed. The mutants took 541 s on 2
+cores in the previous tree's run, and 8 rows were added since, so the whole
+run is expected near 88 minutes, against the limit of 120, but that figure
+is an estimate, not a measurement. Layout and synthesis runs used the other
+six cores meanwhile. The stages are given in the table below, beside the
+previous tree's 2-core run.
 
-| Stage | Wall, 8 cores, before | CPU before | Wall, 2 cores, now | CPU now |
+| Stage | Wall, 2 cores, previous tree | CPU, previous | Wall, 2 cores, this tree | CPU, this tree |
 |---|---|---|---|---|
-| Builds (lint, elaboration, simulation forms, proofs, eight testbenches) | 1,336 s | 3,259 s | 1,333 s | 2,068 s |
-| Tests and coverage | 1,919 s | 9,402 s | 2,733 s | 5,460 s |
-| Mutants | 729 s | 2,420 s | 541 s | 1,075 s |
-| Total | 3,985 s | 15,085 s | 4,608 s | 8,607 s |
+| Builds (lint, elaboration, simulation forms, proofs, eight testbenches) | 1,333 s | 2,068 s | 1,442 s | 1,938 s |
+| Tests and coverage | 2,733 s | 5,460 s | 3,209 s | 6,410 s |
+| Mutants | 541 s | 1,075 s | not reached | |
+| Total | 4,608 s | 8,607 s | 4,655 s up to the coverage failure | 8,348 s |
 
-The builds grew with the distributor proof (318 s of CPU time, 52 s
-before), and the mutants with M44, whose test is now a full-build one.
+The tests grew with the seeded `urgent_crowd`, `release_meet`,
+`release_meet_max` and `stored_crowd` entries, 33 in all.
 
 ## Measured results
 
@@ -196,23 +202,23 @@ tests every port sends to a different output in each round.
 | Releases of one-cell copy pairs meeting errored one-cell frames at one bank, `s_axis_tready` high | pass | pass on seeds 1, 2 and 3, no discard-job queue ever holds a job (Known issues, item 1) | pass on seeds 1 to 5, no discard-job queue ever holds a job | `make test` (`release_meet`) |
 | One-cell copies of bank 0 drained on every egress port beside errored one-cell frames at line rate, `s_axis_tready` high in every cycle | pass | pass on seeds 1, 2 and 3 | pass on seeds 1 to 5 | `make test` (`release_meet_max`) |
 | Stored reads of every port crowded on one bank at line rate, repeated, long frames included, no underrun | pass | fails on seeds 1, 2 and 3, a stored frame ends in an underrun with 90.6% to 93.4% of the cells in bank 0 (Known issues, item 18) | pass on seeds 1 to 5, 90.6% to 97.9% of the cells in bank 0 | `make test` (`stored_crowd`) |
-| Top-level tests | | after the one-cell free change, the 18 walker, multicast and urgent-read entries run pass, `urgent_crowd` included, and the other entries were not rerun | 78 of 81 pass, the 3 listed fail | `make test` |
-| Unit tests (six units) | | | 63 of 63 pass | `make test` |
+| Top-level tests | | 90 of 93 pass, the 3 listed `stored_crowd` entries fail | 92 of 95 pass, the 3 listed fail | `make test` |
+| Unit tests (six units) | | | 65 of 65 pass | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
-| Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 709 s of CPU time in all on 2 cores | | `make formal` |
-| RTL line and branch coverage, unit and reduced-build tests | 90% | | 99.44% of lines, 99.57% of branches | `make coverage` |
-| Cover points of the verification plan | all hit | | 10 of 10 hit | `make coverage` |
-| Mutants killed, deliberate one-line faults | 30 | 31 of 31, none waived, M44 killed by the full-build `chain_fill` | | `make mutants` |
-| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | every unit meets, worst +21.0 ps (distributor), whole run on the RTL of this tree after the one-cell free change | | `make synth` |
-| Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 73.6 and 392.1 ps, 67.2 and 46.9 ps, final RTL (Layout) | `make pnr` |
-| Cell bank placed and routed (26,401 cells, 38 macros, die of 29,664 um²) | routed, slack 0 or more | | routed without DRC violations, setup 231.3 and 973.7 ps, hold 58.2 and 6.1 ps, 12,560 MB | `make pnr` |
+| Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 688 s of CPU time in all on 2 cores | | `make formal` |
+| RTL line and branch coverage, unit and reduced-build tests | 90% | | 99.46% of lines, 99.58% of branches | `make coverage` |
+| Cover points of the verification plan | all hit | | 8 of 10 hit in the timed run; the two egress read points, moved back to every wait with the FIFO low, hit again in a reduced-build run of their tests (Building and testing) | `make coverage` |
+| Mutants killed, deliberate one-line faults | 30 | 39 rows, none waived. M48 to M55 on the new logic each killed in their own runs before the last read and free changes, M50 and M51 again on this tree; the whole table was not run on this tree (Building and testing) | | `make mutants` |
+| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | fails in the distributor by 52.8 ps, every other unit meets, worst +11.0 ps (control), whole run on the RTL of this tree (Synthesis) | | `make synth` |
+| Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | fails setup by 122.1 ps at the slow corner on `rd_req` to `rd_gnt`, 300.9 ps at the fast, hold 65.8 and 47.0 ps, no DRC violation (Layout) | `make pnr` |
+| Cell bank placed and routed (26,401 cells, 38 macros, die of 29,664 um²) | routed, slack 0 or more | | routed without DRC violations, setup 231.3 and 973.7 ps, hold 58.2 and 6.1 ps, 12,560 MB, earlier attempt, RTL unchanged | `make pnr` |
 | Egress scheduler and replicator placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 82.0 and 803.7 ps, 40.8 and 40.6 ps; 498.6 and 956.0 ps, 47.9 and 32.3 ps | `make pnr` |
-| Other units of the reduced build placed and routed | routed, slack 0 or more | | reference counts, egress and link memory (setup 40.8 and 368.3 ps, hold 32.7 and 31.6 ps) routed and pass; `control_main` stopped in its second detailed-routing pass (10,859 violations after the first, 14.0 GB); ingress stopped in its second pass at 17.5 GB; distributor, `admission_counters`, `control_shadow` (-3.3 ps), `control_queues`, `qm_slice_main` and `qm_slice_lanes` after global routing and `admission_main` after placement, stopped for time (Layout, Known issues, item 7) | `make pnr` |
+| Other units of the reduced build placed and routed | routed, slack 0 or more | | `control_main`, `control_shadow`, `control_queues` and the distributor routed and pass on this tree; reference counts, egress scheduler and replicator passed in earlier attempts on unchanged RTL; egress and link memory passed on earlier RTL, not rerun; `qm_slice_main`, `qm_slice_lanes`, `admission_main`, `admission_counters`, `ingress_main` and `ingress_intake` not routed (Layout, Known issues, item 7) | `make pnr` |
 | Gate-level checks of unit netlists from X and against RTL | pass | | reset from X passes on the netlist of every unit (`make gate-units`) and on the routed cell bank and link memory; cell bank comparison (9,570 reads) passed after the earlier floorplan changes, not rerun | `make gate`, `make gate-units` |
 | Reduced-build netlist (1,070,944 cells) from X through reset in Icarus | pass | | pass on the RTL before the walker's one-cell frees, not rerun | `make gate` |
 | Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | whole netlist not run (its Verilator build needs more than this machine). One unit's netlist at a time instead: both pass for all twelve units, the cell bank included, on the RTL of this tree, seed 1 (Known issues, item 9) | `make gate-units` |
-| Continuous integration, `.ci/run` from a clean clone with an empty HOME | 30 min on 8 cores, within 120 min | 76.8 min on 2 cores, 8,607 s of CPU time, every stage passed; not measured on 8 cores (Building and testing) | | `.ci/run` |
+| Continuous integration, `.ci/run` from a clean clone with an empty HOME | 30 min on 8 cores, within 120 min | 77.6 min on 2 cores up to a coverage failure since fixed, mutants not reached, about 88 min expected in all; not measured on 8 cores (Building and testing) | | `.ci/run` |
 
 ## Synthesis
 
@@ -225,37 +231,39 @@ input starts at the measured arrival of the unit output that drives it plus
 50 ps, iterated until the arrivals settle (architecture, Section 3.1). Chip
 inputs start at 150 ps and chip outputs are due at 938 ps. The top is the sum
 of its units. The table below comes from one whole run of `make synth` on
-the RTL of this tree. It took 1,269 s with 5 jobs (`SYN_JOBS=5`) on six cores (elaboration
-123 s, synthesis about 560 s, the largest units admission 555 s, the cell
-buffer 551 s and control 413 s, timing about 585 s until the port delays
-settled), at a peak of 8,478 MB, while a CI run used the other two cores.
+the RTL of this tree, 1,609 s with 3 jobs (`SYN_JOBS=3`) on six cores at a
+peak of 3.4 GB, while a CI run used the other two cores. Its timing was run
+again on the same netlists after `syn/sta_unit.tcl` was changed to leave
+recovery and removal checks to the timing after placement. The shadow
+registers now take their reset from a synchronizer flop of their own, whose
+unbuffered net to 9,133 flops gave -185,005 ps on those checks, where the
+same tree from `rst_n` had been excluded from the start.
 
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Failing endpoints | Worst path |
 |---|---|---|---|---|---|---|---|---|
-| buffer | 1 | 1,040,287 | 89,136 | 16 | 133,385 | +796.3 | 0 | bank read data to a bank flop |
-| distributor | 1 | 53,813 | 4,545 | 32 | 6,896 | +21.0 | 0 | `wr_req` to a distributor flop |
-| admission | 1 | 569,473 | 27,636 | 0 | 68,868 | +55.8 | 0 | `charge_ret` to a counter flop |
-| qm_slice | 8 | 85,593 | 8,262 | 24 | 10,663 | +90.2 | 0 | slice flop to an enqueue-arbiter flop |
-| link_memory | 1 | 90,638 | 9,508 | 16 | 11,616 | +230.5 | 0 | free-walker flop to a free-walker flop |
-| mc_refcount | 1 | 43,075 | 4,336 | 16 | 5,300 | +102.8 | 0 | input flop to a count |
-| egress | 16 | 7,689 | 1,148 | 1 | 1,011 | +514.8 | 0 | `rd_gnt` to the read engine |
-| ingress | 16 | 46,782 | 9,584 | 0 | 7,037 | +119.6 | 0 | intake flop to the cell queue |
+| buffer | 1 | 1,041,320 | 89,136 | 16 | 133,397 | +796.3 | 0 | bank read data to a bank flop |
+| distributor | 1 | 53,909 | 4,561 | 32 | 6,906 | -52.8 | 32 | `wr_req` to a prefetch flop |
+| admission | 1 | 569,647 | 27,636 | 0 | 68,715 | +35.1 | 0 | counter flop to a counter flop |
+| qm_slice | 8 | 86,213 | 8,262 | 24 | 10,736 | +80.9 | 0 | slice flop to an enqueue-arbiter flop |
+| link_memory | 1 | 91,166 | 9,508 | 16 | 11,668 | +242.5 | 0 | free-walker flop to a free-walker flop |
+| mc_refcount | 1 | 42,755 | 4,336 | 16 | 5,266 | +71.3 | 0 | input flop to a count |
+| egress | 16 | 7,751 | 1,150 | 1 | 1,020 | +216.6 | 0 | `rd_gnt` to the read engine |
+| ingress | 16 | 47,373 | 9,584 | 0 | 7,067 | +100.7 | 0 | intake flop to the cell queue |
 | egress_sched | 16 | 16,725 | 1,686 | 0 | 2,252 | +432.6 | 0 | scheduler flop to a maximum shaper |
 | replicator | 1 | 35,221 | 7,248 | 17 | 5,065 | +960.2 | 0 | `stream_ack` to a stream flop |
-| read_sched | 1 | 41,009 | 736 | 0 | 4,226 | +430.9 | 0 | `rd_req` to a scheduler flop |
-| control | 1 | 629,023 | 80,106 | 1 | 87,119 | +21.3 | 0 | queue counter flop to queue counter flop |
-| top | | 4,329,727 | 488,035 | 306 | 572,942 | +21.0 | 0 | distributor |
+| read_sched | 1 | 45,802 | 736 | 0 | 4,664 | +120.3 | 0 | `rd_req` to a scheduler flop |
+| control | 1 | 629,443 | 80,107 | 1 | 87,153 | +11.0 | 0 | queue counter flop to queue counter flop |
+| top | | 4,348,551 | 488,084 | 306 | 574,132 | -52.8 | 32 | distributor |
 
-Every unit meets 1,876 ps at the slow corner with the settled port delays.
-The distributor, link memory, ingress and admission rows are from a second
-whole run with SYN_JOBS=3 on a crowded machine, after the separate discard
-and release frees and the spreading rule. There the distributor fell to
-+21.0 ps (from +44.8 ps), now the worst slack of the build, the link memory
-to +230.5 ps, admission to +55.8 ps and the ingress rose to +119.6 ps. The
-other unit rows are those of the first run. In the second run their slack
-moved within ABC's run-to-run spread, down for the slice (+73.2 ps) and the
-reference counts (+71.3 ps) and up for control (+30.3 ps), and every unit
-met. The top row is the sum of the second run.
+The distributor fails by 52.8 ps on 32 endpoints, from `wr_req` through the
+request ranks and the link-bank match to the prefetch flops. The run before
+the write request gained its `ct` bit, with the spreading rule applied to
+every write, met with +21.0 ps, and the earlier ones with +44.8 and
++82.6 ps. The `ct` bit only feeds a flop per bank beside that path, so the
+change is in how ABC mapped the path, and the path is fixed in the RTL only
+when the ranks or the match are cut, which has not been done. Every other
+unit meets 1,876 ps.
+
 The distributor's second free-row list per bank adds 16 macros and 576 flops
 to it, and its slack fell from +82.6 to +44.8 ps then. Admission's walker returns
 add 640 flops, and its worst path is now inside the counters (+68.5 ps
@@ -562,10 +570,12 @@ gives an open item and its reason. The tests named in
    Section 6.5). The reduced `pfc_incast` tests give the lossy stream's
    group a 16-cell minimum, because at the reduced reset of 2 cells that
    stream is starved by the lossless traffic.
-6. Timing is met unit by unit. The release run of `make synth` on this
-   tree's RTL meets 1,876 ps in every unit (worst +21.3 ps, control's queue
-   counters), with each unit's inputs starting at the settled arrivals of
-   the units that drive them plus 50 ps (Synthesis). The slice's
+6. `make synth` on this tree's RTL fails in one unit. The distributor
+   misses 1,876 ps by 52.8 ps on its path from `wr_req` through the request
+   ranks to the prefetch flops, where the run before its last change met
+   with +21.0 ps (Synthesis). Every other unit meets, worst +11.0 ps in
+   control's queue counters, with each unit's inputs starting at the
+   settled arrivals of the units that drive them plus 50 ps. The slice's
    `stream_ack` passes two gates from its hold flops into the replicator,
    and that path, like the paths that cross a layout partition cut, is
    timed only through the settled arrivals and the port budgets, not in one
