@@ -149,9 +149,12 @@ The tests grew with the seeded `urgent_crowd`, `release_meet`,
 
 ## Measured results
 
-All figures are from seed 1, with flops and RAMs starting from random
-values, and come from the logs of one `.ci/run` on the final tree, except the
-rows of `make synth`, `make pnr` and `make gate`, which name their runs.
+All figures are from seed 1 unless a row names its seeds, with flops and
+RAMs starting from random values. The test and coverage figures come from
+the logs of one 2-core `.ci/run` of this tree, which differs from the final
+tree only in the definition of two cover points (Building and testing). The
+rows of `make synth`, `make pnr` and `make gate` name their runs, and the
+gate-level rows are of earlier trees and were not rerun.
 The throughput tests offer every port its line rate (23.45 bytes per
 cycle at 100 Gb/s and 533 MHz, 20 bytes of preamble and gap per frame) and
 measure a window of 200,000 cycles against the ideal output-queued switch of
