@@ -168,7 +168,7 @@ tests every port sends to a different output in each round.
 | Measurement | Target | Full build | Reduced build | Make target |
 |---|---|---|---|---|
 | Uniform random unicast, 64-byte frames, no drops | 100% | 100.00% (99.997%) | 99.30%, fails | `make test` (`perf_random_64`) |
-| Uniform random unicast, mixed sizes, no drops | 100% | 99.98% | 91.41%, fails | `make test` (`perf_random_mixed`) |
+| Uniform random unicast, mixed sizes, no drops | 100% | 99.97% | 91.41%, fails | `make test` (`perf_random_mixed`) |
 | Permutation rounds, 64-byte frames | 100% | 100.00% | 100.00% | `make test` (`perf_perm_64`) |
 | Permutation rounds, mixed sizes | 100% | 100.00% | 99.99% | `make test` (`perf_perm_mixed`) |
 | Permutation rounds, each port's traffic in one class | 100% | 100.00% | 100.00% | `make test` (`perf_perm_one_class`) |
@@ -181,7 +181,7 @@ tests every port sends to a different output in each round.
 | Its spread | 4 cycles | 1 | 1 | `make test` (`ct_latency`) |
 | Lossless incast, XOFF delay after a threshold crossing | 16 cycles | 0 | 0 | `make test` (`pfc_incast_64`, `pfc_incast_129`) |
 | Lossless incast, lossless drops | 0 | 0 | 0, the 9,216-byte test fails | `make test` (`pfc_incast_64`, `pfc_incast_129`, `pfc_incast_jumbo`) |
-| Lossless incast, headroom peak, 64, 129 and 9,216-byte frames | headroom set, 420 cells (150 reduced) | 270, 278, 216 | 50, 50 | `make test` (`pfc_incast_*`) |
+| Lossless incast, headroom peak, 64, 129 and 9,216-byte frames | headroom set, 420 cells (150 reduced) | 270, 278, 216 | 51, 50 | `make test` (`pfc_incast_*`) |
 | Shaper rates over 100,000 cycles, worst shaper | 0.1% | 0.010% | 0.000% | `make test` (`shaper_max`) |
 | Frames of a paused class starting after the pause rises | at most 6 | 6 | 6 | `make test` (`pause_worst`) |
 | DWRR byte shares, quanta 1:2:4:8, 64 to 9,216 bytes, worst deviation | 1 point | 0.470 | 0.472 | `make test` (`dwrr_weights`) |
