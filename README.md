@@ -130,10 +130,14 @@ hit, because they had been moved onto the narrower count of `a_low_wait`.
 They now count every wait with the FIFO low again, as the verification plan
 (Section 7) defines them, and were hit again in a reduced-build run of the
 tests named there. The 2-core run was not repeated after that fix for lack
-of time, so its mutants stage was not timed. The mutants took 541 s on 2
-cores in the previous tree's run, and 8 rows were added since, so the whole
-run is expected near 88 minutes, against the limit of 120, but that figure
-is an estimate, not a measurement. Layout and synthesis runs used the other
+of time, so its mutants stage was not timed. `make mutants` ran on this
+tree on 8 cores instead, in 557 s, and killed 38 of the 39 rows. M53's
+drawn text now also stands in the release free of the walker list, so the
+runner took its line as gone, and the row now names its line number; it was
+then killed. The mutants took 541 s on 2 cores in the previous tree's run,
+and 8 rows were added since, so the whole 2-core run is expected near 88
+minutes, against the limit of 120, but that figure is an estimate, not a
+measurement. Layout and synthesis runs used the other
 six cores meanwhile. The stages are given in the table below, beside the
 previous tree's 2-core run.
 
@@ -212,7 +216,7 @@ tests every port sends to a different output in each round.
 | Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 688 s of CPU time in all on 2 cores | | `make formal` |
 | RTL line and branch coverage, unit and reduced-build tests | 90% | | 99.46% of lines, 99.58% of branches | `make coverage` |
 | Cover points of the verification plan | all hit | | 8 of 10 hit in the timed run; the two egress read points, moved back to every wait with the FIFO low, hit again in a reduced-build run of their tests (Building and testing) | `make coverage` |
-| Mutants killed, deliberate one-line faults | 30 | 39 rows, none waived. M48 to M55 on the new logic each killed in their own runs before the last read and free changes, M50 and M51 again on this tree; the whole table was not run on this tree (Building and testing) | | `make mutants` |
+| Mutants killed, deliberate one-line faults | 30 | 39 rows, none waived. 39 of 39 killed on this tree in one 8-core run of `make mutants` (557 s), M53 in a rerun after its line number was updated (Building and testing) | | `make mutants` |
 | Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | fails in the distributor by 52.8 ps, every other unit meets, worst +11.0 ps (control), whole run on the RTL of this tree (Synthesis) | | `make synth` |
 | Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | fails setup by 122.1 ps at the slow corner on `rd_req` to `rd_gnt`, 300.9 ps at the fast, hold 65.8 and 47.0 ps, no DRC violation (Layout) | `make pnr` |
 | Cell bank placed and routed (26,401 cells, 38 macros, die of 29,664 um²) | routed, slack 0 or more | | routed without DRC violations, setup 231.3 and 973.7 ps, hold 58.2 and 6.1 ps, 12,560 MB, earlier attempt, RTL unchanged | `make pnr` |
