@@ -480,12 +480,13 @@ This is not a release. Every feature of the interface specification is in
 the RTL and wired to the top level of both builds, `make synth` meets
 1,876 ps in every unit (item 6), and every verdict that could have been a
 lost or corrupted frame has been traced to its cause (items 2 and 3). The
-block is not ready for release for three reasons. A stored frame can still
+block is not ready for release for four reasons. A stored frame can still
 end in an underrun, and so be lost, when the distributor has placed the
 consecutive cells of six or more 100 Gb/s ports' frames in one bank (item
 18, `stored_crowd` on the full build). Nine of the seventeen layout units
 and partitions have not been routed to a pass on the RTL of this tree, the
-read scheduler among them, which fails setup by 122.1 ps (item 7). No
+read scheduler among them, which fails setup by 122.1 ps (item 7). `make
+synth` misses 1,876 ps in the distributor by 52.8 ps (item 6). No
 top-level test has run on the whole netlist (item 9). Each line below
 gives an open item and its reason. The tests named in
 `dv/known_failures.list` run in CI without failing it.
