@@ -1991,7 +1991,7 @@ Item                    Value
 ======================  ==========================================
 Clock ``clk``           1,876 ps
 Input delay             469 ps maximum, 50 ps minimum
-Output delay            750 ps maximum, 0 ps minimum
+Output delay            750 ps maximum, -50 ps minimum
 Input drive             ``BUFx2_ASAP7_75t_R``
 Output load             2 fF
 ======================  ==========================================
@@ -2002,6 +2002,10 @@ tree, so after clock tree synthesis their launch and capture move with its
 insertion delay. Unit inputs come from flops of the neighbouring unit (read
 requests are registered at the egress and the walker, bank writes and reads
 at the buffer crossbars), so their budget is a quarter of the cycle.
+Every receiver is hold-repaired for an input that changes 50 ps after the
+edge at the earliest, and the minimum output delay of -50 ps makes every
+sender hold its outputs that long, so hold across a unit boundary is checked
+on both sides.
 
 The only exception is ``rst_n``, which is a false path until clock tree
 synthesis. Before placement the asynchronous reset is one unbuffered net to

@@ -7,11 +7,13 @@ set clock_period 1876
 # The inputs of the units placed here come from flops of the neighbouring unit
 # (read requests are registered at the egress and the walker, bank writes and
 # reads at the buffer crossbars), so they get a quarter of the cycle. Outputs
-# may feed logic before the next flop and get more.
+# may feed logic before the next flop and get more. An input may change 50 ps
+# after the edge at the earliest, so every output holds for 50 ps, which the
+# minimum output delay of -50 ps makes each sender show.
 set input_max  [expr {0.25 * $clock_period}]
 set input_min  50
 set output_max [expr {0.40 * $clock_period}]
-set output_min 0
+set output_min -50
 
 # -----------------------------------------------------------------------------
 # Clock
