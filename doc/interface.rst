@@ -486,7 +486,8 @@ headroom it expects to be used at once.
 
 Priority group ``g`` of ingress port ``i`` drives ``xoff_tx[i][g]``, and a
 group is lossless when class ``g`` is lossless in ``CLASS_CFG``. The XOFF point
-of a group is ``min(PG_XOFF[g], free >> PG_DT[g])``. ``xoff_tx[i][g]`` of a
+of a group is ``max(1, min(PG_XOFF[g], free >> PG_DT[g]))`` and its XON level
+is ``max(1, point - XON_HYST)``, both in cells. ``xoff_tx[i][g]`` of a
 lossless group rises within 16 cycles of any of these:
 
 * a frame of the group is admitted into headroom;
@@ -494,10 +495,11 @@ lossless group rises within 16 cycles of any of these:
 * any slice has fewer free descriptors than ``DESC_RESERVE``.
 
 It falls, by level, only when ``headroom_used[i][g]`` is 0,
-``shared_used[i][g]`` is below the XOFF point less ``XON_HYST`` (0 when that
-difference is negative) and every slice has at least ``DESC_RESERVE`` free
-descriptors. ``xoff_tx`` of a group that is not lossless is low, so XOFF
-falls within 16 cycles of a class becoming lossy.
+``shared_used[i][g]`` is below the XON level and every slice has at least
+``DESC_RESERVE`` free descriptors. Because both levels are at least 1, a group
+that holds no cells is never held in XOFF by its thresholds. ``xoff_tx`` of a
+group that is not lossless is low, so XOFF falls within 16 cycles of a class
+becoming lossy.
 
 The headroom default of 420 cells covers about 1,100 cycles of 129-byte frames
 at 100 Gb/s (0.315 cells per cycle) plus one maximum frame, which is the
