@@ -147,7 +147,10 @@ it arrived with.
 ``s_axis_tready`` is low while the block is in reset (Section 9). Otherwise it
 is high, except while the port's staging buffer is full or its enqueue stream
 is full. The enqueue stream fills only while a queue-manager lane has no free
-descriptor, which admission prevents for lossy traffic. The staging buffer
+descriptor, which admission prevents for lossy traffic, or while more copies
+are offered to one slice than the 8 it accepts per cycle, as 64-byte multicast
+at line rate from more than 14 ports to both ports of one slice does. The
+staging buffer
 fills when frames arrive faster than the rule below allows, or while a
 discarded frame of the port waits for bank reads of its cells, as described
 at the end of this section.
@@ -225,13 +228,13 @@ number of the frame's cells given below, or all of them. ``S`` is the
 effective start of ``EGR_START`` for a store-and-forward frame and of
 ``PORT_CT_START[p]`` of the egress port ``p`` for a cut-through frame.
 
-=====================================  ==================================================
-Frame                                  Cells held before the first beat
-=====================================  ==================================================
-Store-and-forward, unicast             ``min(cells, S)``
-Cut-through, unicast                   ``min(cells, S)``
-Multicast, either mode                 ``min(cells, max(S, 4))``
-=====================================  ==================================================
+===========================================  ==================================================
+Frame                                        Cells held before the first beat
+===========================================  ==================================================
+Store-and-forward, unicast                   ``min(cells, S)``
+Cut-through, unicast                         ``min(cells, S)``
+Admitted to more than one port, either mode  ``min(cells, max(S, 4))``
+===========================================  ==================================================
 
 Both registers keep the value written and return it when read. The
 effective start is the value written from 2 to 8. A write of 0 or 1 gives an
@@ -288,7 +291,8 @@ cut-through frame into an empty queue of an idle egress port, with
 of at most 4 cycles, while every other port carries 90% load.
 
 If the egress runs out of data inside a cut-through frame because its ingress
-stalled, the frame is ended at once with one extra beat that carries
+stalled, that is, a beat of the frame arrived later than the egress port's
+line rate allows, counted from the frame's first beat, the frame is ended at once with one extra beat that carries
 ``tlast``, the error flag and ``tkeep`` all ones, with undefined data. The
 underrun is counted in ``TX_UNDERRUN`` and ``TX_ERR`` and sets interrupt bit
 3, and the rest of the packet is read and discarded.
@@ -296,7 +300,9 @@ underrun is counted in ``TX_UNDERRUN`` and ``TX_ERR`` and sets interrupt bit
 A cut-through frame that ends errored, shorter or longer than ``len`` at its
 ingress is counted in ``RX_ERR``. At each egress port it is either sent with
 the error flag on its last beat (counted in ``TX_ERR``), when it had started,
-or discarded without a beat (counted in ``TX_DISCARD``). The first cell of
+or discarded without a beat (counted in ``TX_DISCARD``). A copy that starts
+after its frame has ended at the ingress may be sent flagged or discarded.
+The first cell of
 a copy sent with the error flag carries the bytes received in it, unless that
 cell had an uncorrectable ECC error. The other bytes of an errored frame are
 not defined.
@@ -466,7 +472,8 @@ A frame is admitted by the first rule that fits, in this order. With
 A refused target is counted in the ``Q_DROP_*`` counter of its queue for the
 first check it failed in the order above (``Q_DROP_SHARED`` when the frame
 failed the group's shared test, ``Q_DROP_LOSSLESS`` when the headroom was
-full). A multicast frame charges its group once, ``queue_cells`` of every
+full). A lossless frame refused at its headroom is counted in
+``Q_DROP_LOSSLESS`` only. A multicast frame charges its group once, ``queue_cells`` of every
 admitted target queue, and one descriptor to each admitted target in
 ``slice_descs`` and ``port_descs``. The defaults of ``SLICE_DESC_LIMIT`` and
 ``DESC_RESERVE`` leave the reserve free for lossless traffic, which is not
@@ -762,16 +769,17 @@ Name                        Address              Access  Reset                  
 ``Q_DEPTH[q]``              0x2000 + 0x40 q      RO      0                                     Cells charged to queue ``q``
 ``Q_WATERMARK[q]``          0x2004 + 0x40 q      RO, WM  0                                     Highest ``Q_DEPTH`` since cleared
 ``Q_ENQ_PKTS[q]``           0x2008 + 0x40 q      RO, 64  0                                     Copies enqueued
-``Q_ENQ_BYTES[q]``          0x2010 + 0x40 q      RO, 64  0                                     Their bytes
+``Q_ENQ_BYTES[q]``          0x2010 + 0x40 q      RO, 64  0                                     Their declared lengths (``len``)
 ``Q_DEQ_PKTS[q]``           0x2018 + 0x40 q      RO, 64  0                                     Copies dequeued
-``Q_DEQ_BYTES[q]``          0x2020 + 0x40 q      RO, 64  0                                     Their bytes
+``Q_DEQ_BYTES[q]``          0x2020 + 0x40 q      RO, 64  0                                     Their declared lengths (``len``)
 ``Q_DROP_SHARED[q]``        0x2028 + 0x40 q      RO      0                                     Refused by the group's shared test
 ``Q_DROP_QUEUE[q]``         0x202C + 0x40 q      RO      0                                     Refused by the queue threshold
 ``Q_DROP_DESC[q]``          0x2030 + 0x40 q      RO      0                                     Refused by a descriptor limit
 ``Q_DROP_WRED[q]``          0x2034 + 0x40 q      RO      0                                     Refused by WRED
 ``Q_DROP_LOSSLESS[q]``      0x2038 + 0x40 q      RO      0                                     Lossless, headroom full
 ``Q_ECN_MARKED[q]``         0x203C + 0x40 q      RO      0                                     Admitted with the ECN mark
-``PG_WATERMARK[p][g]``      0x4000 + 0x20p + 4g  RO, WM  0                                     Highest minimum, shared and headroom use
+``PG_WATERMARK[p][g]``      0x4000 + 0x20p + 4g  RO, WM  0                                     Highest sum of minimum, shared and
+                                                                                               headroom use
 ``PG_HR_WATERMARK[p][g]``   0x4200 + 0x20p + 4g  RO, WM  0                                     Highest headroom use
 ``PG_LOSSLESS_DROP[p][g]``  0x4400 + 0x20p + 4g  RO      0                                     Lossless frames dropped
 ``MC_GROUP[m]``             0x8000 + 4 m         RW      not reset                             P-1:0 target ports

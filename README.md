@@ -478,8 +478,9 @@ gives the stages and the placement rules.
 
 This is not a release. Every feature of the interface specification is in
 the RTL and wired to the top level of both builds, `make synth` meets
-1,876 ps in every unit (item 6), and every verdict that could have been a
-lost or corrupted frame has been traced to its cause (items 2 and 3). The
+1,876 ps in every unit but the distributor (item 6), and every verdict that
+could have been a lost or corrupted frame has been traced to its cause
+(items 2 and 3). The
 block is not ready for release for four reasons. A stored frame can still
 end in an underrun, and so be lost, when the distributor has placed the
 consecutive cells of six or more 100 Gb/s ports' frames in one bank (item
