@@ -410,8 +410,8 @@ module dtm_admission #(
   else $error("port descriptors differ from descriptors charged less returned");
 
   // XOFF of a lossless group follows each trigger within 16 cycles: a
-  // headroom admit, shared use at the XOFF point, or a slice short of its
-  // descriptor reserve.
+  // headroom admit, shared use at the XOFF point and above 0, or a slice
+  // short of its descriptor reserve.
   localparam int unsigned RaiseLimit = 16;
 
   logic        reserve_short;
@@ -435,8 +435,9 @@ module dtm_admission #(
     for (int port = 0; port < Ports; port++) begin
       for (int pg = 0; pg < PGS; pg++) begin
         xoff_trigger[port][pg] = reserve_short || headroom_admit[port][pg] ||
-            longint'(shared_used[port][pg]) >= longint'(cfg_late.pg_xoff[pg]) ||
-            longint'(shared_used[port][pg]) >= longint'(pg_limit[pg]);
+            (shared_used[port][pg] != '0 &&
+            (longint'(shared_used[port][pg]) >= longint'(cfg_late.pg_xoff[pg]) ||
+            longint'(shared_used[port][pg]) >= longint'(pg_limit[pg])));
         if (xoff_wait[port][pg] > RaiseLimit) begin
           xoff_late = 1'b1;
           late_port = port;

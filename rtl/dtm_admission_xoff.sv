@@ -28,41 +28,52 @@ module dtm_admission_xoff #(
   // ===========================================================================
   // Set and clear
   // ===========================================================================
-  // The XOFF point is min(PG_XOFF, pg_limit) and the clear level the point
-  // less XON_HYST. Both are formed once per group and compared with the
-  // shared use of every port. The thresholds are read in the same cycle
-  // as the counters, because a registered point would let a return be seen
-  // before the admits that lowered the point, and XOFF would drop for a
-  // cycle. Headroom in use keeps a group in XOFF, so a group that turns
-  // lossless again with cells still in its headroom raises XOFF at once. The
-  // lossless mask is registered once more because the thresholds read as
-  // zero for two cycles after reset.
+  // The XOFF point is min(PG_XOFF, pg_limit) and the XON level the point
+  // less XON_HYST, both held at 1 or more so that a group holding no cells is
+  // never raised by the point and can always clear. Both are formed once per
+  // group and compared with the shared use of every port. The thresholds are
+  // read in the same cycle as the counters, because a registered point would
+  // let a return be seen before the admits that lowered the point, and XOFF
+  // would drop for a cycle. Headroom in use keeps a group in XOFF, so a group
+  // that turns lossless again with cells still in its headroom raises XOFF at
+  // once. The lossless mask is registered once more because the thresholds
+  // read as zero for two cycles after reset.
 
-  logic [PGS-1:0] raise[Ports];
-  logic [PGS-1:0] calm[Ports];
+  logic [PGS-1:0] raise           [Ports];
+  logic [PGS-1:0] calm            [Ports];
   logic [PGS-1:0] lossless_q;
+  logic [PGS-1:0] headroom_admit_q[Ports];
 
+  // A headroom admit reaches headroom_used two cycles later. The admit is
+  // held for one more cycle, because otherwise a group below its XON level
+  // would drop XOFF for one cycle between the two.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lossless_q <= '0;
+      for (int port = 0; port < Ports; port++) begin
+        headroom_admit_q[port] <= '0;
+      end
     end else begin
-      lossless_q <= class_lossless[PGS-1:0];
+      lossless_q       <= class_lossless[PGS-1:0];
+      headroom_admit_q <= headroom_admit;
     end
   end
 
-  // Point and clear level per group, shared by the ports
+  // Point and XON level per group, shared by the ports
+  level_t point_raw [PGS];
   level_t xoff_point[PGS];
   level_t xon_level [PGS];
-  logic   xon_open  [PGS];
 
+  // The XON level is taken from the unclamped point, which gives the same
+  // value and keeps the clamp of the point off the subtract path.
   always_comb begin
     logic [LevelW:0] clear;
     for (int pg = 0; pg < PGS; pg++) begin
-      xoff_point[pg] = (level_t'(pg_xoff[pg]) < level_t'(pg_limit[pg])) ? level_t'(pg_xoff[pg]) :
+      point_raw[pg] = (level_t'(pg_xoff[pg]) < level_t'(pg_limit[pg])) ? level_t'(pg_xoff[pg]) :
           level_t'(pg_limit[pg]);
-      clear = {1'b0, xoff_point[pg]} - (LevelW + 1)'(xon_hyst);
-      xon_level[pg] = clear[LevelW-1:0];
-      xon_open[pg] = !clear[LevelW];
+      xoff_point[pg] = (point_raw[pg] == '0) ? level_t'(1) : point_raw[pg];
+      clear = {1'b0, point_raw[pg]} - (LevelW + 1)'(xon_hyst);
+      xon_level[pg] = (clear[LevelW] || clear[LevelW-1:0] == '0) ? level_t'(1) : clear[LevelW-1:0];
     end
   end
 
@@ -71,10 +82,9 @@ module dtm_admission_xoff #(
     for (int port = 0; port < Ports; port++) begin
       for (int pg = 0; pg < PGS; pg++) begin
         used = level_t'(shared_used[port][pg]);
-        raise[port][pg] = headroom_admit[port][pg] || headroom_used[port][pg] != '0 ||
-            used >= xoff_point[pg] || desc_low;
-        calm[port][pg] = headroom_used[port][pg] == '0 && xon_open[pg] && used < xon_level[pg] &&
-            !desc_low;
+        raise[port][pg] = headroom_admit[port][pg] || headroom_admit_q[port][pg] ||
+            headroom_used[port][pg] != '0 || used >= xoff_point[pg] || desc_low;
+        calm[port][pg] = headroom_used[port][pg] == '0 && used < xon_level[pg] && !desc_low;
       end
     end
   end
@@ -100,13 +110,21 @@ module dtm_admission_xoff #(
 
 `ifndef SYNTHESIS
   logic [PGS-1:0] lossless_last;
+  logic [PGS-1:0] xoff_last    [Ports];
+  logic [PGS-1:0] admit_last   [Ports];
   logic           stray;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lossless_last <= '0;
+      for (int port = 0; port < Ports; port++) begin
+        xoff_last[port]  <= '0;
+        admit_last[port] <= '0;
+      end
     end else begin
       lossless_last <= lossless_q;
+      xoff_last     <= xoff;
+      admit_last    <= headroom_admit;
     end
   end
 
@@ -118,6 +136,63 @@ module dtm_admission_xoff #(
       end
     end
   end
+
+  // Idle groups and permitted falls, formed without the point and level
+  // signals above
+  logic [PGS-1:0] idle      [Ports];
+  logic [PGS-1:0] fall_ok   [Ports];
+  logic [PGS-1:0] idle_q    [Ports];
+  logic [PGS-1:0] fall_ok_q [Ports];
+  logic           idle_held;
+  logic           early_fall;
+
+  always_comb begin
+    logic [LevelW:0] used_hyst;
+    for (int port = 0; port < Ports; port++) begin
+      for (int pg = 0; pg < PGS; pg++) begin
+        used_hyst = (LevelW + 1)'(shared_used[port][pg]) + (LevelW + 1)'(xon_hyst);
+        idle[port][pg] = !headroom_admit[port][pg] && !admit_last[port][pg] &&
+            headroom_used[port][pg] == '0 && shared_used[port][pg] == '0 && !desc_low;
+        fall_ok[port][pg] = !lossless_q[pg] || (!headroom_admit[port][pg] &&
+            !admit_last[port][pg] && headroom_used[port][pg] == '0 && !desc_low &&
+            (shared_used[port][pg] == '0 ||
+            (used_hyst < (LevelW + 1)'(pg_xoff[pg]) && used_hyst < (LevelW + 1)'(pg_limit[pg]))));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < Ports; port++) begin
+        idle_q[port]    <= '0;
+        fall_ok_q[port] <= '0;
+      end
+    end else begin
+      idle_q    <= idle;
+      fall_ok_q <= fall_ok;
+    end
+  end
+
+  always_comb begin
+    idle_held  = 1'b0;
+    early_fall = 1'b0;
+    for (int port = 0; port < Ports; port++) begin
+      if ((xoff[port] & idle_q[port]) != '0) begin
+        idle_held = 1'b1;
+      end
+      if ((xoff_last[port] & ~xoff[port] & ~fall_ok_q[port]) != '0) begin
+        early_fall = 1'b1;
+      end
+    end
+  end
+
+  a_xoff_idle_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) !idle_held)
+  else $error("XOFF held for a group with no cells in use");
+
+  a_xon_level :
+  assert property (@(posedge clk) disable iff (!rst_n) !early_fall)
+  else $error("XOFF fell before its group reached the XON level");
 
   a_xoff_lossless :
   assert property (@(posedge clk) disable iff (!rst_n) !stray)

@@ -276,8 +276,16 @@ endfunction
 
 function automatic int xoff_point(input int g);
   int limit;
+  int point;
   limit = model_free(0) >>> cfg.pg_dt_shift[g];
-  return (int'(cfg.pg_xoff[g]) < limit) ? int'(cfg.pg_xoff[g]) : limit;
+  point = (int'(cfg.pg_xoff[g]) < limit) ? int'(cfg.pg_xoff[g]) : limit;
+  return (point < 1) ? 1 : point;
+endfunction
+
+function automatic int xon_level(input int g);
+  int level;
+  level = xoff_point(g) - int'(cfg.xon_hyst);
+  return (level < 1) ? 1 : level;
 endfunction
 
 function automatic bit xoff_trigger(input int i, input int g);
@@ -288,7 +296,7 @@ endfunction
 
 function automatic bit xoff_calm(input int i, input int g);
   return model_headroom_used[i][g] == 0 &&
-      model_shared_used[i][g] < clamp0(xoff_point(g) - int'(cfg.xon_hyst)) && !desc_short(0);
+      model_shared_used[i][g] < xon_level(g) && !desc_short(0);
 endfunction
 
 // -----------------------------------------------------------------------------

@@ -814,12 +814,12 @@ module tb_admission;
           end
           if (xoff_last[i][g] && !now && calm_hist[i][g] == '0) begin
             fail($sformatf(
-                 "xoff[%0d][%0d] fell with headroom %0d shared %0d clear level %0d",
+                 "xoff[%0d][%0d] fell with headroom %0d shared %0d XON level %0d",
                  i,
                  g,
                  model_headroom_used[i][g],
                  model_shared_used[i][g],
-                 clamp0(xoff_point(g) - int'(cfg.xon_hyst))
+                 xon_level(g)
                  ));
           end
         end else begin
@@ -1381,6 +1381,76 @@ module tb_admission;
     drain();
   endtask
 
+  // With a shared size of 42 the XOFF point stays at or below 21 cells, under
+  // the hysteresis of 32, so the XON level is 1 and XOFF holds until the
+  // group has neither shared nor headroom cells left.
+  task automatic test_xon_small_point();
+    int sent;
+    config_default();
+    cfg.class_lossless = 8'h08;
+    cfg.shared_size    = CellCountW'(42);
+    hold_new           = 1'b1;
+    repeat (CfgSettle + 2) step();
+
+    sent = 0;
+    while (xoff[1][3] !== 1'b1 && sent < 60) begin
+      send_spaced(directed_request(1, 3, 3, port_mask_t'(1), 1));
+      sent++;
+    end
+    repeat (XoffLimit) step();
+    expect_xoff(1, 3, 1'b1, "shared use at the XOFF point");
+    if (model_shared_used[1][3] == 0) fail("XOFF raised before any shared use");
+    if (xoff_point(3) > 21 || xon_level(3) != 1) begin
+      fail($sformatf("XOFF point %0d XON level %0d", xoff_point(3), xon_level(3)));
+    end
+
+    // One cell at a time down to the minimum
+    while (model_shared_used[1][3] + model_headroom_used[1][3] > 0) begin
+      expect_xoff(1, 3, 1'b1, "shared or headroom cells left");
+      free_cells(1, 3, 1);
+      repeat (CountAhead + CountBehind) step();
+    end
+    repeat (XoffLimit) step();
+    expect_xoff(1, 3, 1'b0, "group back in its minimum");
+    drain();
+    repeat (XoffLimit) step();
+    expect_xoff(1, 3, 1'b0, "buffer empty");
+    if (xoff_rises != 1 || xoff_falls != 1) begin
+      fail($sformatf("XOFF rose %0d and fell %0d times, expected once each", xoff_rises, xoff_falls));
+    end
+  endtask
+
+  // PG_DT 6 with a shared size of 42 gives a threshold of 0, which must raise
+  // no group that holds nothing
+  task automatic test_xoff_zero_point();
+    config_default();
+    cfg.class_lossless = 8'h04;
+    cfg.shared_size    = CellCountW'(42);
+    cfg.pg_min[2]      = 16'd0;
+    cfg.pg_dt_shift[2] = 3'd6;
+    hold_new           = 1'b1;
+    repeat (CfgSettle + 2) step();
+
+    for (int c = 0; c < 4 * int'(XoffLimit); c++) begin
+      for (int p = 0; p < Ports; p++) expect_xoff(p, 2, 1'b0, "idle group at a threshold of 0");
+      step();
+    end
+
+    // No minimum and no shared space: a frame goes to headroom
+    send_spaced(directed_request(4, 2, 2, port_mask_t'(1) << 9, 3));
+    expect_last(4, port_mask_t'(1) << 9, DROP_NONE, "frame into headroom");
+    if (admits_headroom != 1) fail("frame not charged to headroom");
+    repeat (XoffLimit) step();
+    for (int p = 0; p < Ports; p++) expect_xoff(p, 2, p == 4, "one group in headroom");
+
+    drain();
+    repeat (XoffLimit) step();
+    for (int p = 0; p < Ports; p++) expect_xoff(p, 2, 1'b0, "headroom returned");
+    if (xoff_rises != 1 || xoff_falls != 1) begin
+      fail($sformatf("XOFF rose %0d and fell %0d times, expected once each", xoff_rises, xoff_falls));
+    end
+  endtask
+
   // DR-5 and DR-17: every lossless group of every port enters XOFF while any
   // slice has fewer free descriptors than the reserve. Lossless frames are
   // not held to the descriptor limits.
@@ -1777,6 +1847,8 @@ module tb_admission;
       "reset":         test_reset();
       "headroom_xoff": test_headroom_xoff();
       "xon_hysteresis": test_xon_hysteresis();
+      "xon_small_point": test_xon_small_point();
+      "xoff_zero_point": test_xoff_zero_point();
       "desc_reserve":  test_desc_reserve();
       "port_limit":    test_port_limit();
       "mcast_prune":   test_mcast_prune();
@@ -1806,6 +1878,8 @@ module tb_admission;
         "reset",
         "headroom_xoff",
         "xon_hysteresis",
+        "xon_small_point",
+        "xoff_zero_point",
         "desc_reserve",
         "port_limit",
         "mcast_prune",
