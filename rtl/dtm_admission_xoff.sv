@@ -110,8 +110,8 @@ module dtm_admission_xoff #(
 
 `ifndef SYNTHESIS
   logic [PGS-1:0] lossless_last;
-  logic [PGS-1:0] xoff_last    [Ports];
-  logic [PGS-1:0] admit_last   [Ports];
+  logic [PGS-1:0] xoff_last     [Ports];
+  logic [PGS-1:0] admit_last    [Ports];
   logic           stray;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -139,10 +139,10 @@ module dtm_admission_xoff #(
 
   // Idle groups and permitted falls, formed without the point and level
   // signals above
-  logic [PGS-1:0] idle      [Ports];
-  logic [PGS-1:0] fall_ok   [Ports];
-  logic [PGS-1:0] idle_q    [Ports];
-  logic [PGS-1:0] fall_ok_q [Ports];
+  logic [PGS-1:0] idle       [Ports];
+  logic [PGS-1:0] fall_ok    [Ports];
+  logic [PGS-1:0] idle_q     [Ports];
+  logic [PGS-1:0] fall_ok_q  [Ports];
   logic           idle_held;
   logic           early_fall;
 
