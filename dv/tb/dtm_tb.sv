@@ -773,6 +773,7 @@ module dtm_tb
   `include "dtm_tb_tests.svh"
   `include "dtm_tb_tests_egress.svh"
   `include "dtm_tb_tests_walker.svh"
+  `include "dtm_tb_tests_release.svh"
 
   // ===========================================================================
   // Test selection

@@ -926,6 +926,6 @@ task automatic run_test_walker(string name, output bit found);
     "release_meet": test_release_meet();
     "stored_crowd": test_stored_crowd();
     "release_meet_max": test_release_meet_max();
-    default:        found = 1'b0;
+    default:        run_test_release(name, found);
   endcase
 endtask
