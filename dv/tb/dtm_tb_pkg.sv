@@ -60,6 +60,8 @@ package dtm_tb_pkg;
   // XOFF of a group may stay high this long after its class turns lossy
   localparam int unsigned XOFF_FALL_CYCLES = 20;
 
+  localparam int unsigned XON_HYST_RESET = 32;
+
   // Speed codes of PORT_CFG in bytes per 1,000 cycles
   localparam int unsigned SPEED_MILLI[4] = '{23452, 11726, 5863, 2345};
 
@@ -315,6 +317,8 @@ package dtm_tb_pkg;
     int unsigned pg_min        [PGS];
     int unsigned pg_dt         [PGS];
     int unsigned pg_headroom   [PGS];
+    int unsigned pg_xoff       [PGS];
+    int unsigned xon_hyst;
     int unsigned queue_dt      [CLASSES];
     bit          lossless      [CLASSES];
     bit          ecn           [CLASSES];
@@ -466,6 +470,12 @@ package dtm_tb_pkg;
     logic [15:0] admitted;
     int unsigned reason [MAX_PORTS];
   } decision_t;
+
+  typedef enum {
+    XOFF_LOW,
+    XOFF_HIGH,
+    XOFF_HOLD
+  } xoff_expect_e;
 
   class dtm_scoreboard;
 
@@ -655,10 +665,12 @@ package dtm_tb_pkg;
       shadow.slice_desc_limit = defaults.slice_desc_limit;
       shadow.port_desc_limit  = defaults.port_desc_limit;
       shadow.egr_start        = 2;
+      shadow.xon_hyst         = XON_HYST_RESET;
       for (int g = 0; g < PGS; g++) begin
         shadow.pg_min[g]      = defaults.pg_min;
         shadow.pg_dt[g]       = defaults.pg_dt;
         shadow.pg_headroom[g] = defaults.pg_headroom;
+        shadow.pg_xoff[g]     = defaults.pg_xoff;
       end
       for (int c = 0; c < CLASSES; c++) begin
         shadow.queue_dt[c] = 1;
@@ -682,6 +694,52 @@ package dtm_tb_pkg;
         if (act.lossless[c] && !shadow.lossless[c]) lossy_since[c] = tb_cycle;
       end
       act = shadow;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // XOFF and XON levels
+    // -------------------------------------------------------------------------
+
+    function int xoff_point(int unsigned g);
+      int free_cells;
+      int point;
+      free_cells = int'(act.shared_size) - shared_total;
+      if (free_cells < 0) free_cells = 0;
+      point = free_cells >>> act.pg_dt[g];
+      if (point > int'(act.pg_xoff[g])) point = int'(act.pg_xoff[g]);
+      return (point < 1) ? 1 : point;
+    endfunction
+
+    function int xon_level(int unsigned g);
+      int level;
+      level = xoff_point(g) - int'(act.xon_hyst);
+      return (level < 1) ? 1 : level;
+    endfunction
+
+    function bit descs_short();
+      for (int s = 0; s < int'(ports / 2); s++) begin
+        if (int'(lanes * lane_descs) - slice_descs[s] < int'(act.desc_reserve)) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Expected xoff_tx of ingress i and group g from the nominal counters.
+    // The model charges a frame at its first beat and returns its cells at
+    // delivery, so it holds cells longer than the block does. A group empty
+    // here is empty in the block too, which makes XOFF_LOW safe to check at
+    // any time. XOFF_HIGH is only safe while the group's cells stand still.
+    // Frees left to the walker can trail the model by WALKER_WINDOW cycles,
+    // so no level is claimed while any are outstanding.
+    function xoff_expect_e xoff_expect(int unsigned i, int unsigned g);
+      if (!act.lossless[g]) return XOFF_LOW;
+      if (loose_group_cells[i][g] != 0 || limbo_descs != 0 || walker.size() != 0) begin
+        return XOFF_HOLD;
+      end
+      if (headroom_used[i][g] > 0 || shared_used[i][g] >= xoff_point(g) || descs_short()) begin
+        return XOFF_HIGH;
+      end
+      if (shared_used[i][g] < xon_level(g)) return XOFF_LOW;
+      return XOFF_HOLD;
     endfunction
 
     // Section 7: a frame uses the entry of the last write answered before its

@@ -43,10 +43,12 @@ endtask
 
 task automatic set_pg_xoff(int unsigned g, int unsigned cells);
   cfg_write(reg_pg(g, MAP_PG_XOFF), cells);
+  sb.shadow.pg_xoff[g] = cells;
 endtask
 
 task automatic set_xon_hyst(int unsigned cells);
   cfg_write(REG_XON_HYST, cells);
+  sb.shadow.xon_hyst = cells;
 endtask
 
 function automatic int unsigned rate_code(real bytes_per_cycle);

@@ -127,6 +127,145 @@ task automatic test_mc_spread_ready();
 endtask
 
 // =============================================================================
+// XON of an emptied lossless group
+// =============================================================================
+
+// Every lossless group on every port is checked against the model while
+// xon_watch is set. A group that the model places below its XON level must
+// show xoff_tx low within XOFF_FALL_CYCLES, the 16 cycles of Section 6.3 and
+// the 4-cycle lag of returns of Section 6.2.
+bit              xon_watch = 1'b0;
+longint unsigned xon_low_since[MAX_PORTS][PGS];
+bit              xon_reported [MAX_PORTS][PGS];
+
+always @(posedge clk) begin
+  if (rst_n && xon_watch) begin
+    for (int i = 0; i < P; i++) begin
+      for (int g = 0; g < PGS; g++) begin
+        if (!sb.act.lossless[g] || sb.xoff_expect(i, g) != XOFF_LOW) begin
+          xon_low_since[i][g] = 0;
+          xon_reported[i][g]  = 1'b0;
+          continue;
+        end
+        if (xon_low_since[i][g] == 0) xon_low_since[i][g] = tb_cycle;
+        if (xoff_tx[i][g] && tb_cycle > xon_low_since[i][g] + XOFF_FALL_CYCLES &&
+            !xon_reported[i][g]) begin
+          xon_reported[i][g] = 1'b1;
+          release_fault($sformatf("xoff_tx[%0d][%0d] high %0d cycles after the model cleared the group (shared %0d, headroom %0d, XON level %0d)",
+                                  i, g, tb_cycle - xon_low_since[i][g], sb.shared_used[i][g],
+                                  sb.headroom_used[i][g], sb.xon_level(g)));
+        end
+      end
+    end
+  end
+end
+
+task automatic xon_watch_start();
+  for (int i = 0; i < MAX_PORTS; i++) begin
+    for (int g = 0; g < PGS; g++) begin
+      xon_low_since[i][g] = 0;
+      xon_reported[i][g]  = 1'b0;
+    end
+  end
+  xon_watch = 1'b1;
+endtask
+
+task automatic wait_free_cells(int unsigned limit);
+  logic [31:0] value;
+  longint unsigned deadline;
+  deadline = tb_cycle + limit;
+  forever begin
+    read_reg(REG_FREE_CELLS, value);
+    if (value == TOTAL_CELLS) break;
+    if (tb_cycle > deadline) fail($sformatf("FREE_CELLS read %0d, expected %0d", value,
+                                            TOTAL_CELLS));
+    cycles(16);
+  end
+endtask
+
+task automatic test_xoff_release();
+  localparam int unsigned SRC = 1;
+  localparam int unsigned DST = 0;
+  localparam int unsigned TC = 3;
+  localparam int unsigned IDLE_TC = 2;
+  localparam int unsigned SHARED = 42;
+  localparam int unsigned FRAME_SPACING = 28;
+  localparam int unsigned MAX_SENT = 200;
+  localparam int unsigned HOLD_CYCLES = 3000;
+  int unsigned     sent;
+  int unsigned     idle_high[MAX_PORTS];
+  longint unsigned emptied;
+  watchdog_limit = 200000;
+  drain_limit    = 60000;
+
+  // Input A: one lossless group filled behind a pause
+  set_shared_size(SHARED);
+  set_class(TC, 1'b1, 1'b0, 1);
+  commit();
+  xon_watch_start();
+  request_pause(DST, 8'hFF);
+  cycles(16);
+  sent = 0;
+  while (!xoff_tx[SRC][TC]) begin
+    if (sent == MAX_SENT) fail($sformatf("xoff_tx[%0d][%0d] still low after %0d frames", SRC, TC,
+                                         sent));
+    send(make_frame(SRC, DST, 64, TC, TC));
+    sent++;
+    cycles(FRAME_SPACING);
+  end
+  $display("INFO xoff_release: xoff_tx[%0d][%0d] rose after %0d frames, shared %0d, headroom %0d",
+           SRC, TC, sent, sb.shared_used[SRC][TC], sb.headroom_used[SRC][TC]);
+  wait_sources();
+  cycles(200);
+  if (sb.xoff_expect(SRC, TC) != XOFF_HIGH) begin
+    fail($sformatf("model holds group %0d of ingress %0d below its XOFF point (shared %0d, point %0d)",
+                   TC, SRC, sb.shared_used[SRC][TC], sb.xoff_point(TC)));
+  end
+  if (!xoff_tx[SRC][TC]) fail($sformatf("xoff_tx[%0d][%0d] fell while its cells were held", SRC,
+                                        TC));
+
+  // Release, and XOFF must follow the group down
+  request_pause(DST, 8'h00);
+  drain();
+  if (sb.xoff_expect(SRC, TC) != XOFF_LOW) begin
+    fail($sformatf("model still holds group %0d of ingress %0d after the drain (shared %0d, headroom %0d)",
+                   TC, SRC, sb.shared_used[SRC][TC], sb.headroom_used[SRC][TC]));
+  end
+  wait_free_cells(2000);
+  emptied = tb_cycle;
+  cycles(XOFF_FALL_CYCLES);
+  for (int k = 0; k < HOLD_CYCLES; k++) begin
+    @(posedge clk);
+    if (xoff_tx[SRC][TC]) begin
+      release_fault($sformatf("xoff_tx[%0d][%0d] high %0d cycles after FREE_CELLS read %0d", SRC,
+                              TC, tb_cycle - emptied, TOTAL_CELLS));
+      break;
+    end
+  end
+  no_lossless_drops(TC);
+
+  // Input B: a lossless group whose XOFF point rounds to 0, never sent to
+  set_pg(IDLE_TC, RESET_VALUES.pg_min, 6);
+  set_class(IDLE_TC, 1'b1, 1'b0, 1);
+  commit();
+  for (int p = 0; p < P; p++) idle_high[p] = 0;
+  for (int k = 0; k < HOLD_CYCLES; k++) begin
+    @(posedge clk);
+    for (int p = 0; p < P; p++) idle_high[p] += xoff_tx[p][IDLE_TC];
+  end
+  for (int p = 0; p < P; p++) begin
+    if (idle_high[p] != 0) begin
+      release_fault($sformatf("xoff_tx[%0d][%0d] high %0d of %0d cycles with no frame of the group sent, XOFF point %0d",
+                              p, IDLE_TC, idle_high[p], HOLD_CYCLES, sb.xoff_point(IDLE_TC)));
+    end
+  end
+  no_lossless_drops(IDLE_TC);
+  xon_watch = 1'b0;
+  restore_defaults();
+  release_verdict();
+endtask
+
+// =============================================================================
 // Test selection
 // =============================================================================
 
@@ -134,6 +273,7 @@ task automatic run_test_release(string name, output bit found);
   found = 1'b1;
   case (name)
     "mc_spread_ready": test_mc_spread_ready();
+    "xoff_release":    test_xoff_release();
     default:           found = 1'b0;
   endcase
 endtask
