@@ -49,7 +49,8 @@ task automatic check_spread_ready(string phase, logic [15:0] senders);
   for (int p = 0; p < P; p++) begin
     if (senders[p] && walker_ready_low[p] != 0) begin
       release_fault($sformatf("%s: s_axis_tready[%0d] low for %0d cycles from cycle %0d, %0d with a beat offered",
-                     phase, p, walker_ready_low[p], walker_first_low[p], src_stall_cycles[p]));
+                              phase, p, walker_ready_low[p], walker_first_low[p],
+                              src_stall_cycles[p]));
     end
   end
 endtask
@@ -98,8 +99,7 @@ task automatic test_mc_spread_ready();
   check_spread_ready("one sender", 16'h0002);
   drain();
 
-  // Phase 2: every ingress to two ports
-  // One frame below the limit, so no decision lies at a threshold
+  // Phase 2: every ingress to two ports, one frame below the admission limit
   frames = spread_frames() - 1;
   if (frames > MAX_FRAMES) frames = MAX_FRAMES;
   if (frames < 2) fail($sformatf("only %0d frames per ingress fit the reset thresholds", frames));
