@@ -700,21 +700,31 @@ The cells of a multicast packet are spread over the banks. A request with
 use a bank holding one of the packet's previous ``S`` cells, with ``S`` = 7 in
 the full build and ``Banks/2`` = 2 in the reduced build. The distributor keeps
 the banks of the latest ``S`` cells of the packet each port is writing. A
-spread request is not ranked. Every port is offered bank ``(p + t) mod Banks``
-in cycle ``t``, so distinct ports are offered distinct banks. A waiting spread
-request reserves its offered bank when that bank is allowed and has at least
-two prefetched rows, and it is granted the reserved bank in the next cycle if
-it wins its link bank. Reservations therefore never collide with each other or
-with the ranked requests, and a multicast cell after the first is granted at
-most once every 3 cycles per port.
+spread request is not ranked. In cycle ``t`` port ``p`` is offered the
+``Banks/2`` banks ``(p + t + 2k) mod Banks`` in the order ``k`` = 0, 1 and so
+on. The offers are taken level by level. At one level every port is offered
+a different bank, and a waiting spread request reserves its offer when the
+bank is allowed, has at least two prefetched rows and was not reserved at a
+lower level. It is granted the reserved bank in the next cycle if it wins its
+link bank. Reservations therefore never collide with each other or with the
+ranked requests, and a multicast cell after the first is granted at most
+once every 3 cycles per port.
+
+In two consecutive cycles a port is offered every bank once. While every
+bank holds two prefetched rows, a spread request that can reserve does so in
+one of two consecutive cycles (``a_spread_pace``). Its grant then comes at
+most 4 cycles after the previous one, the cell time of an ingress port that
+receives one beat per cycle. In the reduced build this follows from the
+offers alone. The two banks not excluded lie in the offers of both cycles,
+and the one other port offered them reserves at most once in the two cycles.
+In the full build the bound is checked by the unit testbench and the
+assertion, and it is not proved.
 
 Unicast requests and first cells keep the rules above. In a cycle in which all
 ports request, no spread request waits for a reservation, there is no
 link-bank conflict and every bank has a free row, all are granted. A ranked
 request may wait only because of a link-bank conflict or because fewer open
-banks than ranked requests have a free row. A spread request may also wait for
-an allowed offer with two prefetched rows. Each bank is offered to each port
-once every ``Banks`` cycles, and at least ``Banks - S`` of them are allowed.
+banks than ranked requests have a free row.
 
 The spreading rule keeps the cut-through cells of consecutive cycles out of
 one bank. Because the occupancy counts lag the grants, the least-occupied bank

@@ -170,22 +170,27 @@ module dtm_distributor #(
   end
 
   // ===========================================================================
-  // Multicast spreading
+  // Spreading
   // ===========================================================================
-  // A multicast cell after the first avoids the banks of its packet's latest
-  // SpreadCells cells and is not ranked. Each port is offered a different bank
-  // every cycle, and a waiting multicast cell reserves its offer when the bank
-  // is allowed and holds two prefetched rows. The reservation is granted the
-  // next cycle and keeps the bank out of the rank match, so no search over
-  // ports is needed.
+  // A spread request is a multicast cell after the first. It avoids the banks of its packet's latest SpreadCells cells and
+  // is not ranked. Port p is offered the OfferLevels banks of parity (p + t)
+  // in cycle t, as (p + t), (p + t + 2) and so on. Offers are taken level by
+  // level, and within one level every port is offered a different bank, so
+  // a waiting spread request reserves the first allowed offer that no port
+  // took at a lower level. The reservation is granted the next cycle and
+  // keeps the bank out of the rank match, so no search over ports is needed.
+
+  localparam int unsigned OfferLevels = (Banks > 2) ? Banks / 2 : 1;
 
   logic [      Ports-1:0] spread_req;
   logic [      BankW-1:0] history_bank [Ports] [SpreadCells];
   logic [SpreadCells-1:0] history_valid[Ports];
   logic [      Banks-1:0] spread_mask  [Ports];
   logic [      Banks-1:0] offer_base;
-  logic [      Banks-1:0] offer        [Ports];
+  logic [      Banks-1:0] offer        [Ports] [OfferLevels];
+  logic [      Ports-1:0] resv_wait;
   logic [      Ports-1:0] resv_take;
+  logic [      Banks-1:0] resv_pick    [Ports];
   logic [      Ports-1:0] resv_valid;
   logic [      Banks-1:0] resv_bank    [Ports];
   logic [      Banks-1:0] claim_mask;
@@ -203,11 +208,13 @@ module dtm_distributor #(
     end
   end
 
-  // Port p is offered bank (p + t) mod Banks in cycle t
+  // Offer of level k to port p in cycle t is bank (p + t + 2k) mod Banks
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      for (int bank = 0; bank < Banks; bank++) begin
-        offer[port][bank] = offer_base[(bank+Banks-port)%Banks];
+      for (int level = 0; level < OfferLevels; level++) begin
+        for (int bank = 0; bank < Banks; bank++) begin
+          offer[port][level][bank] = offer_base[(bank+2*Banks-port-2*level)%Banks];
+        end
       end
     end
   end
@@ -215,12 +222,23 @@ module dtm_distributor #(
   always_comb begin
     claim_next = '0;
     for (int port = 0; port < Ports; port++) begin
-      resv_take[port] = wr_req_valid[port] && !wr_gnt_valid[port] && spread_req[port] &&
-                        !resv_valid[port] &&
-                        ((offer[port] & bank_avail_two & ~spread_mask[port]) != '0);
-      if (resv_take[port]) begin
-        claim_next = claim_next | offer[port];
+      resv_wait[port] = wr_req_valid[port] && !wr_gnt_valid[port] && spread_req[port] &&
+                        !resv_valid[port];
+      resv_pick[port] = '0;
+    end
+    for (int level = 0; level < OfferLevels; level++) begin
+      for (int port = 0; port < Ports; port++) begin
+        if (resv_wait[port] && (resv_pick[port] == '0) &&
+            ((offer[port][level] & bank_avail_two & ~spread_mask[port] & ~claim_next) != '0)) begin
+          resv_pick[port] = offer[port][level];
+        end
       end
+      for (int port = 0; port < Ports; port++) begin
+        claim_next = claim_next | resv_pick[port];
+      end
+    end
+    for (int port = 0; port < Ports; port++) begin
+      resv_take[port] = (resv_pick[port] != '0);
     end
   end
 
@@ -237,7 +255,7 @@ module dtm_distributor #(
       claim_mask <= claim_next;
       for (int port = 0; port < Ports; port++) begin
         resv_valid[port] <= resv_take[port];
-        resv_bank[port]  <= offer[port];
+        resv_bank[port]  <= resv_pick[port];
       end
     end
   end
@@ -812,11 +830,19 @@ module dtm_distributor #(
     a_spread :
     assert property (@(posedge clk) disable iff (!rst_n)
         wr_gnt_valid[port] && spread_req[port] |-> !spread_mask[port][wr_gnt_cell[port].bank])
-    else $error("port %0d multicast cell granted a bank of its latest cells", port);
+    else $error("port %0d multicast cell granted a bank of its packet's latest cells", port);
     a_spread_reserved :
     assert property (@(posedge clk) disable iff (!rst_n)
         port_gnt[port] && spread_req[port] |-> resv_valid[port])
     else $error("port %0d multicast cell granted without a reservation", port);
+
+    // With every bank holding two rows, some offer of two consecutive cycles
+    // is allowed and free, so a spread request never waits a third cycle.
+    a_spread_pace :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        resv_wait[port] && !resv_take[port] && (bank_avail_two == '1) |=>
+        !(resv_wait[port] && !resv_take[port] && (bank_avail_two == '1)))
+    else $error("port %0d spread request found no offer in two cycles", port);
   end
 `endif
 

@@ -406,6 +406,7 @@ module fv_distributor (
         if (dut.resv_valid[p]) begin
           assert (dut.resv_bank[p] != '0 && (dut.resv_bank[p] & (dut.resv_bank[p] - 1'b1)) == '0);
           assert ((dut.resv_bank[p] & ~dut.bank_avail) == '0);
+          assert ((dut.resv_bank[p] & dut.spread_mask[p]) == '0);
           for (int q = p + 1; q < Ports; q++) begin
             if (dut.resv_valid[q]) begin
               assert (dut.resv_bank[p] != dut.resv_bank[q]);

@@ -22,7 +22,9 @@ module tb_distributor;
   // Banks a multicast cell must avoid: those of its packet's previous seven
   // cells, or of half the bank count in a build with fewer than 14 banks
   localparam int unsigned SpreadCells = (Banks / 2 < 7) ? Banks / 2 : 7;
-  localparam int unsigned SpreadWait = 2 * Banks + 4;
+  // A spread request reserves within two cycles of being seen and is granted
+  // the cycle after, so its grant comes at most 4 cycles after the request
+  localparam int unsigned SpreadWait = 5;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and unit
@@ -258,7 +260,7 @@ module tb_distributor;
         r = int'(wr_gnt_cell[p].row);
         if (row_used[b][r]) fail($sformatf("bank %0d row %0d granted while allocated", b, r));
         if (bank_port[b] != -1) fail($sformatf("bank %0d granted to two ports", b));
-        if (req[p].mcast && !req[p].first) begin
+        if (spread_request(p)) begin
           int unsigned newest;
           newest = pkt_banks[p].size();
           for (int unsigned k = 1; k <= SpreadCells && k <= newest; k++) begin
@@ -499,7 +501,7 @@ module tb_distributor;
             ) && cycle - req_since[p] >= SpreadWait &&
                 cycle >= reset_cycle + SettleWindow + 2) begin
           fail($sformatf(
-               "multicast port %0d waited %0d cycles with rows free", p, cycle - req_since[p]));
+               "spread request of port %0d waited %0d cycles with rows free", p, cycle - req_since[p]));
         end
         if (req_on[p] && !granted_now[p] && !spread_request(
                 p
