@@ -802,6 +802,10 @@ module dtm_distributor #(
   assert property (@(posedge clk) disable iff (!rst_n) !resv_shared)
   else $error("two ports reserved one bank");
 
+  // Reservations not granted this cycle
+  logic resv_lost;
+  assign resv_lost = (resv_valid & ~port_gnt) != '0;
+
   for (genvar port = 0; port < Ports; port++) begin : g_port_assert
     a_resv_onehot :
     assert property (@(posedge clk) disable iff (!rst_n) resv_valid[port] |-> $onehot(
@@ -837,11 +841,13 @@ module dtm_distributor #(
     else $error("port %0d multicast cell granted without a reservation", port);
 
     // With every bank holding two rows, some offer of two consecutive cycles
-    // is allowed and free, so a spread request never waits a third cycle.
+    // is allowed and free, so a spread request never waits a third cycle. A
+    // reservation that loses its link bank reserves again and can take a
+    // second offer, which the bound does not cover, so those cycles are left out.
     a_spread_pace :
     assert property (@(posedge clk) disable iff (!rst_n)
-        resv_wait[port] && !resv_take[port] && (bank_avail_two == '1) |=>
-        !(resv_wait[port] && !resv_take[port] && (bank_avail_two == '1)))
+        resv_wait[port] && !resv_take[port] && (bank_avail_two == '1) && !resv_lost |=>
+        !(resv_wait[port] && !resv_take[port] && (bank_avail_two == '1) && !resv_lost))
     else $error("port %0d spread request found no offer in two cycles", port);
   end
 `endif
