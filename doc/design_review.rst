@@ -326,3 +326,103 @@ DR-35      The interface specification (Section 4.3) gives the MAC rule as a buc
            filled at line rate and holding at most two beats.                          jumbo start of ``top_urgent_read`` not
                                                                                        written.
 =========  ==========================================================================  ==========================================
+
+5 Review of the spread rule of stored cells and the XON level
+==============================================================
+
+A review of the spread rule applied to stored and multicast cells, the offers
+of ``Banks/2`` banks per cycle by levels, the read demand of a crowd of stored
+frames (Debrecen-TM Architecture, Sections 4.4 and 4.9.1) and of the XOFF
+point and XON level (Interface Specification, Section 6.3) reported the cases
+below. It read the documents only, and none of the findings is fixed in the
+architecture yet. Two findings are of high severity, because one departs from
+the placement that the statement of work requires and the other breaks a
+bound that an assertion checks. They are listed in the table below.
+
+=========  ==================================================  ==================================================  ==========================================
+ID         Failing case                                        Fix                                                 Covered by
+=========  ==================================================  ==================================================  ==========================================
+DR-36      Full build, bank 9 holds 100 rows and every other   None is given by this review that keeps the offers  New ``unit_distributor_spread_occupancy``
+           bank 1,900 after a drain. Port 0 alone receives a   free of collisions. Spread cells must either be     (one bank emptied below full ones, one
+           stored 40-cell frame at one beat per cycle, so      placed by occupancy among their allowed banks,      port writing stored frames, the bank of
+           each later cell requests in a cycle 4 after the     which needs a match with exclusion masks in place   every spread grant checked against the
+           one before, and the first such cycle is even. All   of the fixed level order, or the departure from     least-occupied allowed bank).
+           offers of port 0 in even cycles are the even banks  the statement of work must be stated in the
+           (0 + t + 2k) mod 16. With 7 of them excluded,       architecture and in the README known issues. The
+           exactly one is allowed and reserved, so all 39      reference model must then not assume least-
+           spread cells go to the 8 even banks and bank 9      occupied placement for these cells. Offers that
+           gets none, where the least-occupied rule gives it   alternate parity between the cells of one frame
+           every eighth cell. With all ports in the same       would at least remove the one-parity case.
+           phase (p + t even for odd and even ports alike)
+           the spread cells of every port fill 8 banks at
+           twice the rate of the others. Because every stored
+           cell after the first is now a spread request, most
+           of the buffer is no longer placed in the least-
+           occupied bank that is free in its cycle, which the
+           statement of work requires of every arriving cell.
+           The architecture (Section 4.4) says the cells are
+           placed rather than by occupancy, but lists no
+           deviation.
+DR-37      Reduced build (4 ports, 4 banks, S = 2), cycle t a  Let a reservation that loses its link bank keep     New ``unit_distributor_spread_link`` (the
+           multiple of 4. Ports 0 and 2 each hold a spread     its bank into the next cycle and win its link bank  case above on the reduced build,
+           request whose latest two cells lie in banks 0 and   there, so a request reserves once per cell, or      ``a_spread_pace`` enabled), new
+           1, port 2 with its previous cell in bank 1. In      state the bound as 4 cycles plus the link-bank      ``top_spread_link_conflict`` (stored
+           cycle t port 0 is offered bank 0 (excluded) and     waits of the port and show that the interface       frames at one beat per cycle on every port
+           bank 2 at level 1, while port 2 is offered bank 2   specification (Section 3.4) still holds at one      beside cut-through ports whose cells share
+           at level 0 and reserves it. In cycle t+1 a cut-     beat per cycle. State the outcome of a lost         link banks, ``s_axis_tready`` checked
+           through request of port 3, previous cell also in    reservation and say in the definition of an open    against Section 3.4).
+           bank 1, wins link bank 1, so port 2 is not granted  bank that every spread reservation closes it.
+           and reserves again, now bank 3 at level 0, which
+           is the level-1 offer of port 0, while its level-0
+           offer (bank 1) is excluded. Port 0 reserves only
+           in t+2 (bank 2 at level 0) and is granted in t+3.
+           With its previous grant in t-2, that is 5 cycles,
+           and ``a_spread_pace`` fires, because port 0 did
+           not reserve in t or t+1 although every bank held
+           two prefetched rows. The architecture (Section
+           4.4) argues that the other port offered the same
+           banks reserves at most once in two cycles, which
+           fails once a reservation loses its link bank. A
+           request that loses its own link bank after
+           reserving is late in the same way. In the full
+           build the 7 ports that share the offers of port 0
+           can block at most 7 of its 9 allowed banks while
+           each reserves once, but 14 once each reserves
+           twice. The outcome of a reservation whose request
+           loses its link bank (bank left unwritten, kept, or
+           returned to the match) is not given, and the
+           definition of an open bank still names only
+           multicast reservations.
+=========  ==================================================  ==================================================  ==========================================
+
+Two findings of moderate severity, where the documents leave a case out or
+give a rule that a verifier cannot check without choosing a reading, are
+listed below.
+
+=========  ==================================================  ==================================================  ==========================================
+ID         Failing case                                        Fix                                                 Covered by
+=========  ==================================================  ==================================================  ==========================================
+DR-38      A 9,216-byte stored multicast frame goes to all 16  Restrict the demand table to ports reading          New ``top_mc_stored_broadcast`` (16 copies
+           ports while their queues are empty. The spread      distinct packets and add copies of one stored       of one jumbo stored frame,
+           rule places each of its cells in one bank, and      multicast packet read in step to the table of       ``a_stored_underrun`` enabled, listed as a
+           every copy reads that same cell, so 16 reads of     uncovered cases, or stagger the copies of one       known failure if it underruns).
+           one bank fall due within one cell time at each      packet at their starts.
+           cell of the frame, starting with the third cell at
+           a lead of about 4. The read-lead section (Section
+           4.9.1) bounds a crowd of stored frames at 0.40
+           reads per cycle of one bank for the long frames of
+           every port, which holds only when the ports read
+           distinct packets, and its table of uncovered cases
+           names no copies of one packet.
+DR-39      Reduced build at the reset values (``PG_DT`` = 1,   State the rise as a level, within 16 cycles of any  New ``top_pfc_point_fall`` (a group held
+           ``XON_HYST`` = 32). A lossless group holds          cycle in which ``shared_used`` is at or above the   below its point while other ports fill the
+           ``shared_used`` = 40 with the pool nearly empty,    XOFF point, whichever of the two moved.             pool), ``top_pfc_hysteresis``.
+           so its XOFF point is 128. Other ports then fill
+           the pool to ``free`` = 78, and the point falls to
+           39 while ``shared_used`` stays at 40. The
+           interface specification (Section 6.3) raises XOFF
+           when ``shared_used`` reaches the XOFF point, which
+           can be read as the rise of ``shared_used`` only. A
+           verifier cannot tell whether ``xoff_tx`` must rise
+           within 16 cycles of the fall of ``free``.
+=========  ==================================================  ==================================================  ==========================================
