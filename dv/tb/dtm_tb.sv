@@ -774,6 +774,7 @@ module dtm_tb
   `include "dtm_tb_tests_egress.svh"
   `include "dtm_tb_tests_walker.svh"
   `include "dtm_tb_tests_release.svh"
+  `include "dtm_tb_tests_lead.svh"
 
   // ===========================================================================
   // Test selection

@@ -274,6 +274,6 @@ task automatic run_test_release(string name, output bit found);
   case (name)
     "mc_spread_ready": test_mc_spread_ready();
     "xoff_release":    test_xoff_release();
-    default:           found = 1'b0;
+    default:           run_test_lead(name, found);
   endcase
 endtask
