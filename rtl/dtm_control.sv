@@ -20,6 +20,7 @@ module dtm_control #(
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
+    input  logic                                   ready_rst_n,
     input  logic                                   s_axil_awvalid,
     output logic                                   s_axil_awready,
     input  logic        [dtm_pkg::AXIL_ADDR_W-1:0] s_axil_awaddr,
@@ -211,11 +212,12 @@ module dtm_control #(
 
   logic                   group_wr_done;
 
-  // The ready outputs are gated by the synchronized reset itself because they
-  // must be low in reset and high in the first cycle after it, before any flop
-  // has left its reset value.
-  assign s_axil_awready = rst_n && !aw_held && !write_busy && !s_axil_bvalid;
-  assign s_axil_wready  = rst_n && !w_held && !write_busy && !s_axil_bvalid;
+  // The ready outputs must be low in reset and high in the first cycle after
+  // it, before any flop has left its reset value. They are gated by a copy of
+  // the synchronizer's last stage to keep the reset tree off these chip
+  // output paths.
+  assign s_axil_awready = ready_rst_n && !aw_held && !write_busy && !s_axil_bvalid;
+  assign s_axil_wready  = ready_rst_n && !w_held && !write_busy && !s_axil_bvalid;
 
   assign write_fire     = aw_held && w_held;
   assign write_sel      = decode(aw_addr);
@@ -509,7 +511,7 @@ module dtm_control #(
 
   // A queue counter read waits in decode while the queue counters refuse it,
   // to keep their sweep slot.
-  assign s_axil_arready = rst_n && !ar_held && !stage_sample && !stage_combine && !stage_add
+  assign s_axil_arready = ready_rst_n && !ar_held && !stage_sample && !stage_combine && !stage_add
                         && !stage_answer && !group_wait && !s_axil_rvalid;
   assign read_start     = ar_held && (read_sel.group != REG_QUEUE || queue_ready);
   assign read_sel       = decode(ar_addr);

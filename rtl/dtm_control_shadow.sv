@@ -274,7 +274,8 @@ module dtm_control_shadow #(
   ) u_reset_sync (
       .clk       (clk),
       .rst_n     (rst_n),
-      .rst_sync_n(local_rst_n)
+      .rst_sync_n(local_rst_n),
+      .rst_copy_n()
   );
 
   // ---------------------------------------------------------------------------

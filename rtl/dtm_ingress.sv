@@ -18,6 +18,7 @@ module dtm_ingress #(
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
+    input  logic                                    ready_rst_n,
     input  logic                                    s_axis_tvalid,
     output logic                                    s_axis_tready,
     input  logic              [dtm_pkg::BEAT_W-1:0] s_axis_tdata,
@@ -113,6 +114,7 @@ module dtm_ingress #(
   ) u_intake (
       .clk           (clk),
       .rst_n         (rst_n),
+      .ready_rst_n   (ready_rst_n),
       .s_axis_tvalid (s_axis_tvalid),
       .s_axis_tready (s_axis_tready),
       .s_axis_tdata  (s_axis_tdata),

@@ -13,6 +13,7 @@ module dtm_ingress_intake #(
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
+    input  logic                                    ready_rst_n,
     input  logic                                    s_axis_tvalid,
     output logic                                    s_axis_tready,
     input  logic              [dtm_pkg::BEAT_W-1:0] s_axis_tdata,
@@ -62,9 +63,10 @@ module dtm_ingress_intake #(
   logic        [StageCountW-1:0] stage_count;
   logic                          stage_full;
 
-  // The synchronized reset gates ready directly. A flop cleared by the reset
-  // would hold tready low for one cycle after reset ends.
-  assign s_axis_tready = rst_n && !stage_full;
+  // Ready is gated by a copy of the synchronizer's last stage, not by rst_n.
+  // A flop cleared by the reset would hold tready low for a cycle after
+  // reset, and rst_n itself would put the reset tree on a chip output path.
+  assign s_axis_tready = ready_rst_n && !stage_full;
   assign beat_accept   = s_axis_tvalid && s_axis_tready;
   assign first_accept  = beat_accept && !in_frame;
 

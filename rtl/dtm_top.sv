@@ -59,12 +59,21 @@ module dtm_top #(
   // Reset
   // ---------------------------------------------------------------------------
 
-  logic rst_sync_n;
+  // One copy of the last stage per ingress port and one for control gate the
+  // chip's ready outputs, so no chip output path runs through the reset tree.
+  localparam int unsigned ReadyResets = Ports + 1;
+  localparam int unsigned ControlReady = Ports;
 
-  dtm_reset_sync u_reset_sync (
+  logic                   rst_sync_n;
+  logic [ReadyResets-1:0] ready_rst_n;
+
+  dtm_reset_sync #(
+      .COPIES(ReadyResets)
+  ) u_reset_sync (
       .clk       (clk),
       .rst_n     (rst_n),
-      .rst_sync_n(rst_sync_n)
+      .rst_sync_n(rst_sync_n),
+      .rst_copy_n(ready_rst_n)
   );
 
   // ---------------------------------------------------------------------------
@@ -182,6 +191,7 @@ module dtm_top #(
     ) u_ingress (
         .clk          (clk),
         .rst_n        (rst_sync_n),
+        .ready_rst_n  (ready_rst_n[port]),
         .s_axis_tvalid(s_axis_tvalid[port]),
         .s_axis_tready(s_axis_tready[port]),
         .s_axis_tdata (s_axis_tdata[port]),
@@ -532,6 +542,7 @@ module dtm_top #(
   ) u_control (
       .clk           (clk),
       .rst_n         (rst_sync_n),
+      .ready_rst_n   (ready_rst_n[ControlReady]),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_awready(s_axil_awready),
       .s_axil_awaddr (s_axil_awaddr),

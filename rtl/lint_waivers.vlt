@@ -17,3 +17,6 @@ lint_off -rule UNUSEDPARAM -file "*/dtm_pkg.sv"
 // The synchronizer chain is reset asynchronously and its last stage drives
 // the asynchronous resets of the block, which is its purpose.
 lint_off -rule SYNCASYNCNET -file "*/dtm_reset_sync.sv"
+
+// The shadow's own synchronizer needs no copies of its last stage.
+lint_off -rule PINCONNECTEMPTY -file "*/dtm_control_shadow.sv" -match "*rst_copy_n*"

@@ -51,6 +51,7 @@ module tb_gate_reset_control;
   dtm_pnr_control u_control (
       .clk           (clk),
       .rst_n         (rst_n),
+      .ready_rst_n   (rst_n),
       .s_axil_awvalid(1'b0),
       .s_axil_awready(s_axil_awready),
       .s_axil_awaddr ({AddrW{1'b0}}),

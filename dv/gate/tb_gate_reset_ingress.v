@@ -55,6 +55,7 @@ module tb_gate_reset_ingress;
   dtm_pnr_ingress_``index u_ingress_``index (                                 \
       .clk          (clk),                                                    \
       .rst_n        (rst_n),                                                  \
+      .ready_rst_n  (rst_n),                                                  \
       .s_axis_tvalid(1'b0),                                                   \
       .s_axis_tready(s_axis_tready[index]),                                   \
       .s_axis_tdata ({BeatW{1'b0}}),                                          \

@@ -7,6 +7,7 @@ module dtm_pnr_control
 (
     input  logic                                                     clk,
     input  logic                                                     rst_n,
+    input  logic                                                     ready_rst_n,
     input  logic                                                     s_axil_awvalid,
     output logic                                                     s_axil_awready,
     input  logic        [dtm_pkg::AXIL_ADDR_W-1:0]                   s_axil_awaddr,
@@ -105,6 +106,7 @@ module dtm_pnr_control
   ) u_control (
       .clk           (clk),
       .rst_n         (rst_n),
+      .ready_rst_n   (ready_rst_n),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_awready(s_axil_awready),
       .s_axil_awaddr (s_axil_awaddr),
