@@ -49,7 +49,9 @@ module dtm_reset_sync #(
   // Assertions
   // ---------------------------------------------------------------------------
 
+`ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) rst_copy_n == {COPIES{rst_sync_n}})
   else $error("reset copy differs from the synchronized reset");
+`endif
 
 endmodule

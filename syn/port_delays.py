@@ -6,7 +6,8 @@
 
 An input starts at the latest arrival, measured at the previous timing pass,
 of the unit outputs that drive it, plus WIRE_PS. Chip inputs start at
-CHIP_INPUT_PS and constants at zero. A chip output must arrive CHIP_OUTPUT_PS
+CHIP_INPUT_PS and constants at zero. rst_n starts at RESET_TREE_PS, the
+budget of the top-level reset tree. A chip output must arrive CHIP_OUTPUT_PS
 before the edge. An output to another unit has no delay of its own, because
 its path is timed to the flop in the receiver.
 
@@ -23,7 +24,8 @@ WIRE_PS = 50
 CHIP_INPUT_PS = 150
 CHIP_OUTPUT_PS = 938
 SETTLE_PS = 1.0
-NO_DELAY_PORTS = {"clk", "rst_n"}
+RESET_TREE_PS = 469
+NO_DELAY_PORTS = {"clk"}
 
 
 def read_units(path):
@@ -146,7 +148,8 @@ def main():
                         lines.append(f"set_output_delay {CHIP_OUTPUT_PS} -clock clk "
                                      f"[get_ports {{{target}}}]")
                     continue
-                lines.append(f"set_input_delay {arrival(bit):.1f} -clock clk "
+                delay = RESET_TREE_PS if pin == "rst_n" else arrival(bit)
+                lines.append(f"set_input_delay {delay:.1f} -clock clk "
                              f"[get_ports {{{target}}}]")
         path = build / name / "delays.sdc"
         before = read_delays(path)

@@ -4,13 +4,15 @@
 # =============================================================================
 """Print every output bit of a flattened unit netlist as registered, logic or
 constant. An output is registered when only buffers and inverters lie between
-it and a flop."""
+it and a flop. The netlist may be mapped to ASAP7 cells or be the coarse
+netlist of Yosys proc and flatten."""
 
 import json
 import sys
 
-PASS_CELLS = ("BUF", "INV", "HB")
-FLOP_CELLS = ("DFF", "ASYNC_DFF")
+PASS_CELLS = ("BUF", "INV", "HB", "$pos", "$not", "$buf")
+FLOP_CELLS = ("DFF", "ASYNC_DFF", "$dff", "$adff", "$sdff", "$aldff", "$dffsr")
+MEMORY_READS = ("$memrd",)
 
 
 def main():
@@ -44,15 +46,21 @@ def main():
             name = cell["type"]
             if name.startswith(FLOP_CELLS):
                 return "registered"
+            if name.startswith(MEMORY_READS):
+                clocked = cell.get("parameters", {}).get("CLK_ENABLE", "0")
+                return "registered" if int(str(clocked), 2) else "logic"
             if name.startswith(("TIEHI", "TIELO")):
                 return "constant"
             if not name.startswith(PASS_CELLS):
                 return "logic"
             ins = [pin for pin, direction in cell["port_directions"].items()
                    if direction == "input"]
-            if len(ins) != 1:
+            outs = [pin for pin, direction in cell["port_directions"].items()
+                    if direction == "output"]
+            if len(ins) != 1 or len(outs) != 1:
                 return "logic"
-            bit = cell["connections"][ins[0]][0]
+            index = cell["connections"][outs[0]].index(bit)
+            bit = cell["connections"][ins[0]][index]
 
     for name, port in sorted(module["ports"].items()):
         if port["direction"] != "output":

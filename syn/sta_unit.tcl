@@ -16,10 +16,10 @@ link_design $unit
 
 create_clock -name clk -period $period [get_ports clk]
 set_clock_uncertainty $uncertainty [get_clocks clk]
-set_false_path -from [get_ports rst_n]
 
 # A reset synchronizer inside a unit drives its reset tree unbuffered, as
-# rst_n does, so recovery and removal are left to the timing after placement
+# rst_n does, so recovery and removal are left to the timing after placement.
+# Paths from rst_n into data pins stay timed and are counted below.
 set sta_recovery_removal_checks_enabled 0
 set_load 2 [all_outputs]
 
@@ -57,7 +57,12 @@ if {[llength $worst] == 0} {
   puts $file "startpoint [get_full_name [get_property $path_end startpoint]]"
   puts $file "endpoint [get_full_name [get_property $path_end endpoint]]"
 }
+set reset_paths [find_timing_paths -from [get_ports -quiet rst_n] -path_delay max \
+  -group_path_count 1000 -endpoint_path_count 1]
+puts $file "reset_data_paths [llength $reset_paths]"
 close $file
 
+report_checks -from [get_ports -quiet rst_n] -path_delay max -group_path_count 10 \
+  -endpoint_path_count 1 -digits 1 > $build/reset_paths.rpt
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout} -digits 1 > $build/paths.rpt

@@ -72,10 +72,12 @@ def read_timing(path):
     values = {}
     for line in path.read_text().splitlines():
         key, _, value = line.partition(" ")
-        if key not in ("wns", "tns", "violations", "startpoint", "endpoint"):
+        if key not in ("wns", "tns", "violations", "startpoint", "endpoint",
+                       "reset_data_paths"):
             fail(f"{path}: unparsed line: {line}")
         values[key] = value.strip()
-    for key in ("wns", "tns", "violations", "startpoint", "endpoint"):
+    for key in ("wns", "tns", "violations", "startpoint", "endpoint",
+                "reset_data_paths"):
         if key not in values:
             fail(f"{path}: no {key}")
     return values

@@ -44,3 +44,14 @@ for unit in $units; do
     exit 1
   fi
 done
+
+# rst_n may reach recovery and removal checks only
+status=0
+for unit in $units; do
+  paths=$(awk '$1 == "reset_data_paths" { print $2 }' "$build/$unit/timing.rpt")
+  if [ -z "$paths" ] || [ "$paths" -ne 0 ]; then
+    echo "data paths from rst_n in $unit: ${paths:-not reported}" >&2
+    status=1
+  fi
+done
+exit $status

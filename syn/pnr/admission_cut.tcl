@@ -11,12 +11,13 @@ set kept {admit shared_size pg_dt_shift queue_dt_shift slice_desc_limit port_des
           desc_low shared_total pg_limit class_limit}
 
 # The descriptor counts feed only the unit's assertions
-set dropped {clk rst_n release_cell wk_free_valid wk_free charge_ret deq_valid
+set dropped {clk rst_n release_cell rel_free_valid rel_free wk_free_valid wk_free charge_ret deq_valid
              slice_descs port_descs}
 
 # Releases, returns, dequeues and walker frees reach only the counters, and
 # the queue counts leave the unit from there
-set unit_ports {release_cell wk_free_valid wk_free charge_ret deq_valid queue_cells}
+set unit_ports {release_cell rel_free_valid rel_free wk_free_valid wk_free charge_ret deq_valid
+                queue_cells}
 
 # -----------------------------------------------------------------------------
 # Empty the counters

@@ -4,16 +4,54 @@
 
 set clock_period 1876
 
-# The inputs of the units placed here come from flops of the neighbouring unit
-# (read requests are registered at the egress and the walker, bank writes and
-# reads at the buffer crossbars), so they get a quarter of the cycle. Outputs
-# may feed logic before the next flop and get more. An input may change 50 ps
-# after the edge at the earliest, so every output holds for 50 ps, which the
-# minimum output delay of -50 ps makes each sender show.
+# Every port is budgeted so that the sender's output delay and the receiver's
+# input delay add up to one period. A unit input is taken at a quarter of the
+# cycle, so a sender output must arrive by then and gets the rest of the
+# period. An input may change 50 ps after the edge at the earliest, so every
+# output holds for 50 ps, which the minimum output delay of -50 ps makes each
+# sender show.
 set input_max  [expr {0.25 * $clock_period}]
 set input_min  50
-set output_max [expr {0.40 * $clock_period}]
+set output_max [expr {$clock_period - $input_max}]
 set output_min -50
+
+# Chip outputs are due at half the cycle
+set chip_output_max 938
+set chip_outputs {s_axis_tready m_axis_* xoff_tx s_axil_* irq}
+
+# The top-level reset tree from the synchronizer to a unit port must arrive by
+# the same quarter cycle. It is timed as recovery and removal from clock tree
+# synthesis on.
+set reset_max $input_max
+
+# Ports whose sender is logic deeper than a few gates move the arrival later
+# and share the cycle between sender and receiver. Each row is the unit, the
+# port, its direction and its maximum delay. The replicator keeps the outputs
+# of 750 ps it was laid out with, and its inputs are registered or few gates
+# from flops on the sending side.
+#
+# Unit                 Port                 Dir     Max delay (ps)
+set split_budgets {
+  dtm_read_sched       rd_gnt               output   856
+  dtm_read_sched       wk_gnt               output   856
+  dtm_egress           rd_gnt               input   1020
+  dtm_link_memory      wk_gnt               input   1020
+  dtm_replicator       *                    output   750
+  dtm_admission_counters slice_open         output   938
+  dtm_admission_counters port_open          output   938
+  dtm_admission_main   counters_slice_open  input    938
+  dtm_admission_main   counters_port_open   input    938
+  dtm_qm_slice_main    lane*_alloc_taken    output  1251
+  dtm_qm_slice_lanes   alloc_taken          input    625
+  dtm_qm_slice_lanes   alloc_valid          output   626
+  dtm_qm_slice_lanes   alloc_idx            output   626
+  dtm_qm_slice_main    lane*_alloc_valid    input   1250
+  dtm_qm_slice_main    lane*_alloc_idx      input   1250
+  dtm_ingress_intake   cells_*              output  1251
+  dtm_ingress_main     intake_*             input    625
+  dtm_ingress_main     intake_*             output   626
+  dtm_ingress_intake   cells_*              input   1250
+}
 
 # -----------------------------------------------------------------------------
 # Clock
@@ -33,10 +71,34 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set data_inputs [all_inputs -no_clocks]
 set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 
-set_input_delay -max $input_max -clock clk -reference_pin $reference $data_inputs
-set_input_delay -min $input_min -clock clk -reference_pin $reference $data_inputs
-set_output_delay -max $output_max -clock clk -reference_pin $reference [all_outputs]
-set_output_delay -min $output_min -clock clk -reference_pin $reference [all_outputs]
+proc port_budget {direction ports max min} {
+  set_${direction}_delay -max $max -clock clk -reference_pin $::reference $ports
+  set_${direction}_delay -min $min -clock clk -reference_pin $::reference $ports
+}
+
+port_budget input $data_inputs $input_max $input_min
+port_budget input [get_ports -quiet rst_n] $reset_max $input_min
+port_budget output [all_outputs] $output_max $output_min
+foreach pattern $chip_outputs {
+  set ports [get_ports -quiet -filter "direction == output" $pattern]
+  if {[llength $ports] > 0} {
+    port_budget output $ports $chip_output_max $output_min
+  }
+}
+
+# Split budgets of this unit
+set unit $::env(DESIGN_NICKNAME)
+foreach {name pattern direction max} $split_budgets {
+  if {$name ne $unit} {
+    continue
+  }
+  set ports [get_ports -quiet -filter "direction == $direction" $pattern]
+  if {[llength $ports] == 0} {
+    error "constraint.sdc: no $direction $pattern in $unit"
+  }
+  set min [expr {$direction eq "input" ? $input_min : $output_min}]
+  port_budget $direction $ports $max $min
+}
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]

@@ -14,6 +14,7 @@ set cut {stage_pops info_pop decision_pop have_one have_two head0 head1 info_hea
 set intake_ports {ready_rst_n s_axis_tvalid s_axis_tready s_axis_tdata s_axis_tkeep s_axis_tlast
                   s_axis_tuser hdr_valid hdr adm_rsp_valid adm_rsp}
 set cells_ports {wr_req_valid wr_req cell_data wr_gnt_valid wr_gnt_cell progress enq_valid
+                 single_valid single_job
                  enq_req enq_ready walk_valid walk_job walk_ready charge_ret rx_event}
 
 # ingress_main keeps the cell assembly and cuts the intake out, and
