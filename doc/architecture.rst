@@ -35,7 +35,11 @@ The units and the main paths between them are shown below.
 The block runs on one clock. ``rst_n`` is synchronized by ``dtm_reset_sync``
 and the synchronized reset drives the asynchronous reset of every flop,
 except those of the control shadow registers, which are reset through one
-more flop (Section 4.11).
+more flop (Section 4.11). The synchronizer also has one copy of its last
+stage per ingress port and one for control (``ready_rst_n``). These copies
+release at the same edge as ``rst_n`` and gate ``s_axis_tready`` and the
+AXI4-Lite ready outputs, so no chip output path passes through the reset
+tree.
 
 2 Configuration and shared definitions
 ======================================
@@ -148,10 +152,17 @@ Port                                           Delay
 Input driven by a unit output                  Input delay: arrival at that output plus
                                                50 ps
 Chip input, or input driven by the reset       Input delay 150 ps
-synchronizer
+synchronizer (``ready_rst_n``)
+``rst_n``                                      Input delay 469 ps, the budget of the
+                                               top-level reset tree
 Output to another unit                         None, timed in the receiver
 Chip output                                    Output delay 938 ps
 =============================================  ========================================
+
+``rst_n`` is timed as data, and only its recovery and removal checks are
+left to the timing after placement, because the reset nets of the
+synthesized units are unbuffered. A path from ``rst_n`` to a data pin or a
+unit output is a defect, and ``make synth`` fails on it.
 
 An output is registered when only buffers or inverters lie between it and a
 flop. Such an output arrives about 100 ps after the edge, so the receiver has
@@ -171,7 +182,8 @@ are used at the slow corner. A smaller RAM wrapper is built from flops.
 =======
 
 Every unit takes ``clk``, ``rst_n`` (the synchronized reset), the parameter
-``CFG`` and the type parameters it needs, named as in ``dtm_types.svh``.
+``CFG`` and the type parameters it needs, and the ingress and control also
+take ``ready_rst_n``. Types are named as in ``dtm_types.svh``.
 Arrays are unpacked and indexed by port, bank, slice or lane. In the tables,
 "reg" marks an output that comes straight from a flop.
 
@@ -1991,17 +2003,21 @@ is what stopped the egress in power-grid insertion (PDN-0179) before.
 8.2 Constraints
 ---------------
 
-The SDC values are listed below. Both corners use the same SDC. The slow
-corner (WC) is the PDK's SS library at 0.63 V and 100 C, the fast corner (BC)
-the FF library at 0.77 V and 25 C. The macros have one timing view, which is
-used at both.
+Every unit and partition is laid out with the same SDC, and the budgets of
+a port are chosen so that the sender's output delay and the receiver's input
+delay add up to one period. Both corners use the same SDC. The slow corner
+(WC) is the PDK's SS library at 0.63 V and 100 C, the fast corner (BC) the FF
+library at 0.77 V and 25 C. The macros have one timing view, which is used
+at both. The default values are listed below.
 
 ======================  ==========================================
 Item                    Value
 ======================  ==========================================
 Clock ``clk``           1,876 ps
 Input delay             469 ps maximum, 50 ps minimum
-Output delay            750 ps maximum, -50 ps minimum
+Output delay            1,407 ps maximum, -50 ps minimum
+Chip output delay       938 ps maximum, -50 ps minimum
+``rst_n`` input delay   469 ps maximum, 50 ps minimum
 Input drive             ``BUFx2_ASAP7_75t_R``
 Output load             2 fF
 ======================  ==========================================
@@ -2009,19 +2025,72 @@ Output load             2 fF
 Port delays are measured from the clock at one flop of the unit
 (``-reference_pin``). The flops of the neighbouring units sit on the same clock
 tree, so after clock tree synthesis their launch and capture move with its
-insertion delay. Unit inputs come from flops of the neighbouring unit (read
-requests are registered at the egress and the walker, bank writes and reads
-at the buffer crossbars), so their budget is a quarter of the cycle.
-Every receiver is hold-repaired for an input that changes 50 ps after the
-edge at the earliest, and the minimum output delay of -50 ps makes every
-sender hold its outputs that long, so hold across a unit boundary is checked
-on both sides.
+insertion delay. A unit input is expected a quarter of the cycle after the
+edge, which a registered output or one a few gates from its flops (the
+slice's ``stream_ack``) meets, so a sender must deliver by 469 ps. Every
+receiver is hold-repaired for an input that changes 50 ps after the edge at
+the earliest, and the minimum output delay of -50 ps makes every sender hold
+its outputs that long, so hold across a unit boundary is checked on both
+sides.
 
-The only exception is ``rst_n``, which is a false path until clock tree
-synthesis. Before placement the asynchronous reset is one unbuffered net to
-every flop, so only data pins are timed there. The exception is removed before
-clock tree synthesis, and recovery and removal from ``rst_n`` are timed from
-then on.
+An output that passes deeper logic shares the cycle with its receiver at a
+later arrival. These split budgets are listed in the table below, with the
+arrival that both sides use. The replicator keeps the output delay of 750 ps
+it was laid out with, and its inputs stay at 469 ps.
+
+=================================================  ======================  ===========  ==========  ============
+Sender                                             Receiver                Output (ps)  Input (ps)  Arrival (ps)
+=================================================  ======================  ===========  ==========  ============
+Read scheduler ``rd_gnt``                          Egress ``rd_gnt``       856          1,020       1,020
+Read scheduler ``wk_gnt``                          Link memory ``wk_gnt``  856          1,020       1,020
+Counters ``slice_open``, ``port_open``             ``admission_main``      938          938         938
+``qm_slice_main`` ``alloc_taken``                  ``qm_slice_lanes``      1,251        625         625
+``qm_slice_lanes`` ``alloc_valid``, ``alloc_idx``  ``qm_slice_main``       626          1,250       1,250
+``ingress_intake`` heads, flags, counts            ``ingress_main``        1,251        625         625
+``ingress_main`` pops                              ``ingress_intake``      626          1,250       1,250
+=================================================  ======================  ===========  ==========  ============
+
+The slice's pool allocation and the ingress staging cross their cuts twice
+in one cycle, so each of the three parts gets a third of the period. These
+splits and the admission split are even shares that no layout has measured
+yet.
+
+The outputs with logic behind them were found from the coarse netlist of
+every partition (``syn/pnr/port_kinds.tcl``, then
+``syn/registered_outputs.py``). They are listed in the table below. An output
+not in the split table has the default budget and must arrive by 469 ps.
+
+==========================  ===============================================================
+Partition                   Outputs with logic
+==========================  ===============================================================
+``read_sched``              ``rd_gnt``, ``wk_gnt``, ``bank_rd``, ``release_cell``
+``link_memory``             ``wk_req``, ``walk_ready``, ``rel_ready``, ``rel_free``,
+                            ``rel_free_valid``
+``mc_refcount``             ``rel_valid``, ``rel_job``, ``mc_done_ready``
+``egress``                  ``rd_req``
+``replicator``              ``enq_ready``
+``qm_slice_main``           ``stream_ack``, ``q_backlog`` and the pool ports of every lane
+                            (``alloc_taken``, write, link, read and free ports)
+``qm_slice_lanes``          ``alloc_valid``, ``alloc_idx``
+``ingress_main``            ``enq_valid``, ``enq_req``, ``walk_valid``, ``walk_job`` and
+                            the pops to the intake
+``ingress_intake``          ``s_axis_tready`` and every port to the cell assembly
+``admission_counters``      ``slice_open``, ``port_open``
+``control_main``            ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
+                            shadow write and commit, queue counter read request
+==========================  ===============================================================
+
+The distributor, ``admission_main``, ``control_shadow``, ``control_queues``
+and the egress scheduler have registered outputs only.
+
+``rst_n`` is a false path until clock tree synthesis. Before placement the
+asynchronous reset is one unbuffered net to every flop, so only data pins
+are timed there. The exception is removed before clock tree synthesis, and
+recovery and removal from ``rst_n`` are then timed against its input delay,
+so the top-level reset tree from the synchronizer to a unit must arrive
+within 469 ps of the edge. No data path starts at ``rst_n``, because the
+ready outputs take ``ready_rst_n``, which is driven by a flop of its own
+and has the default input budget.
 
 8.3 Results
 -----------
