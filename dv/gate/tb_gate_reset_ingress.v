@@ -16,7 +16,7 @@ module tb_gate_reset_ingress;
   localparam integer InUserW = 38;
   localparam integer HdrW = 37;
   localparam integer AdmRspW = 11;
-  localparam integer WrReqW = 17;
+  localparam integer WrReqW = 18;
   localparam integer CellW = 1026;
   localparam integer CellIdW = 10;
   localparam integer ProgressW = 19;
