@@ -30,27 +30,27 @@ set reset_max $input_max
 # of 750 ps it was laid out with, and its inputs are registered or few gates
 # from flops on the sending side.
 #
-# Unit                 Port                 Dir     Max delay (ps)
+# Unit                   Port                  Dir     Max delay (ps)
 set split_budgets {
-  dtm_read_sched       rd_gnt               output   856
-  dtm_read_sched       wk_gnt               output   856
-  dtm_egress           rd_gnt               input   1020
-  dtm_link_memory      wk_gnt               input   1020
-  dtm_replicator       *                    output   750
-  dtm_admission_counters slice_open         output   938
-  dtm_admission_counters port_open          output   938
-  dtm_admission_main   counters_slice_open  input    938
-  dtm_admission_main   counters_port_open   input    938
-  dtm_qm_slice_main    lane*_alloc_taken    output  1251
-  dtm_qm_slice_lanes   alloc_taken          input    625
-  dtm_qm_slice_lanes   alloc_valid          output   626
-  dtm_qm_slice_lanes   alloc_idx            output   626
-  dtm_qm_slice_main    lane*_alloc_valid    input   1250
-  dtm_qm_slice_main    lane*_alloc_idx      input   1250
-  dtm_ingress_intake   cells_*              output  1251
-  dtm_ingress_main     intake_*             input    625
-  dtm_ingress_main     intake_*             output   626
-  dtm_ingress_intake   cells_*              input   1250
+  dtm_read_sched          rd_gnt                output    856
+  dtm_read_sched          wk_gnt                output    856
+  dtm_egress              rd_gnt                input    1020
+  dtm_link_memory         wk_gnt                input    1020
+  dtm_replicator          *                     output    750
+  dtm_admission_counters  slice_open            output    938
+  dtm_admission_counters  port_open             output    938
+  dtm_admission_main      counters_slice_open   input     938
+  dtm_admission_main      counters_port_open    input     938
+  dtm_qm_slice_main       lane*_alloc_taken     output   1251
+  dtm_qm_slice_lanes      alloc_taken           input     625
+  dtm_qm_slice_lanes      alloc_valid           output    626
+  dtm_qm_slice_lanes      alloc_idx             output    626
+  dtm_qm_slice_main       lane*_alloc_valid     input    1250
+  dtm_qm_slice_main       lane*_alloc_idx       input    1250
+  dtm_ingress_intake      cells_*               output   1251
+  dtm_ingress_main        intake_*              input     625
+  dtm_ingress_main        intake_*              output    626
+  dtm_ingress_intake      cells_*               input    1250
 }
 
 # -----------------------------------------------------------------------------
