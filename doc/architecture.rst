@@ -1313,7 +1313,10 @@ leave that frame to underrun.
 
 Each bank picks from the ``2P`` requests as one vector, with the four urgent
 levels and the plain level picked side by side, so the grant of a request is
-an OR over the banks' picks. The aged and due flags of each bank are flops, loaded one
+an OR over the banks' picks. The lowest urgent level that holds a request is
+found in parallel with the picks and selects one of them afterwards, so the
+search for that level is not on the path from ``rd_req`` to ``rd_gnt``. A
+bank grants the same request as it would with the level found first. The aged and due flags of each bank are flops, loaded one
 cycle ahead from the walker's age counter. A due flag hides every port
 request of its bank at the bank match, beside the bank compare, so the pick
 itself is unchanged. A request is left out of a bank's pick when the other

@@ -88,13 +88,16 @@ module dtm_read_sched #(
   // ---------------------------------------------------------------------------
   // Port requests come in two levels, urgent and plain. An aged walker request
   // sits between them, and a fresh one below both. A due walker request is
-  // above all of them. The walker offers at most one request per bank. Urgent
-  // requests are narrowed to those whose port holds the fewest cells before
+  // above all of them. The walker offers at most one request per bank. Among
+  // urgent requests only those whose port holds the fewest cells take part in
   // the round-robin pick.
   //
   // The grant is on the path from the egress request flops back into the
-  // egress, so each bank picks among the 2P requests as one vector and picks
-  // both levels side by side. The grant of a request is then an OR over banks.
+  // egress, so each bank picks among the 2P requests as one vector. The plain
+  // level and every held level of the urgent requests are picked side by
+  // side, and the fewest-held level is chosen after the picks rather than
+  // before them, which keeps the search for that level off the grant path.
+  // The grant of a request is then an OR over banks.
   // Request 0 of a port goes ahead of its request 1 unless request 1 has the
   // turn, in which case request 0 is hidden from a bank that request 1 also
   // asks for, at the same level and count of held cells.
@@ -139,6 +142,7 @@ module dtm_read_sched #(
     logic [Slots-1:0] slot_urgent;
     logic [Slots-1:0] slot_held       [HeldLevels];
     logic [Slots-1:0] slot_neediest;
+    logic [Slots-1:0] pick_held       [HeldLevels];
     logic [Slots-1:0] pick_urgent;
     logic [Slots-1:0] pick_plain;
     logic [Slots-1:0] upper_slots;
@@ -199,7 +203,20 @@ module dtm_read_sched #(
       end
     end
 
-    assign pick_urgent = rr_pick(slot_neediest, upper_slots);
+    for (genvar level = 0; level < HeldLevels; level++) begin : g_level
+      assign pick_held[level] = rr_pick(slot_held[level], upper_slots);
+    end
+
+    // Fewest-held level chosen after the picks
+    always_comb begin
+      pick_urgent = pick_held[HeldLevels-1];
+      for (int level = HeldLevels - 2; level >= 0; level--) begin
+        if (slot_held[level] != '0) begin
+          pick_urgent = pick_held[level];
+        end
+      end
+    end
+
     assign pick_plain = rr_pick(slot_req, upper_slots);
 
     assign port_valid[b] = any_port && !walk_first;
