@@ -218,7 +218,7 @@ tests every port sends to a different output in each round.
 | Cover points of the verification plan | all hit | | 8 of 10 hit in the timed run; the two egress read points, moved back to every wait with the FIFO low, hit again in a reduced-build run of their tests (Building and testing) | `make coverage` |
 | Mutants killed, deliberate one-line faults | 30 | 39 rows, none waived. 39 of 39 killed on this tree in one 8-core run of `make mutants` (557 s), M53 in a rerun after its line number was updated (Building and testing) | | `make mutants` |
 | Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | fails in the distributor by 52.8 ps, every other unit meets, worst +11.0 ps (control), whole run on the RTL of this tree (Synthesis) | | `make synth` |
-| Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | fails setup by 122.1 ps at the slow corner on `rd_req` to `rd_gnt`, 300.9 ps at the fast, hold 65.8 and 47.0 ps, no DRC violation (Layout) | `make pnr` |
+| Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | fails setup by 9.0 ps at the slow corner on `rd_req` to `rd_gnt`, 353.3 ps at the fast, hold 55.0 and 7.9 ps, no DRC violation (Layout) | `make pnr` |
 | Cell bank placed and routed (26,401 cells, 38 macros, die of 29,664 um²) | routed, slack 0 or more | | routed without DRC violations, setup 231.3 and 973.7 ps, hold 58.2 and 6.1 ps, 12,560 MB, earlier attempt, RTL unchanged | `make pnr` |
 | Egress scheduler and replicator placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 82.0 and 803.7 ps, 40.8 and 40.6 ps; 498.6 and 956.0 ps, 47.9 and 32.3 ps | `make pnr` |
 | Other units of the reduced build placed and routed | routed, slack 0 or more | | `control_main`, `control_shadow`, `control_queues` and the distributor routed and pass on this tree; reference counts, egress scheduler and replicator passed in earlier attempts on unchanged RTL; egress and link memory passed on earlier RTL, not rerun; `qm_slice_main`, `qm_slice_lanes`, `admission_main`, `admission_counters`, `ingress_main` and `ingress_intake` not routed (Layout, Known issues, item 7) | `make pnr` |
@@ -401,7 +401,7 @@ over these runs (slow and fast corner for a routed unit).
 
 ```
 Unit                 Cells Macros   Die um2 Last stage          Setup WC Setup BC Hold WC Hold BC    DRC   Run s Peak MB  Result
-read_sched            2563      0    1004.6 6_report              -122.1    300.9    65.8    47.0      0     459    1831  FAIL
+read_sched            3190      0    1177.4 6_report                -9.0    353.3    55.0     7.9      0    2509    3666  FAIL
 distributor           5207     16   14069.3 6_report               369.4    954.4    58.9    14.8      0     568    5126  PASS
 mc_refcount              -      -         - -                          -        -       -       -      -       -       -  NOT RUN
 link_memory              -      -         - -                          -        -       -       -      -       -       -  NOT RUN
@@ -438,15 +438,18 @@ longer the recovery check that failed by 3.3 ps before. `control_queues` routed 
 after the first pass, so control routes as its three partitions and its row
 in the table passes.
 
-The read scheduler routed without DRC violations but fails setup by
+The read scheduler routed without DRC violations but failed setup by
 122.1 ps at the slow corner on the path from `rd_req` to `rd_gnt`, which
-passes the bank pick in the same cycle. The SDC gives that path 469 ps of
-input and 750 ps of output budget, and the fewest-held narrowing added to
-it has no room there, where the earlier RTL had 73.6 ps. In `make synth`,
-with the egress's registered `rd_req` arriving at its settled time, the
-unit meets 1,876 ps (Synthesis). The fix belongs in the RTL, for example a
-per-bank fewest-held mask formed one cycle ahead from the request
-registers, and has not been made. The distributor routed and met both
+passes the bank pick in the same cycle. Each bank now picks every held
+level of its urgent requests side by side and chooses among the picks
+afterwards (architecture, Section 4.9), with the grants unchanged. Routed
+alone on one core, that RTL has no DRC violation and takes 665.6 ps from
+`rd_req` to `rd_gnt` at the slow corner, so it misses the 750 ps output
+budget by 9.0 ps. Once the port budgets of a same-cycle path add up to one
+period, the receivers need `rd_gnt` within about 550 ps of `rd_req`, which
+this does not reach. In `make
+synth` of the full build, with every input at 0 ps, `rd_gnt` settles
+1,088.1 ps after the edge. The distributor routed and met both
 corners once hold was repaired at the clock tree with 20 ps to spare
 (`HOLD_SLACK_MARGIN` in `config.mk`). Its first run, with no margin, missed
 the 50 ps input hold of a free-row list macro by 1.2 ps at the fast corner
@@ -486,7 +489,7 @@ end in an underrun, and so be lost, when the distributor has placed the
 consecutive cells of six or more 100 Gb/s ports' frames in one bank (item
 18, `stored_crowd` on the full build). Nine of the seventeen layout units
 and partitions have not been routed to a pass on the RTL of this tree, the
-read scheduler among them, which fails setup by 122.1 ps (item 7). `make
+read scheduler among them, which fails setup by 9.0 ps (item 7). `make
 synth` misses 1,876 ps in the distributor by 52.8 ps (item 6). No
 top-level test has run on the whole netlist (item 9). Each line below
 gives an open item and its reason. The tests named in
@@ -592,9 +595,9 @@ gives an open item and its reason. The tests named in
 7. `make pnr` does not pass. On the RTL of this tree `control_main`,
    `control_shadow`, `control_queues` and the distributor route without DRC
    violations and meet both corners (Layout). The read scheduler routes
-   without DRC violations and fails setup by 122.1 ps at the slow corner on
-   its `rd_req` to `rd_gnt` path after the fewest-held narrowing, which
-   needs an RTL change. The reference counts, the egress scheduler, the
+   without DRC violations and takes 665.6 ps from `rd_req` to `rd_gnt` at
+   the slow corner, against about 550 ps that budgets adding up to one
+   period leave it (Layout). The reference counts, the egress scheduler, the
    replicator and the cell bank routed and met both corners in earlier
    attempts on RTL that has not changed since, but their logs are not on
    this machine. The egress and the link memory routed in earlier attempts
