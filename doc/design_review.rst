@@ -299,32 +299,31 @@ DR-35      The interface specification (Section 4.3) bounds    The interface spe
            underrun.
 =========  ==================================================  ==================================================  ==========================================
 
-The fixes taken after the review are given in the table below. A test named
-"not written" in it does not exist yet.
+The fixes taken after the review are given in the table below.
 
 =========  ==========================================================================  ==========================================
 ID         Fix taken                                                                   Covered by
 =========  ==========================================================================  ==========================================
 DR-30      ``held`` counts only the cells of the frame being sent, up to its last      ``unit_read_sched_held_order`` (the
            cell or the first read not granted, capped at 3, scaled by the speed code   order only), ``a_held_scaled``.
-           (1, 2, 4 and 10 for 100, 50, 25 and 10 Gb/s) and capped at 3 again.         ``top_mixed_speed_start`` not written.
+           (1, 2, 4 and 10 for 100, 50, 25 and 10 Gb/s) and capped at 3 again.         ``top_mixed_speed_start``.
 DR-31      Section 4.9.1 is one budget per bank over the smallest lead, with the due   ``top_urgent_crowd`` (seeds 1 to 10).
-           walker read counted, and lists every combination beyond it as not           ``top_start_walker`` not written.
+           walker read counted, and lists every combination beyond it as not           ``top_start_walker`` (full build fails
+                                                                                       and is listed).
            covered. The reset ``EGR_START`` stays at 2.
 DR-32      The interface specification keeps that no stored frame underruns. The       ``top_stored_crowd`` (full build, fails
            placements that no read order can supply stay a known weakness of the       and is listed).
            design, and the distributor does not yet prevent them.
 DR-33      A release also leaves on the walker list in a cycle without a discard of    ``unit_free_walker_release_starve``,
            its bank, so its queue head waits at most the bank's rows (2,048 cycles     ``a_release_head_wait``.
-           in the full build), while the bank has a read free and a discard in every   ``top_release_starve`` not written.
+           in the full build), while the bank has a read free and a discard in every   ``top_release_starve`` (full build fails
+                                                                                       and is listed).
            cycle. No due flag was added, so that bound stays long.
 DR-34      Section 4.9.1 quotes the one-cycle spreading rule of Section 4.4, which     ``unit_distributor_random`` (its model
            now marks only banks given a cut-through cell, counts short last cells      marks the banks of its cut-through
-           and gives a margin of 1 cycle for three reads ready at once.                grants). ``top_ct_short_tail`` not
-                                                                                       written.
+           and gives a margin of 1 cycle for three reads ready at once.                grants), ``top_ct_short_tails``.
 DR-35      The interface specification (Section 4.3) gives the MAC rule as a bucket    The MAC sink of the testbench. The
-           filled at line rate and holding at most two beats.                          jumbo start of ``top_urgent_read`` not
-                                                                                       written.
+           filled at line rate and holding at most two beats.                          jumbo start of ``top_jumbo_allowance``.
 =========  ==========================================================================  ==========================================
 
 5 Review of the spread rule of stored cells and the XON level
@@ -334,10 +333,10 @@ A review of the spread rule applied to stored and multicast cells, the offers
 of ``Banks/2`` banks per cycle by levels, the read demand of a crowd of stored
 frames (Debrecen-TM Architecture, Sections 4.4 and 4.9.1) and of the XOFF
 point and XON level (Interface Specification, Section 6.3) reported the cases
-below. It read the documents only, and none of the findings is fixed in the
-architecture yet. Two findings are of high severity, because one departs from
-the placement that the statement of work requires and the other breaks a
-bound that an assertion checks. They are listed in the table below.
+below. It read the documents only. Two findings are of high severity, because
+one departs from the placement that the statement of work requires and the
+other breaks a bound that an assertion checks. They are listed in the table
+below.
 
 =========  ==================================================  ==================================================  ==========================================
 ID         Failing case                                        Fix                                                 Covered by
@@ -426,3 +425,25 @@ DR-39      Reduced build at the reset values (``PG_DT`` = 1,   State the rise as
            verifier cannot tell whether ``xoff_tx`` must rise
            within 16 cycles of the fall of ``free``.
 =========  ==================================================  ==================================================  ==========================================
+
+The fixes taken after the review are given in the table below.
+
+=========  ==========================================================================  ==========================================
+ID         Fix taken                                                                   Covered by
+=========  ==========================================================================  ==========================================
+DR-36      The spread rule of stored cells was withdrawn. Stored cells keep the rank   ``unit_distributor_least_occupied``.
+           match and the least-occupied placement, and only multicast cells after the  ``top_stored_crowd`` (full build fails
+           first are spread. A crowd of stored frames on one bank is again a known     and is listed).
+           fault of the design.
+DR-37      Not fixed. The 4-cycle bound of a spread request holds only over cycles in  ``top_mc_spread_ready``,
+           which every reservation was granted, and ``a_spread_pace`` checks it over   ``a_spread_pace``. No test of a lost
+           those cycles only. A lost reservation is made again in a later cycle, and   reservation beside spread requests.
+           the bank it held returns to the match.
+DR-38      Not fixed. With the stored rule withdrawn the demand table left the         none
+           architecture, and copies of one multicast packet read in step are the
+           case of six or more reads due within five cycles that Section 4.9.1 lists
+           as not covered.
+DR-39      The interface specification (Section 6.3) states the rise as a level,       ``top_pfc_hysteresis``,
+           within 16 cycles of any cycle in which ``shared_used`` is at or above the   ``top_xoff_release``. No test of a point
+           XOFF point.                                                                 falling below a held use.
+=========  ==========================================================================  ==========================================
