@@ -612,14 +612,17 @@ admitted targets.
 Group ``g`` of port ``i`` raises ``xoff`` when class ``g`` is lossless and
 any of the following holds: a frame of the group was admitted into headroom,
 its headroom use is not zero, its shared use is at or above the XOFF point
-``min(PG_XOFF[g], free >> PG_DT[g])``, or a slice has fewer free descriptors
-than ``DESC_RESERVE`` (registered in the counter block). It clears only when
-its headroom use is zero, its shared use plus ``XON_HYST`` is below both terms
-of the XOFF point and no slice is short of the reserve, and at once when the
-class is not lossless. The point and the clear level (the point less
-``XON_HYST``, none when that is not above 0) are formed once per priority
-group from the thresholds of the cycle and compared with the shared use of
-every port, so each group needs two comparators.
+``max(1, min(PG_XOFF[g], free >> PG_DT[g]))``, or a slice has fewer free
+descriptors than ``DESC_RESERVE`` (registered in the counter block). An admit
+into headroom is held one cycle more, because the headroom count rises 2
+cycles after the admit and XOFF would otherwise drop for one cycle. It clears
+only when its headroom use is zero, its shared use is below the XON level
+``max(1, point - XON_HYST)`` and no slice is short of the reserve, and at once
+when the class is not lossless. Both levels are at least 1, so a group that
+holds no cells always clears. The point and the XON level are formed once per
+priority group from the thresholds of the cycle, the XON level from the point
+before its floor to keep the floor off the subtract, and compared with the
+shared use of every port, so each group needs two comparators.
 
 The thresholds are compared in the cycle they are registered, not through a
 registered XOFF point. With a registered point a return could reach the
@@ -1800,7 +1803,7 @@ shared space goes into its group's headroom of ``PG_HEADROOM[g] >> speed``
 cells and sets the group's XOFF in the same decision, so a dynamic threshold
 below ``PG_XOFF`` cannot drop lossless frames with the headroom empty. XOFF
 is cleared by level, only when the group's headroom use is zero, its shared
-use is below the XOFF point less ``XON_HYST`` and every slice has its
+use is below the XON level (Section 4.3.4) and every slice has its
 descriptor reserve free. Released cells are credited to headroom first, then
 to shared use, then to the minimum, so a group leaves XOFF only after its
 headroom has drained.

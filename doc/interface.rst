@@ -498,7 +498,8 @@ is ``max(1, point - XON_HYST)``, both in cells. ``xoff_tx[i][g]`` of a
 lossless group rises within 16 cycles of any of these:
 
 * a frame of the group is admitted into headroom;
-* ``shared_used[i][g]`` reaches the XOFF point;
+* ``shared_used[i][g]`` is at or above the XOFF point, whether the use rose
+  or the point fell;
 * any slice has fewer free descriptors than ``DESC_RESERVE``.
 
 It falls, by level, only when ``headroom_used[i][g]`` is 0,
