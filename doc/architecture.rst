@@ -2041,8 +2041,7 @@ sides.
 
 An output that passes deeper logic shares the cycle with its receiver at a
 later arrival. These split budgets are listed in the table below, with the
-arrival that both sides use. The replicator keeps the output delay of 750 ps
-it was laid out with, and its inputs stay at 469 ps.
+arrival that both sides use.
 
 =================================================  ======================  ===========  ==========  ============
 Sender                                             Receiver                Output (ps)  Input (ps)  Arrival (ps)

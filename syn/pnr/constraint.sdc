@@ -26,9 +26,7 @@ set reset_max $input_max
 
 # Ports whose sender is logic deeper than a few gates move the arrival later
 # and share the cycle between sender and receiver. Each row is the unit, the
-# port, its direction and its maximum delay. The replicator keeps the outputs
-# of 750 ps it was laid out with, and its inputs are registered or few gates
-# from flops on the sending side.
+# port, its direction and its maximum delay.
 #
 # Unit                   Port                  Dir     Max delay (ps)
 set split_budgets {
@@ -36,7 +34,6 @@ set split_budgets {
   dtm_read_sched          wk_gnt                output    856
   dtm_egress              rd_gnt                input    1020
   dtm_link_memory         wk_gnt                input    1020
-  dtm_replicator          *                     output    750
   dtm_admission_counters  slice_open            output    938
   dtm_admission_counters  port_open             output    938
   dtm_admission_main      counters_slice_open   input     938
