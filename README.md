@@ -209,19 +209,26 @@ tests every port sends to a different output in each round.
 | Releases of one-cell copy pairs meeting errored one-cell frames at one bank, `s_axis_tready` high | pass | pass on seeds 1, 2 and 3, no discard-job queue ever holds a job (Known issues, item 1) | pass on seeds 1 to 5, no discard-job queue ever holds a job | `make test` (`release_meet`) |
 | One-cell copies of bank 0 drained on every egress port beside errored one-cell frames at line rate, `s_axis_tready` high in every cycle | pass | pass on seeds 1, 2 and 3 | pass on seeds 1 to 5 | `make test` (`release_meet_max`) |
 | Stored reads of every port crowded on one bank at line rate, repeated, long frames included, no underrun | pass | fails on seeds 1, 2 and 3, a stored frame ends in an underrun with 90.6% to 93.4% of the cells in bank 0 (Known issues, item 18) | pass on seeds 1 to 5, 90.6% to 97.9% of the cells in bank 0 | `make test` (`stored_crowd`) |
-| Top-level tests | | 90 of 93 pass, the 3 listed `stored_crowd` entries fail | 92 of 95 pass, the 3 listed fail | `make test` |
-| Unit tests (six units) | | | 65 of 65 pass | `make test` |
+| Multicast at one beat per cycle from one port, and from every port to groups of two ports, `s_axis_tready` high | pass | pass | pass, where the earlier RTL held `s_axis_tready[1]` low for 109 cycles | `make test` (`mc_spread_ready`) |
+| A lossless group released once it empties with its XOFF point below `XON_HYST`, and never raised at an XOFF point of 0 | pass | pass | pass | `make test` (`xoff_release`) |
+| Stored starts of one 100 Gb/s port and slower ports in one bank, no underrun | pass | pass | pass on seed 1, and on seeds 2 and 3 before the RTL changes of this tree | `make test` (`mixed_speed_start`) |
+| Five 100 Gb/s stored starts in one bank beside waiting chain reads, no underrun | pass | fails, an underrun at egress 4 (Known issues, item 20) | pass on seed 1, and on seeds 2 and 3 before the RTL changes of this tree | `make test` (`start_walker`) |
+| Five ports draining backlogs of one bank beside one-cell releases and discards, `s_axis_tready` high, no underrun | pass | fails, an underrun at egress 2 (Known issues, item 20) | pass on seed 1, and on seeds 2 and 3 before the RTL changes of this tree | `make test` (`release_starve`) |
+| Short last cells of cut-through frames written to one bank, no underrun | pass | pass | pass on seed 1, and on seeds 2 and 3 before the RTL changes of this tree | `make test` (`ct_short_tails`) |
+| A 9,216-byte stored start with the MAC allowance full, no underrun | pass | pass | pass on seed 1, and on seeds 2 and 3 before the RTL changes of this tree | `make test` (`jumbo_allowance`) |
+| Top-level tests | | 95 of 100 pass, the 5 listed entries (`stored_crowd` seeds 1 to 3, `start_walker`, `release_starve`) fail | 99 of 102 pass, the 3 listed fail | `make test` |
+| Unit tests (six units) | | | 67 of 67 pass | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
-| Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 688 s of CPU time in all on 2 cores | | `make formal` |
-| RTL line and branch coverage, unit and reduced-build tests | 90% | | 99.46% of lines, 99.58% of branches | `make coverage` |
-| Cover points of the verification plan | all hit | | 8 of 10 hit in the timed run; the two egress read points, moved back to every wait with the FIFO low, hit again in a reduced-build run of their tests (Building and testing) | `make coverage` |
+| Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 845 s of CPU time in all on 2 cores | | `make formal` |
+| RTL line and branch coverage, unit and reduced-build tests | 90% | | 99.46% of lines, 99.59% of branches | `make coverage` |
+| Cover points of the verification plan | all hit | | 10 of 10 hit | `make coverage` |
 | Mutants killed, deliberate one-line faults | 30 | 39 rows, none waived. 39 of 39 killed on this tree in one 8-core run of `make mutants` (557 s), M53 in a rerun after its line number was updated (Building and testing) | | `make mutants` |
-| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | fails in the distributor by 52.8 ps, every other unit meets, worst +11.0 ps (control), whole run on the RTL of this tree (Synthesis) | | `make synth` |
-| Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | fails setup by 9.0 ps at the slow corner on `rd_req` to `rd_gnt`, 353.3 ps at the fast, hold 55.0 and 7.9 ps, no DRC violation (Layout) | `make pnr` |
+| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | not run on this tree; on the previous tree the distributor failed by 52.8 ps and every other unit met, worst +11.0 ps (control) (Synthesis, Known issues, item 6) | | `make synth` |
+| Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | under the earlier budgets fails setup by 9.0 ps at the slow corner on `rd_req` to `rd_gnt` (665.6 ps), 353.3 ps at the fast, hold 55.0 and 7.9 ps, no DRC violation; not run under the budgets of this tree, where the grant must leave by 1,020 ps (Known issues, item 7) | `make pnr` |
 | Cell bank placed and routed (26,401 cells, 38 macros, die of 29,664 um²) | routed, slack 0 or more | | routed without DRC violations, setup 231.3 and 973.7 ps, hold 58.2 and 6.1 ps, 12,560 MB, earlier attempt, RTL unchanged | `make pnr` |
-| Egress scheduler and replicator placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 82.0 and 803.7 ps, 40.8 and 40.6 ps; 498.6 and 956.0 ps, 47.9 and 32.3 ps | `make pnr` |
-| Other units of the reduced build placed and routed | routed, slack 0 or more | | `control_main`, `control_shadow`, `control_queues` and the distributor routed and pass on this tree; reference counts, egress scheduler and replicator passed in earlier attempts on unchanged RTL; egress and link memory passed on earlier RTL, not rerun; `qm_slice_main`, `qm_slice_lanes`, `admission_main`, `admission_counters`, `ingress_main` and `ingress_intake` not routed (Layout, Known issues, item 7) | `make pnr` |
+| Egress scheduler and replicator placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | under the budgets of this tree: 88.1 and 350.1 ps, 45.1 and 26.1 ps; 172.7 and 332.6 ps (timed again at outputs due at 1,407 ps), 47.9 and 7.8 ps (Layout) | `make pnr` |
+| Other units of the reduced build placed and routed | routed, slack 0 or more | | under the budgets of this tree the distributor (203.4 and 344.1 ps setup, 51.6 and 12.8 ps hold) and the reference counts (93.3 and 296.7 ps, 67.8 and 35.6 ps) route and pass; `control_main`, `control_shadow`, `control_queues`, the cell bank, the egress and the link memory passed under the earlier budgets only; `qm_slice_main`, `qm_slice_lanes`, `admission_main`, `admission_counters`, `ingress_main` and `ingress_intake` not routed (Layout, Known issues, item 7) | `make pnr` |
 | Gate-level checks of unit netlists from X and against RTL | pass | | reset from X passes on the netlist of every unit (`make gate-units`) and on the routed cell bank and link memory; cell bank comparison (9,570 reads) passed after the earlier floorplan changes, not rerun | `make gate`, `make gate-units` |
 | Reduced-build netlist (1,070,944 cells) from X through reset in Icarus | pass | | pass on the RTL before the walker's one-cell frees, not rerun | `make gate` |
 | Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | whole netlist not run (its Verilator build needs more than this machine). One unit's netlist at a time instead: both pass for all twelve units, the cell bank included, on the RTL of this tree, seed 1 (Known issues, item 9) | `make gate-units` |
@@ -317,12 +324,35 @@ beside the next-cell pointer, which removes 32,768 flops.
 because the whole reduced build synthesizes to about a million cells with
 254 register-file macros, far beyond one flow run here. Every unit uses the
 configuration and SDC in `syn/pnr/` with the OpenROAD flow on ASAP7. The SDC
-has the 1,876 ps clock, input delays of 469 ps maximum and 50 ps minimum and
-output delays of 750 ps maximum and 0 ps minimum. The RAM wrapper builds
+has the 1,876 ps clock, input delays of 469 ps maximum and 50 ps minimum, and
+output delays of 1,407 ps maximum and -50 ps minimum, so that every sender
+delivers by the 469 ps that every receiver assumes and holds for 50 ps.
+Ports with logic behind them on one side, such as the read grants, share the
+period by a table of split budgets (architecture, Section 8.2). The units of
+the first table below were routed under these budgets. Every
+other result in this section is of the earlier SDC, which gave every output
+750 ps maximum and 0 ps minimum, so a combinational output could arrive
+later than its receiver's budget and hold across a unit boundary was
+checked on neither side. The RAM wrapper builds
 RAMs over 4,096 bits from the platform's register-file macros
 (`DTM_RAM_MACROS`), and the project's own models of those macros serve the
 gate-level runs. Ports sit one track apart on M4 and M5, and a floorplan hook
 lowers the utilization only when the ports need a longer perimeter.
+
+The units in the table below were routed under the budgets of this tree,
+each on a copy of this tree's RTL, one or two at a time in at most 10 GB each
+on cores apart from a CI run. The replicator was routed with outputs due at
+750 ps and then timed again on its routed database with every output due at
+1,407 ps, which is the figure in brackets. Every unit in it routed without a
+DRC violation and meets both corners (`syn/pnr/check.sh`, slow and fast
+corner).
+
+| Unit | Cells | Macros | Die (um²) | Setup slack (ps) | Hold slack (ps) | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|
+| Distributor | 5,259 | 16 | 14,104.5 | 203.4 / 344.1 | 51.6 / 12.8 | 1,375 s | 4,742 MB |
+| Reference counts | 23,122 | 0 | 8,450.9 | 93.3 / 296.7 | 67.8 / 35.6 | 3,533 s | 7,381 MB |
+| Egress scheduler | 19,044 | 0 | 6,959.4 | 88.1 / 350.1 | 45.1 / 26.1 | 3,739 s | 6,412 MB |
+| Replicator | 18,826 | 0 | 6,519.1 | 498.6 / 956.0 (172.7 / 332.6) | 47.9 / 7.8 | 5,916 s | 6,244 MB |
 
 A unit of more than about 50,000 cells is brought under that size first.
 The link memory and the distributor lower the wrapper's bound to 1,024 bits
@@ -480,20 +510,22 @@ gives the stages and the placement rules.
 ## Known issues
 
 This is not a release. Every feature of the interface specification is in
-the RTL and wired to the top level of both builds, `make synth` meets
-1,876 ps in every unit but the distributor (item 6), and every verdict that
+the RTL and wired to the top level of both builds, and every verdict that
 could have been a lost or corrupted frame has been traced to its cause
-(items 2 and 3). The
-block is not ready for release for four reasons. A stored frame can still
-end in an underrun, and so be lost, when the distributor has placed the
-consecutive cells of six or more 100 Gb/s ports' frames in one bank (item
-18, `stored_crowd` on the full build). Nine of the seventeen layout units
-and partitions have not been routed to a pass on the RTL of this tree, the
-read scheduler among them, which fails setup by 9.0 ps (item 7). `make
-synth` misses 1,876 ps in the distributor by 52.8 ps (item 6). No
-top-level test has run on the whole netlist (item 9). Each line below
-gives an open item and its reason. The tests named in
-`dv/known_failures.list` run in CI without failing it.
+(items 2 and 3). The block is not ready for release for five reasons. A
+stored frame can still end in an underrun, and so be lost, when the
+distributor has placed the consecutive cells of six or more 100 Gb/s ports'
+frames in one bank (item 18, `stored_crowd` on the full build), and when
+five 100 Gb/s ports start or drain stored frames in one bank beside chain
+or release frees (item 20, `start_walker` and `release_starve` on the full
+build). The layout budgets now add up across every unit port, and no unit
+has been routed under them except the distributor, the reference counts,
+the egress scheduler and the replicator, while the read scheduler's grant
+path is longer than its new budget (item 7). `make synth` has not been run on the RTL of this tree, and on the
+previous tree it missed 1,876 ps in the distributor by 52.8 ps (item 6). No
+top-level test has run on the whole netlist (item 9). Each line below gives
+an open item and its reason. The tests named in `dv/known_failures.list`
+run in CI without failing it.
 
 1. One-cell discard and release jobs use no bank read and no longer share a
    free port. A discard of one written cell leaves its ingress on
@@ -582,35 +614,45 @@ gives an open item and its reason. The tests named in
    Section 6.5). The reduced `pfc_incast` tests give the lossy stream's
    group a 16-cell minimum, because at the reduced reset of 2 cells that
    stream is starved by the lossless traffic.
-6. `make synth` on this tree's RTL fails in one unit. The distributor
-   misses 1,876 ps by 52.8 ps on its path from `wr_req` through the request
-   ranks to the prefetch flops, where the run before its last change met
-   with +21.0 ps (Synthesis). Every other unit meets, worst +11.0 ps in
-   control's queue counters, with each unit's inputs starting at the
-   settled arrivals of the units that drive them plus 50 ps. The slice's
-   `stream_ack` passes two gates from its hold flops into the replicator,
-   and that path, like the paths that cross a layout partition cut, is
-   timed only through the settled arrivals and the port budgets, not in one
-   flat netlist or after placement.
-7. `make pnr` does not pass. On the RTL of this tree `control_main`,
-   `control_shadow`, `control_queues` and the distributor route without DRC
-   violations and meet both corners (Layout). The read scheduler routes
-   without DRC violations and takes 665.6 ps from `rd_req` to `rd_gnt` at
-   the slow corner, against about 550 ps that budgets adding up to one
-   period leave it (Layout). The reference counts, the egress scheduler, the
-   replicator and the cell bank routed and met both corners in earlier
-   attempts on RTL that has not changed since, but their logs are not on
-   this machine. The egress and the link memory routed in earlier attempts
-   and have changed since, and were not rerun. `qm_slice_main`,
-   `qm_slice_lanes`, `admission_main`, `admission_counters`, `ingress_main`
-   and `ingress_intake` have not been routed. This attempt routed the
-   partitions that the read and free path changes do not touch first, one
-   at a time alone, and each took 57 to 83 minutes, then the read scheduler
-   and the distributor on the final RTL. Two paths cross a partition cut
-   without a flop on either side (the admission descriptor-limit compare
-   and the slice's pool allocation), and so does the ingress cut. None of
-   them is timed on the assembled unit, because those partitions are not
-   routed (Layout gives why neither is registered).
+6. `make synth` was not run on the RTL of this tree. On the previous tree
+   the distributor missed 1,876 ps by 52.8 ps on its path from `wr_req`
+   through the request ranks to the prefetch flops (Synthesis), and the
+   multicast offers of this tree add a chain of `Banks/2` levels beside that
+   path, whose timing is not known. The fix planned for the miss, taking the
+   link bank of each port's previous cell from the distributor's own grant
+   history instead of from `wr_req`, has not been made. Every other unit
+   met on the previous tree, worst +11.0 ps in control's queue counters.
+   `syn/sta_unit.tcl` no longer sets a false path from `rst_n`, and
+   `syn/time_units.sh` now fails a unit that has a data path from `rst_n`,
+   which has been checked with OpenSTA on the reduced ingress and control
+   netlists only (no such path).
+7. `make pnr` does not pass. Every unit port now has a budget that adds up
+   with the budget of the port it connects to (architecture, Section 8.2),
+   every output holds for 50 ps, and the chip ready outputs are gated by
+   copies of the reset synchronizer's last stage instead of the reset tree.
+   Under these budgets the distributor, the reference counts, the egress
+   scheduler and the replicator were routed and pass (Layout). Every earlier result in the Layout section is of the
+   old budgets (inputs at 469 ps, outputs 750 ps, minimum output delay
+   0 ps), under which a combinational grant could leave the read scheduler
+   at 1,126 ps while its receivers assumed 469 ps. The read scheduler now
+   picks every held level side by side and takes 665.6 ps from `rd_req` to
+   `rd_gnt` at the slow corner after routing, which still misses the old
+   750 ps output budget by 9.0 ps and the new one (grants out by 1,020 ps)
+   by about 230 ps. Shortening it further needs a lagged fewest-held mask
+   with its proof, a precomputed round-robin precedence, or grants from
+   flops, none of which has been written. On the area-mapped netlists of
+   `make gate-units`, with no wires, the egress takes `rd_gnt` at 1,020 ps
+   with 549.8 ps to spare and the link memory `wk_gnt` with 231.4 ps, which
+   only indicates that the receivers' side fits. The splits of the
+   admission, slice and ingress cuts are even shares that have not been
+   measured, and the default of delivering every registered output by
+   469 ps has not been checked for the link memory, the reference counts,
+   the ingress enqueue ports and the egress `rd_req`. `qm_slice_main`,
+   `qm_slice_lanes`, `admission_main`, `admission_counters`,
+   `ingress_main` and `ingress_intake` have never been routed. The egress
+   and the link memory were started under the new budgets and stopped in
+   detailed routing to keep the timed CI run off a loaded machine, so the
+   receivers of the read grants have no routed figure yet.
 8. Admission and control remain far larger than one layout run here, and
    are laid out as partitions (Layout). On the
    reduced build admission fell from 91,739 to 63,444 cells (one WRED
@@ -759,10 +801,19 @@ gives an open item and its reason. The tests named in
     this, and no read order can supply more than about five 100 Gb/s ports
     reading consecutive cells from one bank (architecture, Section 4.9.1).
     This is a fault of the design that can lose a frame. The distributor
-    would have to keep the consecutive cells of a packet apart, for example
-    with the spread rule of multicast cells extended to every packet, within
-    the least-occupied placement. The reduced build passes `stored_crowd` on
-    seeds 1 to 5, because 4 ports at 100 Gb/s need 0.73 reads per cycle.
+    would have to keep the consecutive cells of a packet apart within the
+    least-occupied placement. Making every stored cell after the first a
+    spread request, placed through the multicast offers, took those cells
+    off the least-occupied bank (design review DR-36), and the fill phase
+    of `stored_crowd`, `urgent_crowd`, `release_meet` and
+    `release_meet_max`, which places one writer's n-th cell in bank
+    n mod Banks by occupancy, then missed its banks for 191 of 384 cells on
+    the reduced build and 4,773 of 5,120 on the full build, so that rule
+    was withdrawn. A rule that keeps stored cells in the rank match and
+    withholds a grant whose bank holds one of the packet's latest cells has
+    not been written, and it lengthens the grant path of item 6. The
+    reduced build passes `stored_crowd` on seeds 1 to 5, because 4 ports at
+    100 Gb/s need 0.73 reads per cycle.
 19. The rate check of the minimum-shaper tests measures a class from the
     first beat of its first frame to that of its last in the window. A
     packet is charged to the minimum bucket when it is chosen, and up to 6
@@ -778,3 +829,45 @@ gives an open item and its reason. The tests named in
     spreading rule applied to stored cells did. A measurement from choice
     times or a fitted slope would remove the margin problem, and has not
     been written.
+20. `start_walker` and `release_starve` fail on the full build (seed 1) and
+    are listed. Both pass on the reduced build with seeds 1 to 3. In
+    `start_walker` five 100 Gb/s ports hold twelve 3-cell stored frames
+    each in bank 0 and start them in one cycle at the reset `EGR_START`,
+    while errored two-cell frames on every ingress keep chain reads of bank
+    0 waiting, and `a_stored_underrun` fires at egress 4 near cycle 36,218.
+    In `release_starve` ports 1 to 5 drain one-cell copy pairs and then
+    three-cell unicast backlogs of bank 0 while every ingress sends errored
+    one-beat or two-cell frames, and egress 2 underruns near cycle 45,763,
+    so its ready and `FREE_CELLS` checks did not run on the full build.
+    Architecture Section 4.9.1 lists more than five reads due in five cycles
+    of one bank as not covered, and the interface specification allows no
+    underrun of a stored frame, so both are faults of the design that can
+    lose a frame (design review DR-31 and DR-33).
+21. A multicast cell after the first is offered the `Banks/2` banks of one
+    parity per cycle, taken level by level, and the architecture (Section
+    4.4) gives 4 cycles between its grants while every bank holds two
+    prefetched rows. The bound is argued for the reduced build and checked
+    in the full build only by the distributor's unit testbench and
+    `a_spread_pace`. A reservation that loses its link bank is made again
+    and may take an offer that another port needed (design review DR-37),
+    so `a_spread_pace` leaves out the cycles with a lost reservation, and no
+    test yet sends spread requests beside link-bank conflicts.
+    `mc_spread_ready` fails on the earlier RTL on the reduced build only
+    (`s_axis_tready[1]` low 109 cycles from cycle 148), because the full
+    build's 16 banks did not lock, and it passes on both builds now. The
+    distributor's proof and its full-build top-level tests other than
+    `mc_spread_ready` were not rerun after the offer change before this
+    landing's CI run.
+22. Copies of one multicast packet read in step by many ports ask one bank
+    for a read per copy within one cell time (design review DR-38), which is
+    the case of six or more reads due within five cycles that architecture
+    Section 4.9.1 lists as not covered. No test sends a stored jumbo
+    multicast frame to all ports of an empty block.
+23. The interface specification (Section 6.3) gives the rise of XOFF within
+    16 cycles but no bound on its fall after a group empties. `xoff_release`
+    allows 20 cycles after the reference model clears the group, the rise
+    bound plus the return lag of Section 6.2.
+24. The ready copies of the reset synchronizer are identical flops, which a
+    synthesis tool may merge into the last stage of the synchronizer when
+    the top level is synthesized whole. The unit flows never see them
+    together, and no keep attribute is set.
