@@ -122,34 +122,28 @@ below.
 
 One `.ci/run` of this tree, from a clean clone with an empty HOME,
 restricted to 2 cores with `taskset` (cores 0 and 1, where `nproc` gives
-2), ran its builds and its tests and coverage in 4,655 s (77.6 minutes) and
-8,348 s of CPU time, and then failed. Every test passed or was a listed
-failure (247 passed, the 6 listed failed), but the two cover points of the
-egress read side, `c_low_turned_urgent` and `c_low_wait_half`, were never
-hit, because they had been moved onto the narrower count of `a_low_wait`.
-They now count every wait with the FIFO low again, as the verification plan
-(Section 7) defines them, and were hit again in a reduced-build run of the
-tests named there. The 2-core run was not repeated after that fix for lack
-of time, so its mutants stage was not timed. `make mutants` ran on this
-tree on 8 cores instead, in 557 s, and killed 38 of the 39 rows. M53's
-drawn text now also stands in the release free of the walker list, so the
-runner took its line as gone, and the row now names its line number; it was
-then killed. The mutants took 541 s on 2 cores in the previous tree's run,
-and 8 rows were added since, so the whole 2-core run is expected near 88
-minutes, against the limit of 120, but that figure is an estimate, not a
-measurement. Layout and synthesis runs used the other
-six cores meanwhile. The stages are given in the table below, beside the
-previous tree's 2-core run.
+2), ran in 6,980 s (116.3 minutes) and 13,230 s of CPU time,
+over the aim of 100 minutes (Known issues, item 25). Every test passed or
+was a listed failure (261 passed, the 8 listed failed), and coverage
+reached every plan cover point. `make mutants` killed 41 of the 42
+rows and failed the run on M48, whose line the read scheduler's change had
+removed. M48 then left the table, and the run was not repeated, so no 2-core
+run of the final table has passed. Layout runs used four of
+the other six cores during the builds and the first 50 minutes of the tests,
+and were then stopped for the rest of the run. The stages are given in the
+table below, beside the previous tree's 2-core run, whose mutants stage
+was not reached.
 
 | Stage | Wall, 2 cores, previous tree | CPU, previous | Wall, 2 cores, this tree | CPU, this tree |
 |---|---|---|---|---|
-| Builds (lint, elaboration, simulation forms, proofs, eight testbenches) | 1,333 s | 2,068 s | 1,442 s | 1,938 s |
-| Tests and coverage | 2,733 s | 5,460 s | 3,209 s | 6,410 s |
-| Mutants | 541 s | 1,075 s | not reached | |
-| Total | 4,608 s | 8,607 s | 4,655 s up to the coverage failure | 8,348 s |
+| Builds (lint, elaboration, simulation forms, proofs, eight testbenches) | 1,442 s | 1,938 s | 1,763 s | 2,819 s |
+| Tests and coverage | 3,209 s | 6,410 s | 4,154 s | 8,300 s |
+| Mutants | not reached | | 1,061 s | 2,111 s |
+| Total | 4,655 s up to a coverage failure | 8,348 s | 6,980 s | 13,230 s |
 
-The tests grew with the seeded `urgent_crowd`, `release_meet`,
-`release_meet_max` and `stored_crowd` entries, 33 in all.
+This tree adds 16 entries: `mc_spread_ready`, `xoff_release`,
+`mixed_speed_start`, `start_walker`, `release_starve`, `ct_short_tails` and
+`jumbo_allowance` on both builds, and two admission unit tests.
 
 ## Measured results
 
@@ -223,7 +217,7 @@ tests every port sends to a different output in each round.
 | Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 845 s of CPU time in all on 2 cores | | `make formal` |
 | RTL line and branch coverage, unit and reduced-build tests | 90% | | 99.46% of lines, 99.59% of branches | `make coverage` |
 | Cover points of the verification plan | all hit | | 10 of 10 hit | `make coverage` |
-| Mutants killed, deliberate one-line faults | 30 | 39 rows, none waived. 39 of 39 killed on this tree in one 8-core run of `make mutants` (557 s), M53 in a rerun after its line number was updated (Building and testing) | | `make mutants` |
+| Mutants killed, deliberate one-line faults | 30 | 41 rows, none waived, all 41 killed in the 2-core CI run of this tree (1,061 s), where M48, whose line was gone, failed the run and then left the table | | `make mutants` |
 | Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | not run on this tree; on the previous tree the distributor failed by 52.8 ps and every other unit met, worst +11.0 ps (control) (Synthesis, Known issues, item 6) | | `make synth` |
 | Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | under the earlier budgets fails setup by 9.0 ps at the slow corner on `rd_req` to `rd_gnt` (665.6 ps), 353.3 ps at the fast, hold 55.0 and 7.9 ps, no DRC violation; not run under the budgets of this tree, where the grant must leave by 1,020 ps (Known issues, item 7) | `make pnr` |
 | Cell bank placed and routed (26,401 cells, 38 macros, die of 29,664 um²) | routed, slack 0 or more | | routed without DRC violations, setup 231.3 and 973.7 ps, hold 58.2 and 6.1 ps, 12,560 MB, earlier attempt, RTL unchanged | `make pnr` |
@@ -232,7 +226,7 @@ tests every port sends to a different output in each round.
 | Gate-level checks of unit netlists from X and against RTL | pass | | reset from X passes on the netlist of every unit (`make gate-units`) and on the routed cell bank and link memory; cell bank comparison (9,570 reads) passed after the earlier floorplan changes, not rerun | `make gate`, `make gate-units` |
 | Reduced-build netlist (1,070,944 cells) from X through reset in Icarus | pass | | pass on the RTL before the walker's one-cell frees, not rerun | `make gate` |
 | Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | whole netlist not run (its Verilator build needs more than this machine). One unit's netlist at a time instead: both pass for all twelve units, the cell bank included, on the RTL of this tree, seed 1 (Known issues, item 9) | `make gate-units` |
-| Continuous integration, `.ci/run` from a clean clone with an empty HOME | 30 min on 8 cores, within 120 min | 77.6 min on 2 cores up to a coverage failure since fixed, mutants not reached, about 88 min expected in all; not measured on 8 cores (Building and testing) | | `.ci/run` |
+| Continuous integration, `.ci/run` from a clean clone with an empty HOME | 30 min on 8 cores, within 120 min | 116.3 min on 2 cores, failed on a mutant row whose line was gone, since removed, over the aim of 100 minutes (Known issues, item 25); not measured on 8 cores (Building and testing) | | `.ci/run` |
 
 ## Synthesis
 
@@ -871,3 +865,13 @@ run in CI without failing it.
     synthesis tool may merge into the last stage of the synchronizer when
     the top level is synthesized whole. The unit flows never see them
     together, and no keep attribute is set.
+25. One 2-core `.ci/run` of this tree took 116.3 minutes, over the aim of
+    100 minutes that leaves a margin under the 120-minute limit of a CI run
+    on a 2-core machine. Its mutants stage took 1,061 s against 541 s
+    on an earlier tree, which has not been broken down. The tests and coverage stage took 4,154 s against
+    3,209 s on the previous tree, with about 330 s of CPU time added by the
+    seven new top-level tests of both builds, and the rest while layout runs
+    shared the machine's memory with it. The run was not repeated on a
+    quiet machine. Shortening the longest full-build entries or running the
+    mutants of unchanged units less often would restore the margin, and
+    neither has been done.
