@@ -849,9 +849,8 @@ run in CI without failing it.
     `mc_spread_ready` fails on the earlier RTL on the reduced build only
     (`s_axis_tready[1]` low 109 cycles from cycle 148), because the full
     build's 16 banks did not lock, and it passes on both builds now. The
-    distributor's proof and its full-build top-level tests other than
-    `mc_spread_ready` were not rerun after the offer change before this
-    landing's CI run.
+    distributor's proof and every top-level test passed with the offers in
+    the 2-core CI run of this tree, apart from the listed failures.
 22. Copies of one multicast packet read in step by many ports ask one bank
     for a read per copy within one cell time (design review DR-38), which is
     the case of six or more reads due within five cycles that architecture
