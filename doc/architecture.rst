@@ -705,41 +705,74 @@ has a prefetched row and is not reserved for a multicast cell in that cycle.
 The cell at every rank is formed from the bank side, which comes from flops,
 while the request ranks are still being counted. A ranked request then takes
 the cell at its rank, and a bank is written when its rank is below the number
-of ranked requests. A bank is written at most once per cycle. A request whose
+of ranked requests and the request at its rank is not withheld (below). A bank is written at most once per cycle. A request whose
 previous cell lies in link bank ``b`` competes, round robin, with the other
 requests for link bank ``b``, and the losers wait. Grants to one port are at
 least 2 cycles apart.
 
-The cells of a multicast packet are spread over the banks. A request with
-``mcast`` set that is not the packet's first cell (a spread request) must not
-use a bank holding one of the packet's previous ``S`` cells, with ``S`` = 7 in
-the full build and ``Banks/2`` = 2 in the reduced build. The distributor keeps
-the banks of the latest ``S`` cells of the packet each port is writing. A
-spread request is not ranked. In cycle ``t`` port ``p`` is offered the
-``Banks/2`` banks ``(p + t + 2k) mod Banks`` in the order ``k`` = 0, 1 and so
-on. The offers are taken level by level. At one level every port is offered
-a different bank, and a waiting spread request reserves its offer when the
-bank is allowed, has at least two prefetched rows and was not reserved at a
-lower level. It is granted the reserved bank in the next cycle if it wins its
-link bank. Reservations therefore never collide with each other or with the
-ranked requests, and a multicast cell after the first is granted at most
-once every 3 cycles per port.
+The cells of a packet are kept apart. A cell after the first of a stored
+packet (``ct`` clear) or of a multicast packet must not use a bank holding
+one of the packet's previous ``S`` cells, with ``S`` = 7 in the full build and
+``Banks/2`` = 2 in the reduced build. These banks are the cell's excluded
+banks, and every other bank is allowed for it. The distributor keeps the
+banks of the latest ``S`` cells granted to each port, restarted by every
+first cell, so the excluded banks of every port come from flops a cycle
+ahead of the request. The first cell of a packet and the cells of a unicast
+cut-through frame have no excluded bank.
+
+A multicast cell after the first (a spread request) is not ranked. In cycle
+``t`` port ``p`` is offered the ``Banks/2`` banks ``(p + t + 2k) mod Banks``
+in the order ``k`` = 0, 1 and so on. The offers are taken level by level. At
+one level every port is offered a different bank, and a waiting spread
+request reserves its offer when the bank is allowed, has at least two
+prefetched rows and was not reserved at a lower level. It is granted the
+reserved bank in the next cycle if it wins its link bank. Reservations
+therefore never collide with each other or with the ranked requests, and a
+spread request is granted at most once every 3 cycles per port.
+
+A stored cell after the first is ranked like any other request and takes the
+open bank at its rank. It is granted only when that bank is allowed. The check
+is a mask per port and rank, formed on the bank side from the history flops
+and the bank order, and it is ANDed with the rank match. Otherwise the request
+is withheld, the bank at its rank is not written in that cycle, and from the
+next cycle until its grant the request is a spread request. A granted ranked
+cell therefore lies in the least-occupied open bank left by the requests
+ahead of it in port order, and that bank is allowed. A cell that falls back
+to the offers lies in an allowed bank that is not chosen by occupancy.
+
+Because every cell after the first of a stored packet avoids the banks of
+the 7 cells before it, any 8 consecutive cells of the packet lie in 8
+different banks. A 100 Gb/s port reads one cell per 5.46 cycles, so it asks
+one bank for at most one read of a packet in any 8 consecutive cells
+(43.7 cycles), and 16 ports ask at most 16 reads of one bank in any window of
+up to 43 cycles. A port whose window holds the end of one packet and the
+start of the next can read a bank once in each packet. In the reduced build
+any 3 consecutive cells of a packet lie in 3 banks.
 
 In two consecutive cycles a port is offered every bank once. While every
 bank holds two prefetched rows, a spread request that can reserve does so in
-one of two consecutive cycles (``a_spread_pace``). Its grant then comes at
-most 4 cycles after the previous one, the cell time of an ingress port that
-receives one beat per cycle. In the reduced build this follows from the
-offers alone. The two banks not excluded lie in the offers of both cycles,
-and the one other port offered them reserves at most once in the two cycles.
-In the full build the bound is checked by the unit testbench and the
-assertion, and it is not proved.
+one of two consecutive cycles (``a_spread_pace``). A spread request is
+therefore granted at most 2 cycles after it first waits for a reservation,
+and a multicast cell after the first at most 4 cycles after the previous
+grant of its port, the cell time of an ingress port that receives one beat
+per cycle. A withheld stored cell waits one cycle more, so its grant comes at
+most 3 cycles after the withhold and at most 5 cycles after the previous
+grant of its port (``a_withheld_pace``). In the reduced build this follows
+from the offers alone. The two banks not excluded lie in the offers of both
+cycles, and the one other port offered them reserves at most once in the two
+cycles. In the full build the bound is checked by the unit testbench and the
+assertion, and it is not proved. A reservation that loses its link bank
+reserves again, so the cycles of a lost reservation are left out of both
+assertions.
 
-Unicast requests and first cells keep the rules above. In a cycle in which all
-ports request, no spread request waits for a reservation, there is no
-link-bank conflict and every bank has a free row, all are granted. A ranked
-request may wait only because of a link-bank conflict or because fewer open
-banks than ranked requests have a free row.
+In a cycle in which all ports request, no spread request waits for a
+reservation, no stored cell is withheld, there is no link-bank conflict and
+every bank has a free row, all are granted. A ranked request may wait only because of a link-bank conflict,
+because fewer open banks than ranked requests have a free row or because its
+bank is excluded. The link bank of a request is the bank of the last cell
+granted to its port, taken from the history flops, so the link-bank match
+depends on flops only. The distributor asserts that it equals ``prev.bank``
+of the request.
 
 The spreading rule keeps the cut-through cells of consecutive cycles out of
 one bank. Because the occupancy counts lag the grants, the least-occupied bank
@@ -748,8 +781,8 @@ frames written in those cycles would then be read from that one bank at more
 than one cell per cycle. Each write request carries ``ct``, the mode of its
 frame, and a flop per bank records a grant of a cut-through cell. The rule
 reads these flops on the bank side, where it adds one gate level to the
-flop-driven order ahead of the rank count. Stored cells are placed by
-occupancy alone and do not mark a bank, because their reads do not follow
+flop-driven order ahead of the rank count. Stored cells do not mark a bank,
+because their reads do not follow
 their writes. Applied to every write, the rule also moved stored cells, and
 the start times that ``shaper_min_strict`` measures on the full build shifted
 past its limit on seed 1. The rank order is given in the table below.
@@ -1396,6 +1429,12 @@ ends in the window, the due walker read, and a due release read if the free
 paths add one (each at most 1 in 33 cycles). At the reset settings ``L`` is
 about 4, so five reads fit in five cycles. The margin of a case is ``L``
 less the longest wait, with the due walker read counted.
+
+Every cell after the first of a stored packet avoids the banks of the
+packet's previous 7 cells in the full build (Section 4.4). A 100 Gb/s port
+reading one stored packet therefore asks one bank for at most one read in
+any 43 cycles, and the 16 ports ask at most 16 reads of one bank in such a
+window. A port crossing into its next packet can add one more read.
 
 The distributor ranks a bank given a cut-through cell in the previous cycle
 behind every other open bank (Section 4.4). The cut-through cells of one bank are therefore
