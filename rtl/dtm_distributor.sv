@@ -172,8 +172,9 @@ module dtm_distributor #(
   // ===========================================================================
   // Spreading
   // ===========================================================================
-  // A spread request is a multicast cell after the first. It avoids the banks of its packet's latest SpreadCells cells and
-  // is not ranked. Port p is offered the OfferLevels banks of parity (p + t)
+  // A spread request is a multicast cell after the first, or a stored cell
+  // withheld from its ranked bank. It avoids the banks of its packet's latest
+  // SpreadCells cells and is not ranked. Port p is offered the OfferLevels banks of parity (p + t)
   // in cycle t, as (p + t), (p + t + 2) and so on. Offers are taken level by
   // level, and within one level every port is offered a different bank, so
   // a waiting spread request reserves the first allowed offer that no port
@@ -195,16 +196,28 @@ module dtm_distributor #(
   logic [      Banks-1:0] resv_bank    [Ports];
   logic [      Banks-1:0] claim_mask;
   logic [      Banks-1:0] claim_next;
+  logic [      Ports-1:0] withheld;
+  logic [      Ports-1:0] apart_waived;
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      spread_req[port]  = wr_req[port].mcast && !wr_req[port].first;
       spread_mask[port] = '0;
       for (int age = 0; age < SpreadCells; age++) begin
         if (history_valid[port][age]) begin
           spread_mask[port][history_bank[port][age]] = 1'b1;
         end
       end
+    end
+  end
+
+  // A stored cell is not kept apart while no allowed bank holds two
+  // prefetched rows, because it could then wait for as long as the other
+  // banks stay full
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      apart_waived[port] = ((bank_avail_two & ~spread_mask[port]) == '0);
+      spread_req[port]   = (wr_req[port].mcast && !wr_req[port].first) ||
+                           (withheld[port] && !apart_waived[port]);
     end
   end
 
@@ -277,7 +290,7 @@ module dtm_distributor #(
             history_valid[port][age] <= history_valid[port][age-1] && !wr_req[port].first;
           end
           history_bank[port][0]  <= wr_gnt_cell[port].bank;
-          history_valid[port][0] <= wr_req[port].mcast;
+          history_valid[port][0] <= 1'b1;
         end
       end
     end
@@ -305,12 +318,24 @@ module dtm_distributor #(
   end
 
   // Link bank arbitration in port order
+  // The link bank of a request is the bank of the port's last granted cell,
+  // taken from the history flops rather than from prev, so the comparison
+  // stays off the request path.
+  logic [Ports-1:0] link_same[Ports];
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      for (int other = 0; other < Ports; other++) begin
+        link_same[port][other] = (history_bank[other][0] == history_bank[port][0]);
+      end
+    end
+  end
+
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
       link_lose[port] = 1'b0;
       for (int other = 0; other < Ports; other++) begin
-        if (req_link[other] && port_ahead[port][other] &&
-            (wr_req[other].prev.bank == wr_req[port].prev.bank)) begin
+        if (req_link[other] && port_ahead[port][other] && link_same[port][other]) begin
           link_lose[port] = 1'b1;
         end
       end
@@ -357,6 +382,22 @@ module dtm_distributor #(
     end
   end
 
+  // Ranks whose bank holds one of the port's latest cells
+  logic [Banks-1:0] rank_excluded[Ports];
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      rank_excluded[port] = '0;
+      for (int rank = 0; rank < Banks; rank++) begin
+        for (int bank = 0; bank < Banks; bank++) begin
+          if (bank_open[bank] && bank_rank[bank] == RankW'(rank) && spread_mask[port][bank]) begin
+            rank_excluded[port][rank] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Match
   // ===========================================================================
@@ -369,6 +410,9 @@ module dtm_distributor #(
   logic     [Ports-1:0] port_gnt;
   logic     [Ports-1:0] spread_gnt;
   logic     [RankW-1:0] ranked_count;
+  logic     [Ports-1:0] req_apart;
+  logic     [Ports-1:0] req_withheld;
+  logic     [Banks-1:0] bank_withheld;
   cell_id_t             port_cell    [Ports];
   cell_id_t             spread_cell  [Ports];
   bank_wr_t             bank_wr_d    [Banks];
@@ -376,10 +420,29 @@ module dtm_distributor #(
 
   assign ranked_count = count_ones(CountN'(req_ranked));
 
+  // A stored cell after the first is withheld when the bank at its rank holds
+  // one of its packet's latest cells
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      req_apart[port]    = !wr_req[port].first && !wr_req[port].ct && !apart_waived[port];
+      req_withheld[port] = req_ranked[port] && req_apart[port] &&
+                           rank_excluded[port][req_rank[port][BankW-1:0]];
+    end
+    for (int bank = 0; bank < Banks; bank++) begin
+      bank_withheld[bank] = 1'b0;
+      for (int port = 0; port < Ports; port++) begin
+        if (req_ranked[port] && req_apart[port] && spread_mask[port][bank] &&
+            req_rank[port] == bank_rank[bank]) begin
+          bank_withheld[bank] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
       for (int bank = 0; bank < Banks; bank++) begin
-        match[port][bank] = (req_ranked[port] && bank_open[bank] &&
+        match[port][bank] = (req_ranked[port] && !req_withheld[port] && bank_open[bank] &&
                              (req_rank[port] == bank_rank[bank])) ||
                             (req_eligible[port] && spread_req[port] && resv_bank[port][bank]);
       end
@@ -397,7 +460,8 @@ module dtm_distributor #(
           spread_cell[port].row  = spread_cell[port].row | bank_head[bank];
         end
       end
-      port_gnt[port] = spread_gnt[port] || (req_ranked[port] && req_rank[port] < open_count);
+      port_gnt[port] = spread_gnt[port] ||
+                       (req_ranked[port] && !req_withheld[port] && req_rank[port] < open_count);
       port_cell[port] = spread_req[port] ? spread_cell[port] : rank_cell[req_rank[port][BankW-1:0]];
     end
   end
@@ -405,6 +469,7 @@ module dtm_distributor #(
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
       bank_pop[bank] = bank_open[bank] && bank_rank[bank] < ranked_count;
+      bank_pop[bank] = bank_pop[bank] && !bank_withheld[bank];
       for (int port = 0; port < Ports; port++) begin
         if (spread_gnt[port] && resv_bank[port][bank]) begin
           bank_pop[bank] = 1'b1;
@@ -451,6 +516,15 @@ module dtm_distributor #(
           link_wr_d[link].next  = link_wr_d[link].next | port_cell[port];
         end
       end
+    end
+  end
+
+  // A withheld request goes through the offers until it is granted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      withheld <= '0;
+    end else begin
+      withheld <= (withheld | req_withheld) & ~port_gnt;
     end
   end
 
@@ -642,7 +716,8 @@ module dtm_distributor #(
 
   // Expected grant count
   // One port per requested link bank wins it. The ranked winners are granted
-  // up to the number of open banks, and every spread winner is granted.
+  // up to the number of open banks, less those withheld, and every spread
+  // winner is granted.
   int unsigned expect_grants;
   int unsigned link_banks;
   int unsigned link_winners;
@@ -651,6 +726,7 @@ module dtm_distributor #(
     automatic logic        [Banks-1:0] links_used = '0;
     automatic int unsigned             ranked = 0;
     automatic int unsigned             spread = 0;
+    automatic int unsigned             held = 0;
     link_winners = 0;
     for (int port = 0; port < Ports; port++) begin
       if (req_link[port]) begin
@@ -664,9 +740,13 @@ module dtm_distributor #(
       end else if (req_eligible[port]) begin
         ranked++;
       end
+      if (req_withheld[port]) begin
+        held++;
+      end
     end
     link_banks = $countones(links_used);
-    expect_grants = spread + ((ranked < $countones(bank_open)) ? ranked : $countones(bank_open));
+    expect_grants = spread + ((ranked < $countones(bank_open)) ? ranked : $countones(bank_open)) -
+        held;
   end
 
   a_link_winners :
@@ -806,6 +886,60 @@ module dtm_distributor #(
   logic resv_lost;
   assign resv_lost = (resv_valid & ~port_gnt) != '0;
 
+  // Banks of each port's packet so far, and the bank at each request's rank,
+  // found apart from the rank mask
+  logic [Banks-1:0] packet_banks  [Ports];
+  logic [Ports-1:0] rank_in_packet;
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      packet_banks[port]   = '0;
+      rank_in_packet[port] = 1'b0;
+      for (int age = 0; age < SpreadCells; age++) begin
+        if (history_valid[port][age]) packet_banks[port][history_bank[port][age]] = 1'b1;
+      end
+      for (int bank = 0; bank < Banks; bank++) begin
+        if (bank_open[bank] && bank_rank[bank] == req_rank[port] && packet_banks[port][bank]) begin
+          rank_in_packet[port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Cycles each request has waited, and whether a cause outside the pace
+  // bound came up meanwhile: a bank short of two rows, a lost reservation,
+  // a lost link bank or no open bank at the request's rank
+  logic [Ports-1:0] wait_cause;
+  logic [Ports-1:0] wait_excused;
+  logic [      2:0] wait_age    [Ports];
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      wait_cause[port] = (bank_avail_two != '1) || resv_lost ||
+                         (req_link[port] && link_lose[port]) ||
+                         (req_ranked[port] && req_rank[port] >= open_count);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_excused <= '0;
+      for (int port = 0; port < Ports; port++) begin
+        wait_age[port] <= '0;
+      end
+    end else begin
+      for (int port = 0; port < Ports; port++) begin
+        if (wr_req_valid[port] && !wr_gnt_valid[port] && !port_gnt[port]) begin
+          wait_age[port]     <= (wait_age[port] == '1) ? wait_age[port] : wait_age[port] + 1'b1;
+          wait_excused[port] <= wait_excused[port] || wait_cause[port];
+        end else begin
+          wait_age[port]     <= '0;
+          wait_excused[port] <= 1'b0;
+        end
+      end
+    end
+  end
+
   for (genvar port = 0; port < Ports; port++) begin : g_port_assert
     a_resv_onehot :
     assert property (@(posedge clk) disable iff (!rst_n) resv_valid[port] |-> $onehot(
@@ -840,6 +974,33 @@ module dtm_distributor #(
         port_gnt[port] && spread_req[port] |-> resv_valid[port])
     else $error("port %0d multicast cell granted without a reservation", port);
 
+    // Cells of a stored packet kept apart
+    a_link_history :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_req_valid[port] && wr_req[port].prev_valid |->
+        history_valid[port][0] && (wr_req[port].prev.bank == history_bank[port][0]))
+    else $error("port %0d previous cell is not its last granted cell", port);
+    a_apart :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_gnt[port] && !wr_req[port].first && !wr_req[port].ct &&
+        ((bank_avail_two & ~packet_banks[port]) != '0) |->
+        !packet_banks[port][port_cell[port].bank])
+    else $error("port %0d stored cell granted a bank of its packet's latest cells", port);
+    a_withheld_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_withheld[port] == (req_ranked[port] && !wr_req[port].first && !wr_req[port].ct &&
+                               ((bank_avail_two & ~packet_banks[port]) != '0) &&
+                               rank_in_packet[port]))
+    else $error("port %0d withheld against the bank at its rank", port);
+
+    // A request is granted within 3 cycles of being seen while nothing
+    // outside the pace bound held it
+    a_grant_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_req_valid[port] && !wr_gnt_valid[port] && (wait_age[port] >= 3'd3) &&
+        !wait_excused[port] && !wait_cause[port] |-> port_gnt[port])
+    else $error("port %0d request waited %0d cycles without a cause", port, wait_age[port]);
+
     // With every bank holding two rows, some offer of two consecutive cycles
     // is allowed and free, so a spread request never waits a third cycle. A
     // reservation that loses its link bank reserves again and can take a
@@ -849,6 +1010,11 @@ module dtm_distributor #(
         resv_wait[port] && !resv_take[port] && (bank_avail_two == '1) && !resv_lost |=>
         !(resv_wait[port] && !resv_take[port] && (bank_avail_two == '1) && !resv_lost))
     else $error("port %0d spread request found no offer in two cycles", port);
+
+    c_withheld :
+    cover property (@(posedge clk) disable iff (!rst_n) req_withheld[port]);
+    c_withheld_granted :
+    cover property (@(posedge clk) disable iff (!rst_n) withheld[port] && port_gnt[port]);
   end
 `endif
 

@@ -25,6 +25,9 @@ module tb_distributor;
   // A spread request reserves within two cycles of being seen and is granted
   // the cycle after, so its grant comes at most 4 cycles after the request
   localparam int unsigned SpreadWait = 5;
+  // A stored cell withheld from its ranked bank reserves an offer and is
+  // granted at most 3 cycles after the withhold
+  localparam int unsigned ApartWait = GrantWait + 3;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and unit
@@ -156,7 +159,6 @@ module tb_distributor;
   // Traffic policy
   int unsigned load_pct;
   int unsigned prev_mode;
-  int unsigned prev_bank;
   int unsigned max_cells;
   int unsigned free_pct;
   int unsigned read_pct;
@@ -185,16 +187,31 @@ module tb_distributor;
   int unsigned max_wait_seen;
   int unsigned spread_grants;
   int unsigned max_spread_wait;
+  int unsigned apart_grants;
+  int unsigned apart_late;
   int unsigned walk_frees;
   int unsigned release_frees;
   int unsigned paired_frees;
 
   localparam int unsigned PrevNone = 0;
   localparam int unsigned PrevChain = 1;
-  localparam int unsigned PrevFixed = 2;
 
   function automatic bit spread_request(input int p);
     return req[p].mcast && !req[p].first;
+  endfunction
+
+  // A stored cell after the first, kept out of its packet's latest banks
+  function automatic bit apart_request(input int p);
+    return !req[p].first && !req[p].ct && !req[p].mcast;
+  endfunction
+
+  function automatic bit in_latest_banks(input int p, input int b);
+    int unsigned newest;
+    newest = pkt_banks[p].size();
+    for (int unsigned k = 1; k <= SpreadCells && k <= newest; k++) begin
+      if (pkt_banks[p][newest-k] == b) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic string cell_text(input cell_id_t id);
@@ -273,6 +290,17 @@ module tb_distributor;
                    pkt_cells[p] - k
                    ));
             end
+          end
+        end
+        if (apart_request(p) && in_latest_banks(p, b)) begin
+          bit other_free;
+          other_free = 1'b0;
+          for (int other = 0; other < Banks; other++) begin
+            if (!in_latest_banks(p, other) && bank_settled(other)) other_free = 1'b1;
+          end
+          if (other_free) begin
+            fail($sformatf("port %0d stored cell %0d in bank %0d, which holds one of its latest %0d",
+                           p, pkt_cells[p], b, SpreadCells));
           end
         end
         if (fresh_order[b] && r != int'(fresh_next[b])) begin
@@ -385,9 +413,20 @@ module tb_distributor;
       rank_checks++;
       for (int b = 0; b < Banks; b++) begin
         if (bank_port[b] == -1 || spread_request(bank_port[b])) continue;
+        // A stored cell that waited may have gone through the offers
+        if (apart_request(bank_port[b]) && cycle - req_since[bank_port[b]] >= 2) continue;
         for (int other = 0; other < Banks; other++) begin
           bit beaten;
+          bit kept_apart;
           if (bank_port[other] != -1 || !settled[other]) continue;
+          // A stored cell withheld from a bank of its packet leaves it unused
+          kept_apart = 1'b0;
+          for (int p = 0; p < Ports; p++) begin
+            if (req_on[p] && !granted_now[p] && apart_request(p) && in_latest_banks(p, other)) begin
+              kept_apart = 1'b1;
+            end
+          end
+          if (kept_apart) continue;
           // A bank written in the cycle before ranks behind one that was not
           if (written_before[other] && !written_before[b]) continue;
           beaten = 1'b1;
@@ -447,7 +486,11 @@ module tb_distributor;
       if (spread_request(p)) begin
         spread_grants++;
         if (cycle - req_since[p] > max_spread_wait) max_spread_wait = cycle - req_since[p];
-      end else if (cycle - req_since[p] > max_wait_seen) begin
+      end else if (apart_request(p)) begin
+        apart_grants++;
+        if (cycle - req_since[p] >= 2) apart_late++;
+      end
+      if (!spread_request(p) && cycle - req_since[p] > max_wait_seen) begin
         max_wait_seen = cycle - req_since[p];
       end
     end
@@ -503,7 +546,14 @@ module tb_distributor;
           fail($sformatf(
                "spread request of port %0d waited %0d cycles with rows free", p, cycle - req_since[p]));
         end
+        if (req_on[p] && !granted_now[p] && apart_request(p) && cycle - req_since[p] >= ApartWait &&
+            cycle >= reset_cycle + SettleWindow + 2) begin
+          fail($sformatf(
+               "stored cell of port %0d waited %0d cycles with rows free", p, cycle - req_since[p]));
+        end
         if (req_on[p] && !granted_now[p] && !spread_request(
+                p
+            ) && !apart_request(
                 p
             ) && cycle - req_since[p] >= GrantWait && cycle >= reset_cycle + SettleWindow + 2) begin
           fail($sformatf(
@@ -542,11 +592,6 @@ module tb_distributor;
       PrevChain: begin
         req[p].prev_valid = chain_on[p];
         req[p].prev       = chain_last[p];
-      end
-      PrevFixed: begin
-        req[p].prev_valid = 1'b1;
-        req[p].prev.bank  = BankW'(prev_bank);
-        req[p].prev.row   = RowW'($urandom_range(Rows - 1));
       end
       default: ;
     endcase
@@ -886,6 +931,11 @@ module tb_distributor;
         new_request(p);
         req[p].prev_valid = (round > 0) && (round % 4 != 3);
         req[p].prev       = chain_last[p];
+        // Cut-through cells, which are not kept apart
+        if (!req[p].first) begin
+          pkt_ct[p]  = 1'b1;
+          req[p].ct  = 1'b1;
+        end
       end
       first = 0;
       while (pending_requests() > 0) begin
@@ -911,28 +961,41 @@ module tb_distributor;
     expect_free_count();
   endtask
 
-  // Every request has its previous cell in one link bank
+  // Every request has its previous cell in one link bank. The first cells of
+  // all ports go to the only bank with free rows, and the second cells then
+  // request together once the other banks have rows again.
   task automatic test_link_conflict();
-    for (int round = 0; round < 20; round++) begin
-      set_policy(0, PrevFixed, 72, 20, 0, 2000);
-      auto_reads = 1'b1;
-      prev_bank  = $urandom_range(Banks - 1);
+    for (int round = 0; round < 6; round++) begin
+      int link_bank;
+      fill_all();
+      link_bank = $urandom_range(Banks - 1);
+      free_rows(link_bank, Ports);
+      repeat (SettleWindow) step();
+      set_policy(0, PrevChain, 72, 0, 0, TotalCells);
       for (int p = 0; p < Ports; p++) begin
-        cells_left[p] = 1;
+        cells_left[p] = 2;
         new_request(p);
       end
+      wait_no_requests(4 * Ports + 20, "first cells not granted in the link bank");
+      for (int p = 0; p < Ports; p++) begin
+        if (chain_last[p].bank != BankW'(link_bank)) fail("first cell outside the link bank");
+      end
+
+      for (int k = 0; k < 4; k++) begin
+        for (int b = 0; b < Banks; b++) begin
+          if (b == link_bank) continue;
+          rd_drive[b].valid = 1'b1;
+          rd_drive[b].free  = 1'b1;
+          rd_drive[b].row   = RowW'(row_list[b][$urandom_range(used_rows(b)-1)]);
+        end
+        step();
+      end
+      repeat (SettleWindow) step();
+      for (int p = 0; p < Ports; p++) new_request(p);
       wait_no_requests(Ports + 8, "link-bank round robin left a port waiting");
       repeat (2) step();
     end
-
-    // Two groups of ports on two link banks
-    set_policy(80, PrevFixed, 72, 20, 10, 4000);
-    auto_reads = 1'b1;
-    for (int c = 0; c < 3000; c++) begin
-      prev_bank = $urandom_range(1);
-      step();
-    end
-    quiesce();
+    free_everything();
   endtask
 
   // Skewed occupancy: the emptiest banks must be chosen first
@@ -1062,6 +1125,8 @@ module tb_distributor;
     end
     quiesce();
     expect_free_count();
+    $display("random: %0d stored cells after the first, %0d granted 2 or more cycles late",
+             apart_grants, apart_late);
     free_everything();
   endtask
 
@@ -1190,6 +1255,8 @@ module tb_distributor;
     max_wait_seen     = 0;
     spread_grants     = 0;
     max_spread_wait   = 0;
+    apart_grants      = 0;
+    apart_late        = 0;
     walk_frees        = 0;
     paired_frees      = 0;
     release_frees     = 0;
