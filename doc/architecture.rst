@@ -739,6 +739,10 @@ next cycle until its grant the request is a spread request. A granted ranked
 cell therefore lies in the least-occupied open bank left by the requests
 ahead of it in port order, and that bank is allowed. A cell that falls back
 to the offers lies in an allowed bank that is not chosen by occupancy.
+While no allowed bank of a stored cell holds two prefetched rows, the rule
+is waived for that cell and it is placed by its rank alone. Without the
+waiver a cell whose allowed banks stay full would wait until rows of those
+banks are freed, which no bound covers.
 
 Because every cell after the first of a stored packet avoids the banks of
 the 7 cells before it, any 8 consecutive cells of the packet lie in 8
@@ -751,19 +755,23 @@ any 3 consecutive cells of a packet lie in 3 banks.
 
 In two consecutive cycles a port is offered every bank once. While every
 bank holds two prefetched rows, a spread request that can reserve does so in
-one of two consecutive cycles (``a_spread_pace``). A spread request is
-therefore granted at most 2 cycles after it first waits for a reservation,
-and a multicast cell after the first at most 4 cycles after the previous
-grant of its port, the cell time of an ingress port that receives one beat
-per cycle. A withheld stored cell waits one cycle more, so its grant comes at
-most 3 cycles after the withhold and at most 5 cycles after the previous
-grant of its port (``a_withheld_pace``). In the reduced build this follows
-from the offers alone. The two banks not excluded lie in the offers of both
-cycles, and the one other port offered them reserves at most once in the two
-cycles. In the full build the bound is checked by the unit testbench and the
-assertion, and it is not proved. A reservation that loses its link bank
-reserves again, so the cycles of a lost reservation are left out of both
-assertions.
+one of two consecutive cycles (``a_spread_pace``). In the reduced build this
+follows from the offers alone. The two banks not excluded lie in the offers
+of both cycles, and the one other port offered them reserves at most once in
+the two cycles. In the full build the bound is checked by the unit testbench
+and the assertion, and it is not proved. A reservation that loses its link
+bank reserves again, so the cycles of a lost reservation are left out.
+
+A spread request is therefore granted at most 2 cycles after it first waits
+for a reservation, and a multicast cell after the first at most 4 cycles
+after the previous grant of its port, the cell time of an ingress port that
+receives one beat per cycle. A withheld stored cell waits one cycle more.
+Its grant comes at most 3 cycles after the withhold, and at most 5 cycles
+after the previous grant of its port. The cell time of 4 cycles is
+therefore not kept for a withheld cell. Every request is granted within 3 cycles of its first
+request cycle unless a bank holds fewer than two prefetched rows, a
+reservation or link bank is lost, or no open bank is left at its rank
+(``a_grant_wait``).
 
 In a cycle in which all ports request, no spread request waits for a
 reservation, no stored cell is withheld, there is no link-bank conflict and
