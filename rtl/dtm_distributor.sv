@@ -212,12 +212,22 @@ module dtm_distributor #(
 
   // A stored cell is not kept apart while no allowed bank holds two
   // prefetched rows, because it could then wait for as long as the other
-  // banks stay full
+  // banks stay full. The waiver is registered, a cycle late, to keep the
+  // prefetch counts off the request ranks.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apart_waived <= '0;
+    end else begin
+      for (int port = 0; port < Ports; port++) begin
+        apart_waived[port] <= ((bank_avail_two & ~spread_mask[port]) == '0);
+      end
+    end
+  end
+
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      apart_waived[port] = ((bank_avail_two & ~spread_mask[port]) == '0);
-      spread_req[port]   = (wr_req[port].mcast && !wr_req[port].first) ||
-                           (withheld[port] && !apart_waived[port]);
+      spread_req[port] = (wr_req[port].mcast && !wr_req[port].first) ||
+                         (withheld[port] && !apart_waived[port]);
     end
   end
 
@@ -890,6 +900,17 @@ module dtm_distributor #(
   // found apart from the rank mask
   logic [Banks-1:0] packet_banks  [Ports];
   logic [Ports-1:0] rank_in_packet;
+  logic [Ports-1:0] allowed_rows_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allowed_rows_q <= '0;
+    end else begin
+      for (int port = 0; port < Ports; port++) begin
+        allowed_rows_q[port] <= ((bank_avail_two & ~packet_banks[port]) != '0);
+      end
+    end
+  end
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
@@ -982,15 +1003,13 @@ module dtm_distributor #(
     else $error("port %0d previous cell is not its last granted cell", port);
     a_apart :
     assert property (@(posedge clk) disable iff (!rst_n)
-        port_gnt[port] && !wr_req[port].first && !wr_req[port].ct &&
-        ((bank_avail_two & ~packet_banks[port]) != '0) |->
+        port_gnt[port] && !wr_req[port].first && !wr_req[port].ct && allowed_rows_q[port] |->
         !packet_banks[port][port_cell[port].bank])
     else $error("port %0d stored cell granted a bank of its packet's latest cells", port);
     a_withheld_rule :
     assert property (@(posedge clk) disable iff (!rst_n)
         req_withheld[port] == (req_ranked[port] && !wr_req[port].first && !wr_req[port].ct &&
-                               ((bank_avail_two & ~packet_banks[port]) != '0) &&
-                               rank_in_packet[port]))
+                               allowed_rows_q[port] && rank_in_packet[port]))
     else $error("port %0d withheld against the bank at its rank", port);
 
     // A request is granted within 3 cycles of being seen while nothing
