@@ -217,6 +217,18 @@ module fv_distributor (
     end
   end
 
+  // A stored cell after the first is granted a bank outside its packet's
+  // latest cells unless the rule is waived
+  always_comb begin
+    if (rst_n) begin
+      for (int p = 0; p < Ports; p++) begin
+        if (dut.port_gnt[p] && !wr_req[p].first && !wr_req[p].ct && !dut.apart_waived[p]) begin
+          assert (!dut.spread_mask[p][dut.port_cell[p].bank]);
+        end
+      end
+    end
+  end
+
   // Free rows held by each bank: fresh, listed, read from a list and
   // prefetched, against the rows allocated and being written
   for (genvar b = 0; b < Banks; b++) begin : g_bank
