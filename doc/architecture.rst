@@ -739,8 +739,10 @@ next cycle until its grant the request is a spread request. A granted ranked
 cell therefore lies in the least-occupied open bank left by the requests
 ahead of it in port order, and that bank is allowed. A cell that falls back
 to the offers lies in an allowed bank that is not chosen by occupancy.
-While no allowed bank of a stored cell holds two prefetched rows, the rule
-is waived for that cell and it is placed by its rank alone. Without the
+While no allowed bank of a stored cell held two prefetched rows in the
+previous cycle, the rule is waived for that cell and it is placed by its rank
+alone. The waiver is registered to keep the prefetch counts off the request
+ranks. Without the
 waiver a cell whose allowed banks stay full would wait until rows of those
 banks are freed, which no bound covers.
 
@@ -778,8 +780,8 @@ reservation, no stored cell is withheld, there is no link-bank conflict and
 every bank has a free row, all are granted. A ranked request may wait only because of a link-bank conflict,
 because fewer open banks than ranked requests have a free row or because its
 bank is excluded. The link bank of a request is the bank of the last cell
-granted to its port, taken from the history flops, so the link-bank match
-depends on flops only. The distributor asserts that it equals ``prev.bank``
+granted to its port, taken from the history flops, so the comparison of
+link banks depends on flops only. The distributor asserts that it equals ``prev.bank``
 of the request.
 
 The spreading rule keeps the cut-through cells of consecutive cycles out of
