@@ -667,6 +667,18 @@ Test                    Stimulus and checks                                     
 ``mc_jumbo``            A third of the buffer held in paused queues, the even     4.3, DR-18
                         ports released, then four 9,216-byte multicast frames
                         to every port. No copy may carry the error flag
+``mc_link_conflict``    Eight rounds. Every fourth ingress sends bitmap frames    3.4, 4.2,
+                        to the next two ports (2 cells, then up to 4, 8 and 12    DR-37
+                        cells, twice), and the other ingress ports send
+                        unicast frames of 2 to 12 cells, all at one beat per
+                        cycle and about 96 cells per sender and round (48
+                        reduced). The last four rounds move the multicast
+                        senders by two ports. A probe at the ingress write
+                        requests counts the cycles in which a waiting spread
+                        request saw another port granted a cell with its link
+                        bank, and fails at zero. Checks: ``s_axis_tready``
+                        high in every cycle, no frame dropped or flagged,
+                        every frame intact and in order
 ``mc_group_b2b``        Every port sends bursts of 2 to 6 frames with no idle      3.3, 7
                         cycle between them: group frames of one beat (1 to 32
                         bytes) and of two beats (33 to 64 bytes) and unicast
@@ -720,6 +732,32 @@ Test                    Stimulus and checks                                     
                         Stored probes are enqueued whole, so only their mean
                         latencies are compared
 ======================  ========================================================  ===============
+
+The tests that crowd the stored reads of every port on one bank, round after
+round, are listed in the table below. Every round is checked as in
+``stored_crowd``: every frame of the round sent once, no flagged frame and no
+underrun beat, ``TX_UNDERRUN``, ``TX_ERR`` and ``INT_STATUS`` bit 3 zero
+after the round, and every frame intact and in order.
+
+=========================  ======================================================  ===============
+Test                       Stimulus and checks                                     Specification
+=========================  ======================================================  ===============
+``stored_crowd_repeat``    Bank 0 is emptied as in ``stored_crowd`` (20 cells per  4.1, 4.3
+                           port full, 24 reduced) and six rounds follow. In each,
+                           ingress 0 writes at half rate into paused queues of
+                           class 6 a shuffled mix of frames for every port,
+                           interleaved across the ports: one frame of 8 to 16
+                           cells or two of 6 to 9, and frames of 1 to 3 cells
+                           for the rest. Class 6 is released on every port in
+                           one cycle, with the MACs at 100 Gb/s and ``EGR_CFG``
+                           at its reset value
+``mc_jumbo_all``           Five rounds into an empty block with every port at      4.3, DR-38
+                           100 Gb/s. Each sends one stored 9,216-byte bitmap
+                           frame to every port, and the last round two back to
+                           back, so that the copies read each cell of one bank
+                           in step. Every copy must be certain of admission, and
+                           ``FREE_CELLS`` must equal the buffer before each round
+=========================  ======================================================  ===============
 
 3.1 Pause
 ---------

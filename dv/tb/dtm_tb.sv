@@ -775,6 +775,7 @@ module dtm_tb
   `include "dtm_tb_tests_walker.svh"
   `include "dtm_tb_tests_release.svh"
   `include "dtm_tb_tests_lead.svh"
+  `include "dtm_tb_tests_spread.svh"
 
   // ===========================================================================
   // Test selection

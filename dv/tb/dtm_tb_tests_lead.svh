@@ -481,6 +481,6 @@ task automatic run_test_lead(string name, output bit found);
     "release_starve":    test_release_starve();
     "ct_short_tails":    test_ct_short_tails();
     "jumbo_allowance":   test_jumbo_allowance();
-    default:             found = 1'b0;
+    default:             run_test_spread(name, found);
   endcase
 endtask
