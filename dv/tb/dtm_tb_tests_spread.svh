@@ -10,11 +10,14 @@
 // targets) are counted at the ingress write requests, together with the
 // cycles in which one of them stayed without a grant while another port was
 // granted a cell whose previous cell lies in the same link bank. Both ports
-// must have requested with that link bank in the cycle before. Taken at the
+// must have requested with that link bank in the cycle before. The longest
+// wait of a spread request for its grant is kept as well. Taken at the
 // ingress, so not in the gate-level build.
 bit              spread_watch = 1'b0;
 longint unsigned spread_cells;
 longint unsigned spread_link_losses;
+longint unsigned spread_longest_wait;
+longint unsigned spread_since        [P];
 
 `ifndef DTM_TB_GATE
 logic        [P-1:0] probe_linked;
@@ -37,8 +40,13 @@ always @(posedge clk) begin
   if (rst_n && spread_watch) begin
     for (int m = 0; m < P; m++) begin
       if (!(probe_linked[m] && probe_mcast[m])) continue;
+      if (spread_since[m] == 0) spread_since[m] = tb_cycle;
       if (probe_grant[m]) begin
         spread_cells++;
+        if (tb_cycle - spread_since[m] > spread_longest_wait) begin
+          spread_longest_wait = tb_cycle - spread_since[m];
+        end
+        spread_since[m] = 0;
         continue;
       end
       if (!probe_linked_before[m] || probe_grant_before[m] ||
@@ -53,6 +61,7 @@ always @(posedge clk) begin
     end
   end
   for (int p = 0; p < P; p++) begin
+    if (!(probe_linked[p] && probe_mcast[p])) spread_since[p] = 0;
     probe_linked_before[p] = probe_linked[p];
     probe_grant_before[p]  = probe_grant[p];
     probe_bank_before[p]   = probe_link_bank[p];
@@ -61,9 +70,11 @@ end
 `endif
 
 task automatic spread_watch_start();
-  spread_cells       = 0;
-  spread_link_losses = 0;
-  spread_watch       = 1'b1;
+  spread_cells        = 0;
+  spread_link_losses  = 0;
+  spread_longest_wait = 0;
+  for (int p = 0; p < P; p++) spread_since[p] = 0;
+  spread_watch = 1'b1;
 endtask
 
 // =============================================================================
@@ -146,8 +157,8 @@ task automatic test_mc_link_conflict();
     spread_watch = 1'b0;
     check_spread_ready(what, all_ports());
 `ifndef DTM_TB_GATE
-    $display("INFO %s: %0d spread cells granted, %0d cycles of a spread request passed over for its link bank",
-             what, spread_cells, spread_link_losses);
+    $display("INFO %s: %0d spread cells granted, %0d cycles of a spread request passed over for its link bank, longest wait for a grant %0d cycles",
+             what, spread_cells, spread_link_losses, spread_longest_wait);
     total_losses += spread_link_losses;
     total_spread += spread_cells;
 `endif
