@@ -447,3 +447,163 @@ DR-39      The interface specification (Section 6.3) states the rise as a level,
            within 16 cycles of any cycle in which ``shared_used`` is at or above the   ``top_xoff_release``. No test of a point
            XOFF point.                                                                 falling below a held use.
 =========  ==========================================================================  ==========================================
+
+6 Review of the stored placement rule and the stored start
+==========================================================
+
+A review of the rule that keeps the cells of a stored packet out of the banks
+of its previous cells, the stored start of 6 cells and the count per bank of
+the read lead (Debrecen-TM Architecture, Sections 4.4, 4.9, 4.9.1 and 4.10,
+and Interface Specification, Sections 3.4 and 4.3) reported the cases below.
+It read the documents only. Three findings are of high severity, because each
+ends a frame in an underrun that the interface specification does not allow.
+They are listed in the table below.
+
+=========  ==================================================  ==================================================  ==========================================
+ID         Failing case                                        Fix                                                 Covered by
+=========  ==================================================  ==================================================  ==========================================
+DR-40      Full build at the reset values. Bank 0 is emptied   Rank each request by its own packet, not by its     New ``top_short_beside_long`` and
+           far below the other banks. Ingress 0 writes into a  port. A request of a packet that has not started,   ``top_r_short_beside_long`` (the case
+           paused class, at half its line rate, a stored       or of a frame that holds all its cells, is placed   above, two long frames in the reduced
+           frame of 24 cells for each of ports 1 to 5 and      on a level below every read of a frame that still   build, three rounds, ``a_stored_underrun``
+           then ten one-cell frames of 97 to 128 bytes for     reads, plain reads included. The count of Section   and the underrun checks of the testbench).
+           each other port. Every one-cell frame lies in bank  4.9.1 then holds, because the reads at risk are
+           0, and so do cells 1, 9 and 17 of each long frame,  the cells after the start of the frame being sent,
+           because bank 0 stays the least occupied and the     at most one per port in any 43 cycles at one bank.
+           packet history restarts at each first cell          A packet starts later when its bank is busy, which
+           (architecture, Section 4.4). The class is released  costs latency only.
+           on every port in one cycle, while errored two-cell
+           frames on every ingress keep a walker read of bank
+           0 waiting.
+           The 11 short ports want about 2 reads per cycle of
+           bank 0, and their FIFOs stay below ``EGR_LOW``, so
+           both their requests wait there as urgent reads at
+           ``held`` = 3. None of them can end a frame in an
+           underrun. A long frame holds 6 cells at its start,
+           so its read of cell 9 is plain and loses bank 0 to
+           every urgent read until its FIFO holds 2 cells of
+           arrived data. It then turns urgent at ``held`` = 2
+           with about 8 cycles before the cell is needed (two
+           cells less the MAC allowance), 6 of which the
+           urgent lag and the data take, so it can wait about
+           2 cycles. The five long frames, the due walker
+           read and a due release read all reach that point
+           at bank 0 within a few cycles, and the last one
+           underruns. The count of Section 4.9.1 takes at
+           most one read per other port into a wait, but
+           first cells and reads of packets that cannot
+           underrun are bounded by no rule, and their urgent
+           level ranks them ahead of a plain read at risk.
+           Even with long frames on every port, a port
+           crossing into its next packet asks a bank once for
+           the end of one packet and once for the start of
+           the next, so the 15 other ports can bring 30 reads
+           into a wait of a read with a lead of 25. Section
+           4.9.1 lists short packets beside a longer frame as
+           not covered, while the interface specification
+           (Section 4.3) allows no stored underrun, and long
+           frames among short ones are ordinary traffic.
+DR-41      ``EGR_CFG`` written as 0x20 (``EGR_LOW`` 0,         Make every read of a cut-through frame that has     New ``top_ct_low_mark`` and
+           ``EGR_START`` 2), which the register map allows.    started urgent, whatever the low mark, because its  ``top_r_ct_low_mark`` (the case above at
+           Bank 0 is emptied below a paused backlog, and       lead is set by its ingress and not by the FIFO      ``EGR_LOW`` 0, 1 and 2, no ingress held
+           every port sends frames of 257 to 1,518 bytes at    level. Otherwise give ``EGR_LOW`` an effective      off, no flagged frame or underrun beat).
+           line rate, cut through to the next port at          lowest value of 3 in the interface specification
+           ``PORT_CT_START`` 2, whose cells go mostly to bank  (Section 4.3), as for the start thresholds, and
+           0 as in ``urgent_crowd``. At a low mark of 0 no     state that a cut-through start above 2 needs a
+           read is ever urgent, so a cut-through read with     matching low mark.
+           its lead of about 4 cycles waits in the plain
+           round robin of its bank behind the reads of every
+           other port and every aged walker read, up to 33
+           cycles, and the frame ends in an underrun although
+           its ingress never stalled. The interface
+           specification (Section 4.4) allows that only for a
+           stalled ingress. At ``EGR_LOW`` 1 a frame turns
+           urgent only with no cell arrived, and at 2 a cut-
+           through frame holding its two start cells is
+           plain. The read-lead section (Section 4.9.1) takes
+           every cut-through read to be urgent, and the
+           interface specification (Section 4.3) gives no
+           lowest value of ``EGR_LOW``.
+DR-42      Bank 0 is emptied below a paused backlog. Ingress   Keep the cells after the first of every packet,     New ``top_ct_paused_crowd`` and
+           0 sends frames of 8 cells at line rate, cut         cut-through ones included, out of the banks of the  ``top_r_ct_paused_crowd`` (the case above,
+           through to every port, into paused queues. Its      packet's previous ``S`` cells. The spreading rule   three rounds, ingress 0 never held off).
+           cells come one cell time apart, so the spreading    then only orders the open banks. A cut-through
+           rule never marks bank 0 when the next cell asks,    frame that is complete when its engine takes it
+           and nearly every cell lands in bank 0, which the    may also be started at the stored start of Section
+           rules allow because a unicast cut-through cell has  4.10.3.
+           no excluded bank (architecture, Section 4.4). The
+           class is released on every port in one cycle.
+           Every port now reads a complete cut-through frame
+           from bank 0 at a start of 2 cells with a lead of
+           about 4 cycles, 16 ports in the full build, and
+           the frames underrun although no ingress stalled.
+           The read-lead section assumes that cut-through
+           reads follow their writes, which fails for a frame
+           that waits in a paused queue, behind a busy port
+           or for the speed rule.
+=========  ==================================================  ==================================================  ==========================================
+
+Two findings of moderate severity, where a rule departs from the statement of
+work or rests on a bound that is neither proved nor checked over every cycle,
+are listed below.
+
+=========  ==================================================  ==================================================  ==========================================
+ID         Failing case                                        Fix                                                 Covered by
+=========  ==================================================  ==================================================  ==========================================
+DR-43      Full build, bank 9 holds 100 rows and every other   Let a withheld request take the least-occupied      None at the top level.
+           bank 1,900, as in DR-36. Port 0 alone receives a    allowed open bank that the ranked grants of the     ``unit_distributor_least_occupied`` with
+           stored frame of 40 cells. Its request always ranks  cycle leave, from the same bank order and its       one bank emptied below the others and one
+           first and is given bank 9. Cell 0 takes it, cells   mask, or state the departure in the architecture    port writing stored frames of 40 cells
+           1 to 7 find it excluded, are withheld and fall      and in the README known issues, so that the         would check the bank of every grant
+           back to the offers (architecture, Section 4.4),     reference model and the occupancy unit test accept  against the least-occupied allowed bank.
+           and cell 8 takes bank 9 again. Seven of every       it.
+           eight cells are then placed by the offer order of
+           their cycle, not in the least-occupied bank they
+           may use, whenever one bank stands below the rest,
+           which is the normal state after a bank drains. The
+           departure from the statement of work that DR-36
+           withdrew returns for stored traffic, and the
+           architecture states it only as a fallback. A bank
+           left at the rank of a withheld request is also
+           written by no other request in that cycle.
+DR-44      Reduced build, the case of DR-37 with withheld      Keep a reservation that loses its link bank into    New ``top_stored_beat_ready`` and
+           stored cells in place of multicast cells: ports 0   the next cycle, as DR-37 proposed, so that a        ``top_r_stored_beat_ready`` (every ingress
+           and 2 each hold a withheld stored cell whose        request reserves once per cell, and check           at one beat per cycle into an emptied
+           packet's latest two cells lie in banks 0 and 1,     ``a_withheld_pace`` in every cycle.                 bank, stored, then stored, multicast and
+           and a cut-through cell of port 3 wins link bank 1                                                       cut-through writers mixed,
+           in the cycle after port 2 reserved. Port 2                                                              ``s_axis_tready`` high in every cycle).
+           reserves again and takes the level-1 offer of port
+           0, so port 0 is granted 4 cycles after its
+           withhold, against the 3 that Section 4.4 gives.
+           Both assertions leave out the cycles of a lost
+           reservation, and the offers now carry stored
+           traffic of every port, not only multicast. An
+           ingress receiving one beat per cycle needs a grant
+           every 4 cycles, and its staging buffer and cell
+           queue hold 6 cells, so the interface specification
+           (Section 3.4) rests on a bound that is neither
+           proved nor checked over these cycles.
+=========  ==================================================  ==================================================  ==========================================
+
+Two new tests cover cases that the read-lead section now counts as covered.
+``short_crowd`` starts stored frames of three cells on every port with
+their last cells in one bank, the row of stored frames of up to
+``max(S, 6)`` cells, and ``mc_broadcast`` sends stored jumbo and 5-to-8-cell
+multicast frames to every port of an idle block, the row of copies read in
+step (DR-38).
+
+The state of each finding is given in the table below.
+
+=========  ==========================================================================  ==========================================
+ID         State                                                                       Covered by
+=========  ==========================================================================  ==========================================
+DR-40      Open. The present RTL places every stored cell by occupancy and starts      ``top_short_beside_long``,
+           stored frames at 2 cells, so the test fails there for that reason as well.  ``top_r_short_beside_long``.
+DR-41      Open.                                                                       ``top_ct_low_mark``,
+                                                                                       ``top_r_ct_low_mark``.
+DR-42      Open.                                                                       ``top_ct_paused_crowd``,
+                                                                                       ``top_r_ct_paused_crowd``.
+DR-43      Open.                                                                       none
+DR-44      Open. The present RTL has no withheld requests, so the test checks the      ``top_stored_beat_ready``,
+           placement rule only once it is built.                                       ``top_r_stored_beat_ready``.
+=========  ==========================================================================  ==========================================

@@ -592,6 +592,56 @@ Test                   Stimulus and checks                                      
                        sent once, no flagged frame, every frame intact and
                        in order. The low cycles of ``s_axis_tready`` are
                        reported
+``short_crowd``        Banks 0 to 2 are emptied below a paused backlog, and four  4.1, 4.3
+                       rounds follow. In each, ingress 0 writes at a quarter of
+                       its line rate, into paused queues of class 6, eight
+                       stored frames of exactly three cells (257 to 320 bytes)
+                       to every port, so that cell k of every frame lies in bank
+                       k. A probe at the write grants fails the round when fewer
+                       than three quarters of the last cells lie in bank 2.
+                       Class 6 is released on every port in one cycle with the
+                       MACs at 100 Gb/s. Checks as in ``stored_crowd``
+``short_beside_long``  Bank 0 is emptied as in ``stored_crowd`` and three rounds  4.1, 4.3, DR-40
+                       follow. In each, ingress 0 writes, paused, one stored
+                       frame of 24 cells (16 reduced) to each of five ports (two
+                       reduced) and then one-cell frames of 97 to 128 bytes to
+                       every other port, ten per port (16 reduced), all mostly
+                       in bank 0. The class is released on every port in one
+                       cycle while every ingress sends six errored two-cell
+                       frames. Checks as in ``stored_crowd``
+``ct_low_mark``        Three rounds with ``EGR_LOW`` 0, 1 and 2. In each, bank 0  4.3, 4.4, 10.4, DR-41
+                       is emptied below a paused backlog, and every port sends
+                       24 frames (40 reduced) of 257 to 1,518 bytes at line
+                       rate, cut through to the next port at ``PORT_CT_START``
+                       2, mostly into bank 0. Checks: ``s_axis_tready`` high and
+                       no beat held off on every port, no flagged frame and no
+                       underrun beat, ``TX_UNDERRUN``, ``TX_ERR`` and
+                       ``INT_STATUS`` bit 3 zero, every frame intact and in
+                       order
+``ct_paused_crowd``    Bank 0 is emptied below a paused backlog, and three        4.4, DR-42
+                       rounds follow. In each, ingress 0 sends 8-cell frames at
+                       line rate, cut through to every port, into paused queues
+                       of class 6 (one per port full, two reduced), and the
+                       round fails unless half the cells lie in bank 0. Class 6
+                       is released on every port in one cycle. Checks: ingress 0
+                       never held off, then as in ``stored_crowd``
+``stored_beat_ready``  Bank 0 is emptied 160 cells (40 reduced) below a paused    3.4, DR-44
+                       backlog. Every ingress then writes two 9,216-byte stored
+                       frames (three of 2,048 bytes reduced) at one beat per
+                       cycle into paused queues, then, in a second phase, every
+                       third port sends multicast frames to two ports and every
+                       third port cut-through frames, all at one beat per cycle.
+                       Checks: ``s_axis_tready`` high in every cycle on every
+                       port, no frame dropped, then after the release no flagged
+                       frame or underrun, every frame intact and in order
+``mc_broadcast``       Ingress 0 sends stored frames to every port of an idle     4.3, 7, DR-38
+                       block at line rate, four 9,216-byte frames (two reduced)
+                       and then 24 frames (12 reduced) of 5 to 8 cells, so the
+                       copies of each frame read every cell from one bank in
+                       step. Checks: every copy sent once, no flagged frame and
+                       no underrun beat, ``TX_UNDERRUN``, ``TX_ERR`` and
+                       ``INT_STATUS`` bit 3 zero, every frame intact and in
+                       order
 ``adm_edge``           One-cell frames spaced into paused queues with             6.2
                        ``SHARED_SIZE`` 160, until the queue threshold
                        (``QUEUE_DT`` 2) and then the group threshold

@@ -776,6 +776,7 @@ module dtm_tb
   `include "dtm_tb_tests_release.svh"
   `include "dtm_tb_tests_lead.svh"
   `include "dtm_tb_tests_spread.svh"
+  `include "dtm_tb_tests_crowd.svh"
 
   // ===========================================================================
   // Test selection

@@ -332,6 +332,6 @@ task automatic run_test_spread(string name, output bit found);
     "mc_link_conflict":    test_mc_link_conflict();
     "mc_jumbo_all":        test_mc_jumbo_all();
     "stored_crowd_repeat": test_stored_crowd_repeat();
-    default:               found = 1'b0;
+    default:               run_test_crowd(name, found);
   endcase
 endtask
