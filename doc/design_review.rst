@@ -486,23 +486,24 @@ DR-40      Full build at the reset values. Bank 0 is emptied   Rank each request
            with about 8 cycles before the cell is needed (two
            cells less the MAC allowance), 6 of which the
            urgent lag and the data take, so it can wait about
-           2 cycles. The five long frames, the due walker
-           read and a due release read all reach that point
-           at bank 0 within a few cycles, and the last one
-           underruns. The count of Section 4.9.1 takes at
-           most one read per other port into a wait, but
-           first cells and reads of packets that cannot
-           underrun are bounded by no rule, and their urgent
-           level ranks them ahead of a plain read at risk.
-           Even with long frames on every port, a port
-           crossing into its next packet asks a bank once for
-           the end of one packet and once for the start of
-           the next, so the 15 other ports can bring 30 reads
-           into a wait of a read with a lead of 25. Section
-           4.9.1 lists short packets beside a longer frame as
-           not covered, while the interface specification
-           (Section 4.3) allows no stored underrun, and long
-           frames among short ones are ordinary traffic.
+           2 cycles. Five long frames, the due walker read
+           and a due release read compete at bank 0 on that
+           level, and a third of them arriving within those 2
+           cycles ends a frame in an underrun. The count of
+           Section 4.9.1 takes at most one read per other
+           port into a wait, but first cells and reads of
+           packets that cannot underrun are bounded by no
+           rule, and their urgent level ranks them ahead of a
+           plain read at risk. Even with long frames on every
+           port, a port crossing into its next packet asks a
+           bank once for the end of one packet and once for
+           the start of the next, so the 15 other ports can
+           bring 30 reads into a wait of a read with a lead
+           of 25. Section 4.9.1 lists short packets beside a
+           longer frame as not covered, while the interface
+           specification (Section 4.3) allows no stored
+           underrun, and long frames among short ones are
+           ordinary traffic.
 DR-41      ``EGR_CFG`` written as 0x20 (``EGR_LOW`` 0,         Make every read of a cut-through frame that has     New ``top_ct_low_mark`` and
            ``EGR_START`` 2), which the register map allows.    started urgent, whatever the low mark, because its  ``top_r_ct_low_mark`` (the case above at
            Bank 0 is emptied below a paused backlog, and       lead is set by its ingress and not by the FIFO      ``EGR_LOW`` 0, 1 and 2, no ingress held
@@ -590,20 +591,34 @@ Two new tests cover cases that the read-lead section now counts as covered.
 their last cells in one bank, the row of stored frames of up to
 ``max(S, 6)`` cells, and ``mc_broadcast`` sends stored jumbo and 5-to-8-cell
 multicast frames to every port of an idle block, the row of copies read in
-step (DR-38).
+step (DR-38). On the present RTL ``top_mc_broadcast``, ``top_r_short_crowd`` and
+``top_r_mc_broadcast`` pass on seed 1. ``short_crowd`` runs on the reduced
+build only, because in the full build its probe found no last cell in bank 2
+and the test stopped before the release.
 
-The state of each finding is given in the table below.
+The state of each finding and the seed-1 results of its tests on the present
+RTL, which has neither the stored placement rule nor the stored start of 6
+cells, are given in the table below.
 
 =========  ==========================================================================  ==========================================
 ID         State                                                                       Covered by
 =========  ==========================================================================  ==========================================
-DR-40      Open. The present RTL places every stored cell by occupancy and starts      ``top_short_beside_long``,
-           stored frames at 2 cells, so the test fails there for that reason as well.  ``top_r_short_beside_long``.
-DR-41      Open.                                                                       ``top_ct_low_mark``,
-                                                                                       ``top_r_ct_low_mark``.
-DR-42      Open.                                                                       ``top_ct_paused_crowd``,
-                                                                                       ``top_r_ct_paused_crowd``.
+DR-40      Open. Both tests fail with ``a_stored_underrun`` at a port reading a long   ``top_short_beside_long``,
+           frame (full build egress 5 in round 0, reduced build egress 2 in round 1).  ``top_r_short_beside_long``.
+           The present RTL places every cell of the long frames in bank 0 and starts
+           them at 2 cells, so the failure there has that cause as well.
+DR-41      Open. Both tests pass, but neither reaches the case. The full build wrote   ``top_ct_low_mark``,
+           only 17.5% to 17.6% of the cut-through cells to bank 0, because the         ``top_r_ct_low_mark``.
+           spreading rule moves them, and the reduced build about half of them for
+           four ports, well under one read per cycle of bank 0. A stimulus that
+           crowds cut-through reads at a low mark of 0 has not been found.
+DR-42      Open. ``top_ct_paused_crowd`` fails in round 0 with all 128 cells in bank   ``top_ct_paused_crowd``,
+           0: egress 7 ends a cut-through frame of 1,007 bytes from ingress 0, which   ``top_r_ct_paused_crowd``.
+           never stalled, in an underrun after 416 bytes. ``top_r_ct_paused_crowd``
+           passes (four ports, 0.73 reads per cycle).
 DR-43      Open.                                                                       none
-DR-44      Open. The present RTL has no withheld requests, so the test checks the      ``top_stored_beat_ready``,
-           placement rule only once it is built.                                       ``top_r_stored_beat_ready``.
+DR-44      Open. ``top_r_stored_beat_ready`` passes. The present RTL has no withheld   ``top_stored_beat_ready``,
+           requests, so the test checks the rule only once it is built.                ``top_r_stored_beat_ready``.
+           ``top_stored_beat_ready`` passes too, with 12.4% and 14.4% of the cells in
+           bank 0 in its two phases.
 =========  ==========================================================================  ==========================================

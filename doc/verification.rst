@@ -600,7 +600,8 @@ Test                   Stimulus and checks                                      
                        k. A probe at the write grants fails the round when fewer
                        than three quarters of the last cells lie in bank 2.
                        Class 6 is released on every port in one cycle with the
-                       MACs at 100 Gb/s. Checks as in ``stored_crowd``
+                       MACs at 100 Gb/s. Checks as in ``stored_crowd``. Reduced
+                       build only
 ``short_beside_long``  Bank 0 is emptied as in ``stored_crowd`` and three rounds  4.1, 4.3, DR-40
                        follow. In each, ingress 0 writes, paused, one stored
                        frame of 24 cells (16 reduced) to each of five ports (two
