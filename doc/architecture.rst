@@ -1520,8 +1520,8 @@ Port                           Dir   Type              Function
 ``deq_desc_valid``,            in    ``desc_t``        Dequeued descriptors
 ``deq_desc``
 ``egr_ready``                  out   logic             reg. Room for 2 more descriptors
-``rd_req_valid[2]``,           out   ``rd_req_t``      reg. Read requests, held until granted
-``rd_req[2]``
+``rd_req_valid[2]``,           out   ``rd_req_t``      reg. Read requests, held until granted.
+``rd_req[2]``                                          ``bank_onehot`` is zero while not valid
 ``rd_gnt[2]``                  in    logic             Grants
 ``ptr_ret``                    in    ``ptr_ret_t``     Next-cell pointers and last-cell flags
 ``rd_data``                    in    ``rd_data_t``     Cell data, cell tag and double-bit error flag
@@ -1564,6 +1564,11 @@ being sent ``held`` is 3, because a frame that has not started cannot
 underrun. The two requests
 of a port are therefore always at the same level, and urgency and ``held``
 decide only between ports (Section 4.9.1).
+
+The read scheduler's grant is combinational from these registers (Section
+4.9), so each request also carries one-hot copies of its bank and level.
+``bank_onehot`` is loaded with the request and cleared with its valid, and
+``held_onehot`` is loaded with ``held`` in every cycle.
 
 A chain ends at the cell whose last-cell flag returns on ``ptr_ret``, or at the
 cell count of the descriptor, whichever comes first. A cut-through frame that

@@ -57,6 +57,9 @@ module dtm_egress_read #(
   localparam int unsigned AddrW = dtm_pkg::bank_w(CFG) + dtm_pkg::row_w(CFG);
   localparam int unsigned Slots = EGR_FIFO_CELLS;
   localparam int unsigned HeldMax = 2 ** HELD_W - 1;
+  localparam int unsigned Banks = CFG.banks;
+  localparam int unsigned BankW = dtm_pkg::bank_w(CFG);
+  localparam int unsigned HeldLevels = HeldMax + 1;
 
   typedef logic [AddrW-1:0] addr_t;
 
@@ -190,6 +193,7 @@ module dtm_egress_read #(
   logic          [CELLS_W-1:0] create_commit  [2];
   rd_req_t                     request_q      [2];
   logic                        request_valid_q[2];
+  logic          [  Banks-1:0] request_bank_q [2];
 
   // Cut-through progress seen by each engine, one cycle old
   progress_t                   watch_next     [2];
@@ -302,6 +306,21 @@ module dtm_egress_read #(
 
   assign held_now = (!sending || held_scaled > 4'(HeldMax)) ? HELD_W'(HeldMax) : HELD_W'(held_scaled);
 
+  // Bank and held level decoded for the read scheduler
+  // The scheduler's grant is combinational from these flops, so its bank
+  // match and level split take one-hot copies instead of comparing. The bank
+  // copy is cleared with the request valid, which spares the scheduler the
+  // fanout of the valid flop to every bank.
+  logic [     Banks-1:0] create_bank_onehot[2];
+  logic [HeldLevels-1:0] held_onehot_now;
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      create_bank_onehot[e] = Banks'(1) << create_addr[e][AddrW-1-:BankW];
+    end
+    held_onehot_now = HeldLevels'(1) << held_now;
+  end
+
   logic create_engine;
 
   assign create_engine = engine_create[1];
@@ -326,6 +345,7 @@ module dtm_egress_read #(
         engine_count[e]    <= '0;
         engine_commit[e]   <= '0;
         request_valid_q[e] <= 1'b0;
+        request_bank_q[e]  <= '0;
         watch_valid[e]     <= 1'b0;
         complete_q[e]      <= 1'b0;
       end
@@ -341,6 +361,7 @@ module dtm_egress_read #(
           engine_count[e]    <= create_count[e] + 1'b1;
           engine_commit[e]   <= create_commit[e] + 1'b1;
           request_valid_q[e] <= 1'b1;
+          request_bank_q[e]  <= create_bank_onehot[e];
         end else if (engine_load[e] || engine_ptr_next[e]) begin
           engine_state[e]  <= ENGINE_SLOT;
           engine_left[e]   <= create_left[e];
@@ -351,6 +372,7 @@ module dtm_egress_read #(
         end else if (engine_granted[e]) begin
           engine_state[e]    <= engine_more[e] ? ENGINE_PTR : ENGINE_IDLE;
           request_valid_q[e] <= 1'b0;
+          request_bank_q[e]  <= '0;
         end
 
         // Completion is latched, because a unicast head freed by this read
@@ -385,8 +407,9 @@ module dtm_egress_read #(
         request_q[e].pg   <= create_packet[e].pg;
         request_q[e].tc   <= create_packet[e].tc;
       end
-      request_q[e].urgent <= urgent_now;
-      request_q[e].held   <= held_now;
+      request_q[e].urgent      <= urgent_now;
+      request_q[e].held        <= held_now;
+      request_q[e].held_onehot <= held_onehot_now;
       if (engine_create[e] && create_first[e]) begin
         engine_sop_slot[e] <= alloc_slot;
       end
@@ -398,8 +421,9 @@ module dtm_egress_read #(
 
   always_comb begin
     for (int e = 0; e < 2; e++) begin
-      rd_req_valid[e] = request_valid_q[e];
-      rd_req[e]       = request_q[e];
+      rd_req_valid[e]       = request_valid_q[e];
+      rd_req[e]             = request_q[e];
+      rd_req[e].bank_onehot = request_bank_q[e];
     end
   end
 
@@ -486,9 +510,10 @@ module dtm_egress_read #(
 
   always_comb begin
     for (int e = 0; e < 2; e++) begin
-      request_fixed[e]        = request_q[e];
-      request_fixed[e].urgent = 1'b0;
-      request_fixed[e].held   = '0;
+      request_fixed[e]             = request_q[e];
+      request_fixed[e].urgent      = 1'b0;
+      request_fixed[e].held        = '0;
+      request_fixed[e].held_onehot = '0;
     end
   end
 

@@ -22,6 +22,7 @@ localparam int unsigned SliceW     = dtm_pkg::slice_w(CFG);
 localparam int unsigned QueueW     = dtm_pkg::queue_w(CFG);
 localparam int unsigned GroupW     = dtm_pkg::group_w(CFG);
 localparam int unsigned CellCountW = dtm_pkg::cell_count_w(CFG);
+localparam int unsigned HeldLevels = 2 ** dtm_pkg::HELD_W;
 
 // -----------------------------------------------------------------------------
 // Common fields
@@ -136,6 +137,8 @@ typedef struct packed {
   logic                        free;
   logic                        urgent;
   logic [dtm_pkg::HELD_W-1:0]  held;
+  logic [Banks-1:0]            bank_onehot;
+  logic [HeldLevels-1:0]       held_onehot;
   logic [PortW-1:0]            src;
   logic [dtm_pkg::PG_W-1:0]    pg;
   logic [dtm_pkg::CLASS_W-1:0] tc;
