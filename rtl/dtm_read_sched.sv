@@ -93,11 +93,13 @@ module dtm_read_sched #(
   // the round-robin pick.
   //
   // The grant is on the path from the egress request flops back into the
-  // egress, so each bank picks among the 2P requests as one vector. The plain
-  // level and every held level of the urgent requests are picked side by
-  // side, and the fewest-held level is chosen after the picks rather than
-  // before them, which keeps the search for that level off the grant path.
-  // The grant of a request is then an OR over banks.
+  // egress, so each bank picks among the 2P requests as one vector. The bank
+  // match, with the valid folded in, and the held level come one-hot from
+  // the egress flops. The plain level and every held level of the urgent
+  // requests are picked side by side, and the fewest-held level is chosen
+  // after the picks rather than before them, which keeps the search for that
+  // level off the grant path. The grant of a request is then an OR over
+  // banks.
   // Request 0 of a port goes ahead of its request 1 unless request 1 has the
   // turn, in which case request 0 is hidden from a bank that request 1 also
   // asks for, at the same level and count of held cells.
@@ -118,21 +120,24 @@ module dtm_read_sched #(
     end
   end
 
-  // First set slot at or after the round-robin pointer, else the first set.
-  // The masked slots sit below a second copy of all slots, and the lowest set
-  // bit of the pair is found with a prefix OR, which keeps the pick at log
-  // depth without a borrow chain or a select.
-  function automatic logic [Slots-1:0] rr_pick(logic [Slots-1:0] slots, logic [Slots-1:0] upper);
-    logic [2*Slots-1:0] doubled;
-    logic [2*Slots-1:0] below;
-    logic [2*Slots-1:0] lowest;
-    doubled = {slots, slots & upper};
-    below   = doubled << 1;
-    for (int shift = 1; shift < 2 * Slots; shift = shift * 2) begin
-      below = below | (below << shift);
+  // Round-robin pick over ports in the order given by the ports ahead of
+  // each one, request 0 of a port before its request 1. The precedence
+  // comes from the pointer flop, so only one AND-OR over the ports and the
+  // final AND sit on the request path. A port takes part when either of its
+  // requests does, and the turn hides request 0 only where request 1 asks,
+  // so the port's presence is taken from the requests before the turn.
+  function automatic logic [Slots-1:0] rr_pick(logic [Slots-1:0] slots, logic [Slots-1:0] asked,
+                                               logic [Ports-1:0] ahead[Ports]);
+    logic [Ports-1:0] port_any;
+    logic [Slots-1:0] pick;
+    for (int p = 0; p < Ports; p++) begin
+      port_any[p] = asked[2*p] || asked[2*p+1];
     end
-    lowest = doubled & ~below;
-    return lowest[Slots-1:0] | lowest[2*Slots-1:Slots];
+    for (int p = 0; p < Ports; p++) begin
+      pick[2*p]   = slots[2*p] && ((port_any & ahead[p]) == '0);
+      pick[2*p+1] = slots[2*p+1] && !slots[2*p] && ((port_any & ahead[p]) == '0);
+    end
+    return pick;
   endfunction
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
@@ -141,23 +146,24 @@ module dtm_read_sched #(
     logic [Slots-1:0] slot_req;
     logic [Slots-1:0] slot_urgent;
     logic [Slots-1:0] slot_held       [HeldLevels];
-    logic [Slots-1:0] slot_neediest;
+    logic [Slots-1:0] asked_held      [HeldLevels];
     logic [Slots-1:0] pick_held       [HeldLevels];
+    logic             level_first     [HeldLevels];
     logic [Slots-1:0] pick_urgent;
     logic [Slots-1:0] pick_plain;
-    logic [Slots-1:0] upper_slots;
+    logic [Ports-1:0] ports_ahead     [     Ports];
     logic [PortW-1:0] next_port;
     logic             any_urgent;
     logic             any_port;
     logic             walk_first;
 
-    // Requests for this bank, slot 2p + r. A due walker hides every port
-    // request at the bank match.
+    // Requests for this bank, slot 2p + r. The bank one-hot of a request is
+    // zero while it is not valid. A due walker hides every port request at
+    // the bank match.
     always_comb begin
       for (int p = 0; p < Ports; p++) begin
         for (int r = 0; r < 2; r++) begin
-          slot_hit[2*p+r]        = rd_req_valid[p][r] && (rd_req[p][r].addr.bank == BankW'(b)) &&
-                                   !walk_due[b];
+          slot_hit[2*p+r]        = rd_req[p][r].bank_onehot[b] && !walk_due[b];
           slot_hit_urgent[2*p+r] = slot_hit[2*p+r] && rd_req[p][r].urgent;
         end
       end
@@ -174,53 +180,53 @@ module dtm_read_sched #(
       end
     end
 
-    // Fewest held cells among the urgent requests
+    // Urgent requests by held level
     always_comb begin
       for (int level = 0; level < HeldLevels; level++) begin
         for (int slot = 0; slot < Slots; slot++) begin
-          slot_held[level][slot] = slot_urgent[slot] &&
-                                   (rd_req[slot/2][slot%2].held == dtm_pkg::HELD_W'(level));
-        end
-      end
-      slot_neediest = slot_held[HeldLevels-1];
-      for (int level = HeldLevels - 2; level >= 0; level--) begin
-        if (slot_held[level] != '0) begin
-          slot_neediest = slot_held[level];
+          slot_held[level][slot]  = slot_urgent[slot] && rd_req[slot/2][slot%2].held_onehot[level];
+          asked_held[level][slot] = slot_hit_urgent[slot] &&
+                                    rd_req[slot/2][slot%2].held_onehot[level];
         end
       end
     end
 
     // Priority level
-    assign any_urgent = |slot_urgent;
-    assign any_port   = |slot_req;
+    assign any_urgent = |slot_hit_urgent;
+    assign any_port   = |slot_hit;
     assign walk_first = !any_urgent && wk_req_valid[b] && walk_old[b];
 
-    // Round robin from next_port, both levels at once
+    // Ports ahead of each port, from next_port round to next_port - 1
     always_comb begin
       for (int p = 0; p < Ports; p++) begin
-        upper_slots[2*p]   = (PortW'(p) >= next_port);
-        upper_slots[2*p+1] = (PortW'(p) >= next_port);
-      end
-    end
-
-    for (genvar level = 0; level < HeldLevels; level++) begin : g_level
-      assign pick_held[level] = rr_pick(slot_held[level], upper_slots);
-    end
-
-    // Fewest-held level chosen after the picks
-    always_comb begin
-      pick_urgent = pick_held[HeldLevels-1];
-      for (int level = HeldLevels - 2; level >= 0; level--) begin
-        if (slot_held[level] != '0) begin
-          pick_urgent = pick_held[level];
+        for (int q = 0; q < Ports; q++) begin
+          ports_ahead[p][q] = ((PortW'(q) >= next_port) == (PortW'(p) >= next_port)) ? (q < p) :
+                              (PortW'(q) >= next_port);
         end
       end
     end
 
-    assign pick_plain = rr_pick(slot_req, upper_slots);
+    for (genvar level = 0; level < HeldLevels; level++) begin : g_level
+      assign pick_held[level] = rr_pick(slot_held[level], asked_held[level], ports_ahead);
+    end
+
+    // Fewest-held level chosen after the picks. A level is taken when no
+    // lower one is asked for, and the plain pick only when no level is.
+    always_comb begin
+      level_first[0] = 1'b1;
+      for (int level = 1; level < HeldLevels; level++) begin
+        level_first[level] = level_first[level-1] && (asked_held[level-1] == '0);
+      end
+      pick_urgent = '0;
+      for (int level = 0; level < HeldLevels; level++) begin
+        pick_urgent |= level_first[level] ? pick_held[level] : '0;
+      end
+    end
+
+    assign pick_plain = rr_pick(slot_req, slot_hit, ports_ahead);
 
     assign port_valid[b] = any_port && !walk_first;
-    assign slot_pick[b] = any_urgent ? pick_urgent : (walk_first ? '0 : pick_plain);
+    assign slot_pick[b] = pick_urgent | ((any_urgent || walk_first) ? '0 : pick_plain);
 
     always_comb begin
       port_idx[b]    = '0;
@@ -249,6 +255,20 @@ module dtm_read_sched #(
     assign walk_valid[b] = walk_first || (!any_port && wk_req_valid[b]);
 
 `ifndef SYNTHESIS
+    logic needier_urgent;
+
+    always_comb begin
+      needier_urgent = 1'b0;
+      for (int slot = 0; slot < Slots; slot++) begin
+        for (int other = 0; other < Slots; other++) begin
+          if (slot_pick[b][slot] && slot_urgent[other] &&
+              rd_req[other/2][other%2].held < rd_req[slot/2][slot%2].held) begin
+            needier_urgent = 1'b1;
+          end
+        end
+      end
+    end
+
     a_port_onehot :
     assert property (@(posedge clk) disable iff (!rst_n) port_valid[b] |-> $onehot(slot_pick[b]))
     else $error("port pick not one-hot");
@@ -258,7 +278,7 @@ module dtm_read_sched #(
     else $error("plain request picked over an urgent one");
     a_neediest_first :
     assert property (@(posedge clk) disable iff (!rst_n)
-        port_valid[b] && any_urgent |-> (slot_pick[b] & ~slot_neediest) == '0)
+        port_valid[b] && any_urgent |-> !needier_urgent)
     else $error("urgent request picked over one holding fewer cells");
     a_turn_order :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -413,6 +433,14 @@ module dtm_read_sched #(
   end
 
   for (genvar p = 0; p < Ports; p++) begin : g_port_checks
+    for (genvar r = 0; r < 2; r++) begin : g_decoded
+      a_decoded_fields :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_req[p][r].bank_onehot ==
+          (rd_req_valid[p][r] ? Banks'(1) << rd_req[p][r].addr.bank : '0) &&
+          (!rd_req_valid[p][r] || rd_req[p][r].held_onehot == HeldLevels'(1) << rd_req[p][r].held))
+      else $error("port %0d request %0d one-hot fields differ from its bank and level", p, r);
+    end
     a_one_per_port :
     assert property (@(posedge clk) disable iff (!rst_n) !(rd_gnt[p][0] && rd_gnt[p][1]))
     else $error("two grants to one port");

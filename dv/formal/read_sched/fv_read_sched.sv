@@ -73,8 +73,10 @@ module fv_read_sched (
   always_comb begin
     for (int p = 0; p < Ports; p++) begin
       for (int r = 0; r < 2; r++) begin
-        rd_req_valid[p][r] = any_req_valid[p][r];
-        rd_req[p][r]       = any_req[p][r];
+        rd_req_valid[p][r]       = any_req_valid[p][r];
+        rd_req[p][r]             = any_req[p][r];
+        rd_req[p][r].bank_onehot = any_req_valid[p][r] ? Banks'(1) << any_req[p][r].addr.bank : '0;
+        rd_req[p][r].held_onehot = HeldLevels'(1) << any_req[p][r].held;
       end
     end
     for (int b = 0; b < Banks; b++) begin
@@ -122,9 +124,10 @@ module fv_read_sched (
   always_comb begin
     for (int p = 0; p < Ports; p++) begin
       for (int r = 0; r < 2; r++) begin
-        port_fixed[p][r]        = rd_req[p][r];
-        port_fixed[p][r].urgent = 1'b0;
-        port_fixed[p][r].held   = '0;
+        port_fixed[p][r]             = rd_req[p][r];
+        port_fixed[p][r].urgent      = 1'b0;
+        port_fixed[p][r].held        = '0;
+        port_fixed[p][r].held_onehot = '0;
       end
     end
   end

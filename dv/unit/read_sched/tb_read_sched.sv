@@ -141,8 +141,10 @@ module tb_read_sched;
   task automatic drive_inputs();
     for (int p = 0; p < Ports; p++) begin
       for (int r = 0; r < 2; r++) begin
-        rd_req_valid[p][r] = port_valid[p][r];
-        rd_req[p][r]       = port_req[p][r];
+        rd_req_valid[p][r]       = port_valid[p][r];
+        rd_req[p][r]             = port_req[p][r];
+        rd_req[p][r].bank_onehot = port_valid[p][r] ? Banks'(1) << port_req[p][r].addr.bank : '0;
+        rd_req[p][r].held_onehot = HeldLevels'(1) << port_req[p][r].held;
       end
     end
     for (int b = 0; b < Banks; b++) begin
