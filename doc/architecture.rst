@@ -1267,8 +1267,8 @@ port at most one grant per cycle. Its ports are listed below.
 =============================  ====  ================  ==================================================
 Port                           Dir   Type              Function
 =============================  ====  ================  ==================================================
-``rd_req_valid[P][2]``,        in    ``rd_req_t``      reg at the egress. Up to two reads per port
-``rd_req[P][2]``
+``rd_req_valid[P][2]``,        in    ``rd_req_t``      reg at the egress. Up to two reads per port.
+``rd_req[P][2]``                                       ``bank_onehot`` is zero while not valid
 ``rd_gnt[P][2]``               out   logic             Same cycle. At most one per port
 ``wk_req_valid[Banks]``,       in    ``rd_req_t``      reg at the walker. One request per bank, for
 ``wk_req[Banks]``                                      that bank
@@ -1283,9 +1283,9 @@ that hold the fewest cells go first, and requests at one level are served
 round robin. A port's holding is carried in ``rd_req.held`` (Section 4.10.1):
 the cells of the frame being sent whose data has arrived or whose read has
 been granted, in cell times of a 100 Gb/s port, 0 to 3. The value 3 stands
-for 3 or more and for a port that is not sending a frame. The two requests of a port take turns. Request 0 goes first,
-but when it is granted while request 1 waits, request 1 has the turn until it
-is granted. The walker gets a bank that no port requests. A walker request
+for 3 or more and for a port that is not sending a frame. The two requests
+of a port take turns. Request 0 goes first, but when it is granted while
+request 1 waits, request 1 has the turn until it is granted. The walker gets a bank that no port requests. A walker request
 that has waited 16 cycles (aged) wins its bank over plain requests, and one
 that has waited 32 cycles (due) wins it over urgent requests as well. The
 levels of a bank are listed below, highest first.
@@ -1359,23 +1359,40 @@ leave that frame to underrun.
 
 Each bank picks from the ``2P`` requests as one vector, with the four urgent
 levels and the plain level picked side by side, so the grant of a request is
-an OR over the banks' picks. The lowest urgent level that holds a request is
-found in parallel with the picks and selects one of them afterwards, so the
-search for that level is not on the path from ``rd_req`` to ``rd_gnt``. A
-bank grants the same request as it would with the level found first. The aged and due flags of each bank are flops, loaded one
-cycle ahead from the walker's age counter. A due flag hides every port
-request of its bank at the bank match, beside the bank compare, so the pick
-itself is unchanged. A request is left out of a bank's pick when the other
+an OR over the banks' picks. The grant is on a same-cycle path from the egress
+request flops back into the egress, so everything on that path that does not
+depend on the requests is formed from flops. The bank match takes
+``rd_req.bank_onehot``, which the egress decodes from ``addr.bank`` and clears
+with the request valid, and the urgent levels take ``rd_req.held_onehot``, so
+neither compares fields. Each bank has its own round-robin pointer, which moves
+past every port it picks. The ports that come ahead of each port in the
+bank's round are decoded from the pointer, so a request is picked when no port
+ahead of it asks at its level. Request 0 of a port comes before its request 1
+at the same level. A request is left out of a bank's pick when the other
 request of its port has the turn and asks for the same bank at the same
-level. The grant is on a same-cycle path from the egress request flops back
-into the egress. Each bank has its own round-robin pointer, which moves past
-every port it picks. When two banks pick the same port in one cycle, the
-port keeps its urgent request over a plain one, and the request that has the
-turn when both are at the same level. The other bank stays idle for that
-cycle. An urgent request 0 granted this way gives a waiting request 1 the
-turn, as any grant of request 0 does. For a walker grant,
-``bank_rd.walker`` is set, ``bank_rd.tag`` carries the chain index from the
-request, and ``bank_rd.port`` and ``release_cell.dst`` are 0.
+level.
+
+A level is taken when no lower urgent level of the bank is asked for, and
+the plain pick when no urgent level is. These conditions are found in
+parallel with the picks and gate them afterwards, so the search for the
+lowest level is not on the path from ``rd_req`` to ``rd_gnt``. A bank grants
+the same request as it would with the level found first.
+
+The aged and due flags of each bank are flops, loaded one cycle ahead from the
+walker's age counter. A due flag hides every port request of its bank at the
+bank match, so the pick itself is unchanged. When two banks pick the same port
+in one cycle, the port keeps its urgent request over a plain one, and the
+request that has the turn when both are at the same level. The other bank
+stays idle for that cycle. An urgent request 0 granted this way gives a
+waiting request 1 the turn, as any grant of request 0 does. For a walker
+grant, ``bank_rd.walker`` is set, ``bank_rd.tag`` carries the chain index from
+the request, and ``bank_rd.port`` and ``release_cell.dst`` are 0.
+
+The unit asserts that the one-hot fields of a valid request match its
+``addr.bank`` and ``held``, that ``bank_onehot`` is zero otherwise, and that
+no urgent request is picked while another urgent request of its bank holds
+fewer cells. That check compares ``held`` directly,
+independently of the level picks.
 
 4.9.1 Read lead
 ~~~~~~~~~~~~~~~
