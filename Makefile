@@ -36,6 +36,11 @@ SIM_FLAGS := --binary $(SIM_BASE) --build -j $(JOBS) -MAKEFLAGS OPT_FAST=$(GATE_
 # spends over 15 minutes at -O2 on the one unsplit sequential-logic function
 # of the full build. The unit testbenches keep UNIT_OPT for every file.
 TB_FLAGS  := --main --exe $(SIM_BASE)
+
+# Verilator's gate deduplication is off for the RTL testbenches. It merges
+# nothing in them, so their generated code is byte-identical without it, and
+# it took most of the time of each verilation, mutant copies included.
+RTL_TB    := $(TB_FLAGS) -fno-dedup
 TOP_SPLIT := --output-split-cfuncs 2000
 TB_MAKE    = +$(MAKE) -C $(@D) -f $(1).mk -f $(CURDIR)/dv/sim_opt.mk \
              $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) \
@@ -95,19 +100,19 @@ elab:
 
 $(BUILD)/tb/Vdtm_tb: $(RTL_SRC) $(TB_SRC)
 	mkdir -p $(BUILD)/tb
-	$(VERILATOR) $(TB_FLAGS) $(TOP_SPLIT) -f rtl/dtm_full.f -f dv/tb/tb.f --top-module dtm_tb \
+	$(VERILATOR) $(RTL_TB) $(TOP_SPLIT) -f rtl/dtm_full.f -f dv/tb/tb.f --top-module dtm_tb \
 	  -Mdir $(BUILD)/tb -o Vdtm_tb
 	$(call TB_MAKE,Vdtm_tb,$(CXX_OPT),$(TASK_OPT))
 
 $(BUILD)/tb_reduced/Vdtm_tb: $(RTL_SRC) $(TB_SRC)
 	mkdir -p $(BUILD)/tb_reduced
-	$(VERILATOR) $(TB_FLAGS) $(TOP_SPLIT) $(COV) +define+DTM_TB_REDUCED -f rtl/dtm_full.f \
+	$(VERILATOR) $(RTL_TB) $(TOP_SPLIT) $(COV) +define+DTM_TB_REDUCED -f rtl/dtm_full.f \
 	  -f dv/tb/tb.f --top-module dtm_tb -Mdir $(BUILD)/tb_reduced -o Vdtm_tb
 	$(call TB_MAKE,Vdtm_tb,$(CXX_OPT),$(TASK_OPT))
 
 $(BUILD)/unit_%/Vtb: $(RTL_SRC) $(TB_SRC)
 	mkdir -p $(BUILD)/unit_$*
-	$(VERILATOR) $(TB_FLAGS) $(COV) -f dv/unit/$*/files.f --top-module tb_$* \
+	$(VERILATOR) $(RTL_TB) $(COV) -f dv/unit/$*/files.f --top-module tb_$* \
 	  -Mdir $(BUILD)/unit_$* -o Vtb
 	$(call TB_MAKE,Vtb_$*,$(UNIT_OPT))
 
