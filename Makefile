@@ -180,7 +180,7 @@ coverage: test
 # The copies are built with the flags of make sim and reuse the cache entries
 # of these builds, so each fault recompiles only what it reaches.
 .PHONY: mutants
-mutants: $(BUILD)/tb_reduced/Vdtm_tb $(foreach unit,$(UNITS),$(BUILD)/unit_$(unit)/Vtb)
+mutants: $(BUILD)/tb/Vdtm_tb $(BUILD)/tb_reduced/Vdtm_tb $(foreach unit,$(UNITS),$(BUILD)/unit_$(unit)/Vtb)
 	BUILD=$(BUILD) dv/mutants/run.sh
 
 # -----------------------------------------------------------------------------

@@ -178,18 +178,27 @@ for id in "${ids[@]}"; do
 done
 
 # Rows of the top-level testbenches start first, as they take longest to
-# verilate, compile and run
+# verilate, compile and run, and those of the full build before those of the
+# reduced build
+full=()
 top=()
 unit=()
 for id in "${ids[@]}"; do
   # shellcheck disable=SC2086
-  if binaries_of ${row_names[$id]} | grep -q 'Vdtm_tb$'; then top+=("$id"); else unit+=("$id"); fi
+  binaries=$(binaries_of ${row_names[$id]})
+  if grep -q '/tb/Vdtm_tb$' <<<"$binaries"; then
+    full+=("$id")
+  elif grep -q 'Vdtm_tb$' <<<"$binaries"; then
+    top+=("$id")
+  else
+    unit+=("$id")
+  fi
 done
 
 # One row per line, joined from words, because xargs -L runs a line that
 # ends in a blank on into the next one
 # shellcheck disable=SC2086
-results=$(for id in "${top[@]}" "${unit[@]}"; do echo "$id" ${row_names[$id]}; done |
+results=$(for id in "${full[@]}" "${top[@]}" "${unit[@]}"; do echo "$id" ${row_names[$id]}; done |
   xargs -P "${MUTANT_JOBS:-$(nproc)}" -L 1 bash -c 'run_mutant "$@"' _)
 echo "$results" | sort
 killed=$(grep -c ' killed ' <<<"$results" || true)
