@@ -61,13 +61,15 @@ TB_SRC    := $(wildcard dv/tb/* dv/unit/*/* sw/*.h)
 
 all: lint elab test
 
-# Lint, elaboration, the proofs and the builds share the cores first, with
-# the proofs in the gaps that the long compiles leave. The simulations and
-# then the mutants use every core.
+# Lint, elaboration, the proofs and the builds share the cores first. The
+# proofs are named first, so that they start at once and run beside the
+# compiles. Make starts its goals in order, and a proof run named last only
+# started after every testbench build, with cores left idle. The
+# simulations and then the mutants use every core.
 CI_STAGE  := bash -c 'TIMEFORMAT="ci stage $$0: %0R s wall, %0U s user, %0S s system"; time "$$@"'
 
 ci:
-	$(CI_STAGE) builds $(MAKE) -j$(CORES) lint elab sim sim-forms formal FORMAL_JOBS=$(FORMAL_CI_JOBS)
+	$(CI_STAGE) builds $(MAKE) -j$(CORES) formal lint elab sim sim-forms FORMAL_JOBS=$(FORMAL_CI_JOBS)
 	$(CI_STAGE) tests $(MAKE) coverage
 	$(CI_STAGE) mutants $(MAKE) mutants
 
