@@ -44,8 +44,8 @@ set split_budgets {
   dtm_qm_slice_lanes      alloc_idx             output    626
   dtm_qm_slice_main       lane*_alloc_valid     input    1250
   dtm_qm_slice_main       lane*_alloc_idx       input    1250
-  dtm_ingress_intake      cells_*               output   1251
-  dtm_ingress_main        intake_*              input     625
+  dtm_ingress_intake      cells_*               output   1201
+  dtm_ingress_main        intake_*              input     675
   dtm_ingress_main        intake_*              output    626
   dtm_ingress_intake      cells_*               input    1250
 }
