@@ -174,8 +174,8 @@ module dtm_distributor #(
   // ===========================================================================
   // A spread request is a multicast cell after the first, or a stored cell
   // withheld from its ranked bank. It avoids the banks of its packet's latest
-  // SpreadCells cells and is not ranked. Port p is offered the OfferLevels banks of parity (p + t)
-  // in cycle t, as (p + t), (p + t + 2) and so on. Offers are taken level by
+  // SpreadCells cells and is not ranked. Port p is offered the OfferLevels
+  // banks (p + t), (p + t + 2) and so on in cycle t. Offers are taken level by
   // level, and within one level every port is offered a different bank, so
   // a waiting spread request reserves the first allowed offer that no port
   // took at a lower level. The reservation is granted the next cycle and
@@ -188,7 +188,6 @@ module dtm_distributor #(
   logic [SpreadCells-1:0] history_valid[Ports];
   logic [      Banks-1:0] spread_mask  [Ports];
   logic [      Banks-1:0] offer_base;
-  logic [      Banks-1:0] offer        [Ports] [OfferLevels];
   logic [      Ports-1:0] resv_wait;
   logic [      Ports-1:0] resv_take;
   logic [      Banks-1:0] resv_pick    [Ports];
@@ -228,39 +227,71 @@ module dtm_distributor #(
     for (int port = 0; port < Ports; port++) begin
       spread_req[port] = (wr_req[port].mcast && !wr_req[port].first) ||
                          (withheld[port] && !apart_waived[port]);
-    end
-  end
-
-  // Offer of level k to port p in cycle t is bank (p + t + 2k) mod Banks
-  always_comb begin
-    for (int port = 0; port < Ports; port++) begin
-      for (int level = 0; level < OfferLevels; level++) begin
-        for (int bank = 0; bank < Banks; bank++) begin
-          offer[port][level][bank] = offer_base[(bank+2*Banks-port-2*level)%Banks];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    claim_next = '0;
-    for (int port = 0; port < Ports; port++) begin
       resv_wait[port] = wr_req_valid[port] && !wr_gnt_valid[port] && spread_req[port] &&
                         !resv_valid[port];
-      resv_pick[port] = '0;
     end
-    for (int level = 0; level < OfferLevels; level++) begin
+  end
+
+  // Offer slots
+  // Slot s holds port (s - t) mod Banks, so slot s is offered bank
+  // (s + 2k) mod Banks at level k whatever the cycle. The port vectors are
+  // rotated into the slots once and the picks rotated back once, which keeps
+  // the levels to a few gates each.
+  logic [Banks-1:0] slot_wait;
+  logic [Banks-1:0] slot_allowed[Banks];
+  logic [Banks-1:0] slot_left   [OfferLevels+1];
+  logic [Banks-1:0] bank_left   [OfferLevels+1];
+  logic [Banks-1:0] slot_take   [OfferLevels];
+  logic [Banks-1:0] slot_pick   [Banks];
+
+  always_comb begin
+    for (int slot = 0; slot < Banks; slot++) begin
+      slot_wait[slot]    = 1'b0;
+      slot_allowed[slot] = '0;
       for (int port = 0; port < Ports; port++) begin
-        if (resv_wait[port] && (resv_pick[port] == '0) &&
-            ((offer[port][level] & bank_avail_two & ~spread_mask[port] & ~claim_next) != '0)) begin
-          resv_pick[port] = offer[port][level];
+        if (offer_base[(slot+Banks-port)%Banks]) begin
+          slot_wait[slot]    = slot_wait[slot] | resv_wait[port];
+          slot_allowed[slot] = slot_allowed[slot] | ~spread_mask[port];
         end
       end
-      for (int port = 0; port < Ports; port++) begin
-        claim_next = claim_next | resv_pick[port];
+      slot_allowed[slot] = slot_allowed[slot] & bank_avail_two;
+    end
+  end
+
+  // Level chain
+  always_comb begin
+    slot_left[0] = slot_wait;
+    bank_left[0] = '1;
+    for (int level = 0; level < OfferLevels; level++) begin
+      for (int slot = 0; slot < Banks; slot++) begin
+        slot_take[level][slot] = slot_left[level][slot] &&
+                                 slot_allowed[slot][(slot+2*level)%Banks] &&
+                                 bank_left[level][(slot+2*level)%Banks];
+      end
+      for (int slot = 0; slot < Banks; slot++) begin
+        slot_left[level+1][slot] = slot_left[level][slot] && !slot_take[level][slot];
+        bank_left[level+1][(slot+2*level)%Banks] = bank_left[level][(slot+2*level)%Banks] &&
+                                                   !slot_take[level][slot];
       end
     end
+    claim_next = ~bank_left[OfferLevels];
+    for (int slot = 0; slot < Banks; slot++) begin
+      slot_pick[slot] = '0;
+      for (int level = 0; level < OfferLevels; level++) begin
+        slot_pick[slot][(slot+2*level)%Banks] = slot_take[level][slot];
+      end
+    end
+  end
+
+  // Picks back to the ports
+  always_comb begin
     for (int port = 0; port < Ports; port++) begin
+      resv_pick[port] = '0;
+      for (int slot = 0; slot < Banks; slot++) begin
+        if (offer_base[(slot+Banks-port)%Banks]) begin
+          resv_pick[port] = resv_pick[port] | slot_pick[slot];
+        end
+      end
       resv_take[port] = (resv_pick[port] != '0);
     end
   end
@@ -392,22 +423,6 @@ module dtm_distributor #(
     end
   end
 
-  // Ranks whose bank holds one of the port's latest cells
-  logic [Banks-1:0] rank_excluded[Ports];
-
-  always_comb begin
-    for (int port = 0; port < Ports; port++) begin
-      rank_excluded[port] = '0;
-      for (int rank = 0; rank < Banks; rank++) begin
-        for (int bank = 0; bank < Banks; bank++) begin
-          if (bank_open[bank] && bank_rank[bank] == RankW'(rank) && spread_mask[port][bank]) begin
-            rank_excluded[port][rank] = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
   // ===========================================================================
   // Match
   // ===========================================================================
@@ -417,12 +432,13 @@ module dtm_distributor #(
   // rank is below the count of ranked ports.
 
   logic     [Banks-1:0] match        [Ports];
+  logic     [Banks-1:0] rank_hit     [Ports];
+  logic     [Banks-1:0] rank_kept    [Ports];
   logic     [Ports-1:0] port_gnt;
   logic     [Ports-1:0] spread_gnt;
   logic     [RankW-1:0] ranked_count;
   logic     [Ports-1:0] req_apart;
   logic     [Ports-1:0] req_withheld;
-  logic     [Banks-1:0] bank_withheld;
   cell_id_t             port_cell    [Ports];
   cell_id_t             spread_cell  [Ports];
   bank_wr_t             bank_wr_d    [Banks];
@@ -431,29 +447,23 @@ module dtm_distributor #(
   assign ranked_count = count_ones(CountN'(req_ranked));
 
   // A stored cell after the first is withheld when the bank at its rank holds
-  // one of its packet's latest cells
+  // one of its packet's latest cells. The rule is ANDed into the match per
+  // bank from the history flops, so it adds no gate after the rank compare.
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      req_apart[port]    = !wr_req[port].first && !wr_req[port].ct && !apart_waived[port];
-      req_withheld[port] = req_ranked[port] && req_apart[port] &&
-                           rank_excluded[port][req_rank[port][BankW-1:0]];
-    end
-    for (int bank = 0; bank < Banks; bank++) begin
-      bank_withheld[bank] = 1'b0;
-      for (int port = 0; port < Ports; port++) begin
-        if (req_ranked[port] && req_apart[port] && spread_mask[port][bank] &&
-            req_rank[port] == bank_rank[bank]) begin
-          bank_withheld[bank] = 1'b1;
-        end
+      req_apart[port] = !wr_req[port].first && !wr_req[port].ct && !apart_waived[port];
+      for (int bank = 0; bank < Banks; bank++) begin
+        rank_hit[port][bank]  = bank_open[bank] && (req_rank[port] == bank_rank[bank]);
+        rank_kept[port][bank] = !(req_apart[port] && spread_mask[port][bank]);
       end
+      req_withheld[port] = req_ranked[port] && ((rank_hit[port] & ~rank_kept[port]) != '0);
     end
   end
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
       for (int bank = 0; bank < Banks; bank++) begin
-        match[port][bank] = (req_ranked[port] && !req_withheld[port] && bank_open[bank] &&
-                             (req_rank[port] == bank_rank[bank])) ||
+        match[port][bank] = (req_ranked[port] && rank_hit[port][bank] && rank_kept[port][bank]) ||
                             (req_eligible[port] && spread_req[port] && resv_bank[port][bank]);
       end
     end
@@ -470,20 +480,17 @@ module dtm_distributor #(
           spread_cell[port].row  = spread_cell[port].row | bank_head[bank];
         end
       end
-      port_gnt[port] = spread_gnt[port] ||
-                       (req_ranked[port] && !req_withheld[port] && req_rank[port] < open_count);
+      port_gnt[port]  = spread_gnt[port] ||
+                        (req_ranked[port] && ((rank_hit[port] & rank_kept[port]) != '0));
       port_cell[port] = spread_req[port] ? spread_cell[port] : rank_cell[req_rank[port][BankW-1:0]];
     end
   end
 
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
-      bank_pop[bank] = bank_open[bank] && bank_rank[bank] < ranked_count;
-      bank_pop[bank] = bank_pop[bank] && !bank_withheld[bank];
+      bank_pop[bank] = 1'b0;
       for (int port = 0; port < Ports; port++) begin
-        if (spread_gnt[port] && resv_bank[port][bank]) begin
-          bank_pop[bank] = 1'b1;
-        end
+        bank_pop[bank] = bank_pop[bank] | match[port][bank];
       end
     end
   end
