@@ -172,14 +172,16 @@ module dtm_distributor #(
   // ===========================================================================
   // Spreading
   // ===========================================================================
-  // A spread request is a multicast cell after the first, or a stored cell
-  // withheld from its ranked bank. It avoids the banks of its packet's latest
-  // SpreadCells cells and is not ranked. Port p is offered the OfferLevels
-  // banks (p + t), (p + t + 2) and so on in cycle t. Offers are taken level by
-  // level, and within one level every port is offered a different bank, so
-  // a waiting spread request reserves the first allowed offer that no port
-  // took at a lower level. The reservation is granted the next cycle and
-  // keeps the bank out of the rank match, so no search over ports is needed.
+  // Every cell after the first avoids the banks of its packet's latest
+  // SpreadCells cells. A spread request (a multicast cell after the first, a
+  // withheld cell or a cell holding a reservation) is not ranked. Port p is
+  // offered the OfferLevels banks (p + t), (p + t + 2) and so on in cycle t.
+  // Offers are taken level by level, and within one level every port is
+  // offered a different bank, so a waiting request reserves the first allowed
+  // offer that no port took at a lower level. A ranked cell after the first
+  // reserves beside its rank and drops the reservation when its rank is
+  // granted. A reservation is granted the next cycle and keeps the bank out
+  // of the rank match, so no search over ports is needed.
 
   localparam int unsigned OfferLevels = (Banks > 2) ? Banks / 2 : 1;
 
@@ -194,7 +196,8 @@ module dtm_distributor #(
   logic [      Ports-1:0] resv_valid;
   logic [      Banks-1:0] resv_bank    [Ports];
   logic [      Banks-1:0] claim_mask;
-  logic [      Banks-1:0] claim_next;
+  logic [      Ports-1:0] req_apart;
+  logic [      Ports-1:0] port_gnt;
   logic [      Ports-1:0] withheld;
   logic [      Ports-1:0] apart_waived;
 
@@ -225,10 +228,11 @@ module dtm_distributor #(
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
+      req_apart[port]  = !wr_req[port].first && !apart_waived[port];
       spread_req[port] = (wr_req[port].mcast && !wr_req[port].first) ||
-                         (withheld[port] && !apart_waived[port]);
-      resv_wait[port] = wr_req_valid[port] && !wr_gnt_valid[port] && spread_req[port] &&
-                        !resv_valid[port];
+                         (withheld[port] && !apart_waived[port]) || resv_valid[port];
+      resv_wait[port]  = wr_req_valid[port] && !wr_gnt_valid[port] && !resv_valid[port] &&
+                         (spread_req[port] || req_apart[port]);
     end
   end
 
@@ -274,7 +278,6 @@ module dtm_distributor #(
                                                    !slot_take[level][slot];
       end
     end
-    claim_next = ~bank_left[OfferLevels];
     for (int slot = 0; slot < Banks; slot++) begin
       slot_pick[slot] = '0;
       for (int level = 0; level < OfferLevels; level++) begin
@@ -299,17 +302,24 @@ module dtm_distributor #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_base <= Banks'(1);
-      claim_mask <= '0;
       for (int port = 0; port < Ports; port++) begin
         resv_valid[port] <= 1'b0;
         resv_bank[port]  <= '0;
       end
     end else begin
       offer_base <= {offer_base[Banks-2:0], offer_base[Banks-1]};
-      claim_mask <= claim_next;
       for (int port = 0; port < Ports; port++) begin
-        resv_valid[port] <= resv_take[port];
+        resv_valid[port] <= resv_take[port] && !port_gnt[port];
         resv_bank[port]  <= resv_pick[port];
+      end
+    end
+  end
+
+  always_comb begin
+    claim_mask = '0;
+    for (int port = 0; port < Ports; port++) begin
+      if (resv_valid[port]) begin
+        claim_mask = claim_mask | resv_bank[port];
       end
     end
   end
@@ -434,10 +444,8 @@ module dtm_distributor #(
   logic     [Banks-1:0] match        [Ports];
   logic     [Banks-1:0] rank_hit     [Ports];
   logic     [Banks-1:0] rank_kept    [Ports];
-  logic     [Ports-1:0] port_gnt;
   logic     [Ports-1:0] spread_gnt;
   logic     [RankW-1:0] ranked_count;
-  logic     [Ports-1:0] req_apart;
   logic     [Ports-1:0] req_withheld;
   cell_id_t             port_cell    [Ports];
   cell_id_t             spread_cell  [Ports];
@@ -446,12 +454,11 @@ module dtm_distributor #(
 
   assign ranked_count = count_ones(CountN'(req_ranked));
 
-  // A stored cell after the first is withheld when the bank at its rank holds
+  // A ranked cell after the first is withheld when the bank at its rank holds
   // one of its packet's latest cells. The rule is ANDed into the match per
   // bank from the history flops, so it adds no gate after the rank compare.
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      req_apart[port] = !wr_req[port].first && !wr_req[port].ct && !apart_waived[port];
       for (int bank = 0; bank < Banks; bank++) begin
         rank_hit[port][bank]  = bank_open[bank] && (req_rank[port] == bank_rank[bank]);
         rank_kept[port][bank] = !(req_apart[port] && spread_mask[port][bank]);
@@ -841,13 +848,11 @@ module dtm_distributor #(
   logic             bank_order_bad;
   logic             port_order_bad;
   logic             resv_shared;
-  logic [Banks-1:0] claimed;
 
   always_comb begin
     bank_order_bad = 1'b0;
     port_order_bad = 1'b0;
     resv_shared    = 1'b0;
-    claimed        = '0;
     for (int bank = 0; bank < Banks; bank++) begin
       if (bank_ahead[bank][bank]) bank_order_bad = 1'b1;
       for (int other = bank + 1; other < Banks; other++) begin
@@ -864,7 +869,6 @@ module dtm_distributor #(
           resv_shared = 1'b1;
         end
       end
-      if (resv_valid[port]) claimed = claimed | resv_bank[port];
     end
   end
 
@@ -892,9 +896,6 @@ module dtm_distributor #(
   a_port_order :
   assert property (@(posedge clk) disable iff (!rst_n) !port_order_bad)
   else $error("port order is not strict");
-  a_claim_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) claim_mask == claimed)
-  else $error("claimed banks differ from the reservations");
   a_resv_distinct :
   assert property (@(posedge clk) disable iff (!rst_n) !resv_shared)
   else $error("two ports reserved one bank");
@@ -1010,31 +1011,33 @@ module dtm_distributor #(
     else $error("port %0d previous cell is not its last granted cell", port);
     a_apart :
     assert property (@(posedge clk) disable iff (!rst_n)
-        port_gnt[port] && !wr_req[port].first && !wr_req[port].ct && allowed_rows_q[port] |->
+        port_gnt[port] && !wr_req[port].first && allowed_rows_q[port] |->
         !packet_banks[port][port_cell[port].bank])
-    else $error("port %0d stored cell granted a bank of its packet's latest cells", port);
+    else $error("port %0d cell granted a bank of its packet's latest cells", port);
     a_withheld_rule :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_withheld[port] == (req_ranked[port] && !wr_req[port].first && !wr_req[port].ct &&
+        req_withheld[port] == (req_ranked[port] && !wr_req[port].first &&
                                allowed_rows_q[port] && rank_in_packet[port]))
     else $error("port %0d withheld against the bank at its rank", port);
 
-    // A request is granted within 3 cycles of being seen while nothing
-    // outside the pace bound held it
+    // A request is granted by its third cycle while nothing outside the pace
+    // bound held it, so grants to a port are at most 4 cycles apart
     a_grant_wait :
     assert property (@(posedge clk) disable iff (!rst_n)
-        wr_req_valid[port] && !wr_gnt_valid[port] && (wait_age[port] >= 3'd3) &&
+        wr_req_valid[port] && !wr_gnt_valid[port] && (wait_age[port] >= 3'd2) &&
         !wait_excused[port] && !wait_cause[port] |-> port_gnt[port])
     else $error("port %0d request waited %0d cycles without a cause", port, wait_age[port]);
 
     // With every bank holding two rows, some offer of two consecutive cycles
-    // is allowed and free, so a spread request never waits a third cycle. A
-    // reservation that loses its link bank reserves again and can take a
-    // second offer, which the bound does not cover, so those cycles are left out.
+    // is allowed and free, so a request that found none is not left waiting as
+    // a spread request in the next cycle. A reservation that loses its link
+    // bank reserves again and can take a second offer, which the bound does
+    // not cover, so those cycles are left out.
     a_spread_pace :
     assert property (@(posedge clk) disable iff (!rst_n)
         resv_wait[port] && !resv_take[port] && (bank_avail_two == '1) && !resv_lost |=>
-        !(resv_wait[port] && !resv_take[port] && (bank_avail_two == '1) && !resv_lost))
+        !(spread_req[port] && resv_wait[port] && !resv_take[port] && (bank_avail_two == '1) &&
+          !resv_lost))
     else $error("port %0d spread request found no offer in two cycles", port);
 
     c_withheld :

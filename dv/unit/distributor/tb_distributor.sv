@@ -23,11 +23,12 @@ module tb_distributor;
   // cells, or of half the bank count in a build with fewer than 14 banks
   localparam int unsigned SpreadCells = (Banks / 2 < 7) ? Banks / 2 : 7;
   // A spread request reserves within two cycles of being seen and is granted
-  // the cycle after, so its grant comes at most 4 cycles after the request
-  localparam int unsigned SpreadWait = 5;
-  // A stored cell withheld from its ranked bank reserves an offer and is
-  // granted at most 3 cycles after the withhold
-  localparam int unsigned ApartWait = GrantWait + 3;
+  // the cycle after, so its grant is seen at most 3 cycles after the request
+  // and 4 after the previous grant of its port
+  localparam int unsigned SpreadWait = 4;
+  // A cell withheld from its ranked bank has reserved beside its rank or
+  // reserves in the next cycle, so it waits no longer than a spread request
+  localparam int unsigned ApartWait = SpreadWait;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and unit
@@ -200,9 +201,9 @@ module tb_distributor;
     return req[p].mcast && !req[p].first;
   endfunction
 
-  // A stored cell after the first, kept out of its packet's latest banks
+  // A unicast cell after the first, kept out of its packet's latest banks
   function automatic bit apart_request(input int p);
-    return !req[p].first && !req[p].ct && !req[p].mcast;
+    return !req[p].first && !req[p].mcast;
   endfunction
 
   function automatic bit in_latest_banks(input int p, input int b);
@@ -931,11 +932,10 @@ module tb_distributor;
         new_request(p);
         req[p].prev_valid = (round > 0) && (round % 4 != 3);
         req[p].prev       = chain_last[p];
-        // Cut-through cells, which are not kept apart
-        if (!req[p].first) begin
-          pkt_ct[p]  = 1'b1;
-          req[p].ct  = 1'b1;
-        end
+        // First cells, which are not kept apart
+        req[p].first      = 1'b1;
+        pkt_cells[p]      = 0;
+        pkt_banks[p].delete();
       end
       first = 0;
       while (pending_requests() > 0) begin
