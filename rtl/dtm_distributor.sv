@@ -59,6 +59,30 @@ module dtm_distributor #(
     return partial[0];
   endfunction
 
+  // Population count in one-hot form, as a tree of one-hot sums. It is
+  // shallower than the adder tree, and the rank compare becomes an AND-OR.
+  function automatic logic [CountN:0] count_onehot(logic [CountN-1:0] bits);
+    logic [CountN:0] partial[CountN];
+    logic [CountN:0] sum;
+    for (int i = 0; i < CountN; i++) begin
+      partial[i]    = '0;
+      partial[i][0] = !bits[i];
+      partial[i][1] = bits[i];
+    end
+    for (int width = 1; width < CountN; width = width * 2) begin
+      for (int i = 0; i + width < CountN; i = i + 2 * width) begin
+        sum = '0;
+        for (int low = 0; low <= width; low++) begin
+          for (int high = 0; high <= width && low + high <= CountN; high++) begin
+            sum[low+high] = sum[low+high] | (partial[i][low] & partial[i+width][high]);
+          end
+        end
+        partial[i] = sum;
+      end
+    end
+    return partial[0];
+  endfunction
+
   // ===========================================================================
   // Bank free lists
   // ===========================================================================
@@ -357,6 +381,7 @@ module dtm_distributor #(
   logic [Ports-1:0] req_eligible;
   logic [Ports-1:0] req_ranked;
   logic [RankW-1:0] req_rank[Ports];
+  logic [ CountN:0] req_rank_onehot[Ports];
 
   // A port granted last cycle still shows the old request, so it sits out.
   // A spread request goes only with its reservation.
@@ -397,7 +422,8 @@ module dtm_distributor #(
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      req_rank[port] = count_ones(CountN'(req_ranked & port_ahead[port]));
+      req_rank[port]        = count_ones(CountN'(req_ranked & port_ahead[port]));
+      req_rank_onehot[port] = count_onehot(CountN'(req_ranked & port_ahead[port]));
     end
   end
 
@@ -409,6 +435,7 @@ module dtm_distributor #(
 
   logic     [Banks-1:0] bank_open;
   logic     [RankW-1:0] bank_rank  [Banks];
+  logic     [Banks-1:0] bank_at_rank[Banks];
   logic     [RankW-1:0] open_count;
   cell_id_t             rank_cell  [Banks];
 
@@ -422,10 +449,18 @@ module dtm_distributor #(
   end
 
   always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      for (int rank = 0; rank < Banks; rank++) begin
+        bank_at_rank[bank][rank] = bank_open[bank] && (bank_rank[bank] == RankW'(rank));
+      end
+    end
+  end
+
+  always_comb begin
     for (int rank = 0; rank < Banks; rank++) begin
       rank_cell[rank] = '0;
       for (int bank = 0; bank < Banks; bank++) begin
-        if (bank_open[bank] && bank_rank[bank] == RankW'(rank)) begin
+        if (bank_at_rank[bank][rank]) begin
           rank_cell[rank].bank = rank_cell[rank].bank | BankW'(bank);
           rank_cell[rank].row  = rank_cell[rank].row | bank_head[bank];
         end
@@ -449,6 +484,7 @@ module dtm_distributor #(
   logic     [Ports-1:0] req_withheld;
   cell_id_t             port_cell    [Ports];
   cell_id_t             spread_cell  [Ports];
+  cell_id_t             ranked_cell  [Ports];
   bank_wr_t             bank_wr_d    [Banks];
   link_wr_t             link_wr_d    [Banks];
 
@@ -460,7 +496,7 @@ module dtm_distributor #(
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
       for (int bank = 0; bank < Banks; bank++) begin
-        rank_hit[port][bank]  = bank_open[bank] && (req_rank[port] == bank_rank[bank]);
+        rank_hit[port][bank]  = (bank_at_rank[bank] & req_rank_onehot[port][Banks-1:0]) != '0;
         rank_kept[port][bank] = !(req_apart[port] && spread_mask[port][bank]);
       end
       req_withheld[port] = req_ranked[port] && ((rank_hit[port] & ~rank_kept[port]) != '0);
@@ -489,7 +525,14 @@ module dtm_distributor #(
       end
       port_gnt[port]  = spread_gnt[port] ||
                         (req_ranked[port] && ((rank_hit[port] & rank_kept[port]) != '0));
-      port_cell[port] = spread_req[port] ? spread_cell[port] : rank_cell[req_rank[port][BankW-1:0]];
+      ranked_cell[port] = '0;
+      for (int rank = 0; rank < Banks; rank++) begin
+        if (req_rank_onehot[port][rank]) begin
+          ranked_cell[port].bank = ranked_cell[port].bank | rank_cell[rank].bank;
+          ranked_cell[port].row  = ranked_cell[port].row | rank_cell[rank].row;
+        end
+      end
+      port_cell[port] = spread_req[port] ? spread_cell[port] : ranked_cell[port];
     end
   end
 
