@@ -701,7 +701,7 @@ Banks are ranked by occupancy from counts at most two cycles old, ties to the
 lower bank number, except that a bank given a cut-through cell in the previous
 cycle ranks behind every bank that was not (the spreading rule below). Requests are taken in rotating port order and the k-th
 ranked request gets the k-th least-occupied open bank. A bank is open when it
-has a prefetched row and is not reserved for a multicast cell in that cycle.
+has a prefetched row and is not reserved in that cycle.
 The cell at every rank is formed from the bank side, which comes from flops,
 while the request ranks are still being counted. A ranked request then takes
 the cell at its rank, and a bank is written when its rank is below the number
@@ -710,44 +710,86 @@ previous cell lies in link bank ``b`` competes, round robin, with the other
 requests for link bank ``b``, and the losers wait. Grants to one port are at
 least 2 cycles apart.
 
-The cells of a packet are kept apart. A cell after the first of a stored
-packet (``ct`` clear) or of a multicast packet must not use a bank holding
-one of the packet's previous ``S`` cells, with ``S`` = 7 in the full build and
-``Banks/2`` = 2 in the reduced build. These banks are the cell's excluded
-banks, and every other bank is allowed for it. The distributor keeps the
-banks of the latest ``S`` cells granted to each port, restarted by every
-first cell, so the excluded banks of every port come from flops a cycle
-ahead of the request. The first cell of a packet and the cells of a unicast
-cut-through frame have no excluded bank.
+The cells of a packet are kept apart. A cell after the first must not use a
+bank holding one of its packet's previous ``S`` cells, with ``S`` = 7 in the
+full build and ``Banks/2`` = 2 in the reduced build. This holds for stored,
+cut-through and multicast packets alike, because a cut-through frame that
+waits in a paused queue, behind a busy port or for the speed rule is read
+later like a stored frame. These banks are the cell's excluded banks, and
+every other bank is allowed for it. The distributor keeps the banks of the
+latest ``S`` cells granted to each port, restarted by every first cell, so
+the excluded banks of every port come from flops a cycle ahead of the
+request. The first cell of a packet has no excluded bank.
 
-A multicast cell after the first (a spread request) is not ranked. In cycle
-``t`` port ``p`` is offered the ``Banks/2`` banks ``(p + t + 2k) mod Banks``
-in the order ``k`` = 0, 1 and so on. The offers are taken level by level. At
-one level every port is offered a different bank, and a waiting spread
-request reserves its offer when the bank is allowed, has at least two
-prefetched rows and was not reserved at a lower level. It is granted the
-reserved bank in the next cycle if it wins its link bank. Reservations
-therefore never collide with each other or with the ranked requests, and a
-spread request is granted at most once every 3 cycles per port.
+A cell after the first is placed through the ranks and the offers together.
+In cycle ``t`` port ``p`` is offered the ``Banks/2`` banks
+``(p + t + 2k) mod Banks`` in the order ``k`` = 0, 1 and so on. The offers are
+taken level by level. At one level every port is offered a different bank,
+and a waiting request reserves its offer when the bank is allowed, has at
+least two prefetched rows and was not reserved at a lower level. A request
+waits for an offer in every cycle in which it holds no reservation and is
+either a spread request or a ranked cell after the first. The spread
+requests are the multicast cells after the first, the withheld cells and
+the cells holding a reservation, and they are not ranked. A reservation is
+granted in the next cycle if its request wins its link bank, and a ranked
+cell that its rank grants drops the reservation it made in the same cycle.
+Reservations therefore never collide with each other or with the ranked
+requests, and a port reserves at most once in two cycles unless its
+reservation loses its link bank.
 
-A stored cell after the first is ranked like any other request and takes the
-open bank at its rank. It is granted only when that bank is allowed. The check
-is a mask per port and rank, formed on the bank side from the history flops
-and the bank order, and it is ANDed with the rank match. Otherwise the request
-is withheld, the bank at its rank is not written in that cycle, and from the
-next cycle until its grant the request is a spread request. A granted ranked
-cell therefore lies in the least-occupied open bank left by the requests
-ahead of it in port order, and that bank is allowed. A cell that falls back
-to the offers lies in an allowed bank that is not chosen by occupancy.
-While no allowed bank of a stored cell held two prefetched rows in the
-previous cycle, the rule is waived for that cell and it is placed by its rank
-alone. The waiver is registered to keep the prefetch counts off the request
-ranks. Without the
-waiver a cell whose allowed banks stay full would wait until rows of those
-banks are freed, which no bound covers.
+The offers are formed in offer slots. Slot ``s`` holds port
+``(s - t) mod Banks`` and is offered bank ``(s + 2k) mod Banks`` at level
+``k`` in every cycle. The waiting requests and allowed masks are rotated into
+the slots once, the levels run on fixed wiring at a few gates each, and the
+reservations are rotated back once.
 
-Because every cell after the first of a stored packet avoids the banks of
-the 7 cells before it, any 8 consecutive cells of the packet lie in 8
+A ranked cell after the first takes the open bank at its rank only when that
+bank is allowed. The check is the excluded mask of the port, formed from the
+history flops and ANDed into the rank match bank by bank, so it adds no gate
+after the rank compare. Otherwise the cell is withheld, and the bank at its
+rank is not written in that cycle. A withheld cell that reserved in the
+withhold cycle is granted its reservation in the next cycle. One that did not
+is a spread request from the next cycle until its grant. A ranked cell that
+is granted lies in the least-occupied open bank left by the requests ahead
+of it in port order, and that bank is allowed.
+
+A withheld cell is not placed by occupancy. It lies in the allowed bank that
+the offer order of its cycle gives it, and the bank at its rank is left
+unwritten, because the requests behind it in port order keep their ranks.
+This departs from placement in the least-occupied bank whenever one bank
+stands below the others, which is the normal state after a bank drains. A
+port writing a long packet alone takes such a bank at rank 0 with one cell
+in every ``S + 1``, and its other cells are withheld and placed by the
+offers. A placement that fills the least-occupied allowed bank left by the
+ranked grants of the cycle would need a search over the withheld requests
+after the rank match, which does not fit the cycle.
+
+While no allowed bank of a cell held two prefetched rows in the previous
+cycle, the rule is waived for that cell. The cell is then ranked, placed by
+its rank alone and does not wait for an offer. The waiver is registered to
+keep the prefetch counts off the request ranks. Without the waiver a cell
+whose allowed banks stay full would wait until rows of those banks are
+freed, which no bound covers.
+
+A bank refills its prefetch by one row per cycle and is written at most
+once per cycle. It therefore holds fewer than two prefetched rows only while
+it holds fewer than two free rows, in the two cycles after such a cycle, and
+while it is written in every cycle since such a cycle or since reset
+(``a_two_rows``). Ports are granted at most every second cycle, so at most 8
+banks of the full build are written in both of two consecutive cycles. In
+the full build a port has at least 9 allowed banks, so the waiver needs a
+bank that held fewer than two free rows within the last few cycles, which
+is a buffer near the limit of its shared pool or a bank far above the
+others. In the reduced build the 2 allowed banks can both be written in
+every cycle, so the waiver can also come from the write load alone. A
+waived cell can lie in a bank of its packet's previous ``S`` cells, so the
+bound below does not hold for its packet. Its port can then ask one bank for
+two reads of the packet within 8 consecutive cells, and the count of 16
+reads of one bank in any 43 cycles (Section 4.9.1) can be exceeded by one
+read for every waived cell in the window.
+
+Because every cell after the first that is not waived avoids the banks of
+the 7 cells before it, any 8 consecutive cells of a packet lie in 8
 different banks. A 100 Gb/s port reads one cell per 5.46 cycles, so it asks
 one bank for at most one read of a packet in any 8 consecutive cells
 (43.7 cycles), and 16 ports ask at most 16 reads of one bank in any window of
@@ -756,24 +798,27 @@ start of the next can read a bank once in each packet. In the reduced build
 any 3 consecutive cells of a packet lie in 3 banks.
 
 In two consecutive cycles a port is offered every bank once. While every
-bank holds two prefetched rows, a spread request that can reserve does so in
-one of two consecutive cycles (``a_spread_pace``). In the reduced build this
-follows from the offers alone. The two banks not excluded lie in the offers
-of both cycles, and the one other port offered them reserves at most once in
-the two cycles. In the full build the bound is checked by the unit testbench
-and the assertion, and it is not proved. A reservation that loses its link
-bank reserves again, so the cycles of a lost reservation are left out.
+bank holds two prefetched rows, a request that found no offer in one cycle
+and is a spread request in the next reserves in the next
+(``a_spread_pace``). In the reduced build this follows from the offers alone.
+A port's level-0 offer is taken by no other port, so it reserves unless its
+allowed banks are both level-1 offers. The level-1 offer of port ``p`` is
+the level-0 offer of port ``p + 2`` in the same cycle, the only other port
+offered it, and that port reserves at most once in the two cycles. In the
+full build the bound is checked by the unit testbench and the assertion, and
+it is not proved. A reservation that loses its link bank reserves again, so
+the cycles of a lost reservation are left out.
 
-A spread request is therefore granted at most 2 cycles after it first waits
-for a reservation, and a multicast cell after the first at most 4 cycles
-after the previous grant of its port, the cell time of an ingress port that
-receives one beat per cycle. A withheld stored cell waits one cycle more.
-Its grant comes at most 3 cycles after the withhold, and at most 5 cycles
-after the previous grant of its port. The cell time of 4 cycles is
-therefore not kept for a withheld cell. Every request is granted within 3 cycles of its first
+A multicast cell after the first therefore reserves within 2 cycles of its
+first request cycle and is granted at most 4 cycles after the previous grant
+of its port, the cell time of an ingress port that receives one beat per
+cycle. A withheld cell has waited for an offer in its withhold cycle, so it
+reserves then or in the next cycle, and it too is granted at most 4 cycles
+after the previous grant of its port. Every request is granted by its third
 request cycle unless a bank holds fewer than two prefetched rows, a
 reservation or link bank is lost, or no open bank is left at its rank
-(``a_grant_wait``).
+(``a_grant_wait``), which keeps the cell time of 4 cycles that the
+interface specification (Section 3.4) relies on.
 
 In a cycle in which all ports request, no spread request waits for a
 reservation, no stored cell is withheld, there is no link-bank conflict and
@@ -785,7 +830,8 @@ link banks depends on flops only. The distributor asserts that it equals ``prev.
 of the request.
 
 The spreading rule keeps the cut-through cells of consecutive cycles out of
-one bank. Because the occupancy counts lag the grants, the least-occupied bank
+one bank. It only orders the open banks, and the apart rule above keeps the
+cells of one packet in different banks. Because the occupancy counts lag the grants, the least-occupied bank
 would otherwise win every cycle until its count caught up, and the cut-through
 frames written in those cycles would then be read from that one bank at more
 than one cell per cycle. Each write request carries ``ct``, the mode of its

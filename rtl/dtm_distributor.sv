@@ -572,13 +572,14 @@ module dtm_distributor #(
   end
 
   // Link writes of the granted ports that carry a previous cell
+  // The row and next cell are taken from the winner of the link bank, known
+  // before the ranks, and only the valid bit waits for the grant.
   always_comb begin
     for (int link = 0; link < Banks; link++) begin
       link_wr_d[link] = '0;
       for (int port = 0; port < Ports; port++) begin
-        if (port_gnt[port] && wr_req[port].prev_valid &&
-            (wr_req[port].prev.bank == BankW'(link))) begin
-          link_wr_d[link].valid = 1'b1;
+        if (req_link[port] && !link_lose[port] && (history_bank[port][0] == BankW'(link))) begin
+          link_wr_d[link].valid = link_wr_d[link].valid | port_gnt[port];
           link_wr_d[link].row   = link_wr_d[link].row | wr_req[port].prev.row;
           link_wr_d[link].next  = link_wr_d[link].next | port_cell[port];
         end

@@ -235,6 +235,29 @@ module dtm_distributor_bank #(
   assert property (@(posedge clk) disable iff (!rst_n) prefetch_push |-> !prefetch_full)
   else $error("push into a full prefetch");
 
+  // Fewer than two prefetched rows
+  // The prefetch gains at most one row per cycle, so it stays below two rows
+  // only shortly after the bank was short of free rows, or while the bank is
+  // written in every cycle since then or since reset. A bank with no
+  // prefetched row cannot be written, so such a cycle keeps the run.
+  logic [1:0] rows_short_q;
+  logic       write_run;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_short_q <= '1;
+      write_run    <= 1'b1;
+    end else begin
+      rows_short_q <= {rows_short_q[0], free_rows < (OccW + 3)'(2)};
+      write_run    <= (free_rows < (OccW + 3)'(2)) || (write_run && (pop || !avail));
+    end
+  end
+
+  a_two_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !avail_two |-> (free_rows < (OccW + 3)'(2)) || (rows_short_q != '0) || write_run)
+  else $error("bank below two prefetched rows with free rows and a cycle without a write");
+
   // List and prefetch pointers against their counts
   localparam int unsigned PrefetchPtrW = (PrefetchDepth <= 2) ? 1 : $clog2(PrefetchDepth);
 
