@@ -395,14 +395,31 @@ module dtm_distributor #(
 
   // Link bank arbitration in port order
   // The link bank of a request is the bank of the port's last granted cell,
-  // taken from the history flops rather than from prev, so the comparison
-  // stays off the request path.
-  logic [Ports-1:0] link_same[Ports];
+  // taken from the history flops rather than from prev. Its compare with
+  // every other port, ANDed with the port order, is registered from the next
+  // history and order, so only the requests remain on the request path.
+  logic [BankW-1:0] link_bank_next[Ports];
+  logic [Ports-1:0] link_ahead    [Ports];
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      for (int other = 0; other < Ports; other++) begin
-        link_same[port][other] = (history_bank[other][0] == history_bank[port][0]);
+      link_bank_next[port] = wr_gnt_valid[port] ? wr_gnt_cell[port].bank : history_bank[port][0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < Ports; port++) begin
+        for (int other = 0; other < Ports; other++) begin
+          link_ahead[port][other] <= (other < port);
+        end
+      end
+    end else begin
+      for (int port = 0; port < Ports; port++) begin
+        for (int other = 0; other < Ports; other++) begin
+          link_ahead[port][other] <= port_ahead[(port+Ports-1)%Ports][(other+Ports-1)%Ports] &&
+                                     (link_bank_next[other] == link_bank_next[port]);
+        end
       end
     end
   end
@@ -411,7 +428,7 @@ module dtm_distributor #(
     for (int port = 0; port < Ports; port++) begin
       link_lose[port] = 1'b0;
       for (int other = 0; other < Ports; other++) begin
-        if (req_link[other] && port_ahead[port][other] && link_same[port][other]) begin
+        if (req_link[other] && link_ahead[port][other]) begin
           link_lose[port] = 1'b1;
         end
       end
@@ -816,6 +833,24 @@ module dtm_distributor #(
     expect_grants = spread + ((ranked < $countones(bank_open)) ? ranked : $countones(bank_open)) -
         held;
   end
+
+  logic link_ahead_bad;
+
+  always_comb begin
+    link_ahead_bad = 1'b0;
+    for (int port = 0; port < Ports; port++) begin
+      for (int other = 0; other < Ports; other++) begin
+        if (link_ahead[port][other] != (port_ahead[port][other] &&
+                                        history_bank[other][0] == history_bank[port][0])) begin
+          link_ahead_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_link_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) !link_ahead_bad)
+  else $error("registered link-bank order differs from the history and port order");
 
   a_link_winners :
   assert property (@(posedge clk) disable iff (!rst_n) link_winners == link_banks)

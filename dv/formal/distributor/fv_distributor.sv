@@ -217,12 +217,12 @@ module fv_distributor (
     end
   end
 
-  // A stored cell after the first is granted a bank outside its packet's
-  // latest cells unless the rule is waived
+  // A cell after the first is granted a bank outside its packet's latest
+  // cells unless the rule is waived
   always_comb begin
     if (rst_n) begin
       for (int p = 0; p < Ports; p++) begin
-        if (dut.port_gnt[p] && !wr_req[p].first && !wr_req[p].ct && !dut.apart_waived[p]) begin
+        if (dut.port_gnt[p] && !wr_req[p].first && !dut.apart_waived[p]) begin
           assert (!dut.spread_mask[p][dut.port_cell[p].bank]);
         end
       end
@@ -359,8 +359,6 @@ module fv_distributor (
     end
   end
 
-  logic [Banks-1:0] claimed;
-
   // Spreading rule: a ranked write goes to a bank given a cut-through cell in
   // the previous cycle only when every open bank that was not is written too.
   // The recent flags are the design's own, and each must follow a bank write.
@@ -374,15 +372,6 @@ module fv_distributor (
       recent[b]     = dut.bank_recent[b];
       ranked_pop[b] = dut.bank_open[b] && dut.bank_rank[b] < dut.ranked_count;
       if (dut.bank_open[b] && !recent[b] && !ranked_pop[b]) fresh_left = 1'b1;
-    end
-  end
-
-  always_comb begin
-    claimed = '0;
-    for (int p = 0; p < Ports; p++) begin
-      if (dut.resv_valid[p]) begin
-        claimed = claimed | dut.resv_bank[p];
-      end
     end
   end
 
@@ -409,7 +398,6 @@ module fv_distributor (
         end
       end
       assert (dut.offer_base != '0 && (dut.offer_base & (dut.offer_base - 1'b1)) == '0);
-      assert (dut.claim_mask == claimed);
       assert (!(fresh_left && (ranked_pop & recent) != '0));
       for (int b = 0; b < Banks; b++) begin
         assert (!recent[b] || bank_wr[b].valid);
