@@ -825,9 +825,11 @@ reservation, no stored cell is withheld, there is no link-bank conflict and
 every bank has a free row, all are granted. A ranked request may wait only because of a link-bank conflict,
 because fewer open banks than ranked requests have a free row or because its
 bank is excluded. The link bank of a request is the bank of the last cell
-granted to its port, taken from the history flops, so the comparison of
-link banks depends on flops only. The distributor asserts that it equals ``prev.bank``
-of the request.
+granted to its port, taken from the history flops. Its compare with the link
+bank of every other port, ANDed with the port order, is loaded into a flop
+per port pair from the next history and order, so the link arbitration
+starts from flops. The distributor asserts that the link bank equals
+``prev.bank`` of the request.
 
 The spreading rule keeps the cut-through cells of consecutive cycles out of
 one bank. It only orders the open banks, and the apart rule above keeps the

@@ -452,6 +452,7 @@ module dtm_distributor #(
 
   logic     [Banks-1:0] bank_open;
   logic     [RankW-1:0] bank_rank  [Banks];
+  logic     [ CountN:0] bank_rank_onehot[Banks];
   logic     [Banks-1:0] bank_at_rank[Banks];
   logic     [RankW-1:0] open_count;
   cell_id_t             rank_cell  [Banks];
@@ -465,10 +466,12 @@ module dtm_distributor #(
     end
   end
 
+  // Ranks in one-hot form for the match, binary for the assertions
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
+      bank_rank_onehot[bank] = count_onehot(CountN'(bank_open & bank_before[bank]));
       for (int rank = 0; rank < Banks; rank++) begin
-        bank_at_rank[bank][rank] = bank_open[bank] && (bank_rank[bank] == RankW'(rank));
+        bank_at_rank[bank][rank] = bank_open[bank] && bank_rank_onehot[bank][rank];
       end
     end
   end
@@ -833,6 +836,29 @@ module dtm_distributor #(
     expect_grants = spread + ((ranked < $countones(bank_open)) ? ranked : $countones(bank_open)) -
         held;
   end
+
+  // One-hot ranks against the binary counts
+  logic rank_form_bad;
+
+  always_comb begin
+    rank_form_bad = 1'b0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      for (int rank = 0; rank < Banks; rank++) begin
+        if (bank_at_rank[bank][rank] != (bank_open[bank] && bank_rank[bank] == RankW'(rank))) begin
+          rank_form_bad = 1'b1;
+        end
+      end
+    end
+    for (int port = 0; port < Ports; port++) begin
+      for (int rank = 0; rank <= CountN; rank++) begin
+        if (req_rank_onehot[port][rank] != (req_rank[port] == RankW'(rank))) rank_form_bad = 1'b1;
+      end
+    end
+  end
+
+  a_rank_forms :
+  assert property (@(posedge clk) disable iff (!rst_n) !rank_form_bad)
+  else $error("one-hot ranks differ from the binary counts");
 
   logic link_ahead_bad;
 
