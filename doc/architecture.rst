@@ -703,9 +703,11 @@ cycle ranks behind every bank that was not (the spreading rule below). Requests 
 ranked request gets the k-th least-occupied open bank. A bank is open when it
 has a prefetched row and is not reserved in that cycle.
 The cell at every rank is formed from the bank side, which comes from flops,
-while the request ranks are still being counted. A ranked request then takes
-the cell at its rank, and a bank is written when its rank is below the number
-of ranked requests and the request at its rank is not withheld (below). A bank is written at most once per cycle. A request whose
+while the request ranks are still being counted. Both ranks are counted in
+one-hot form, so a request finds the bank at its rank with an AND-OR rather
+than an adder and a compare. A ranked request then takes the cell at its
+rank, and a bank is written when the request at its rank is not withheld
+(below). A bank is written at most once per cycle. A request whose
 previous cell lies in link bank ``b`` competes, round robin, with the other
 requests for link bank ``b``, and the losers wait. Grants to one port are at
 least 2 cycles apart.
@@ -777,10 +779,10 @@ it holds fewer than two free rows, in the two cycles after such a cycle, and
 while it is written in every cycle since such a cycle or since reset
 (``a_two_rows``). Ports are granted at most every second cycle, so at most 8
 banks of the full build are written in both of two consecutive cycles. In
-the full build a port has at least 9 allowed banks, so the waiver needs a
-bank that held fewer than two free rows within the last few cycles, which
-is a buffer near the limit of its shared pool or a bank far above the
-others. In the reduced build the 2 allowed banks can both be written in
+the full build a port has at least 9 allowed banks, so after the first
+cycles from reset the waiver needs an allowed bank that held fewer than two
+free rows within the last few cycles, which is a buffer near the limit of
+its shared pool or a bank far above the others. In the reduced build the 2 allowed banks can both be written in
 every cycle, so the waiver can also come from the write load alone. A
 waived cell can lie in a bank of its packet's previous ``S`` cells, so the
 bound below does not hold for its packet. Its port can then ask one bank for
@@ -821,7 +823,7 @@ reservation or link bank is lost, or no open bank is left at its rank
 interface specification (Section 3.4) relies on.
 
 In a cycle in which all ports request, no spread request waits for a
-reservation, no stored cell is withheld, there is no link-bank conflict and
+reservation, no cell is withheld, there is no link-bank conflict and
 every bank has a free row, all are granted. A ranked request may wait only because of a link-bank conflict,
 because fewer open banks than ranked requests have a free row or because its
 bank is excluded. The link bank of a request is the bank of the last cell
