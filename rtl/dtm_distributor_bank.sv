@@ -236,26 +236,31 @@ module dtm_distributor_bank #(
   else $error("push into a full prefetch");
 
   // Fewer than two prefetched rows
-  // The prefetch gains at most one row per cycle, so it stays below two rows
-  // only shortly after the bank was short of free rows, or while the bank is
-  // written in every cycle since then or since reset. A bank with no
-  // prefetched row cannot be written, so such a cycle keeps the run.
+  // With more free rows than the prefetch holds, the lists are never empty
+  // when the prefetch has room, so it gains a row in every cycle without a
+  // write. It then stays below two rows only shortly after the bank was that
+  // short, or while the bank is written in every cycle since then or since
+  // reset. A bank with no prefetched row cannot be written, so such a cycle
+  // keeps the run.
+  logic       rows_short;
   logic [1:0] rows_short_q;
   logic       write_run;
+
+  assign rows_short = (free_rows <= (OccW + 3)'(PrefetchDepth));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rows_short_q <= '1;
       write_run    <= 1'b1;
     end else begin
-      rows_short_q <= {rows_short_q[0], free_rows < (OccW + 3)'(2)};
-      write_run    <= (free_rows < (OccW + 3)'(2)) || (write_run && (pop || !avail));
+      rows_short_q <= {rows_short_q[0], rows_short};
+      write_run    <= rows_short || (write_run && (pop || !avail));
     end
   end
 
   a_two_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !avail_two |-> (free_rows < (OccW + 3)'(2)) || (rows_short_q != '0) || write_run)
+      !avail_two |-> rows_short || (rows_short_q != '0) || write_run)
   else $error("bank below two prefetched rows with free rows and a cycle without a write");
 
   // List and prefetch pointers against their counts
