@@ -774,15 +774,17 @@ whose allowed banks stay full would wait until rows of those banks are
 freed, which no bound covers.
 
 A bank refills its prefetch by one row per cycle and is written at most
-once per cycle. It therefore holds fewer than two prefetched rows only while
-it holds fewer than two free rows, in the two cycles after such a cycle, and
-while it is written in every cycle since such a cycle or since reset
-(``a_two_rows``). Ports are granted at most every second cycle, so at most 8
-banks of the full build are written in both of two consecutive cycles. In
-the full build a port has at least 9 allowed banks, so after the first
-cycles from reset the waiver needs an allowed bank that held fewer than two
-free rows within the last few cycles, which is a buffer near the limit of
-its shared pool or a bank far above the others. In the reduced build the 2 allowed banks can both be written in
+once per cycle. While it holds more free rows than its 4 prefetch places,
+its lists are never empty when the prefetch has room. It therefore holds
+fewer than two prefetched rows only while it holds at most 4 free rows, in
+the two cycles after such a cycle, and while it is written in every cycle
+since such a cycle or since reset (``a_two_rows``). Ports are granted at
+most every second cycle, so at most 8 banks of the full build are written
+in both of two consecutive cycles. In the full build a port has at least 9
+allowed banks, so after the first cycles from reset the waiver needs an
+allowed bank that held at most 4 free rows within the last few cycles,
+which is a buffer near the limit of its shared pool or a bank far above the
+others. In the reduced build the 2 allowed banks can both be written in
 every cycle, so the waiver can also come from the write load alone. A
 waived cell can lie in a bank of its packet's previous ``S`` cells, so the
 bound below does not hold for its packet. Its port can then ask one bank for
