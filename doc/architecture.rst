@@ -1509,11 +1509,12 @@ paths add one (each at most 1 in 33 cycles). At the reset settings ``L`` is
 about 4, so five reads fit in five cycles. The margin of a case is ``L``
 less the longest wait, with the due walker read counted.
 
-Every cell after the first of a stored packet avoids the banks of the
-packet's previous 7 cells in the full build (Section 4.4). A 100 Gb/s port
-reading one stored packet therefore asks one bank for at most one read in
-any 43 cycles, and the 16 ports ask at most 16 reads of one bank in such a
-window. A port crossing into its next packet can add one more read.
+Every cell after the first of a packet avoids the banks of the packet's
+previous 7 cells in the full build (Section 4.4). A 100 Gb/s port reading
+one packet therefore asks one bank for at most one read in any 43 cycles,
+and the 16 ports ask at most 16 reads of one bank in such a window. A port
+crossing into its next packet can add one more read, and so can a packet
+placed under the waiver of Section 4.4.
 
 The distributor ranks a bank given a cut-through cell in the previous cycle
 behind every other open bank (Section 4.4). The cut-through cells of one bank are therefore

@@ -586,39 +586,41 @@ DR-44      Reduced build, the case of DR-37 with withheld      Keep a reservatio
            proved nor checked over these cycles.
 =========  ==================================================  ==================================================  ==========================================
 
-Two new tests cover cases that the read-lead section now counts as covered.
-``short_crowd`` starts stored frames of three cells on every port with
-their last cells in one bank, the row of stored frames of up to
-``max(S, 6)`` cells, and ``mc_broadcast`` sends stored jumbo and 5-to-8-cell
-multicast frames to every port of an idle block, the row of copies read in
-step (DR-38). On the present RTL ``top_mc_broadcast``, ``top_r_short_crowd`` and
-``top_r_mc_broadcast`` pass on seed 1. ``short_crowd`` runs on the reduced
-build only, because in the full build its probe found no last cell in bank 2
-and the test stopped before the release.
+Two new tests cover cases that the reviewed read-lead section counted as
+covered. ``short_crowd`` starts stored frames of three cells on every port
+with their last cells in one bank, and ``mc_broadcast`` sends stored jumbo
+and 5-to-8-cell multicast frames to every port of an idle block, the case of
+copies read in step (DR-38).
 
-The state of each finding and the seed-1 results of its tests on the present
-RTL, which has neither the stored placement rule nor the stored start of 6
-cells, are given in the table below.
+The stored start of 6 cells was withdrawn before it was built into the
+block, because ``perf_random_mixed`` fell below its margin on the full build
+and ``perf_perm_mixed`` dropped frames on the reduced build with it. The
+rule of Section 4.4 was built with the start of 2, and then extended to the
+cells of cut-through packets (DR-42), with a ranked cell reserving an offer
+beside its rank (DR-44). The state of each finding on that RTL, seed 1, is
+given in the table below.
 
 =========  ==========================================================================  ==========================================
 ID         State                                                                       Covered by
 =========  ==========================================================================  ==========================================
-DR-40      Open. Both tests fail with ``a_stored_underrun`` at a port reading a long   ``top_short_beside_long``,
-           frame (full build egress 5 in round 0, reduced build egress 2 in round 1).  ``top_r_short_beside_long``.
-           The present RTL places every cell of the long frames in bank 0 and starts
-           them at 2 cells, so the failure there has that cause as well.
-DR-41      Open. Both tests pass, but neither reaches the case. The full build wrote   ``top_ct_low_mark``,
-           only 17.5% to 17.6% of the cut-through cells to bank 0, because the         ``top_r_ct_low_mark``.
-           spreading rule moves them, and the reduced build about half of them for
-           four ports, well under one read per cycle of bank 0. A stimulus that
-           crowds cut-through reads at a low mark of 0 has not been found.
-DR-42      Open. ``top_ct_paused_crowd`` fails in round 0 with all 128 cells in bank   ``top_ct_paused_crowd``,
-           0: egress 7 ends a cut-through frame of 1,007 bytes from ingress 0, which   ``top_r_ct_paused_crowd``.
-           never stalled, in an underrun after 416 bytes. ``top_r_ct_paused_crowd``
-           passes (four ports, 0.73 reads per cycle).
-DR-43      Open.                                                                       none
-DR-44      Open. ``top_r_stored_beat_ready`` passes. The present RTL has no withheld   ``top_stored_beat_ready``,
-           requests, so the test checks the rule only once it is built.                ``top_r_stored_beat_ready``.
-           ``top_stored_beat_ready`` passes too, with 12.4% and 14.4% of the cells in
-           bank 0 in its two phases.
+DR-40      Open in the text. Both tests pass, because the long frames' cells are no    ``top_short_beside_long``,
+           longer in one bank. No rule ranks reads that cannot underrun below those    ``top_r_short_beside_long``.
+           of a frame still reading.
+DR-41      Open. Both tests pass, but neither reaches the case. A stimulus that        ``top_ct_low_mark``,
+           crowds cut-through reads at a low mark of 0 has not been found.             ``top_r_ct_low_mark``.
+DR-42      Fixed as proposed. Both tests now fail before their release, because the    ``top_ct_paused_crowd``,
+           cells of the paused cut-through frames are kept apart and only 16 (full)    ``top_r_ct_paused_crowd``.
+           and 24 (reduced) of them land in bank 0, so the tests no longer reach the
+           case. On the RTL before the fix the full-build test ended a frame in an
+           underrun at egress 7.
+DR-43      Open. A withheld cell is placed through the offers, which Section 4.4       none
+           states as a departure from placement by occupancy.
+DR-44      A ranked cell reserves an offer beside its rank, so a withheld cell is      ``top_stored_beat_ready``,
+           granted at most 4 cycles after its port's previous grant. The cycles of a   ``top_r_stored_beat_ready``.
+           lost reservation are still left out of the assertions. Both tests pass.
 =========  ==========================================================================  ==========================================
+
+``top_mc_broadcast`` and ``top_r_mc_broadcast`` pass on that RTL, and so does
+``top_r_short_crowd``. ``top_short_crowd`` fails before its release, because
+its probe finds none of the 128 last cells in bank 2, so the full build does
+not reach the crowded case.
