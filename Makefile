@@ -123,9 +123,9 @@ sim: $(BUILD)/tb/Vdtm_tb $(BUILD)/tb_reduced/Vdtm_tb $(foreach unit,$(UNITS),$(B
 test: sim
 	dv/run_tests.sh dv/tests.list $(BUILD) $(JOBS)
 
-.PHONY: test-seeds
-test-seeds: $(BUILD)/tb/Vdtm_tb
-	dv/run_tests.sh dv/tests_seeds.list $(BUILD) $(JOBS)
+.PHONY: test-extended
+test-extended: $(BUILD)/tb/Vdtm_tb
+	dv/run_tests.sh dv/tests_extended.list $(BUILD) $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

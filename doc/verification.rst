@@ -52,7 +52,11 @@ run from the build folder:
 ``make test`` builds the top-level and unit testbenches and runs every line of
 ``dv/tests.list`` through ``dv/run_tests.sh``, which prints the result and wall
 time of each run. A run named in ``dv/known_failures.list`` is reported but does
-not fail the suite. The four-port build (``<build>/tb_reduced/Vdtm_tb``) is
+not fail the suite. ``make test-extended`` runs ``dv/tests_extended.list`` in the
+same way: six full-build throughput tests, whose reduced-build runs stay in
+``make test``, and the further seeds of the full-build crowd and release
+tests. ``make ci`` leaves them out to keep within its time on a 2-core
+machine. The four-port build (``<build>/tb_reduced/Vdtm_tb``) is
 the same testbench compiled with ``+define+DTM_TB_REDUCED`` and with
 coverage. Every test runs on both builds and scales its traffic to the number
 of ports and the buffer size.
