@@ -80,18 +80,27 @@ outside CI, OpenSTA, Icarus Verilog 13 and OpenROAD-flow-scripts with the
 ASAP7 platform.
 
 `make ci` runs three stages and prints the wall and CPU time of each. First
-lint, elaboration, the proofs and the eight testbench builds share one
-parallel make with as many jobs as `nproc` reports. Each testbench is
+the proofs, lint, elaboration and the eight testbench builds share one
+parallel make with as many jobs as `nproc` reports, with the proofs named
+first so that they start at once. Each testbench is
 verilated and then compiled by a sub-make that takes its jobs from that
 make, so builds side by side never run more compile jobs than there are
 cores. Then `make coverage` runs `make test` on every core, starting the
 entries in the order of `dv/tests.list` (longest CPU time first), and merges
 the coverage of those runs. Last, `make mutants` runs each mutant against
 the tests its row names, starting with the test that killed it in the last
-recorded run, and stops at its first failing test. Every build compiles
+recorded run, and stops at its first failing test. The mutant rows of the full build
+start first. Six full-build throughput tests (`perf_perm_64`,
+`perf_perm_one_class`, `perf_perm_mixed`, `perf_perm_jumbo`,
+`perf_random_64` and `perf_incast`), whose reduced-build entries stay in
+`make ci`, and the further seeds of the full-build crowd and release tests
+are in `dv/tests_extended.list` and run in `make test-extended`, not in
+`make ci`, to keep a 2-core run within its time (Known issues, item 25). Every build compiles
 through one ccache in the build folder, which starts empty in every CI run.
 
-The two top-level testbenches are verilated with `--output-split-cfuncs
+Every testbench is verilated with `-fno-dedup`, because gate
+deduplication merged nothing in them and took most of each verilation. The
+two top-level testbenches are verilated with `--output-split-cfuncs
 2000` and compiled at `-O2` (`CXX_OPT`). Without the split, GCC spends over
 15 minutes at `-O2` on the single sequential-logic function of the full
 build. The generated files that hold the test tasks as coroutines are
@@ -121,36 +130,35 @@ below.
 | Each proof, all its processes together | 600 s | `FORMAL_CPU_LIMIT` | ten times the limit (`FORMAL_WALL_LIMIT`) |
 
 One `.ci/run` of this tree, from a clean clone with an empty HOME,
-restricted to 2 cores with `taskset` (cores 0 and 1, where `nproc` gives
-2), ran in 6,980 s (116.3 minutes) and 13,230 s of CPU time,
-over the aim of 100 minutes (Known issues, item 25). Every test passed or
-was a listed failure (261 passed, the 8 listed failed), and coverage
-reached every plan cover point. `make mutants` killed 41 of the 42
-rows and failed the run on M48, whose line the read scheduler's change had
-removed. M48 then left the table, and the run was not repeated, so no 2-core
-run of the final table has passed. Layout runs used four of
-the other six cores during the builds and the first 50 minutes of the tests,
-and were then stopped for the rest of the run. The stages are given in the
-table below, beside the previous tree's 2-core run, whose mutants stage
-was not reached.
+restricted to 2 cores with `taskset` (where `nproc` gives 2), ran in
+6,401 s (106.7 minutes), over the aim of 100 minutes and
+within the 120-minute limit (Known issues, item 25). Every test passed or
+was a listed failure (260 passed, the 6 listed failed), coverage
+reached 99.47% of lines and 99.60% of branches and all 10 plan cover
+points, and `make mutants` killed 51 of 51 rows. A layout flow ran
+on two of the other cores throughout, and a second CI run of the tree before
+the throughput tests left `make ci` shared the machine for its first
+30 minutes. The stages are given in the table below, beside the previous
+tree's 2-core run.
 
 | Stage | Wall, 2 cores, previous tree | CPU, previous | Wall, 2 cores, this tree | CPU, this tree |
 |---|---|---|---|---|
-| Builds (lint, elaboration, simulation forms, proofs, eight testbenches) | 1,442 s | 1,938 s | 1,763 s | 2,819 s |
-| Tests and coverage | 3,209 s | 6,410 s | 4,154 s | 8,300 s |
-| Mutants | not reached | | 1,061 s | 2,111 s |
-| Total | 4,655 s up to a coverage failure | 8,348 s | 6,980 s | 13,230 s |
+| Builds (lint, elaboration, simulation forms, proofs, eight testbenches) | 1,763 s | 2,819 s | 1,450 s | 2,792 s |
+| Tests and coverage | 4,154 s | 8,300 s | 4,218 s | 8,427 s |
+| Mutants | 1,061 s | 2,111 s | 731 s | 1,449 s |
+| Total | 6,980 s | 13,230 s | 6,401 s | 12,668 s |
 
-This tree adds 16 entries: `mc_spread_ready`, `xoff_release`,
-`mixed_speed_start`, `start_walker`, `release_starve`, `ct_short_tails` and
-`jumbo_allowance` on both builds, and two admission unit tests.
+`make ci` of this tree adds 18 entries (`mc_link_conflict`, `mc_jumbo_all`,
+`stored_crowd_repeat`, `short_crowd`, `mc_broadcast`, `stored_beat_ready`,
+`short_beside_long`, `ct_low_mark` and `ct_paused_crowd` on both builds) and
+moves 21 full-build entries to `make test-extended`.
 
 ## Measured results
 
 All figures are from seed 1 unless a row names its seeds, with flops and
 RAMs starting from random values. The test and coverage figures come from
-the logs of one 2-core `.ci/run` of this tree, which differs from the final
-tree only in the definition of two cover points (Building and testing). The
+the logs of one 2-core `.ci/run` of this tree (Building and testing), and
+those of `make test-extended` from one run of its entries on the same RTL. The
 rows of `make synth`, `make pnr` and `make gate` name their runs, and the
 gate-level rows are of earlier trees and were not rerun.
 The throughput tests offer every port its line rate (23.45 bytes per
@@ -165,15 +173,15 @@ tests every port sends to a different output in each round.
 
 | Measurement | Target | Full build | Reduced build | Make target |
 |---|---|---|---|---|
-| Uniform random unicast, 64-byte frames, no drops | 100% | 100.00% (99.997%) | 99.30%, fails | `make test` (`perf_random_64`) |
-| Uniform random unicast, mixed sizes, no drops | 100% | 99.97% | 91.41%, fails | `make test` (`perf_random_mixed`) |
-| Permutation rounds, 64-byte frames | 100% | 100.00% | 100.00% | `make test` (`perf_perm_64`) |
-| Permutation rounds, mixed sizes | 100% | 100.00% | 99.99% | `make test` (`perf_perm_mixed`) |
-| Permutation rounds, each port's traffic in one class | 100% | 100.00% | 100.00% | `make test` (`perf_perm_one_class`) |
-| Permutation rounds, 9,216-byte frames | 100% | 100.00% | 100.00% | `make test` (`perf_perm_jumbo`) |
+| Uniform random unicast, 64-byte frames, no drops | 100% | 100.00% (99.997%) | 99.30%, fails | `make test` (reduced), `make test-extended` (full) (`perf_random_64`) |
+| Uniform random unicast, mixed sizes, no drops | 100% | 99.98% | 91.65%, fails | `make test` (`perf_random_mixed`) |
+| Permutation rounds, 64-byte frames | 100% | 100.00% | 100.00% | `make test` (reduced), `make test-extended` (full) (`perf_perm_64`) |
+| Permutation rounds, mixed sizes | 100% | 100.00% | 99.99% | `make test` (reduced), `make test-extended` (full) (`perf_perm_mixed`) |
+| Permutation rounds, each port's traffic in one class | 100% | 100.00% | 100.00% | `make test` (reduced), `make test-extended` (full) (`perf_perm_one_class`) |
+| Permutation rounds, 9,216-byte frames | 100% | 100.00% | 100.00% | `make test` (reduced), `make test-extended` (full) (`perf_perm_jumbo`) |
 | Worst-case write rate, 129-byte frames, store-and-forward | 100% | 100.00% | 100.00% | `make test` (`perf_write_sf`) |
 | The same, cut-through | 100% | 100.00% | 100.00% | `make test` (`perf_write_ct`) |
-| 15-to-1 lossy incast of 64-byte frames | 100% | 99.99% | 99.99% | `make test` (`perf_incast`) |
+| 15-to-1 lossy incast of 64-byte frames | 100% | 99.99% | 99.99% | `make test` (reduced), `make test-extended` (full) (`perf_incast`) |
 | Line-rate multicast, 129-byte frames at 50% load to two ports | 100% | 100.00% | 100.00% | `make test` (`mc_line_rate`) |
 | Cut-through first-beat latency, maximum over 1,000 probes at 90% load | 48 cycles | 37 | 37 | `make test` (`ct_latency`) |
 | Its spread | 4 cycles | 1 | 1 | `make test` (`ct_latency`) |
@@ -182,9 +190,9 @@ tests every port sends to a different output in each round.
 | Lossless incast, headroom peak, 64, 129 and 9,216-byte frames | headroom set, 420 cells (150 reduced) | 270, 278, 216 | 51, 50 | `make test` (`pfc_incast_*`) |
 | Shaper rates over 100,000 cycles, worst shaper | 0.1% | 0.010% | 0.000% | `make test` (`shaper_max`) |
 | Frames of a paused class starting after the pause rises | at most 6 | 6 | 6 | `make test` (`pause_worst`) |
-| DWRR byte shares, quanta 1:2:4:8, 64 to 9,216 bytes, worst deviation | 1 point | 0.470 | 0.472 | `make test` (`dwrr_weights`) |
-| Strict classes ahead, remainder shared 3:1, worst deviation | 1 point | 0.091 | 0.070 | `make test` (`strict_priority`) |
-| Minimum-rate class ahead of backlogged strict and round-robin classes, worst deviation | 1 point | 0.066 | 0.073 | `make test` (`shaper_min_strict`) |
+| DWRR byte shares, quanta 1:2:4:8, 64 to 9,216 bytes, worst deviation | 1 point | 0.340 | 0.521 | `make test` (`dwrr_weights`) |
+| Strict classes ahead, remainder shared 3:1, worst deviation | 1 point | 0.057 | 0.055 | `make test` (`strict_priority`) |
+| Minimum-rate class ahead of backlogged strict and round-robin classes, worst deviation | 1 point | 0.172 | 0.044 | `make test` (`shaper_min_strict`) |
 | DWRR byte shares with frames of 64 to 127 bytes, worst deviation | 1 point | 0.131 | 0.107 | `make test` (`dwrr_weights_short`) |
 | Line rate at the smallest quantum (64 bytes), 9,216-byte frames | 100% | 99.999% | 100.000% | `make test` (`dwrr_jumbo_quantum`) |
 | One-beat errored frames at line rate on every port, discard jobs | pass | pass | pass | `make test` (`err_discard`) |
@@ -193,40 +201,48 @@ tests every port sends to a different output in each round.
 | Errored one-beat frames every second cycle beside line-rate multicast, `s_axis_tready` high, no loss | pass | pass on seeds 1, 2 and 3 | pass on seeds 1, 2 and 3 | `make test` (`walker_mix`) |
 | Cut-through and stored starts while other ports load the banks, no underrun | pass | pass | pass | `make test` (`urgent_read`) |
 | Every class running empty and refilling, largest lag behind the ideal switch | 48 cycles | 32 | 32 | `make test` (`class_refill`) |
-| Round-robin classes running empty and refilling beside backlogged ones, worst share deviation | 1 point | 0.453 | 0.561 | `make test` (`dwrr_refill`) |
-| Round-robin class sending each frame as its head is fetched, worst share deviation | 1 point | 0.118 | 0.118 | `make test` (`dwrr_fetch`) |
+| Round-robin classes running empty and refilling beside backlogged ones, worst share deviation | 1 point | 0.458 | 0.255 | `make test` (`dwrr_refill`) |
+| Round-robin class sending each frame as its head is fetched, worst share deviation | 1 point | 0.117 | 0.118 | `make test` (`dwrr_fetch`) |
 | A busy port filled to its descriptor limit, copies over the limit refused | pass | pass | pass | `make test` (`desc_limit_busy`) |
 | Large-frame backlogs drained with urgent reads beside errored one-beat frames on every port, `s_axis_tready` high, no underrun | pass | pass on seeds 1, 2 and 3 | pass on seeds 1, 2 and 3, egress at 99.2% to 99.7% of line rate while draining | `make test` (`urgent_hold`) |
 | One-cell multicast copies drained beside errored one-beat frames on every port, `s_axis_tready` high | pass | pass on seeds 1, 2 and 3 | pass on seeds 1 to 10 | `make test` (`discard_fill`) |
 | Errored two-cell frames at line rate beside one-cell multicast drains with urgent reads, discard-job queues filled, no frame lost | pass | pass on seed 1, all 16 queues filled, `s_axis_tready` low in runs of up to 18 cycles (Known issues, item 1), seeds 2 and 3 not rerun after the one-cell free change | pass on seed 1, no queue filled | `make test` (`chain_fill`) |
-| Aligned stored backlogs released on every port at once, and cut-through frames at line rate written mostly into one bank, beside errored two-cell frames, no underrun | pass | pass on seeds 1 to 10, 17.5% to 18.7% of the cut-through cells in bank 0 (Known issues, item 17) | pass on seeds 1 to 5, 50.5% to 53.1% of the cut-through cells in bank 0 | `make test` (`urgent_crowd`) |
+| Aligned stored backlogs released on every port at once, and cut-through frames at line rate written mostly into one bank, beside errored two-cell frames, no underrun | pass | pass on seed 1 (`make test`), 12.0% to 12.6% of the cut-through cells in bank 0, and on seeds 2 to 10 (`make test-extended`), 12.0% to 12.8% of the cut-through cells in bank 0 over the ten seeds | pass on seeds 1 to 5 | `make test`, `make test-extended` (`urgent_crowd`) |
 | Releases of one-cell copy pairs meeting errored one-cell frames at one bank, `s_axis_tready` high | pass | pass on seeds 1, 2 and 3, no discard-job queue ever holds a job (Known issues, item 1) | pass on seeds 1 to 5, no discard-job queue ever holds a job | `make test` (`release_meet`) |
 | One-cell copies of bank 0 drained on every egress port beside errored one-cell frames at line rate, `s_axis_tready` high in every cycle | pass | pass on seeds 1, 2 and 3 | pass on seeds 1 to 5 | `make test` (`release_meet_max`) |
-| Stored reads of every port crowded on one bank at line rate, repeated, long frames included, no underrun | pass | fails on seeds 1, 2 and 3, a stored frame ends in an underrun with 90.6% to 93.4% of the cells in bank 0 (Known issues, item 18) | pass on seeds 1 to 5, 90.6% to 97.9% of the cells in bank 0 | `make test` (`stored_crowd`) |
+| Stored reads of every port crowded on one bank at line rate, repeated, long frames included, no underrun | pass | pass on seed 1 (`make test`) and seeds 2 and 3 (`make test-extended`), 20.0% of each round's cells in bank 0 where 90.6% to 93.4% were before the cells of a packet were kept apart (Known issues, item 18) | pass on seeds 1 to 5 | `make test`, `make test-extended` (`stored_crowd`) |
 | Multicast at one beat per cycle from one port, and from every port to groups of two ports, `s_axis_tready` high | pass | pass | pass, where the earlier RTL held `s_axis_tready[1]` low for 109 cycles | `make test` (`mc_spread_ready`) |
 | A lossless group released once it empties with its XOFF point below `XON_HYST`, and never raised at an XOFF point of 0 | pass | pass | pass | `make test` (`xoff_release`) |
-| Stored starts of one 100 Gb/s port and slower ports in one bank, no underrun | pass | pass | pass on seed 1, and on seeds 2 and 3 before the RTL changes of this tree | `make test` (`mixed_speed_start`) |
-| Five 100 Gb/s stored starts in one bank beside waiting chain reads, no underrun | pass | fails, an underrun at egress 4 (Known issues, item 20) | pass on seed 1, and on seeds 2 and 3 before the RTL changes of this tree | `make test` (`start_walker`) |
-| Five ports draining backlogs of one bank beside one-cell releases and discards, `s_axis_tready` high, no underrun | pass | fails, an underrun at egress 2 (Known issues, item 20) | pass on seed 1, and on seeds 2 and 3 before the RTL changes of this tree | `make test` (`release_starve`) |
-| Short last cells of cut-through frames written to one bank, no underrun | pass | pass | pass on seed 1, and on seeds 2 and 3 before the RTL changes of this tree | `make test` (`ct_short_tails`) |
-| A 9,216-byte stored start with the MAC allowance full, no underrun | pass | pass | pass on seed 1, and on seeds 2 and 3 before the RTL changes of this tree | `make test` (`jumbo_allowance`) |
-| Top-level tests | | 95 of 100 pass, the 5 listed entries (`stored_crowd` seeds 1 to 3, `start_walker`, `release_starve`) fail | 99 of 102 pass, the 3 listed fail | `make test` |
+| Stored starts of one 100 Gb/s port and slower ports in one bank, no underrun | pass | pass | pass on seed 1, and on seeds 2 and 3 on an earlier tree | `make test` (`mixed_speed_start`) |
+| Five 100 Gb/s stored starts in one bank beside waiting chain reads, no underrun | pass | pass | pass | `make test` (`start_walker`) |
+| Five ports draining backlogs of one bank beside one-cell releases and discards, `s_axis_tready` high, no underrun | pass | pass | pass | `make test` (`release_starve`) |
+| Multicast spread requests beside link-bank conflicts, `s_axis_tready` high | pass | pass, longest wait of a spread request for its grant 8 cycles | pass, 6 cycles | `make test` (`mc_link_conflict`) |
+| Stored jumbo multicast frames to every port of an idle block, repeated, no underrun | pass | pass | pass | `make test` (`mc_jumbo_all`, `mc_broadcast`) |
+| Stored crowd on one bank repeated with short and long frames mixed, no underrun | pass | pass | pass | `make test` (`stored_crowd_repeat`) |
+| Long stored frames beside one-cell frames in one bank with waiting chain reads, no underrun | pass | pass | pass | `make test` (`short_beside_long`) |
+| Every ingress at one beat per cycle, stored, multicast and cut-through writers, `s_axis_tready` high | pass | pass | pass | `make test` (`stored_beat_ready`) |
+| Cut-through frames at a low mark of 0 to 2 crowding one bank, no underrun | pass | pass, without reaching the crowded case (Known issues, item 18) | pass | `make test` (`ct_low_mark`) |
+| Cut-through frames from paused queues crowding one bank, no underrun | pass | fails before the release, its cells no longer crowd bank 0 (Known issues, item 18) | fails the same way | `make test` (`ct_paused_crowd`) |
+| Three-cell stored frames of every port with their last cells in one bank, no underrun | pass | fails before the release, no last cell in bank 2 (Known issues, item 18) | pass | `make test` (`short_crowd`) |
+| Short last cells of cut-through frames written to one bank, no underrun | pass | pass | pass on seed 1, and on seeds 2 and 3 on an earlier tree | `make test` (`ct_short_tails`) |
+| A 9,216-byte stored start with the MAC allowance full, no underrun | pass | pass | pass on seed 1, and on seeds 2 and 3 on an earlier tree | `make test` (`jumbo_allowance`) |
+| Top-level tests | | 86 of 88 pass in `make test`, the 2 listed entries (`ct_paused_crowd`, `short_crowd`) fail; the 21 entries of `make test-extended` all pass | 107 of 111 pass, the 4 listed fail | `make test`, `make test-extended` |
 | Unit tests (six units) | | | 67 of 67 pass | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
-| Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 845 s of CPU time in all on 2 cores | | `make formal` |
-| RTL line and branch coverage, unit and reduced-build tests | 90% | | 99.46% of lines, 99.59% of branches | `make coverage` |
+| Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 945 s of CPU time in all with 2 jobs on a shared machine | | `make formal` |
+| RTL line and branch coverage, unit and reduced-build tests | 90% | | 99.47% of lines, 99.60% of branches | `make coverage` |
 | Cover points of the verification plan | all hit | | 10 of 10 hit | `make coverage` |
-| Mutants killed, deliberate one-line faults | 30 | 41 rows, none waived, all 41 killed in the 2-core CI run of this tree (1,061 s), where M48, whose line was gone, failed the run and then left the table | | `make mutants` |
-| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | not run on this tree; on the previous tree the distributor failed by 52.8 ps and every other unit met, worst +11.0 ps (control) (Synthesis, Known issues, item 6) | | `make synth` |
-| Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | under the earlier budgets fails setup by 9.0 ps at the slow corner on `rd_req` to `rd_gnt` (665.6 ps), 353.3 ps at the fast, hold 55.0 and 7.9 ps, no DRC violation; not run under the budgets of this tree, where the grant must leave by 1,020 ps (Known issues, item 7) | `make pnr` |
+| Mutants killed, deliberate one-line faults | 30 | 51 rows, none waived, all 51 killed in the 2-core CI run of this tree (731 s) | | `make mutants` |
+| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | admission fails by 280.2 ps on a path that ABC mapped anew with its logic unchanged, and every other unit meets, worst +51.4 ps (distributor) (Synthesis, Known issues, item 6) | | `make synth` |
+| Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 0.5 and 299.5 ps setup, 55.0 and 5.2 ps hold, no DRC violation, `rd_req` to `rd_gnt` 550.5 ps at the slow corner (Known issues, item 7) | `make pnr` |
 | Cell bank placed and routed (26,401 cells, 38 macros, die of 29,664 um²) | routed, slack 0 or more | | routed without DRC violations, setup 231.3 and 973.7 ps, hold 58.2 and 6.1 ps, 12,560 MB, earlier attempt, RTL unchanged | `make pnr` |
 | Egress scheduler and replicator placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | under the budgets of this tree: 88.1 and 350.1 ps, 45.1 and 26.1 ps; 172.7 and 332.6 ps (timed again at outputs due at 1,407 ps), 47.9 and 7.8 ps (Layout) | `make pnr` |
-| Other units of the reduced build placed and routed | routed, slack 0 or more | | under the budgets of this tree the distributor (203.4 and 344.1 ps setup, 51.6 and 12.8 ps hold) and the reference counts (93.3 and 296.7 ps, 67.8 and 35.6 ps) route and pass; `control_main`, `control_shadow`, `control_queues`, the cell bank, the egress and the link memory passed under the earlier budgets only; `qm_slice_main`, `qm_slice_lanes`, `admission_main`, `admission_counters`, `ingress_main` and `ingress_intake` not routed (Layout, Known issues, item 7) | `make pnr` |
+| Other units of the reduced build placed and routed | routed, slack 0 or more | | under the budgets of this tree the distributor (on the previous tree's RTL), the reference counts and both ingress partitions route and pass (the intake after the ingress cut moved 50 ps, Layout); `admission_counters` routes with 2 DRC violations and misses setup by 94.3 ps on the descriptor compare across the admission cut (first attempt); `control_main`, `control_shadow`, `control_queues`, the cell bank, the egress and the link memory passed under the earlier budgets only; `qm_slice_main`, `qm_slice_lanes` and `admission_main` not routed under these budgets (Layout, Known issues, item 7) | `make pnr` |
 | Gate-level checks of unit netlists from X and against RTL | pass | | reset from X passes on the netlist of every unit (`make gate-units`) and on the routed cell bank and link memory; cell bank comparison (9,570 reads) passed after the earlier floorplan changes, not rerun | `make gate`, `make gate-units` |
 | Reduced-build netlist (1,070,944 cells) from X through reset in Icarus | pass | | pass on the RTL before the walker's one-cell frees, not rerun | `make gate` |
 | Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | whole netlist not run (its Verilator build needs more than this machine). One unit's netlist at a time instead: both pass for all twelve units, the cell bank included, on the RTL of this tree, seed 1 (Known issues, item 9) | `make gate-units` |
-| Continuous integration, `.ci/run` from a clean clone with an empty HOME | 30 min on 8 cores, within 120 min | 116.3 min on 2 cores, failed on a mutant row whose line was gone, since removed, over the aim of 100 minutes (Known issues, item 25); not measured on 8 cores (Building and testing) | | `.ci/run` |
+| Continuous integration, `.ci/run` from a clean clone with an empty HOME | 30 min on 8 cores, within 120 min | 106.7 min on 2 cores, passed, over the aim of 100 minutes (Known issues, item 25); not measured on 8 cores (Building and testing) | | `.ci/run` |
 
 ## Synthesis
 
@@ -238,39 +254,42 @@ the figures of the ASAP7 fakeram libraries, which have one corner only. An
 input starts at the measured arrival of the unit output that drives it plus
 50 ps, iterated until the arrivals settle (architecture, Section 3.1). Chip
 inputs start at 150 ps and chip outputs are due at 938 ps. The top is the sum
-of its units. The table below comes from one whole run of `make synth` on
-the RTL of this tree, 1,609 s with 3 jobs (`SYN_JOBS=3`) on six cores at a
-peak of 3.4 GB, while a CI run used the other two cores. Its timing was run
-again on the same netlists after `syn/sta_unit.tcl` was changed to leave
-recovery and removal checks to the timing after placement. The shadow
-registers now take their reset from a synchronizer flop of their own, whose
-unbuffered net to 9,133 flops gave -185,005 ps on those checks, where the
-same tree from `rst_n` had been excluded from the start.
+of its units. The table below comes from `make synth` on this tree. The
+distributor, read scheduler, egress, admission and link memory were
+synthesized from this tree's RTL, the last two because the read-request type
+that they take gained fields they do not use. The other seven units' netlists
+come from a whole run with an earlier form of the distributor, in which
+those seven units are the same as here, and all twelve were then timed
+together until the port delays settled (2,767 s with `SYN_JOBS=2`, on cores
+shared with other runs). `syn/sta_unit.tcl` sets no false path from `rst_n`,
+and `syn/time_units.sh` found no data path from it in any unit.
 
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Failing endpoints | Worst path |
 |---|---|---|---|---|---|---|---|---|
-| buffer | 1 | 1,041,320 | 89,136 | 16 | 133,397 | +796.3 | 0 | bank read data to a bank flop |
-| distributor | 1 | 53,909 | 4,561 | 32 | 6,906 | -52.8 | 32 | `wr_req` to a prefetch flop |
-| admission | 1 | 569,647 | 27,636 | 0 | 68,715 | +35.1 | 0 | counter flop to a counter flop |
-| qm_slice | 8 | 86,213 | 8,262 | 24 | 10,736 | +80.9 | 0 | slice flop to an enqueue-arbiter flop |
-| link_memory | 1 | 91,166 | 9,508 | 16 | 11,668 | +242.5 | 0 | free-walker flop to a free-walker flop |
+| buffer | 1 | 1,040,267 | 89,136 | 16 | 133,391 | +796.3 | 0 | bank read data to a bank flop |
+| distributor | 1 | 56,896 | 5,072 | 32 | 7,497 | +51.4 | 0 | `wr_req` to a prefetch flop |
+| admission | 1 | 568,955 | 27,743 | 0 | 68,665 | -280.2 | 136 | `release_cell` to a counter flop |
+| qm_slice | 8 | 85,681 | 8,262 | 24 | 10,669 | +101.0 | 0 | slice flop to an enqueue-arbiter flop |
+| link_memory | 1 | 91,913 | 9,508 | 16 | 11,940 | +233.3 | 0 | free-walker flop to a free-walker flop |
 | mc_refcount | 1 | 42,755 | 4,336 | 16 | 5,266 | +71.3 | 0 | input flop to a count |
-| egress | 16 | 7,751 | 1,150 | 1 | 1,020 | +216.6 | 0 | `rd_gnt` to the read engine |
+| egress | 16 | 7,930 | 1,186 | 1 | 1,043 | +574.7 | 0 | `rd_gnt` to the read engine |
 | ingress | 16 | 47,373 | 9,584 | 0 | 7,067 | +100.7 | 0 | intake flop to the cell queue |
 | egress_sched | 16 | 16,725 | 1,686 | 0 | 2,252 | +432.6 | 0 | scheduler flop to a maximum shaper |
 | replicator | 1 | 35,221 | 7,248 | 17 | 5,065 | +960.2 | 0 | `stream_ack` to a stream flop |
-| read_sched | 1 | 45,802 | 736 | 0 | 4,664 | +120.3 | 0 | `rd_req` to a scheduler flop |
-| control | 1 | 629,443 | 80,107 | 1 | 87,153 | +11.0 | 0 | queue counter flop to queue counter flop |
-| top | | 4,348,551 | 488,084 | 306 | 574,132 | -52.8 | 32 | distributor |
+| read_sched | 1 | 56,516 | 736 | 0 | 5,807 | +455.7 | 0 | `rd_req` to a scheduler flop |
+| control | 1 | 622,707 | 80,107 | 1 | 86,667 | +64.4 | 0 | queue counter flop to queue counter flop |
+| top |  | 4,353,126 | 489,278 | 306 | 575,442 | -280.2 | 136 | admission |
 
-The distributor fails by 52.8 ps on 32 endpoints, from `wr_req` through the
-request ranks and the link-bank match to the prefetch flops. The run before
-the write request gained its `ct` bit, with the spreading rule applied to
-every write, met with +21.0 ps, and the earlier ones with +44.8 and
-+82.6 ps. The `ct` bit only feeds a flop per bank beside that path, so the
-change is in how ABC mapped the path, and the path is fixed in the RTL only
-when the ranks or the match are cut, which has not been done. Every other
-unit meets 1,876 ps.
+Admission fails by 280.2 ps on 136 endpoints, from `release_cell` through
+the release returns of its counters, a chain of about 25 XOR gates, into a
+counter flop. Its RTL is the same as in the earlier run, where it met with
++40.8 ps and its worst path ran from counter flop to counter flop. The
+netlist of that run, timed with the settled delays of this one, still meets
+with +40.8 ps, so the miss comes from how ABC mapped the wider module, not
+from the arrival of `release_cell` (Known issues, item 6). The distributor
+takes its offers in slots and counts its ranks in one-hot form, and meets
+with +51.4 ps where the earlier form failed by 1,623.5 ps. Every other unit
+meets 1,876 ps.
 
 The distributor's second free-row list per bank adds 16 macros and 576 flops
 to it, and its slack fell from +82.6 to +44.8 ps then. Admission's walker returns
@@ -337,7 +356,17 @@ The units in the table below were routed under the budgets of this tree,
 each on a copy of this tree's RTL, one or two at a time in at most 10 GB each
 on cores apart from a CI run. The replicator was routed with outputs due at
 750 ps and then timed again on its routed database with every output due at
-1,407 ps, which is the figure in brackets. Every unit in it routed without a
+1,407 ps, which is the figure in brackets. The intake missed the output budget of its
+staging heads by 15.4 ps at the slow corner, while the cell assembly took
+them with 219.9 ps to spare, so 50 ps of the ingress cut moved to the intake
+(outputs due at 675 ps), and both routed databases were timed again with the
+new split, the figure in brackets for the intake. The cell assembly's worst
+path does not start at the cut, so its figure is unchanged. The distributor
+row is of the RTL of the previous tree. The counter partition of admission also
+routed under these budgets, with 2 DRC violations left and setup missed by
+94.3 ps at the slow corner on the descriptor compare from `port_desc_limit`
+to `port_open` (hold 32.2 and 6.8 ps, 42,371 cells, 14,550.9 um², 7,203 s,
+13,030 MB), so it is not in the table (Known issues, item 7). Every unit in it routed without a
 DRC violation and meets both corners (`syn/pnr/check.sh`, slow and fast
 corner).
 
@@ -347,6 +376,9 @@ corner).
 | Reference counts | 23,122 | 0 | 8,450.9 | 93.3 / 296.7 | 67.8 / 35.6 | 3,533 s | 7,381 MB |
 | Egress scheduler | 19,044 | 0 | 6,959.4 | 88.1 / 350.1 | 45.1 / 26.1 | 3,739 s | 6,412 MB |
 | Replicator | 18,826 | 0 | 6,519.1 | 498.6 / 956.0 (172.7 / 332.6) | 47.9 / 7.8 | 5,916 s | 6,244 MB |
+| Read scheduler | 2,728 | 0 | 1,062.8 | 0.5 / 299.5 | 55.0 / 5.2 | 3,173 s | 3,642 MB |
+| Ingress, cell assembly (`ingress_main`) | 22,485 | 0 | 8,904.8 | 111.7 / 295.9 | 30.4 / 8.1 | 4,573 s | 7,892 MB |
+| Ingress, intake (`ingress_intake`) | 31,896 | 0 | 11,346.5 | -15.4 / 269.6 (34.6 / 319.6) | 49.3 / 8.4 | 6,007 s | 10,122 MB |
 
 A unit of more than about 50,000 cells is brought under that size first.
 The link memory and the distributor lower the wrapper's bound to 1,024 bits
@@ -506,20 +538,19 @@ gives the stages and the placement rules.
 This is not a release. Every feature of the interface specification is in
 the RTL and wired to the top level of both builds, and every verdict that
 could have been a lost or corrupted frame has been traced to its cause
-(items 2 and 3). The block is not ready for release for five reasons. A
-stored frame can still end in an underrun, and so be lost, when the
-distributor has placed the consecutive cells of six or more 100 Gb/s ports'
-frames in one bank (item 18, `stored_crowd` on the full build), and when
-five 100 Gb/s ports start or drain stored frames in one bank beside chain
-or release frees (item 20, `start_walker` and `release_starve` on the full
-build). The layout budgets now add up across every unit port, and no unit
-has been routed under them except the distributor, the reference counts,
-the egress scheduler and the replicator, while the read scheduler's grant
-path is longer than its new budget (item 7). `make synth` has not been run on the RTL of this tree, and on the
-previous tree it missed 1,876 ps in the distributor by 52.8 ps (item 6). No
-top-level test has run on the whole netlist (item 9). Each line below gives
-an open item and its reason. The tests named in `dv/known_failures.list`
-run in CI without failing it.
+(items 2 and 3). The block is not ready for release for five reasons.
+Admission misses 1,876 ps in `make synth` by 280.2 ps, on a path whose
+logic did not change but which ABC mapped anew (item 6). Every stored crowd
+test passes, but the argument that a stored frame never underruns still
+leaves the cases of architecture Section 4.9.1 uncovered, and two crowd
+tests no longer reach the case they were written for (item 18). A withheld
+cell is placed outside the occupancy order (item 18). The layout budgets add
+up across every unit port, and the distributor (on earlier RTL), the
+reference counts, the egress scheduler, the replicator, the read scheduler
+and the ingress have been routed under them, while the rest have not (item
+7). No top-level test has run on the whole netlist (item 9). Each line below
+gives an open item and its reason. The tests named in
+`dv/known_failures.list` run in CI without failing it.
 
 1. One-cell discard and release jobs use no bank read and no longer share a
    free port. A discard of one written cell leaves its ingress on
@@ -608,45 +639,56 @@ run in CI without failing it.
    Section 6.5). The reduced `pfc_incast` tests give the lossy stream's
    group a 16-cell minimum, because at the reduced reset of 2 cells that
    stream is starved by the lossless traffic.
-6. `make synth` was not run on the RTL of this tree. On the previous tree
-   the distributor missed 1,876 ps by 52.8 ps on its path from `wr_req`
-   through the request ranks to the prefetch flops (Synthesis), and the
-   multicast offers of this tree add a chain of `Banks/2` levels beside that
-   path, whose timing is not known. The fix planned for the miss, taking the
-   link bank of each port's previous cell from the distributor's own grant
-   history instead of from `wr_req`, has not been made. Every other unit
-   met on the previous tree, worst +11.0 ps in control's queue counters.
-   `syn/sta_unit.tcl` no longer sets a false path from `rst_n`, and
-   `syn/time_units.sh` now fails a unit that has a data path from `rst_n`,
-   which has been checked with OpenSTA on the reduced ingress and control
-   netlists only (no such path).
-7. `make pnr` does not pass. Every unit port now has a budget that adds up
-   with the budget of the port it connects to (architecture, Section 8.2),
-   every output holds for 50 ps, and the chip ready outputs are gated by
-   copies of the reset synchronizer's last stage instead of the reset tree.
-   Under these budgets the distributor, the reference counts, the egress
-   scheduler and the replicator were routed and pass (Layout). Every earlier result in the Layout section is of the
-   old budgets (inputs at 469 ps, outputs 750 ps, minimum output delay
-   0 ps), under which a combinational grant could leave the read scheduler
-   at 1,126 ps while its receivers assumed 469 ps. The read scheduler now
-   picks every held level side by side and takes 665.6 ps from `rd_req` to
-   `rd_gnt` at the slow corner after routing, which still misses the old
-   750 ps output budget by 9.0 ps and the new one (grants out by 1,020 ps)
-   by about 230 ps. Shortening it further needs a lagged fewest-held mask
-   with its proof, a precomputed round-robin precedence, or grants from
-   flops, none of which has been written. On the area-mapped netlists of
-   `make gate-units`, with no wires, the egress takes `rd_gnt` at 1,020 ps
-   with 549.8 ps to spare and the link memory `wk_gnt` with 231.4 ps, which
-   only indicates that the receivers' side fits. The splits of the
-   admission, slice and ingress cuts are even shares that have not been
-   measured, and the default of delivering every registered output by
-   469 ps has not been checked for the link memory, the reference counts,
-   the ingress enqueue ports and the egress `rd_req`. `qm_slice_main`,
-   `qm_slice_lanes`, `admission_main`, `admission_counters`,
-   `ingress_main` and `ingress_intake` have never been routed. The egress
-   and the link memory were started under the new budgets and stopped in
-   detailed routing to keep the timed CI run off a loaded machine, so the
-   receivers of the read grants have no routed figure yet.
+6. `make synth` fails in admission by 280.2 ps on 136 endpoints, from
+   `release_cell` through the release returns of the counters into a counter
+   flop (Synthesis). Admission's logic is unchanged. It was synthesized again
+   only because the read-request type it takes gained fields that it does
+   not use, and ABC mapped the release-return sum as a chain of about 25 XOR
+   gates, where the earlier netlist of the same RTL met with +40.8 ps and
+   still does with this tree's settled delays. A sum of the release returns
+   that no mapping can stretch this far, such as an explicit carry-save tree,
+   has not been written. The distributor, which failed by 1,623.5 ps on its
+   multicast spread offers with an earlier form of this tree's RTL, now
+   takes the offers in offer slots (waiting requests and allowed masks
+   rotated in once, the levels on fixed wiring, the reservations rotated
+   back once), counts its ranks in one-hot form and registers its link-bank
+   order, and meets with +51.4 ps. The read scheduler meets with +455.7 ps,
+   the egress with +574.7 ps, and every other unit meets 1,876 ps.
+7. `make pnr` does not pass. Every unit port has a budget that adds up with
+   the budget of the port it connects to (architecture, Section 8.2), every
+   output holds for 50 ps, and the chip ready outputs are gated by copies of
+   the reset synchronizer's last stage. Under these budgets the distributor,
+   the reference counts, the egress scheduler, the replicator, the read
+   scheduler and both ingress partitions were routed and pass (Layout), the
+   distributor on the RTL of the previous tree. The read scheduler now
+   takes its bank match and held levels from one-hot fields that the egress
+   registers with each request, and its round-robin precedence from the
+   pointer flops. Routed alone it takes 550.5 ps from `rd_req` to `rd_gnt`
+   at the slow corner (665.6 ps before), inside the 551 ps between the input
+   budget and the grant's output budget with 0.5 ps to spare. In `make
+   synth` of the full build, with no wires, `rd_gnt` still settles about
+   906 ps after `rd_req`, so the full build would miss that budget. The
+   intake missed its output budget on the staging heads by 15.4 ps, while
+   the cell assembly took them with 219.9 ps to spare, so the ingress cut
+   moved 50 ps to the intake, and both routed databases were timed again
+   with the new split (intake +34.6 ps, cell assembly +111.7 ps at the slow
+   corner). The splits of the admission and slice cuts are even shares that
+   have not been measured, and the default of delivering every registered
+   output by 469 ps has not been checked for the link memory, the reference
+   counts, the ingress enqueue ports and the egress `rd_req`. The counter
+   partition of admission routed with 2 DRC violations and misses setup by
+   94.3 ps at the slow corner, from `port_desc_limit` through the descriptor
+   compare to `port_open`, which crosses the admission cut with no flop on
+   either side under an even split of 938 ps each way (first attempt under
+   these budgets, 7,203 s, 13,030 MB). The main partition, which takes
+   `port_open`, has not finished routing, so the split has not been
+   measured against its slack.
+   `admission_main`, `qm_slice_main`, `qm_slice_lanes`, the egress, the link
+   memory, the cell bank and the three control partitions have not been
+   routed under these budgets, and the distributor has not been routed with
+   this tree's RTL. The admission partition was routed from RTL whose
+   read-request type lacked the one-hot fields of this tree, which admission
+   does not use.
 8. Admission and control remain far larger than one layout run here, and
    are laid out as partitions (Layout). On the
    reduced build admission fell from 91,739 to 63,444 cells (one WRED
@@ -784,30 +826,33 @@ run in CI without failing it.
     of cut-through frames into one bank (design review DR-30, DR-31 and
     DR-34). The egress read engine asserts the low-FIFO wait bound while its
     port holds no cell of its frame (`a_low_wait`), which is rarely reached.
-18. `stored_crowd` fails on the full build with seeds 1, 2 and 3 and is
-    listed. A stored frame ends in an underrun, which the interface
-    specification (Section 4.3) does not allow, and `a_stored_underrun` in
-    the egress output stops the run (seed 1: port 1). The test empties bank
-    0 below paused backlogs in the other banks, so that 92.8% of the cells
-    of its next frames are written to bank 0, and releases class 6 on all
-    16 ports at once with the MACs at 100 Gb/s. Sixteen ports need about 2.9
-    reads per cycle, and one bank gives one. Placement by occupancy allows
-    this, and no read order can supply more than about five 100 Gb/s ports
-    reading consecutive cells from one bank (architecture, Section 4.9.1).
-    This is a fault of the design that can lose a frame. The distributor
-    would have to keep the consecutive cells of a packet apart within the
-    least-occupied placement. Making every stored cell after the first a
-    spread request, placed through the multicast offers, took those cells
-    off the least-occupied bank (design review DR-36), and the fill phase
-    of `stored_crowd`, `urgent_crowd`, `release_meet` and
-    `release_meet_max`, which places one writer's n-th cell in bank
-    n mod Banks by occupancy, then missed its banks for 191 of 384 cells on
-    the reduced build and 4,773 of 5,120 on the full build, so that rule
-    was withdrawn. A rule that keeps stored cells in the rank match and
-    withholds a grant whose bank holds one of the packet's latest cells has
-    not been written, and it lengthens the grant path of item 6. The
-    reduced build passes `stored_crowd` on seeds 1 to 5, because 4 ports at
-    100 Gb/s need 0.73 reads per cycle.
+18. Stored frames crowded on one bank no longer underrun in the tests. A
+    cell after the first of its packet, stored, cut-through or multicast,
+    never goes to a bank holding one of the packet's previous `S` cells (7
+    in the full build, 2 in the reduced build), so a 100 Gb/s port asks one
+    bank for at most one read of a packet in any 43 cycles (architecture,
+    Section 4.4). A ranked cell takes the bank at its rank only when that
+    bank is allowed, and otherwise it is withheld and takes the offer it
+    reserved beside its rank or a later one. A withheld cell is therefore
+    not placed in the least-occupied bank it may use, and the bank at its
+    rank stays unwritten in that cycle (design review DR-43), which the
+    architecture states as a departure. The rule is waived for a cell while
+    none of its allowed banks held two prefetched rows in the previous
+    cycle, which in the full build needs a bank near its last free rows, and
+    a waived cell can add one read of a bank to the count of Section 4.9.1.
+    `stored_crowd` passes on the full build with seeds 1, 2 and 3, and
+    `stored_crowd_repeat`, `short_beside_long`, `start_walker` and
+    `release_starve` pass on both builds. The read lead still takes a stored
+    start at the reset `EGR_START` of 2 with a lead of about 4 cycles, so
+    the cases listed as not covered in architecture Section 4.9.1 remain,
+    and that a stored frame never underruns rests on the tests, not on a
+    proof. `ct_paused_crowd` (DR-42) now fails on both builds before its
+    release, because the cut-through cells it writes are kept apart and its
+    probe finds too few of them in bank 0 (16 on the full build, 24 on the
+    reduced) to crowd the bank. The test no longer reaches the case it was written for,
+    and is listed until it checks the new placement instead. `short_crowd`
+    fails the same way on the full build (no last cell in bank 2), and is
+    listed.
 19. The rate check of the minimum-shaper tests measures a class from the
     first beat of its first frame to that of its last in the window. A
     packet is charged to the minimum bucket when it is chosen, and up to 6
@@ -823,39 +868,37 @@ run in CI without failing it.
     spreading rule applied to stored cells did. A measurement from choice
     times or a fitted slope would remove the margin problem, and has not
     been written.
-20. `start_walker` and `release_starve` fail on the full build (seed 1) and
-    are listed. Both pass on the reduced build with seeds 1 to 3. In
-    `start_walker` five 100 Gb/s ports hold twelve 3-cell stored frames
-    each in bank 0 and start them in one cycle at the reset `EGR_START`,
-    while errored two-cell frames on every ingress keep chain reads of bank
-    0 waiting, and `a_stored_underrun` fires at egress 4 near cycle 36,218.
-    In `release_starve` ports 1 to 5 drain one-cell copy pairs and then
-    three-cell unicast backlogs of bank 0 while every ingress sends errored
-    one-beat or two-cell frames, and egress 2 underruns near cycle 45,763,
-    so its ready and `FREE_CELLS` checks did not run on the full build.
-    Architecture Section 4.9.1 lists more than five reads due in five cycles
-    of one bank as not covered, and the interface specification allows no
-    underrun of a stored frame, so both are faults of the design that can
-    lose a frame (design review DR-31 and DR-33).
-21. A multicast cell after the first is offered the `Banks/2` banks of one
-    parity per cycle, taken level by level, and the architecture (Section
-    4.4) gives 4 cycles between its grants while every bank holds two
+20. A stored frame holding six cells before its first beat, with reads of
+    whole frames ranked below those of frames still reading, was written
+    and withdrawn. With it `start_walker`, `release_starve` and
+    `stored_crowd` passed on the full build, but `perf_random_mixed` fell to
+    99.342% on the full build, below its 99.779% margin, and
+    `perf_perm_mixed` dropped 27 frames on the reduced build, because a port
+    waits for six cells of the next frame after a short one. The design
+    review (Section 6) was written against that text, and its findings DR-40
+    to DR-44 stand against the start of 2 as well, except that
+    `short_beside_long` (DR-40) passes on both builds with the stored-cell
+    rule. An order that ranks reads by the held data of the frame being
+    sent, with `held` wider than 3, is not in this tree.
+21. A multicast cell after the first, or a withheld cell, is offered the
+    `Banks/2` banks of one parity per cycle, and the offers are taken level
+    by level in offer slots with fixed wiring. The architecture (Section 4.4)
+    gives 4 cycles between the grants of a port while every bank holds two
     prefetched rows. The bound is argued for the reduced build and checked
-    in the full build only by the distributor's unit testbench and
-    `a_spread_pace`. A reservation that loses its link bank is made again
-    and may take an offer that another port needed (design review DR-37),
-    so `a_spread_pace` leaves out the cycles with a lost reservation, and no
-    test yet sends spread requests beside link-bank conflicts.
-    `mc_spread_ready` fails on the earlier RTL on the reduced build only
-    (`s_axis_tready[1]` low 109 cycles from cycle 148), because the full
-    build's 16 banks did not lock, and it passes on both builds now. The
-    distributor's proof and every top-level test passed with the offers in
-    the 2-core CI run of this tree, apart from the listed failures.
+    in the full build only by the distributor's unit testbench and the
+    assertions `a_spread_pace` and `a_grant_wait`. A reservation that loses
+    its link bank is made again and may take an offer that another port
+    needed (design review DR-37), so both assertions leave out the cycles
+    with a lost reservation (DR-44). `mc_link_conflict` sends spread
+    requests beside link-bank conflicts on both builds, and
+    `stored_beat_ready` sends stored, multicast and cut-through writers at
+    one beat per cycle on every ingress. Both pass with `s_axis_tready` high
+    throughout.
 22. Copies of one multicast packet read in step by many ports ask one bank
-    for a read per copy within one cell time (design review DR-38), which is
-    the case of six or more reads due within five cycles that architecture
-    Section 4.9.1 lists as not covered. No test sends a stored jumbo
-    multicast frame to all ports of an empty block.
+    for a read per copy within one cell time (design review DR-38).
+    `mc_jumbo_all` and `mc_broadcast` send stored jumbo and 5-to-8-cell
+    multicast frames to every port of an idle block and pass on both
+    builds, with no underrun. No bound of Section 4.9.1 covers the case.
 23. The interface specification (Section 6.3) gives the rise of XOFF within
     16 cycles but no bound on its fall after a group empties. `xoff_release`
     allows 20 cycles after the reference model clears the group, the rise
@@ -864,13 +907,13 @@ run in CI without failing it.
     synthesis tool may merge into the last stage of the synchronizer when
     the top level is synthesized whole. The unit flows never see them
     together, and no keep attribute is set.
-25. One 2-core `.ci/run` of this tree took 116.3 minutes, over the aim of
+25. One 2-core `.ci/run` of this tree took 106.7 minutes, over the aim of
     100 minutes that leaves a margin under the 120-minute limit of a CI run
-    on a 2-core machine. Its mutants stage took 1,061 s against 541 s
-    on an earlier tree, which has not been broken down. The tests and coverage stage took 4,154 s against
-    3,209 s on the previous tree, with about 330 s of CPU time added by the
-    seven new top-level tests of both builds, and the rest while layout runs
-    shared the machine's memory with it. The run was not repeated on a
-    quiet machine. Shortening the longest full-build entries or running the
-    mutants of unchanged units less often would restore the margin, and
-    neither has been done.
+    on a 2-core machine, although six full-build throughput tests and the
+    further seeds of the crowd and release tests (about 2,300 s of CPU time)
+    now run in `make test-extended` instead. The full-build top-level
+    tests take about 5,800 s of CPU time, most of it in the design model
+    (88% of a profiled run). `-fno-pie` and wider loop unrolling gave no
+    measurable gain on a shared machine, and `-O3` was not tried. A faster
+    simulation form of the distributor, proved equal to its RTL like the
+    other simulation forms, has not been written.
