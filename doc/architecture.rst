@@ -2164,8 +2164,9 @@ its outputs that long, so hold across a unit boundary is checked on both
 sides.
 
 An output that passes deeper logic shares the cycle with its receiver at a
-later arrival. These split budgets are listed in the table below, with the
-arrival that both sides use.
+later arrival, and an output taken straight from a flop can give its
+receiver an earlier one. These split budgets are listed in the table below,
+with the arrival that both sides use.
 
 =================================================  ======================  ===========  ==========  ============
 Sender                                             Receiver                Output (ps)  Input (ps)  Arrival (ps)
@@ -2173,16 +2174,18 @@ Sender                                             Receiver                Outpu
 Read scheduler ``rd_gnt``                          Egress ``rd_gnt``       856          1,020       1,020
 Read scheduler ``wk_gnt``                          Link memory ``wk_gnt``  856          1,020       1,020
 Counters ``slice_open``, ``port_open``             ``admission_main``      938          938         938
+``admission_main`` descriptor limits (flops)       Counters                1,576        300         300
 ``qm_slice_main`` ``alloc_taken``                  ``qm_slice_lanes``      1,251        625         625
 ``qm_slice_lanes`` ``alloc_valid``, ``alloc_idx``  ``qm_slice_main``       626          1,250       1,250
-``ingress_intake`` heads, flags, counts            ``ingress_main``        1,251        625         625
+``ingress_intake`` heads, flags, counts            ``ingress_main``        1,201        675         675
 ``ingress_main`` pops                              ``ingress_intake``      626          1,250       1,250
 =================================================  ======================  ===========  ==========  ============
 
 The slice's pool allocation and the ingress staging cross their cuts twice
-in one cycle, so each of the three parts gets a third of the period. These
-splits and the admission split are even shares that no layout has measured
-yet.
+in one cycle, so each of the three parts gets about a third of the period.
+The intake's share is 50 ps over a third, because the cell assembly's layout
+takes the heads with time to spare. The admission open flags take an even
+share, and the slice's split has not been measured by a layout.
 
 The outputs with logic behind them were found from the coarse netlist of
 every partition (``syn/pnr/port_kinds.tcl``, then

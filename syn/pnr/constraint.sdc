@@ -25,8 +25,10 @@ set chip_outputs {s_axis_tready m_axis_* xoff_tx s_axil_* irq}
 set reset_max $input_max
 
 # Ports whose sender is logic deeper than a few gates move the arrival later
-# and share the cycle between sender and receiver. Each row is the unit, the
-# port, its direction and its maximum delay.
+# and share the cycle between sender and receiver. The descriptor limits leave
+# admission_main straight from flops and arrive earlier, to give the counters'
+# limit compare the time that it needs before port_open. Each row is the unit,
+# the port, its direction and its maximum delay.
 #
 # Unit                   Port                  Dir     Max delay (ps)
 set split_budgets {
@@ -38,6 +40,8 @@ set split_budgets {
   dtm_admission_counters  port_open             output    938
   dtm_admission_main      counters_slice_open   input     938
   dtm_admission_main      counters_port_open    input     938
+  dtm_admission_main      counters_*desc_limit  output   1576
+  dtm_admission_counters  *desc_limit           input     300
   dtm_qm_slice_main       lane*_alloc_taken     output   1251
   dtm_qm_slice_lanes      alloc_taken           input     625
   dtm_qm_slice_lanes      alloc_valid           output    626
