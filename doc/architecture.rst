@@ -2173,6 +2173,9 @@ Sender                                             Receiver                Outpu
 =================================================  ======================  ===========  ==========  ============
 Read scheduler ``rd_gnt``                          Egress ``rd_gnt``       856          1,020       1,020
 Read scheduler ``wk_gnt``                          Link memory ``wk_gnt``  856          1,020       1,020
+Link memory ``walk_ready``                         Ingress                 876          1,000       1,000
+Link memory ``rel_ready``                          Reference counts        876          1,000       1,000
+Link memory ``rel_free_valid``                     Distributor, counters   1,076        800         800
 Counters ``slice_open``, ``port_open``             ``admission_main``      938          938         938
 ``admission_main`` descriptor limits (flops)       Counters                1,576        300         300
 ``qm_slice_main`` ``alloc_taken``                  ``qm_slice_lanes``      1,251        625         625

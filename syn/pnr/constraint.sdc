@@ -36,6 +36,13 @@ set split_budgets {
   dtm_read_sched          wk_gnt                output    856
   dtm_egress              rd_gnt                input    1020
   dtm_link_memory         wk_gnt                input    1020
+  dtm_link_memory         walk_ready            output    876
+  dtm_link_memory         rel_ready             output    876
+  dtm_ingress_main        walk_ready            input    1000
+  dtm_mc_refcount         rel_ready             input    1000
+  dtm_link_memory         rel_free_valid        output   1076
+  dtm_distributor         rel_free_valid        input     800
+  dtm_admission_counters  rel_free_valid        input     800
   dtm_admission_counters  slice_open            output    938
   dtm_admission_counters  port_open             output    938
   dtm_admission_main      counters_slice_open   input     938
