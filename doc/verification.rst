@@ -56,7 +56,11 @@ not fail the suite. ``make test-extended`` runs ``dv/tests_extended.list`` in th
 same way: six full-build throughput tests, whose reduced-build runs stay in
 ``make test``, and the further seeds of the full-build crowd and release
 tests. ``make ci`` leaves them out to keep within its time on a 2-core
-machine. The four-port build (``<build>/tb_reduced/Vdtm_tb``) is
+machine. Each list keeps its own results in the build folder, named after
+the list (``logs/times_tests.txt`` and ``coverage_tests/`` for
+``dv/tests.list``, ``logs/times_tests_extended.txt`` and
+``coverage_tests_extended/`` for the other), and ``make coverage`` merges
+those of ``dv/tests.list``. The four-port build (``<build>/tb_reduced/Vdtm_tb``) is
 the same testbench compiled with ``+define+DTM_TB_REDUCED`` and with
 coverage. Every test runs on both builds and scales its traffic to the number
 of ports and the buffer size.

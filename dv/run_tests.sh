@@ -5,12 +5,14 @@
 # Usage: run_tests.sh LIST BUILD_DIR JOBS
 # A list line is: <name> <binary under BUILD_DIR> +test=<test> [plusargs...]
 # A run passes when it exits 0 and prints "TEST <test> PASS". Runs named in
-# dv/known_failures.list are run and reported, but do not fail the run. A
-# testbench built with coverage writes its data to BUILD_DIR/coverage/NAME.dat.
+# dv/known_failures.list are run and reported, but do not fail the run. Each
+# list keeps its own results, named after the list file (tests for
+# dv/tests.list), so one list never overwrites those of another. A testbench
+# built with coverage writes its data to BUILD_DIR/coverage_LIST/NAME.dat.
 #
 # Entries start in list order, and the list keeps the longest runs first, so
 # the last runs to finish are short ones. Each result line gives the wall and
-# CPU seconds of its run, and BUILD_DIR/logs/times.txt collects them.
+# CPU seconds of its run, and BUILD_DIR/logs/times_LIST.txt collects them.
 #
 # A run is stopped after TEST_CPU_LIMIT seconds of CPU time, so a slow or
 # crowded machine does not fail a run that would pass. The wall-clock limit
@@ -21,8 +23,10 @@ build=$2
 jobs=${3:-4}
 cpu_limit=${TEST_CPU_LIMIT:-1500}
 wall_limit=${TEST_WALL_LIMIT:-$((10 * cpu_limit))}
+suite=$(basename "$list" .list)
 logs=$build/logs
-coverage=$build/coverage
+coverage=$build/coverage_$suite
+times=$logs/times_$suite.txt
 limit=$(cd "$(dirname "$0")" && pwd)/cpu_limit.sh
 rm -rf "$coverage"
 mkdir -p "$logs" "$coverage"
@@ -60,7 +64,7 @@ results=$(grep -v '^\s*#' "$list" | grep -v '^\s*$' |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _)
 echo "$results" | sort -k2
 awk '{ sub(/s$/, "", $3); sub(/s$/, "", $5); print $2, $3, $5 }' <<<"$results" |
-  sort -k3,3nr >"$logs/times.txt"
+  sort -k3,3nr >"$times"
 
 known=$(grep -v '^\s*#' dv/known_failures.list 2>/dev/null | awk '{print $1}')
 passed=0

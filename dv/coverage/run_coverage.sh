@@ -9,7 +9,7 @@
 set -u
 list=$1
 build=$2
-data=$build/coverage
+data=$build/coverage_$(basename "$list" .list)
 here=$(dirname "$0")
 
 mapfile -t names < <(grep -v '^\s*#' "$list" | grep -v '^\s*$' |

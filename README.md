@@ -95,7 +95,11 @@ start first. Six full-build throughput tests (`perf_perm_64`,
 `perf_random_64` and `perf_incast`), whose reduced-build entries stay in
 `make ci`, and the further seeds of the full-build crowd and release tests
 are in `dv/tests_extended.list` and run in `make test-extended`, not in
-`make ci`, to keep a 2-core run within its time (Known issues, item 25). Every build compiles
+`make ci`, to keep a 2-core run within its time (Known issues, item 25).
+Each list writes its CPU times and coverage data under its own name in the
+build folder (`logs/times_tests.txt` and `coverage_tests/` for
+`dv/tests.list`), so `make test-extended` leaves the results of `make test`
+in place. Every build compiles
 through one ccache in the build folder, which starts empty in every CI run.
 
 Every testbench is verilated with `-fno-dedup`, because gate
