@@ -92,7 +92,11 @@ the tests its row names, starting with the test that killed it in the last
 recorded run, and stops at its first failing test. The mutant rows of the full build
 start first. Six full-build throughput tests (`perf_perm_64`,
 `perf_perm_one_class`, `perf_perm_mixed`, `perf_perm_jumbo`,
-`perf_random_64` and `perf_incast`), whose reduced-build entries stay in
+`perf_random_64` and `perf_incast`), the eleven longest full-build
+scheduling, shaping and line-rate tests (`dwrr_jumbo_quantum`,
+`shaper_min_strict`, `shaper_min`, `shaper_min_backlogged`, `shaper_max`,
+`shaper_change`, `strict_priority`, `perf_write_sf`, `perf_write_ct`,
+`ct_seq_wrap` and `mc_line_rate`), all of whose reduced-build entries stay in
 `make ci`, and the further seeds of the full-build crowd and release tests
 are in `dv/tests_extended.list` and run in `make test-extended`, not in
 `make ci`, to keep a 2-core run within its time (Known issues, item 25).
@@ -183,22 +187,22 @@ tests every port sends to a different output in each round.
 | Permutation rounds, mixed sizes | 100% | 100.00% | 99.99% | `make test` (reduced), `make test-extended` (full) (`perf_perm_mixed`) |
 | Permutation rounds, each port's traffic in one class | 100% | 100.00% | 100.00% | `make test` (reduced), `make test-extended` (full) (`perf_perm_one_class`) |
 | Permutation rounds, 9,216-byte frames | 100% | 100.00% | 100.00% | `make test` (reduced), `make test-extended` (full) (`perf_perm_jumbo`) |
-| Worst-case write rate, 129-byte frames, store-and-forward | 100% | 100.00% | 100.00% | `make test` (`perf_write_sf`) |
-| The same, cut-through | 100% | 100.00% | 100.00% | `make test` (`perf_write_ct`) |
+| Worst-case write rate, 129-byte frames, store-and-forward | 100% | 100.00% | 100.00% | `make test` (reduced), `make test-extended` (full) (`perf_write_sf`) |
+| The same, cut-through | 100% | 100.00% | 100.00% | `make test` (reduced), `make test-extended` (full) (`perf_write_ct`) |
 | 15-to-1 lossy incast of 64-byte frames | 100% | 99.99% | 99.99% | `make test` (reduced), `make test-extended` (full) (`perf_incast`) |
-| Line-rate multicast, 129-byte frames at 50% load to two ports | 100% | 100.00% | 100.00% | `make test` (`mc_line_rate`) |
+| Line-rate multicast, 129-byte frames at 50% load to two ports | 100% | 100.00% | 100.00% | `make test` (reduced), `make test-extended` (full) (`mc_line_rate`) |
 | Cut-through first-beat latency, maximum over 1,000 probes at 90% load | 48 cycles | 37 | 37 | `make test` (`ct_latency`) |
 | Its spread | 4 cycles | 1 | 1 | `make test` (`ct_latency`) |
 | Lossless incast, XOFF delay after a threshold crossing | 16 cycles | 0 | 0 | `make test` (`pfc_incast_64`, `pfc_incast_129`) |
 | Lossless incast, lossless drops | 0 | 0 | 0, the 9,216-byte test fails | `make test` (`pfc_incast_64`, `pfc_incast_129`, `pfc_incast_jumbo`) |
 | Lossless incast, headroom peak, 64, 129 and 9,216-byte frames | headroom set, 420 cells (150 reduced) | 270, 278, 216 | 51, 50 | `make test` (`pfc_incast_*`) |
-| Shaper rates over 100,000 cycles, worst shaper | 0.1% | 0.010% | 0.000% | `make test` (`shaper_max`) |
+| Shaper rates over 100,000 cycles, worst shaper | 0.1% | 0.010% | 0.000% | `make test` (reduced), `make test-extended` (full) (`shaper_max`) |
 | Frames of a paused class starting after the pause rises | at most 6 | 6 | 6 | `make test` (`pause_worst`) |
 | DWRR byte shares, quanta 1:2:4:8, 64 to 9,216 bytes, worst deviation | 1 point | 0.340 | 0.521 | `make test` (`dwrr_weights`) |
-| Strict classes ahead, remainder shared 3:1, worst deviation | 1 point | 0.057 | 0.055 | `make test` (`strict_priority`) |
-| Minimum-rate class ahead of backlogged strict and round-robin classes, worst deviation | 1 point | 0.172 | 0.044 | `make test` (`shaper_min_strict`) |
+| Strict classes ahead, remainder shared 3:1, worst deviation | 1 point | 0.057 | 0.055 | `make test` (reduced), `make test-extended` (full) (`strict_priority`) |
+| Minimum-rate class ahead of backlogged strict and round-robin classes, worst deviation | 1 point | 0.172 | 0.044 | `make test` (reduced), `make test-extended` (full) (`shaper_min_strict`) |
 | DWRR byte shares with frames of 64 to 127 bytes, worst deviation | 1 point | 0.131 | 0.107 | `make test` (`dwrr_weights_short`) |
-| Line rate at the smallest quantum (64 bytes), 9,216-byte frames | 100% | 99.999% | 100.000% | `make test` (`dwrr_jumbo_quantum`) |
+| Line rate at the smallest quantum (64 bytes), 9,216-byte frames | 100% | 99.999% | 100.000% | `make test` (reduced), `make test-extended` (full) (`dwrr_jumbo_quantum`) |
 | One-beat errored frames at line rate on every port, discard jobs | pass | pass | pass | `make test` (`err_discard`) |
 | Start thresholds of 2, 1, 0, 8 and 9 cells, stored and cut through, cut-through start with exactly the cells needed | pass | pass | pass | `make test` (`start_zero`) |
 | Ingress frame rate with one-beat frames, paced and at line rate, no loss | pass | pass on seeds 1, 2 and 3, `s_axis_tready` never low in the paced phases | pass on seeds 1, 2 and 3 | `make test` (`one_beat_ready`) |
