@@ -65,6 +65,52 @@ module dtm_admission_counters #(
   typedef logic signed [NarrowW-1:0] narrow_t;
 
   // ===========================================================================
+  // Carry-save sums
+  // ===========================================================================
+  // A sum of several events is built as levels of full adders, three rows in
+  // and two out, and ends in one carry-propagate add. Its depth then grows
+  // with the logarithm of the row count whatever the mapper does with it. A
+  // subtracted term enters as its complement, and a constant row adds back
+  // one for each such term. Rows from count on must be zero.
+
+  localparam int unsigned MaxTerms = 2 * ((Ports > Banks) ? Ports : Banks) + 2;
+  localparam int unsigned TreeW = SumW + 2;
+
+  typedef logic [TreeW-1:0] tree_t;
+
+  function automatic tree_t carry_save_sum(input tree_t terms[MaxTerms], input int unsigned count);
+    tree_t       rows[MaxTerms];
+    tree_t       first;
+    tree_t       second;
+    tree_t       third;
+    int unsigned left;
+    int unsigned kept;
+
+    rows = terms;
+    left = count;
+    while (left > 2) begin
+      kept = 0;
+      for (int unsigned row = 0; row < left; row += 3) begin
+        if (row + 3 <= left) begin
+          first        = rows[row];
+          second       = rows[row+1];
+          third        = rows[row+2];
+          rows[kept]   = first ^ second ^ third;
+          rows[kept+1] = ((first & second) | (first & third) | (second & third)) << 1;
+          kept         = kept + 2;
+        end else begin
+          for (int unsigned rest = row; rest < left; rest++) begin
+            rows[kept] = rows[rest];
+            kept       = kept + 1;
+          end
+        end
+      end
+      left = kept;
+    end
+    return rows[0] + rows[1];
+  endfunction
+
+  // ===========================================================================
   // Walker frees
   // ===========================================================================
   // Walker frees are counted per group in a stage of their own ahead of stage
@@ -77,15 +123,18 @@ module dtm_admission_counters #(
   logic [WalkW-1:0] walker_ret_d[Ports][PGS];
 
   always_comb begin
+    tree_t hits[MaxTerms];
+
     for (int port = 0; port < Ports; port++) begin
       for (int pg = 0; pg < PGS; pg++) begin
-        walker_ret_d[port][pg] = '0;
+        hits = '{default: '0};
         for (int bank = 0; bank < Banks; bank++) begin
-          walker_ret_d[port][pg] = walker_ret_d[port][pg] + WalkW'(wk_free_valid[bank] &&
+          hits[bank] = tree_t'(wk_free_valid[bank] &&
               wk_free[bank].src == PortW'(port) && wk_free[bank].pg == dtm_pkg::PG_W'(pg));
-          walker_ret_d[port][pg] = walker_ret_d[port][pg] + WalkW'(rel_free_valid[bank] &&
+          hits[Banks+bank] = tree_t'(rel_free_valid[bank] &&
               rel_free[bank].src == PortW'(port) && rel_free[bank].pg == dtm_pkg::PG_W'(pg));
         end
+        walker_ret_d[port][pg] = WalkW'(carry_save_sum(hits, 2 * Banks));
       end
     end
   end
@@ -132,19 +181,20 @@ module dtm_admission_counters #(
 
   // Group sums
   always_comb begin
-    logic [RetW-1:0] released;
+    tree_t terms[MaxTerms];
 
     for (int port = 0; port < Ports; port++) begin
       for (int pg = 0; pg < PGS; pg++) begin
-        released = RetW'(walker_ret[port][pg]);
-        released = released + ((charge_ret[port].valid &&
-            charge_ret[port].pg == dtm_pkg::PG_W'(pg)) ? RetW'(charge_ret[port].buf_cells) : '0);
+        terms    = '{default: '0};
+        terms[0] = tree_t'(walker_ret[port][pg]);
+        terms[1] = (charge_ret[port].valid && charge_ret[port].pg == dtm_pkg::PG_W'(pg)) ?
+            tree_t'(charge_ret[port].buf_cells) : '0;
         for (int bank = 0; bank < Banks; bank++) begin
-          released = released + RetW'(release_cell[bank].valid && release_cell[bank].buf_cell &&
+          terms[2+bank] = tree_t'(release_cell[bank].valid && release_cell[bank].buf_cell &&
               release_cell[bank].src == PortW'(port) &&
               release_cell[bank].pg == dtm_pkg::PG_W'(pg));
         end
-        group_ret_d[port][pg] = released;
+        group_ret_d[port][pg] = RetW'(carry_save_sum(terms, Banks + 2));
       end
     end
   end
@@ -168,47 +218,62 @@ module dtm_admission_counters #(
     end
   end
 
-  // Queue sums
+  // Queue sums, admits less returns
   always_comb begin
-    logic [SumW-1:0] admit_sum;
-    logic [SumW-1:0] return_sum;
-    logic [PortW-1:0] dst;
+    tree_t                       terms[MaxTerms];
+    logic [PortW-1:0]            dst;
     logic [dtm_pkg::CLASS_W-1:0] tc;
 
     for (int index = 0; index < Queues; index++) begin
-      {dst, tc}  = (PortW + dtm_pkg::CLASS_W)'(index);
-      admit_sum  = '0;
-      return_sum = SumW'(port_read[dst] && port_read_class[dst] == tc);
-
+      {dst, tc} = (PortW + dtm_pkg::CLASS_W)'(index);
+      terms     = '{default: '0};
       for (int port = 0; port < Ports; port++) begin
-        admit_sum = admit_sum + ((admit[port].valid && admit[port].targets[dst] &&
-            admit[port].tc == tc) ? SumW'(admit[port].cells) : '0);
-        return_sum = return_sum + ((charge_ret[port].valid && charge_ret[port].targets[dst] &&
-            charge_ret[port].tc == tc) ? SumW'(charge_ret[port].queue_cells) : '0);
+        terms[port] = (admit[port].valid && admit[port].targets[dst] && admit[port].tc == tc) ?
+            tree_t'(admit[port].cells) : '0;
+        terms[Ports+port] = ~((charge_ret[port].valid && charge_ret[port].targets[dst] &&
+            charge_ret[port].tc == tc) ? tree_t'(charge_ret[port].queue_cells) : '0);
       end
+      terms[2*Ports]   = ~tree_t'(port_read[dst] && port_read_class[dst] == tc);
+      terms[2*Ports+1] = tree_t'(Ports + 1);
 
-      queue_delta_d[index] = $signed({1'b0, admit_sum}) - $signed({1'b0, return_sum});
+      queue_delta_d[index] = DeltaW'(carry_save_sum(terms, 2 * Ports + 2));
     end
   end
 
   // Descriptor sums, one descriptor per admitted target
   always_comb begin
+    tree_t               admits [MaxTerms];
+    tree_t               returns[MaxTerms];
+    tree_t               pair   [MaxTerms];
     logic [DescSumW-1:0] admit_sum;
     logic [DescSumW-1:0] return_sum;
+    logic [DescSumW-1:0] admit_count [Ports];
+    logic [DescSumW-1:0] return_count[Ports];
 
     for (int target = 0; target < Ports; target++) begin
-      admit_sum  = '0;
-      return_sum = DescSumW'(deq_valid[target]);
+      admits     = '{default: '0};
+      returns    = '{default: '0};
+      returns[0] = tree_t'(deq_valid[target]);
       for (int port = 0; port < Ports; port++) begin
-        admit_sum = admit_sum + DescSumW'(admit[port].valid && admit[port].targets[target]);
-        return_sum = return_sum + DescSumW'(charge_ret[port].valid && charge_ret[port].desc &&
-                                            charge_ret[port].targets[target]);
+        admits[port] = tree_t'(admit[port].valid && admit[port].targets[target]);
+        returns[1+port] = tree_t'(charge_ret[port].valid && charge_ret[port].desc &&
+                                  charge_ret[port].targets[target]);
       end
+      admit_sum  = DescSumW'(carry_save_sum(admits, Ports));
+      return_sum = DescSumW'(carry_save_sum(returns, Ports + 1));
       port_delta_d[target] = $signed({1'b0, admit_sum}) - $signed({1'b0, return_sum});
+      admit_count[target]  = admit_sum;
+      return_count[target] = return_sum;
     end
 
     for (int slice = 0; slice < Slices; slice++) begin
-      slice_delta_d[slice] = port_delta_d[2*slice] + port_delta_d[2*slice+1];
+      pair    = '{default: '0};
+      pair[0] = tree_t'(admit_count[2*slice]);
+      pair[1] = tree_t'(admit_count[2*slice+1]);
+      pair[2] = ~tree_t'(return_count[2*slice]);
+      pair[3] = ~tree_t'(return_count[2*slice+1]);
+      pair[4] = tree_t'(2);
+      slice_delta_d[slice] = DescDeltaW'(carry_save_sum(pair, 5));
     end
   end
 
@@ -397,6 +462,8 @@ module dtm_admission_counters #(
   count_t                free_cells_d;
 
   always_comb begin
+    tree_t shared_admits[MaxTerms];
+
     for (int port = 0; port < Ports; port++) begin
       port_shared_d[port] = '0;
       for (int pg = 0; pg < PGS; pg++) begin
@@ -404,12 +471,12 @@ module dtm_admission_counters #(
       end
     end
 
-    admit_recent_d = '0;
+    shared_admits = '{default: '0};
     for (int port = 0; port < Ports; port++) begin
-      admit_recent_d = admit_recent_d +
-          ((admit[port].valid && !admit[port].to_min && !admit[port].to_headroom) ?
-          SumW'(admit[port].cells) : '0);
+      shared_admits[port] = (admit[port].valid && !admit[port].to_min && !admit[port].to_headroom) ?
+          tree_t'(admit[port].cells) : '0;
     end
+    admit_recent_d = SumW'(carry_save_sum(shared_admits, Ports));
   end
 
   // The reported total is the sum of the group counters alone, so admits and
