@@ -166,9 +166,122 @@ module dtm_control_queue_counters #(
   // accumulators, and the dequeue hits are delayed by the same stage so that
   // every counter lags its events equally.
   //
-  // Every term is selected before it is added, because an add held under a
-  // condition leaves a multiplexer between the adders and synthesis then
-  // builds sixteen carry chains in series instead of one carry-save tree.
+  // The sums are built from explicit gates, a carry-save tree of full adders
+  // and one parallel-prefix adder, because an adder expression leaves the
+  // structure to the mapper and a ripple of its choosing does not fit the
+  // cycle. The depth is fixed by the number of streams.
+
+  localparam int unsigned PrefixLevels = $clog2(SumW);
+
+  typedef logic [SumW-1:0] term_t;
+
+  // Full-adder levels that reduce the terms to two rows
+  function automatic int unsigned tree_levels(int unsigned terms);
+    int unsigned rows;
+    int unsigned levels;
+    rows   = terms;
+    levels = 0;
+    while (rows > 2) begin
+      rows   = 2 * (rows / 3) + rows % 3;
+      levels = levels + 1;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned TreeLevels = tree_levels(Ports);
+
+  // Sklansky prefix adder
+  function automatic term_t prefix_add(term_t a, term_t b);
+    term_t generate_bits;
+    term_t propagate_bits;
+    term_t group_generate;
+    term_t group_propagate;
+    term_t next_generate;
+    term_t next_propagate;
+    generate_bits   = a & b;
+    propagate_bits  = a ^ b;
+    group_generate  = generate_bits;
+    group_propagate = propagate_bits;
+    for (int level = 0; level < PrefixLevels; level++) begin
+      next_generate  = group_generate;
+      next_propagate = group_propagate;
+      for (int i = 0; i < SumW; i++) begin
+        if (((i >> level) & 1) == 1) begin
+          int j;
+          j                 = ((i >> level) << level) - 1;
+          next_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[j]);
+          next_propagate[i] = group_propagate[i] & group_propagate[j];
+        end
+      end
+      group_generate  = next_generate;
+      group_propagate = next_propagate;
+    end
+    return propagate_bits ^ {group_generate[SumW-2:0], 1'b0};
+  endfunction
+
+  // Carry-save tree over the streams, then one prefix adder. Rows past the
+  // live ones are zero, so each level takes the rows in fixed triples.
+  function automatic term_t tree_sum(term_t terms[Ports]);
+    term_t rows[Ports];
+    term_t next[Ports];
+    rows = terms;
+    for (int level = 0; level < TreeLevels; level++) begin
+      for (int i = 0; i < Ports; i++) begin
+        next[i] = '0;
+      end
+      for (int t = 0; t < Ports / 3; t++) begin
+        term_t a;
+        term_t b;
+        term_t c;
+        a           = rows[3*t];
+        b           = rows[3*t+1];
+        c           = rows[3*t+2];
+        next[2*t]   = a ^ b ^ c;
+        next[2*t+1] = ((a & b) | (a & c) | (b & c)) << 1;
+      end
+      for (int r = 0; r < Ports % 3; r++) begin
+        next[2*(Ports/3)+r] = rows[3*(Ports/3)+r];
+      end
+      rows = next;
+    end
+    if (Ports == 1) begin
+      return rows[0];
+    end
+    return prefix_add(rows[0], rows[1]);
+  endfunction
+
+  logic [HitW-1:0] pkts_sum  [Queues];
+  logic [SumW-1:0] bytes_sum [Queues];
+  logic [HitW-1:0] counts_sum[Queues] [NarrowCounters];
+
+  for (genvar q = 0; q < Queues; q++) begin : g_sum
+    localparam int unsigned Port = q / Classes;
+    localparam logic [ClassW-1:0] Class = ClassW'(q % Classes);
+
+    always_comb begin
+      term_t pkt_terms  [Ports];
+      term_t byte_terms [Ports];
+      term_t count_terms[NarrowCounters][Ports];
+      for (int s = 0; s < Ports; s++) begin
+        logic hit;
+        logic same_class;
+        hit           = enq_hit[s].targets[Port] && enq_hit[s].tc == Class;
+        same_class    = drop_hit[s].tc == Class;
+        pkt_terms[s]  = SumW'(hit);
+        byte_terms[s] = hit ? SumW'(enq_hit[s].len) : '0;
+        for (int k = 0; k < NarrowCounters - 1; k++) begin
+          count_terms[k][s] = SumW'(same_class && drop_hit[s].refused[k][Port]);
+        end
+        count_terms[EcnMarked][s] = SumW'(same_class && drop_hit[s].marked[Port]);
+      end
+      pkts_sum[q]  = HitW'(tree_sum(pkt_terms));
+      bytes_sum[q] = tree_sum(byte_terms);
+      for (int k = 0; k < NarrowCounters; k++) begin
+        counts_sum[q][k] = HitW'(tree_sum(count_terms[k]));
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < Ports; s++) begin
@@ -185,35 +298,9 @@ module dtm_control_queue_counters #(
       for (int s = 0; s < Ports; s++) begin
         deq_late[s] <= deq_hit[s];
       end
-      for (int q = 0; q < Queues; q++) begin
-        logic [  HitW-1:0] pkts;
-        logic [  SumW-1:0] bytes;
-        logic [  HitW-1:0] counts[NarrowCounters];
-        logic [ClassW-1:0] tc;
-        tc    = ClassW'(q % Classes);
-        pkts  = '0;
-        bytes = '0;
-        for (int k = 0; k < NarrowCounters; k++) begin
-          counts[k] = '0;
-        end
-        for (int s = 0; s < Ports; s++) begin
-          logic hit;
-          hit   = enq_hit[s].targets[q/Classes] && enq_hit[s].tc == tc;
-          pkts  = pkts + HitW'(hit);
-          bytes = bytes + (hit ? SumW'(enq_hit[s].len) : '0);
-          for (int k = 0; k < NarrowCounters - 1; k++) begin
-            counts[k] = counts[k]
-                      + HitW'(drop_hit[s].tc == tc && drop_hit[s].refused[k][q/Classes]);
-          end
-          counts[EcnMarked] = counts[EcnMarked]
-                            + HitW'(drop_hit[s].tc == tc && drop_hit[s].marked[q/Classes]);
-        end
-        enq_pkts[q]  <= pkts;
-        enq_bytes[q] <= bytes;
-        for (int k = 0; k < NarrowCounters; k++) begin
-          narrow_inc[q][k] <= counts[k];
-        end
-      end
+      enq_pkts   <= pkts_sum;
+      enq_bytes  <= bytes_sum;
+      narrow_inc <= counts_sum;
     end
   end
 
