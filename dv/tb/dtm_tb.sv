@@ -777,6 +777,7 @@ module dtm_tb
   `include "dtm_tb_tests_lead.svh"
   `include "dtm_tb_tests_spread.svh"
   `include "dtm_tb_tests_crowd.svh"
+  `include "dtm_tb_tests_place.svh"
 
   // ===========================================================================
   // Test selection

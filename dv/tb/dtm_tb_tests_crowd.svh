@@ -489,6 +489,6 @@ task automatic run_test_crowd(string name, output bit found);
     "short_beside_long":   test_short_beside_long();
     "ct_low_mark":         test_ct_low_mark();
     "ct_paused_crowd":     test_ct_paused_crowd();
-    default:               found = 1'b0;
+    default:               run_test_place(name, found);
   endcase
 endtask
