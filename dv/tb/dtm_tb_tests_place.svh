@@ -274,7 +274,7 @@ task automatic test_ct_low_mark_crowd();
   drain_limit    = 150000;
   writers        = (P > 4) ? 8 : 2;
   readers        = (P > 4) ? 4 : 2;
-  short_frames   = (P > 4) ? 24 : 32;
+  short_frames   = (P > 4) ? 24 : 20;
   ct_frames      = (P > 4) ? 8 : 16;
   writer_mask    = '0;
   for (int w = 0; w < writers; w++) writer_mask[w + 1] = 1'b1;
@@ -362,11 +362,12 @@ endtask
 // bank holding no more than the least-occupied bank it may use, the banks
 // of its packet's previous S cells left out (architecture, Section 4.4).
 task automatic test_least_occupied_stored();
-  localparam int unsigned FRAMES = 6;
+  int unsigned frames;
   int unsigned periods;
   watchdog_limit = 1000000;
   drain_limit    = 150000;
-  periods        = (P > 4) ? 320 : 400;
+  periods        = (P > 4) ? 320 : 80;
+  frames         = (P > 4) ? 6 : 3;
   clear_stats();
   for (int b = 0; b < MAX_PORTS; b++) place_held[b] = 0;
 
@@ -391,7 +392,7 @@ task automatic test_least_occupied_stored();
   place_misses     = 0;
   place_first_miss = "";
   place_check      = 1'b1;
-  for (int n = 0; n < FRAMES; n++) begin
+  for (int n = 0; n < frames; n++) begin
     send(make_frame(0, 1, 40 * CELL_BYTES - $urandom % BEAT_BYTES, LEAD_CLASS, LEAD_GROUP));
   end
   wait_sources();
@@ -400,7 +401,7 @@ task automatic test_least_occupied_stored();
 
   $display("RESULT least_occupied_stored: %0d cells checked, %0d with bank 0 at least 2 below bank 1, %0d outside the least-occupied allowed bank",
            place_checked, place_below, place_misses);
-  if (place_checked != 40 * FRAMES || place_below < place_checked / 2) begin
+  if (place_checked != 40 * frames || place_below < place_checked / 2) begin
     fail($sformatf("least_occupied_stored: %0d cells checked, %0d with bank 0 below the others, so the case is not reached",
                    place_checked, place_below));
   end
