@@ -194,6 +194,85 @@ module dtm_control_counters #(
   // ECC counters and interrupt sources
   // ---------------------------------------------------------------------------
 
+  // The bank counts are built from explicit gates, a carry-save tree of full
+  // adders and one prefix adder, so that their depth does not depend on the
+  // mapper.
+
+  // Full-adder levels that reduce the terms to two rows
+  function automatic int unsigned tree_levels(int unsigned terms);
+    int unsigned rows;
+    int unsigned levels;
+    rows   = terms;
+    levels = 0;
+    while (rows > 2) begin
+      rows   = 2 * (rows / 3) + rows % 3;
+      levels = levels + 1;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned TreeLevels = tree_levels(Banks);
+  localparam int unsigned PrefixLevels = $clog2(BankHitW);
+
+  typedef logic [BankHitW-1:0] count_t;
+
+  // Sklansky prefix adder
+  function automatic count_t prefix_add(count_t a, count_t b);
+    count_t group_generate;
+    count_t group_propagate;
+    count_t next_generate;
+    count_t next_propagate;
+    group_generate  = a & b;
+    group_propagate = a ^ b;
+    for (int level = 0; level < PrefixLevels; level++) begin
+      next_generate  = group_generate;
+      next_propagate = group_propagate;
+      for (int i = 0; i < BankHitW; i++) begin
+        if (((i >> level) & 1) == 1) begin
+          int j;
+          j                 = ((i >> level) << level) - 1;
+          next_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[j]);
+          next_propagate[i] = group_propagate[i] & group_propagate[j];
+        end
+      end
+      group_generate  = next_generate;
+      group_propagate = next_propagate;
+    end
+    return (a ^ b) ^ {group_generate[BankHitW-2:0], 1'b0};
+  endfunction
+
+  // Carry-save tree over the banks, rows past the live ones being zero
+  function automatic count_t bank_count(logic [Banks-1:0] bits);
+    count_t rows[Banks];
+    count_t next[Banks];
+    for (int i = 0; i < Banks; i++) begin
+      rows[i] = BankHitW'(bits[i]);
+    end
+    for (int level = 0; level < TreeLevels; level++) begin
+      for (int i = 0; i < Banks; i++) begin
+        next[i] = '0;
+      end
+      for (int t = 0; t < Banks / 3; t++) begin
+        count_t a;
+        count_t b;
+        count_t c;
+        a           = rows[3*t];
+        b           = rows[3*t+1];
+        c           = rows[3*t+2];
+        next[2*t]   = a ^ b ^ c;
+        next[2*t+1] = ((a & b) | (a & c) | (b & c)) << 1;
+      end
+      for (int r = 0; r < Banks % 3; r++) begin
+        next[2*(Banks/3)+r] = rows[3*(Banks/3)+r];
+      end
+      rows = next;
+    end
+    if (Banks == 1) begin
+      return rows[0];
+    end
+    return prefix_add(rows[0], rows[1]);
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sbe_sum       <= '0;
@@ -205,8 +284,8 @@ module dtm_control_counters #(
       lossless_seen <= 1'b0;
       underrun_seen <= 1'b0;
     end else begin
-      sbe_sum       <= BankHitW'($countones(sbe_hit));
-      dbe_sum       <= BankHitW'($countones(dbe_hit));
+      sbe_sum       <= bank_count(sbe_hit);
+      dbe_sum       <= bank_count(dbe_hit);
       ecc_sbe_count <= ecc_sbe_count + 32'(sbe_sum);
       ecc_dbe_count <= ecc_dbe_count + 32'(dbe_sum);
       sbe_seen      <= |sbe_hit;

@@ -79,16 +79,100 @@ module dtm_control_ecc_log #(
   end
 
   // ---------------------------------------------------------------------------
+  // Report count
+  // ---------------------------------------------------------------------------
+
+  // The total is built from explicit gates, a carry-save tree of full adders
+  // and one prefix adder, because a chain of adds leaves its depth to the
+  // mapper and the count update behind it does not fit the cycle.
+
+  // Full-adder levels that reduce the terms to two rows
+  function automatic int unsigned tree_levels(int unsigned terms);
+    int unsigned rows;
+    int unsigned levels;
+    rows   = terms;
+    levels = 0;
+    while (rows > 2) begin
+      rows   = 2 * (rows / 3) + rows % 3;
+      levels = levels + 1;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned TreeLevels = tree_levels(Banks);
+  localparam int unsigned PrefixLevels = $clog2(HitW);
+
+  typedef logic [HitW-1:0] count_t;
+
+  // Sklansky prefix adder
+  function automatic count_t prefix_add(count_t a, count_t b);
+    count_t group_generate;
+    count_t group_propagate;
+    count_t next_generate;
+    count_t next_propagate;
+    group_generate  = a & b;
+    group_propagate = a ^ b;
+    for (int level = 0; level < PrefixLevels; level++) begin
+      next_generate  = group_generate;
+      next_propagate = group_propagate;
+      for (int i = 0; i < HitW; i++) begin
+        if (((i >> level) & 1) == 1) begin
+          int j;
+          j                 = ((i >> level) << level) - 1;
+          next_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[j]);
+          next_propagate[i] = group_propagate[i] & group_propagate[j];
+        end
+      end
+      group_generate  = next_generate;
+      group_propagate = next_propagate;
+    end
+    return (a ^ b) ^ {group_generate[HitW-2:0], 1'b0};
+  endfunction
+
+  // Carry-save tree over the banks, rows past the live ones being zero
+  function automatic count_t bank_count(logic [Banks-1:0] bits);
+    count_t rows[Banks];
+    count_t next[Banks];
+    for (int i = 0; i < Banks; i++) begin
+      rows[i] = HitW'(bits[i]);
+    end
+    for (int level = 0; level < TreeLevels; level++) begin
+      for (int i = 0; i < Banks; i++) begin
+        next[i] = '0;
+      end
+      for (int t = 0; t < Banks / 3; t++) begin
+        count_t a;
+        count_t b;
+        count_t c;
+        a           = rows[3*t];
+        b           = rows[3*t+1];
+        c           = rows[3*t+2];
+        next[2*t]   = a ^ b ^ c;
+        next[2*t+1] = ((a & b) | (a & c) | (b & c)) << 1;
+      end
+      for (int r = 0; r < Banks % 3; r++) begin
+        next[2*(Banks/3)+r] = rows[3*(Banks/3)+r];
+      end
+      rows = next;
+    end
+    if (Banks == 1) begin
+      return rows[0];
+    end
+    return prefix_add(rows[0], rows[1]);
+  endfunction
+
+  assign hits = bank_count(hit);
+
+  // ---------------------------------------------------------------------------
   // Append in bank order while there is room
   // ---------------------------------------------------------------------------
 
   // Reports of one cycle take consecutive entries, lowest bank first. Those
   // that find the log full are lost and only counted.
   always_comb begin
-    hits = '0;
-    for (int b = 0; b < Banks; b++) begin
-      rank[b] = hits;
-      hits    = hits + HitW'(hit[b]);
+    rank[0] = '0;
+    for (int b = 1; b < Banks; b++) begin
+      rank[b] = rank[b-1] + HitW'(hit[b-1]);
     end
   end
 
