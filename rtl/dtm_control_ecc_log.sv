@@ -117,10 +117,9 @@ module dtm_control_ecc_log #(
       next_propagate = group_propagate;
       for (int i = 0; i < HitW; i++) begin
         if (((i >> level) & 1) == 1) begin
-          int j;
-          j                 = ((i >> level) << level) - 1;
-          next_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[j]);
-          next_propagate[i] = group_propagate[i] & group_propagate[j];
+          next_generate[i]  = group_generate[i] |
+              (group_propagate[i] & group_generate[((i >> level) << level) - 1]);
+          next_propagate[i] = group_propagate[i] & group_propagate[((i >> level) << level) - 1];
         end
       end
       group_generate  = next_generate;
