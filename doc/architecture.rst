@@ -523,8 +523,11 @@ returns. A port's charge is registered once in stage A and split by group in
 stage B, because a port admits one frame per cycle. The read scheduler grants
 a port at most one cell per cycle, so the bank releases of one cycle read at
 most one cell for each port, and a queue takes one read term instead of one
-per bank. This is asserted in the counter block. Stage B adds the sums to
-the counters.
+per bank. This is asserted in the counter block. Every stage-A sum, and the
+count of walker frees, is a carry-save tree of full adders that ends in one
+add, with a subtracted term entered as its complement, so its depth grows
+with the logarithm of its terms whatever the mapper does. Stage B adds the
+sums to the counters.
 
 A walker free (``wk_free`` or ``rel_free``) returns one buffer cell of its
 ``src`` and ``pg``, as a release with ``buf_cell`` set and ``queue_cell``
@@ -1817,7 +1820,10 @@ registers the sum before it is added into a short accumulator per queue and
 counter. The sum and the accumulation do not fit one cycle together, because
 the population count of the copies and the compressor tree of the bytes
 follow the input registers. The drop and ECN counters sum the ``adm_event``
-of all ingress ports the same way, by reason. The dequeue events pass
+of all ingress ports the same way, by reason. Each sum is written in gates,
+a carry-save tree of full adders and one Sklansky prefix adder, so that its
+depth is fixed by the number of streams. The ECC log and the error counters
+count the bank reports of a cycle the same way. The dequeue events pass
 through one more register, so every queue counter lags its events equally.
 The counters themselves are kept in one ``dtm_ram_1r1w`` word per queue (452 bits). A
 sweep flushes one queue per cycle in two stages. The RAM is read in stage 0,

@@ -92,11 +92,13 @@ the tests its row names, starting with the test that killed it in the last
 recorded run, and stops at its first failing test. The mutant rows of the full build
 start first. Six full-build throughput tests (`perf_perm_64`,
 `perf_perm_one_class`, `perf_perm_mixed`, `perf_perm_jumbo`,
-`perf_random_64` and `perf_incast`), the eleven longest full-build
-scheduling, shaping and line-rate tests (`dwrr_jumbo_quantum`,
+`perf_random_64` and `perf_incast`), nineteen longer full-build
+scheduling, shaping, line-rate and flow-control tests (`dwrr_jumbo_quantum`,
 `shaper_min_strict`, `shaper_min`, `shaper_min_backlogged`, `shaper_max`,
 `shaper_change`, `strict_priority`, `perf_write_sf`, `perf_write_ct`,
-`ct_seq_wrap` and `mc_line_rate`), all of whose reduced-build entries stay in
+`ct_seq_wrap`, `mc_line_rate`, `dwrr_weights`, `dwrr_weights_short`,
+`dwrr_fetch`, `pfc_incast_jumbo`, `pfc_mixed`, `wred_ecn`,
+`commit_line_rate` and `start_zero`), all of whose reduced-build entries stay in
 `make ci`, and the further seeds of the full-build crowd and release tests
 are in `dv/tests_extended.list` and run in `make test-extended`, not in
 `make ci`, to keep a 2-core run within its time (Known issues, item 25).
@@ -138,35 +140,39 @@ below.
 | Each proof, all its processes together | 600 s | `FORMAL_CPU_LIMIT` | ten times the limit (`FORMAL_WALL_LIMIT`) |
 
 One `.ci/run` of this tree, from a clean clone with an empty HOME,
-restricted to 2 cores with `taskset` (where `nproc` gives 2), ran in
-6,401 s (106.7 minutes), over the aim of 100 minutes and
-within the 120-minute limit (Known issues, item 25). Every test passed or
-was a listed failure (260 passed, the 6 listed failed), coverage
-reached 99.47% of lines and 99.60% of branches and all 10 plan cover
-points, and `make mutants` killed 51 of 51 rows. A layout flow ran
-on two of the other cores throughout, and a second CI run of the tree before
-the throughput tests left `make ci` shared the machine for its first
-30 minutes. The stages are given in the table below, beside the previous
-tree's 2-core run.
+restricted to 2 cores with `taskset` (cores 2 and 3, where `nproc` gives
+2), ran in 5,367 s (89.5 minutes), within the aim of 100 minutes and the
+120-minute limit. Every test passed or was a listed failure (244
+passed, the 11 listed failed), coverage reached 98.62% of lines and
+99.51% of branches and all 10 plan cover points, and `make mutants`
+killed 50 of the 50 rows that carried a CI mark. M73, drawn in
+this tree, was then run alone and killed by `top_r_adm_drop`, and joins
+`make mutants` with its CI mark. Two layout flows ran on four of the other
+cores throughout. A run of the same tree with eight more full-build entries
+in `make ci`, which they have since left, took 6,003 s (100.1 minutes) with
+the builds at 1,429 s, the tests at 3,796 s and the mutants at 776 s. The
+stages are given in the table below, beside the previous tree's 2-core run.
 
 | Stage | Wall, 2 cores, previous tree | CPU, previous | Wall, 2 cores, this tree | CPU, this tree |
 |---|---|---|---|---|
-| Builds (lint, elaboration, simulation forms, proofs, eight testbenches) | 1,763 s | 2,819 s | 1,450 s | 2,792 s |
-| Tests and coverage | 4,154 s | 8,300 s | 4,218 s | 8,427 s |
-| Mutants | 1,061 s | 2,111 s | 731 s | 1,449 s |
-| Total | 6,980 s | 13,230 s | 6,401 s | 12,668 s |
+| Builds (lint, elaboration, simulation forms, proofs, eight testbenches) | 1,450 s | 2,792 s | 1,467 s | 2,808 s |
+| Tests and coverage | 4,218 s | 8,427 s | 3,235 s | 6,414 s |
+| Mutants | 731 s | 1,449 s | 664 s | 1,318 s |
+| Total | 6,401 s | 12,668 s | 5,367 s | 10,540 s |
 
-`make ci` of this tree adds 18 entries (`mc_link_conflict`, `mc_jumbo_all`,
-`stored_crowd_repeat`, `short_crowd`, `mc_broadcast`, `stored_beat_ready`,
-`short_beside_long`, `ct_low_mark` and `ct_paused_crowd` on both builds) and
-moves 21 full-build entries to `make test-extended`.
+`make ci` of this tree adds 8 entries (`short_spread_crowd`,
+`ct_low_mark_crowd`, `least_occupied_stored` and `ct_paused_spread_crowd`
+on both builds) and moves 19 full-build entries to `make test-extended`,
+which also gains seeds 2 and 3 of the full-build `short_spread_crowd`.
 
 ## Measured results
 
 All figures are from seed 1 unless a row names its seeds, with flops and
 RAMs starting from random values. The test and coverage figures come from
 the logs of one 2-core `.ci/run` of this tree (Building and testing), and
-those of `make test-extended` from one run of its entries on the same RTL. The
+those of `make test-extended` from one run of its entries on this tree's
+RTL before the ECC log and the error counts of control took their
+carry-save form, which computes the same counts. The
 rows of `make synth`, `make pnr` and `make gate` name their runs, and the
 gate-level rows are of earlier trees and were not rerun.
 The throughput tests offer every port its line rate (23.45 bytes per
@@ -194,23 +200,23 @@ tests every port sends to a different output in each round.
 | Cut-through first-beat latency, maximum over 1,000 probes at 90% load | 48 cycles | 37 | 37 | `make test` (`ct_latency`) |
 | Its spread | 4 cycles | 1 | 1 | `make test` (`ct_latency`) |
 | Lossless incast, XOFF delay after a threshold crossing | 16 cycles | 0 | 0 | `make test` (`pfc_incast_64`, `pfc_incast_129`) |
-| Lossless incast, lossless drops | 0 | 0 | 0, the 9,216-byte test fails | `make test` (`pfc_incast_64`, `pfc_incast_129`, `pfc_incast_jumbo`) |
+| Lossless incast, lossless drops | 0 | 0 | 0, the 9,216-byte test fails | `make test` (`pfc_incast_64`, `pfc_incast_129`, reduced `pfc_incast_jumbo`), `make test-extended` (full `pfc_incast_jumbo`) |
 | Lossless incast, headroom peak, 64, 129 and 9,216-byte frames | headroom set, 420 cells (150 reduced) | 270, 278, 216 | 51, 50 | `make test` (`pfc_incast_*`) |
 | Shaper rates over 100,000 cycles, worst shaper | 0.1% | 0.010% | 0.000% | `make test` (reduced), `make test-extended` (full) (`shaper_max`) |
 | Frames of a paused class starting after the pause rises | at most 6 | 6 | 6 | `make test` (`pause_worst`) |
-| DWRR byte shares, quanta 1:2:4:8, 64 to 9,216 bytes, worst deviation | 1 point | 0.340 | 0.521 | `make test` (`dwrr_weights`) |
+| DWRR byte shares, quanta 1:2:4:8, 64 to 9,216 bytes, worst deviation | 1 point | 0.340 | 0.521 | `make test` (reduced), `make test-extended` (full) (`dwrr_weights`) |
 | Strict classes ahead, remainder shared 3:1, worst deviation | 1 point | 0.057 | 0.055 | `make test` (reduced), `make test-extended` (full) (`strict_priority`) |
 | Minimum-rate class ahead of backlogged strict and round-robin classes, worst deviation | 1 point | 0.172 | 0.044 | `make test` (reduced), `make test-extended` (full) (`shaper_min_strict`) |
-| DWRR byte shares with frames of 64 to 127 bytes, worst deviation | 1 point | 0.131 | 0.107 | `make test` (`dwrr_weights_short`) |
+| DWRR byte shares with frames of 64 to 127 bytes, worst deviation | 1 point | 0.131 | 0.107 | `make test` (reduced), `make test-extended` (full) (`dwrr_weights_short`) |
 | Line rate at the smallest quantum (64 bytes), 9,216-byte frames | 100% | 99.999% | 100.000% | `make test` (reduced), `make test-extended` (full) (`dwrr_jumbo_quantum`) |
 | One-beat errored frames at line rate on every port, discard jobs | pass | pass | pass | `make test` (`err_discard`) |
-| Start thresholds of 2, 1, 0, 8 and 9 cells, stored and cut through, cut-through start with exactly the cells needed | pass | pass | pass | `make test` (`start_zero`) |
+| Start thresholds of 2, 1, 0, 8 and 9 cells, stored and cut through, cut-through start with exactly the cells needed | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`start_zero`) |
 | Ingress frame rate with one-beat frames, paced and at line rate, no loss | pass | pass on seeds 1, 2 and 3, `s_axis_tready` never low in the paced phases | pass on seeds 1, 2 and 3 | `make test` (`one_beat_ready`) |
 | Errored one-beat frames every second cycle beside line-rate multicast, `s_axis_tready` high, no loss | pass | pass on seeds 1, 2 and 3 | pass on seeds 1, 2 and 3 | `make test` (`walker_mix`) |
 | Cut-through and stored starts while other ports load the banks, no underrun | pass | pass | pass | `make test` (`urgent_read`) |
 | Every class running empty and refilling, largest lag behind the ideal switch | 48 cycles | 32 | 32 | `make test` (`class_refill`) |
 | Round-robin classes running empty and refilling beside backlogged ones, worst share deviation | 1 point | 0.458 | 0.255 | `make test` (`dwrr_refill`) |
-| Round-robin class sending each frame as its head is fetched, worst share deviation | 1 point | 0.117 | 0.118 | `make test` (`dwrr_fetch`) |
+| Round-robin class sending each frame as its head is fetched, worst share deviation | 1 point | 0.117 | 0.118 | `make test` (reduced), `make test-extended` (full) (`dwrr_fetch`) |
 | A busy port filled to its descriptor limit, copies over the limit refused | pass | pass | pass | `make test` (`desc_limit_busy`) |
 | Large-frame backlogs drained with urgent reads beside errored one-beat frames on every port, `s_axis_tready` high, no underrun | pass | pass on seeds 1, 2 and 3 | pass on seeds 1, 2 and 3, egress at 99.2% to 99.7% of line rate while draining | `make test` (`urgent_hold`) |
 | One-cell multicast copies drained beside errored one-beat frames on every port, `s_axis_tready` high | pass | pass on seeds 1, 2 and 3 | pass on seeds 1 to 10 | `make test` (`discard_fill`) |
@@ -232,25 +238,29 @@ tests every port sends to a different output in each round.
 | Cut-through frames at a low mark of 0 to 2 crowding one bank, no underrun | pass | pass, without reaching the crowded case (Known issues, item 18) | pass | `make test` (`ct_low_mark`) |
 | Cut-through frames from paused queues crowding one bank, no underrun | pass | fails before the release, its cells no longer crowd bank 0 (Known issues, item 18) | fails the same way | `make test` (`ct_paused_crowd`) |
 | Three-cell stored frames of every port with their last cells in one bank, no underrun | pass | fails before the release, no last cell in bank 2 (Known issues, item 18) | pass | `make test` (`short_crowd`) |
+| Three-cell stored frames of every port with their last cells crowded on one bank by the placement rule, no underrun | pass | pass on seed 1, 87 to 93 of 96 last cells in one bank; seeds 2 and 3 end a stored frame in an underrun (`make test-extended`, Known issues, item 18) | pass on seeds 1 to 3, 32 of 32 last cells of each round in one bank | `make test`, `make test-extended` (`short_spread_crowd`) |
+| Cut-through reads crowded on one bank at `EGR_LOW` 0, 1 and 2, no underrun | pass | fails, a cut-through frame underruns with its ingress never stalled (Known issues, item 18) | pass | `make test` (`ct_low_mark_crowd`) |
+| Cells of 40-cell stored frames placed in the least-occupied bank they may use | pass | fails, 176 to 185 of 240 cells placed elsewhere on seeds 1 to 3 (Known issues, item 18) | fails, 39 to 43 of 120 cells placed elsewhere | `make test` (`least_occupied_stored`) |
+| Paused cut-through frames with their third cells crowded on one bank, no underrun | pass | fails at its probe, 6 to 9 of 32 third cells in one bank, so the case is not reached (Known issues, item 18) | fails the same way | `make test` (`ct_paused_spread_crowd`) |
 | Short last cells of cut-through frames written to one bank, no underrun | pass | pass | pass on seed 1, and on seeds 2 and 3 on an earlier tree | `make test` (`ct_short_tails`) |
 | A 9,216-byte stored start with the MAC allowance full, no underrun | pass | pass | pass on seed 1, and on seeds 2 and 3 on an earlier tree | `make test` (`jumbo_allowance`) |
-| Top-level tests | | 86 of 88 pass in `make test`, the 2 listed entries (`ct_paused_crowd`, `short_crowd`) fail; the 21 entries of `make test-extended` all pass | 107 of 111 pass, the 4 listed fail | `make test`, `make test-extended` |
+| Top-level tests | | 68 of 73 pass in `make test`, the 5 listed entries (`ct_paused_crowd`, `short_crowd`, `ct_low_mark_crowd`, `least_occupied_stored`, `ct_paused_spread_crowd`) fail; 40 of the 42 entries of `make test-extended` pass, the 2 listed seeds of `short_spread_crowd` fail (eight of its entries passed in the CI run of `dv/tests.list` just before they moved) | 109 of 115 pass, the 6 listed fail | `make test`, `make test-extended` |
 | Unit tests (six units) | | | 67 of 67 pass | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
 | Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 945 s of CPU time in all with 2 jobs on a shared machine | | `make formal` |
-| RTL line and branch coverage, unit and reduced-build tests | 90% | | 99.47% of lines, 99.60% of branches | `make coverage` |
+| RTL line and branch coverage, unit and reduced-build tests | 90% | | 98.62% of lines, 99.51% of branches | `make coverage` |
 | Cover points of the verification plan | all hit | | 10 of 10 hit | `make coverage` |
-| Mutants killed, deliberate one-line faults | 30 | 51 rows, none waived, all 51 killed in the 2-core CI run of this tree (731 s) | | `make mutants` |
-| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | admission fails by 280.2 ps on a path that ABC mapped anew with its logic unchanged, and every other unit meets, worst +51.4 ps (distributor) (Synthesis, Known issues, item 6) | | `make synth` |
+| Mutants killed, deliberate one-line faults | 30 | 51 rows, none waived, 50 of the 50 rows with a CI mark killed in the 2-core CI run of this tree (664 s), M73 killed in a run of its own | | `make mutants` |
+| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | every unit meets, worst +51.4 ps (distributor), admission +62.1 ps, control +253.7 ps (Synthesis) | | `make synth` |
 | Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 0.5 and 299.5 ps setup, 55.0 and 5.2 ps hold, no DRC violation, `rd_req` to `rd_gnt` 550.5 ps at the slow corner (Known issues, item 7) | `make pnr` |
 | Cell bank placed and routed (26,401 cells, 38 macros, die of 29,664 um²) | routed, slack 0 or more | | routed without DRC violations, setup 231.3 and 973.7 ps, hold 58.2 and 6.1 ps, 12,560 MB, earlier attempt, RTL unchanged | `make pnr` |
 | Egress scheduler and replicator placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | under the budgets of this tree: 88.1 and 350.1 ps, 45.1 and 26.1 ps; 172.7 and 332.6 ps (timed again at outputs due at 1,407 ps), 47.9 and 7.8 ps (Layout) | `make pnr` |
-| Other units of the reduced build placed and routed | routed, slack 0 or more | | under the budgets of this tree the distributor (on the previous tree's RTL), the reference counts and both ingress partitions route and pass (the intake after the ingress cut moved 50 ps, Layout); `admission_counters` routes with 2 DRC violations and misses setup by 94.3 ps on the descriptor compare across the admission cut (first attempt); `control_main`, `control_shadow`, `control_queues`, the cell bank, the egress and the link memory passed under the earlier budgets only; `qm_slice_main`, `qm_slice_lanes` and `admission_main` not routed under these budgets (Layout, Known issues, item 7) | `make pnr` |
+| Other units of the reduced build placed and routed | routed, slack 0 or more | | under the budgets of this tree the reference counts, `qm_slice_lanes`, the link memory (timed again with its split outputs), the egress scheduler, the replicator and both ingress partitions route and pass; the distributor meets both corners with 2 DRC violations; `qm_slice_main` misses its output budgets by up to 287.2 ps at global routing; `admission_counters` routes and passes with the descriptor limits from flops at 300 ps; `admission_main` has not finished routing; the egress, the cell bank and the three control partitions passed under the earlier budgets only (Layout, Known issues, item 7) | `make pnr` |
 | Gate-level checks of unit netlists from X and against RTL | pass | | reset from X passes on the netlist of every unit (`make gate-units`) and on the routed cell bank and link memory; cell bank comparison (9,570 reads) passed after the earlier floorplan changes, not rerun | `make gate`, `make gate-units` |
 | Reduced-build netlist (1,070,944 cells) from X through reset in Icarus | pass | | pass on the RTL before the walker's one-cell frees, not rerun | `make gate` |
 | Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | whole netlist not run (its Verilator build needs more than this machine). One unit's netlist at a time instead: both pass for all twelve units, the cell bank included, on the RTL of this tree, seed 1 (Known issues, item 9) | `make gate-units` |
-| Continuous integration, `.ci/run` from a clean clone with an empty HOME | 30 min on 8 cores, within 120 min | 106.7 min on 2 cores, passed, over the aim of 100 minutes (Known issues, item 25); not measured on 8 cores (Building and testing) | | `.ci/run` |
+| Continuous integration, `.ci/run` from a clean clone with an empty HOME | 30 min on 8 cores, within 120 min | 89.5 min on 2 cores, passed (Known issues, item 25); not measured on 8 cores (Building and testing) | | `.ci/run` |
 
 ## Synthesis
 
@@ -262,22 +272,20 @@ the figures of the ASAP7 fakeram libraries, which have one corner only. An
 input starts at the measured arrival of the unit output that drives it plus
 50 ps, iterated until the arrivals settle (architecture, Section 3.1). Chip
 inputs start at 150 ps and chip outputs are due at 938 ps. The top is the sum
-of its units. The table below comes from `make synth` on this tree. The
-distributor, read scheduler, egress, admission and link memory were
-synthesized from this tree's RTL, the last two because the read-request type
-that they take gained fields they do not use. The other seven units' netlists
-come from a whole run with an earlier form of the distributor, in which
-those seven units are the same as here, and all twelve were then timed
-together until the port delays settled (2,767 s with `SYN_JOBS=2`, on cores
-shared with other runs). `syn/sta_unit.tcl` sets no false path from `rst_n`,
-and `syn/time_units.sh` found no data path from it in any unit.
+of its units. The table below comes from `make synth` on this tree. Admission and
+control were synthesized from this tree's RTL. The other ten units' netlists
+come from a whole run of `make synth` on the previous tree, in which those
+ten units are the same as here (about 1,760 s with `SYN_JOBS=3`), and all twelve
+were then timed together until the port delays settled. `syn/sta_unit.tcl`
+sets no false path from `rst_n`, and `syn/time_units.sh` found no data path
+from it in any unit.
 
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Failing endpoints | Worst path |
 |---|---|---|---|---|---|---|---|---|
-| buffer | 1 | 1,040,267 | 89,136 | 16 | 133,391 | +796.3 | 0 | bank read data to a bank flop |
+| buffer | 1 | 1,040,275 | 89,136 | 16 | 133,392 | +796.3 | 0 | bank read data to a bank flop |
 | distributor | 1 | 56,896 | 5,072 | 32 | 7,497 | +51.4 | 0 | `wr_req` to a prefetch flop |
-| admission | 1 | 568,955 | 27,743 | 0 | 68,665 | -280.2 | 136 | `release_cell` to a counter flop |
-| qm_slice | 8 | 85,681 | 8,262 | 24 | 10,669 | +101.0 | 0 | slice flop to an enqueue-arbiter flop |
+| admission | 1 | 586,487 | 27,908 | 0 | 69,611 | +62.1 | 0 | counter flop to counter flop |
+| qm_slice | 8 | 85,514 | 8,262 | 24 | 10,675 | +111.0 | 0 | slice flop to an enqueue-arbiter flop |
 | link_memory | 1 | 91,913 | 9,508 | 16 | 11,940 | +233.3 | 0 | free-walker flop to a free-walker flop |
 | mc_refcount | 1 | 42,755 | 4,336 | 16 | 5,266 | +71.3 | 0 | input flop to a count |
 | egress | 16 | 7,930 | 1,186 | 1 | 1,043 | +574.7 | 0 | `rd_gnt` to the read engine |
@@ -285,19 +293,14 @@ and `syn/time_units.sh` found no data path from it in any unit.
 | egress_sched | 16 | 16,725 | 1,686 | 0 | 2,252 | +432.6 | 0 | scheduler flop to a maximum shaper |
 | replicator | 1 | 35,221 | 7,248 | 17 | 5,065 | +960.2 | 0 | `stream_ack` to a stream flop |
 | read_sched | 1 | 56,516 | 736 | 0 | 5,807 | +455.7 | 0 | `rd_req` to a scheduler flop |
-| control | 1 | 622,707 | 80,107 | 1 | 86,667 | +64.4 | 0 | queue counter flop to queue counter flop |
-| top |  | 4,353,126 | 489,278 | 306 | 575,442 | -280.2 | 136 | admission |
+| control | 1 | 648,881 | 80,107 | 1 | 89,161 | +253.7 | 0 | queue counter flop to queue counter flop |
+| top |  | 4,395,504 | 489,443 | 306 | 578,931 | +51.4 | 0 | distributor |
 
-Admission fails by 280.2 ps on 136 endpoints, from `release_cell` through
-the release returns of its counters, a chain of about 25 XOR gates, into a
-counter flop. Its RTL is the same as in the earlier run, where it met with
-+40.8 ps and its worst path ran from counter flop to counter flop. The
-netlist of that run, timed with the settled delays of this one, still meets
-with +40.8 ps, so the miss comes from how ABC mapped the wider module, not
-from the arrival of `release_cell` (Known issues, item 6). The distributor
-takes its offers in slots and counts its ranks in one-hot form, and meets
-with +51.4 ps where the earlier form failed by 1,623.5 ps. Every other unit
-meets 1,876 ps.
+Every unit meets 1,876 ps. The admission counters add their returns and
+charges in carry-save trees, and the worst path of admission now runs from
+counter flop to counter flop. Control's queue counters, its ECC log and its
+error counts add their terms in carry-save trees with a prefix adder, which
+took control from -0.1 ps in the whole run of the previous tree to +253.7 ps and its area up by 2.3%.
 
 The distributor's second free-row list per bank adds 16 macros and 576 flops
 to it, and its slack fell from +82.6 to +44.8 ps then. Admission's walker returns
@@ -361,32 +364,57 @@ gate-level runs. Ports sit one track apart on M4 and M5, and a floorplan hook
 lowers the utilization only when the ports need a longer perimeter.
 
 The units in the table below were routed under the budgets of this tree,
-each on a copy of this tree's RTL, one or two at a time in at most 10 GB each
-on cores apart from a CI run. The replicator was routed with outputs due at
-750 ps and then timed again on its routed database with every output due at
-1,407 ps, which is the figure in brackets. The intake missed the output budget of its
-staging heads by 15.4 ps at the slow corner, while the cell assembly took
-them with 219.9 ps to spare, so 50 ps of the ingress cut moved to the intake
-(outputs due at 675 ps), and both routed databases were timed again with the
-new split, the figure in brackets for the intake. The cell assembly's worst
-path does not start at the cut, so its figure is unchanged. The distributor
-row is of the RTL of the previous tree. The counter partition of admission also
-routed under these budgets, with 2 DRC violations left and setup missed by
-94.3 ps at the slow corner on the descriptor compare from `port_desc_limit`
-to `port_open` (hold 32.2 and 6.8 ps, 42,371 cells, 14,550.9 um², 7,203 s,
-13,030 MB), so it is not in the table (Known issues, item 7). Every unit in it routed without a
-DRC violation and meets both corners (`syn/pnr/check.sh`, slow and fast
-corner).
+each on a copy of its RTL in this tree, one or two at a time in at most
+10 GB each on cores apart from a CI run, except where a row says otherwise.
+The reference counts, `qm_slice_lanes`, the link memory, the cell assembly
+of the ingress and the admission counters were routed on this tree. The
+other rows are from runs of the previous tree, whose RTL and budgets of
+those units are the same as here. The
+replicator was routed with outputs due at 750 ps and then timed again on
+its routed database with every output due at 1,407 ps, which is the figure
+in brackets. The intake missed the output budget of its staging heads by
+15.4 ps at the slow corner, while the cell assembly took them with
+219.9 ps to spare, so 50 ps of the ingress cut moved to the intake
+(outputs due at 675 ps), and both routed databases were timed again with
+the new split, the figure in brackets for the intake. The link memory
+missed its output budget on `walk_ready`, `rel_ready` and
+`rel_free_valid` by up to 349.1 ps, because these follow the walker's lane
+arbitration in the same cycle, so they were given split budgets and its
+routed database was timed again with them, the figure in brackets. The
+reference counts and the cell assembly were routed with the split in
+place. Every unit in the table routed
+without a DRC violation and meets both corners (`syn/pnr/check.sh`, slow
+and fast corner).
 
 | Unit | Cells | Macros | Die (um²) | Setup slack (ps) | Hold slack (ps) | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|
-| Distributor | 5,259 | 16 | 14,104.5 | 203.4 / 344.1 | 51.6 / 12.8 | 1,375 s | 4,742 MB |
-| Reference counts | 23,122 | 0 | 8,450.9 | 93.3 / 296.7 | 67.8 / 35.6 | 3,533 s | 7,381 MB |
+| Reference counts | 23,122 | 0 | 8,450.9 | 90.1 / 285.4 | 63.5 / 37.7 | 2,956 s | 7,188 MB |
 | Egress scheduler | 19,044 | 0 | 6,959.4 | 88.1 / 350.1 | 45.1 / 26.1 | 3,739 s | 6,412 MB |
 | Replicator | 18,826 | 0 | 6,519.1 | 498.6 / 956.0 (172.7 / 332.6) | 47.9 / 7.8 | 5,916 s | 6,244 MB |
 | Read scheduler | 2,728 | 0 | 1,062.8 | 0.5 / 299.5 | 55.0 / 5.2 | 3,173 s | 3,642 MB |
-| Ingress, cell assembly (`ingress_main`) | 22,485 | 0 | 8,904.8 | 111.7 / 295.9 | 30.4 / 8.1 | 4,573 s | 7,892 MB |
+| Ingress, cell assembly (`ingress_main`) | 22,485 | 0 | 8,904.8 | 107.2 / 302.8 | 36.4 / 9.6 | 4,267 s | 9,093 MB |
 | Ingress, intake (`ingress_intake`) | 31,896 | 0 | 11,346.5 | -15.4 / 269.6 (34.6 / 319.6) | 49.3 / 8.4 | 6,007 s | 10,122 MB |
+| Queue-manager slice, pools (`qm_slice_lanes`) | 38,436 | 0 | 14,274.5 | 296.5 / 393.6 | 70.7 / 9.1 | 5,463 s | 11,879 MB |
+| Link memory | 19,405 | 8 | 13,033.9 | -349.1 / -160.8 (78.6 / 248.6) | 40.8 / 11.1 | 3,633 s | 7,901 MB |
+| Admission, counters (`admission_counters`) | 40,911 | 0 | 14,141.5 | 36.6 / 332.1 | 30.1 / 5.5 | 3,629 s | 13,085 MB |
+
+`qm_slice_lanes` ran beside `qm_slice_main` and peaked at 11.9 GB, and
+`admission_counters` ran alone on four cores beside a CI run, with its
+descriptor limits arriving at 300 ps. The units below were routed under
+these budgets and do not pass.
+
+| Unit | Cells | Macros | Die (um²) | Last stage | Setup slack (ps) | Hold slack (ps) | DRC | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|---|---|
+| Distributor | 4,998 | 16 | 14,025.4 | routed | 196.0 / 346.9 | 45.1 / 12.9 | 2 | 2,253 s | 4,676 MB |
+| `qm_slice_main` | 47,145 | 0 | 15,381.5 | global route | -287.2 / -47.8 | 22.1 / 13.7 | | 4,744 s, stopped | 13,955 MB |
+The distributor's two violations are metal spacing on M5 between the clock
+net and the two port pins beside it at the die edge, in the same place in
+both of its runs on this tree's RTL. `qm_slice_main` misses its output
+budgets on the write enables, write indices and allocation acknowledges of
+the pool partition and on `stream_ack` and `q_backlog` (Known issues,
+item 7), and its detailed routing was stopped by the kernel when the
+machine ran short of memory. The figures of its row are from its global
+route, timed with the wires estimated by the router.
 
 A unit of more than about 50,000 cells is brought under that size first.
 The link memory and the distributor lower the wrapper's bound to 1,024 bits
@@ -546,19 +574,17 @@ gives the stages and the placement rules.
 This is not a release. Every feature of the interface specification is in
 the RTL and wired to the top level of both builds, and every verdict that
 could have been a lost or corrupted frame has been traced to its cause
-(items 2 and 3). The block is not ready for release for five reasons.
-Admission misses 1,876 ps in `make synth` by 280.2 ps, on a path whose
-logic did not change but which ABC mapped anew (item 6). Every stored crowd
-test passes, but the argument that a stored frame never underruns still
-leaves the cases of architecture Section 4.9.1 uncovered, and two crowd
-tests no longer reach the case they were written for (item 18). A withheld
-cell is placed outside the occupancy order (item 18). The layout budgets add
-up across every unit port, and the distributor (on earlier RTL), the
-reference counts, the egress scheduler, the replicator, the read scheduler
-and the ingress have been routed under them, while the rest have not (item
-7). No top-level test has run on the whole netlist (item 9). Each line below
-gives an open item and its reason. The tests named in
-`dv/known_failures.list` run in CI without failing it.
+(items 2 and 3). The block is not ready for release for four reasons.
+Stored frames whose last cells crowd one bank still end in an underrun on
+the full build in two of three seeds of `short_spread_crowd`, and a
+cut-through frame at a low mark of 0 to 2 underruns in `ct_low_mark_crowd`
+with its ingress never stalled, so the read path does not yet keep a stored
+or a line-rate cut-through frame from underrunning (item 18). A withheld
+cell is placed outside the occupancy order (item 18). Not every unit is
+routed under the layout budgets of this tree, and the queue-manager slice
+misses them (item 7). No top-level test has run on the whole netlist
+(item 9). Each line below gives an open item and its reason. The tests
+named in `dv/known_failures.list` run in CI without failing it.
 
 1. One-cell discard and release jobs use no bank read and no longer share a
    free port. A discard of one written cell leaves its ingress on
@@ -647,56 +673,66 @@ gives an open item and its reason. The tests named in
    Section 6.5). The reduced `pfc_incast` tests give the lossy stream's
    group a 16-cell minimum, because at the reduced reset of 2 cells that
    stream is starved by the lossless traffic.
-6. `make synth` fails in admission by 280.2 ps on 136 endpoints, from
-   `release_cell` through the release returns of the counters into a counter
-   flop (Synthesis). Admission's logic is unchanged. It was synthesized again
-   only because the read-request type it takes gained fields that it does
-   not use, and ABC mapped the release-return sum as a chain of about 25 XOR
-   gates, where the earlier netlist of the same RTL met with +40.8 ps and
-   still does with this tree's settled delays. A sum of the release returns
-   that no mapping can stretch this far, such as an explicit carry-save tree,
-   has not been written. The distributor, which failed by 1,623.5 ps on its
-   multicast spread offers with an earlier form of this tree's RTL, now
-   takes the offers in offer slots (waiting requests and allowed masks
-   rotated in once, the levels on fixed wiring, the reservations rotated
-   back once), counts its ranks in one-hot form and registers its link-bank
-   order, and meets with +51.4 ps. The read scheduler meets with +455.7 ps,
-   the egress with +574.7 ps, and every other unit meets 1,876 ps.
+6. The sums of several returns or charges in the admission counters (the
+   group releases, the walker frees, the queue, descriptor and recent
+   shared sums), the queue-counter sums of control and the bank counts of
+   the ECC log and the control counters are written as carry-save trees of
+   full adders, the control ones with a Sklansky prefix adder, so that
+   their depth no longer rests on the mapper. Admission meets 1,876 ps in
+   `make synth` with +62.1 ps and control with +253.7 ps (Synthesis). The
+   later sums of the admission counters, which add counters and not
+   returns (`port_shared_d`, the settled totals, `free_wide`), and the
+   per-bank ranks of the ECC log remain chains of adds, whose paths are
+   not among the ten worst of their units. The admission counters build
+   their trees with a loop that Verilator runs as written, so their unit
+   tests take about three times their earlier CPU time (`burst` 70 s
+   against 23 s) and the full-build top-level tests somewhat more. A
+   word-wide simulation form, proved equal to the trees like the other
+   simulation forms, would remove this and has not been written. The
+   tree and prefix-adder functions of control stand in each of its three
+   files that use them, because each file sizes them by its own
+   parameters; one sized copy in the package would serve all three. The
+   constant functions that count their adder levels run at elaboration
+   only, and with the single-port return of the tree they leave about 30 lines of
+   control uncovered, which took line coverage from 99.47% to 98.62%. They
+   have no coverage exclusion yet.
 7. `make pnr` does not pass. Every unit port has a budget that adds up with
    the budget of the port it connects to (architecture, Section 8.2), every
    output holds for 50 ps, and the chip ready outputs are gated by copies of
-   the reset synchronizer's last stage. Under these budgets the distributor,
-   the reference counts, the egress scheduler, the replicator, the read
-   scheduler and both ingress partitions were routed and pass (Layout), the
-   distributor on the RTL of the previous tree. The read scheduler now
-   takes its bank match and held levels from one-hot fields that the egress
-   registers with each request, and its round-robin precedence from the
-   pointer flops. Routed alone it takes 550.5 ps from `rd_req` to `rd_gnt`
-   at the slow corner (665.6 ps before), inside the 551 ps between the input
-   budget and the grant's output budget with 0.5 ps to spare. In `make
-   synth` of the full build, with no wires, `rd_gnt` still settles about
-   906 ps after `rd_req`, so the full build would miss that budget. The
-   intake missed its output budget on the staging heads by 15.4 ps, while
-   the cell assembly took them with 219.9 ps to spare, so the ingress cut
-   moved 50 ps to the intake, and both routed databases were timed again
-   with the new split (intake +34.6 ps, cell assembly +111.7 ps at the slow
-   corner). The splits of the admission and slice cuts are even shares that
-   have not been measured, and the default of delivering every registered
-   output by 469 ps has not been checked for the link memory, the reference
-   counts, the ingress enqueue ports and the egress `rd_req`. The counter
-   partition of admission routed with 2 DRC violations and misses setup by
-   94.3 ps at the slow corner, from `port_desc_limit` through the descriptor
-   compare to `port_open`, which crosses the admission cut with no flop on
-   either side under an even split of 938 ps each way (first attempt under
-   these budgets, 7,203 s, 13,030 MB). The main partition, which takes
-   `port_open`, has not finished routing, so the split has not been
-   measured against its slack.
-   `admission_main`, `qm_slice_main`, `qm_slice_lanes`, the egress, the link
-   memory, the cell bank and the three control partitions have not been
-   routed under these budgets, and the distributor has not been routed with
-   this tree's RTL. The admission partition was routed from RTL whose
-   read-request type lacked the one-hot fields of this tree, which admission
-   does not use.
+   the reset synchronizer's last stage. Under these budgets the reference
+   counts, the egress scheduler, the replicator, the read scheduler, both
+   ingress partitions, `qm_slice_lanes`, the link memory and the admission
+   counters route and pass (Layout). The read scheduler takes 550.5 ps from `rd_req` to `rd_gnt`
+   at the slow corner when routed alone, inside the 551 ps between the
+   input budget and the grant's output budget. In `make synth` of the full
+   build, with no wires, `rd_gnt` still settles about 906 ps after
+   `rd_req`, so the full build would miss that budget. The walker's
+   `walk_ready` and `rel_ready` follow its lane arbitration, which takes
+   the release jobs of the reference counts in the same cycle, and
+   `rel_free_valid` follows a one-cell release. In the link memory's routed
+   run they arrived 818, 808 and 626 ps after the edge, against 469 ps, so
+   their budgets are now split at 1,000, 1,000 and 800 ps. The link memory
+   meets both corners when its routed database is timed with the split,
+   and the reference counts were routed with `rel_ready` at 1,000 ps and
+   pass, as does the cell assembly of the ingress, routed with
+   `walk_ready` at 1,000 ps.
+   The distributor, routed twice on this tree's RTL, meets both corners and
+   leaves 2 DRC violations, metal spacing on M5 between the clock net and
+   the two port pins beside it at the die edge, the same in both runs.
+   `qm_slice_main` reached global routing with -287.2 ps at the slow
+   corner. Its outputs to the pool partition pass logic after their flops
+   and arrive after their budget: `desc_wr_en` by up to 282.6 ps,
+   `link_wr_en` by 287.2 ps, `link_wr_idx` by 107.8 ps and `alloc_taken`
+   by 153.0 ps past the split of 625 ps, with `stream_ack` to the
+   replicator by 98.6 ps and `q_backlog` by 16.8 ps. These ports have no
+   split budget yet, and their receivers' figures would have to be taken
+   again with one. Its detailed routing was stopped by the kernel at
+   14.2 GB when the machine ran short of memory. `admission_counters`
+   routes and passes with the descriptor limits at 300 ps, and
+   `admission_main`, which sends them from flops and takes `port_open` at
+   938 ps, has not finished routing, so the admission cut is not yet
+   checked on both sides. The egress, the cell bank and the three control
+   partitions have not been routed under these budgets.
 8. Admission and control remain far larger than one layout run here, and
    are laid out as partitions (Layout). On the
    reduced build admission fell from 91,739 to 63,444 cells (one WRED
@@ -713,9 +749,11 @@ gives an open item and its reason. The tests named in
    Plan, Section 9.4). Icarus cannot run the testbench, which uses classes
    and DPI. Instead, `sf_directed` and `mc_groups` ran with one unit's
    netlist at a time in place of its RTL (`make gate-unit-top-UNIT`,
-   architecture, Section 8.4), on seed 1 and the RTL of this tree, and
+   architecture, Section 8.4), on seed 1 and the RTL of the previous tree, and
    both pass for all twelve units, the cell bank included, which is
-   synthesized from its RTL module for its turn. No run has two units' netlists together, and the tests are short (6,052
+   synthesized from its RTL module for its turn. Admission and control
+   have been synthesized again since with their carry-save sums, and their
+   new netlists have not run these tests. No run has two units' netlists together, and the tests are short (6,052
    and 8,797 cycles). The reset check from X passes on the netlist of every
    unit, and on the routed netlists of the cell bank and the link memory.
    The link memory's and the distributor's gate-level netlists keep their
@@ -858,9 +896,30 @@ gives an open item and its reason. The tests named in
     release, because the cut-through cells it writes are kept apart and its
     probe finds too few of them in bank 0 (16 on the full build, 24 on the
     reduced) to crowd the bank. The test no longer reaches the case it was written for,
-    and is listed until it checks the new placement instead. `short_crowd`
+    and is listed. `short_crowd`
     fails the same way on the full build (no last cell in bank 2), and is
-    listed.
+    listed. `short_spread_crowd` builds that crowd from the placement rule
+    and finds it (87 to 93 of 96 last cells in one bank on the full build,
+    32 of 32 in each round on the reduced build). It passes on the reduced
+    build with seeds 1 to 3 and on the full build with seed 1, and on the
+    full build with seeds 2 and 3 (`make test-extended`) a stored frame
+    ends in an underrun (`a_stored_underrun`, ports 3 and 4, last cells in
+    bank 0), so these two seeds are listed. `ct_low_mark_crowd` (DR-41)
+    crowds cut-through reads on bank 0 at `EGR_LOW` 0, 1 and 2. It passes on
+    the reduced build, and on the full build a cut-through frame ends in an
+    underrun with its ingress never stalled (seed 1 at `EGR_LOW` 2, seeds 2
+    and 3 at 0), so it is listed. `least_occupied_stored` (DR-43) checks
+    each cell of 40-cell stored frames against the least-occupied bank it
+    may use, from the testbench's own count, and finds 176 to 185 of 240
+    cells (full build) and 39 to 43 of 120 (reduced build) placed
+    elsewhere, the departure that architecture Section 4.4 states. It is
+    listed. `ct_paused_spread_crowd` does not reach its case (6 to 9 of 32
+    third cells in one bank on the full build, 8 or 9 of 16 on the reduced
+    build, against the 75% its probe needs), fails at the probe on both
+    builds and is listed. Making every read of a started frame urgent at
+    its `held` level and every read of a packet not yet started plain would
+    answer DR-40 and DR-41 within the present levels, at the cost of
+    `EGR_LOW` no longer ranking reads. It has not been built.
 19. The rate check of the minimum-shaper tests measures a class from the
     first beat of its first frame to that of its last in the window. A
     packet is charged to the minimum bucket when it is chosen, and up to 6
@@ -915,13 +974,16 @@ gives an open item and its reason. The tests named in
     synthesis tool may merge into the last stage of the synchronizer when
     the top level is synthesized whole. The unit flows never see them
     together, and no keep attribute is set.
-25. One 2-core `.ci/run` of this tree took 106.7 minutes, over the aim of
-    100 minutes that leaves a margin under the 120-minute limit of a CI run
-    on a 2-core machine, although six full-build throughput tests and the
-    further seeds of the crowd and release tests (about 2,300 s of CPU time)
-    now run in `make test-extended` instead. The full-build top-level
-    tests take about 5,800 s of CPU time, most of it in the design model
-    (88% of a profiled run). `-fno-pie` and wider loop unrolling gave no
-    measurable gain on a shared machine, and `-O3` was not tried. A faster
-    simulation form of the distributor, proved equal to its RTL like the
-    other simulation forms, has not been written.
+25. One 2-core `.ci/run` of this tree took 89.5 minutes, under the aim
+    of 100 minutes that leaves a margin under the 120-minute limit, with
+    six full-build throughput tests, nineteen longer full-build
+    scheduling, shaping, line-rate and flow-control tests and the further
+    seeds of the crowd and release tests in `make test-extended` instead of
+    `make ci` (about 4,300 s of CPU time), while their reduced-build entries
+    stay in `make ci`. The margin is small, and the admission counters'
+    carry-save sums made their unit tests and the full-build tests slower
+    (item 6). `-O3` for the full-build model took 11% off two long tests
+    and was not adopted, because its cost in the builds and the mutant
+    copies was not measured. A faster simulation form of the distributor,
+    proved equal to its RTL like the other simulation forms, has not been
+    written.
