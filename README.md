@@ -149,7 +149,8 @@ killed 50 of the 50 rows that carried a CI mark. M73, drawn in
 this tree, was then run alone and killed by `top_r_adm_drop`, and joins
 `make mutants` with its CI mark. Two layout flows ran on four of the other
 cores throughout. A run of the same tree with eight more full-build entries
-in `make ci`, which they have since left, took 6,003 s (100.1 minutes) with
+in `make ci`, which they have since left, ran on cores 0 and 1 beside the
+first 22 minutes of that run and took 6,003 s (100.1 minutes) with
 the builds at 1,429 s, the tests at 3,796 s and the mutants at 776 s. The
 stages are given in the table below, beside the previous tree's 2-core run.
 
