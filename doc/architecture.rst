@@ -1375,7 +1375,8 @@ Due walker                 Walker request that has waited 32 cycles
 Urgent, held 0             Port requests with ``urgent`` set and ``held`` = 0
 Urgent, held 1             Port requests with ``urgent`` set and ``held`` = 1
 Urgent, held 2             Port requests with ``urgent`` set and ``held`` = 2
-Urgent, held 3             Port requests with ``urgent`` set and ``held`` = 3
+Urgent, held 3             Port requests with ``urgent`` set, ``start`` clear and ``held`` = 3
+Start                      Port requests with ``urgent`` and ``start`` set
 Aged walker                Walker request that has waited 16 cycles
 Plain                      Port requests with ``urgent`` clear
 Walker                     Walker request on a bank no port requests

@@ -443,6 +443,7 @@ module dtm_egress_read #(
         request_q[e].tc   <= create_packet[e].tc;
       end
       request_q[e].urgent      <= urgent_next[e];
+      request_q[e].start       <= 1'b0;
       request_q[e].held        <= held_next[e];
       request_q[e].held_onehot <= held_onehot_next[e];
       if (engine_create[e] && create_first[e]) begin
@@ -547,6 +548,7 @@ module dtm_egress_read #(
     for (int e = 0; e < 2; e++) begin
       request_fixed[e]             = request_q[e];
       request_fixed[e].urgent      = 1'b0;
+      request_fixed[e].start       = 1'b0;
       request_fixed[e].held        = '0;
       request_fixed[e].held_onehot = '0;
     end

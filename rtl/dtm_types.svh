@@ -136,6 +136,7 @@ typedef struct packed {
   logic [dtm_pkg::TAG_W-1:0]   tag;
   logic                        free;
   logic                        urgent;
+  logic                        start;
   logic [dtm_pkg::HELD_W-1:0]  held;
   logic [Banks-1:0]            bank_onehot;
   logic [HeldLevels-1:0]       held_onehot;
