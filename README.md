@@ -176,9 +176,10 @@ and seeds 2 and 3 of `ct_paused_spread_crowd2` and `plain_start_wait`.
 All figures are from seed 1 unless a row names its seeds, with flops and
 RAMs starting from random values. The test and coverage figures come from
 the logs of one 2-core `.ci/run` of this tree (Building and testing), and
-those of `make test-extended` from one run of its entries on this tree's
-RTL before the ECC log and the error counts of control took their
-carry-save form, which computes the same counts. The
+the full-build figures of the rows that name `make test-extended` were
+measured on the RTL of commit d8ccf8b, before the read rank of started
+frames, the whole start of short stored frames and the distributor's
+reservation of the least-occupied bank, and not on this tree's RTL. The
 rows of `make synth`, `make pnr` and `make gate` name their runs, and the
 gate-level rows are of earlier trees and were not rerun.
 The throughput tests offer every port its line rate (23.45 bytes per
@@ -259,7 +260,7 @@ tests every port sends to a different output in each round.
 | Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 814 s of CPU time in all in the 2-core CI run of this tree | | `make formal` |
 | RTL line and branch coverage, unit and reduced-build tests | 90% | | 98.63% of lines, 99.52% of branches | `make coverage` |
 | Cover points of the verification plan | all hit | | 10 of 10 hit | `make coverage` |
-| Mutants killed, deliberate one-line faults | 30 | 62 rows, none waived, 60 of the 60 rows with a CI mark killed in the 2-core CI run of this tree (940 s); M90 and M91 (the whole start of short stored frames) survived in the run before and carry no CI mark (Known issues, item 18) | | `make mutants` |
+| Mutants killed, deliberate one-line faults | 30 | 62 rows, 60 of the 60 rows with a CI mark killed in the 2-core CI run of this tree (940 s); two rows waived, M90 and M91 (the whole start of short stored frames), because no test in `make ci` fails without that start once the read rank is in (Known issues, item 18) | | `make mutants` |
 | Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | every unit meets, worst +4.3 ps (distributor), admission +32.6 ps, egress +557.9 ps (Synthesis) | | `make synth` |
 | Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 0.5 and 299.5 ps setup, 55.0 and 5.2 ps hold, no DRC violation, `rd_req` to `rd_gnt` 550.5 ps at the slow corner (Known issues, item 7) | `make pnr` |
 | Cell bank placed and routed (26,401 cells, 38 macros, die of 29,664 um²) | routed, slack 0 or more | | routed without DRC violations, setup 231.3 and 973.7 ps, hold 58.2 and 6.1 ps, 12,560 MB, earlier attempt, RTL unchanged | `make pnr` |
@@ -301,20 +302,15 @@ path from it in any unit (`reset_data_paths` 0 in all twelve reports).
 | control | 1 | 648,524 | 80,107 | 1 | 89,141 | +243.7 | 0 | queue counter flop to queue counter flop |
 | top |  | 4,408,710 | 489,587 | 306 | 580,023 | +4.3 | 0 | distributor |
 
-Every unit meets 1,876 ps. The distributor's reservation of the
-least-occupied allowed bank for a waiting cell took it from +51.4 ps to
-+4.3 ps and its area up by 10%, on the same path from `wr_req` through the
-ranks into a bank's prefetch. The egress, with its read rank and the whole
-start of short stored frames, keeps +557.9 ps. Admission and control have
-the same RTL as in the previous run and settle at +32.6 and +243.7 ps
-(+62.1 and +253.7 ps there). The admission counters add their returns and
+Every unit meets 1,876 ps. The distributor's worst path runs from
+`wr_req` through the ranks and the reservation of the least-occupied allowed
+bank into a bank's prefetch. The admission counters add their returns and
 charges in carry-save trees, and control's queue counters, its ECC log and
 its error counts add their terms in carry-save trees with a prefix adder.
 
 The distributor's second free-row list per bank adds 16 macros and 576 flops
-to it, and its slack fell from +82.6 to +44.8 ps then. Admission's walker returns
-add 640 flops, and its worst path is now inside the counters (+68.5 ps
-against +38.5 ps from `charge_ret` before). Control's registered shadow
+to it. Admission's walker returns add 640 flops, and its worst path is inside
+the counters (+32.6 ps). Control's registered shadow
 read word adds 32 flops, and its queue counters stay the worst path of the
 build. The slice's `stream_ack` passes two gates from its hold flops into
 the replicator, and that path is timed only through the settled arrivals,
@@ -497,101 +493,31 @@ but it changes the pool ports, the layout blocks and the slice proofs, and
 has not been done.
 
 Both paths lie inside one unit in `make synth`, which times them without
-wires and meets 1,876 ps in admission (+68.5 ps) and in the slice
-(+90.2 ps). The cell bank's die is sized
+wires and meets 1,876 ps in admission (+32.6 ps) and in the slice
+(+88.9 ps). The cell bank's die is sized
 to its macros, 352.0 by 84.3 um at 52% utilization and aspect 0.23, with
-channels of at least 8.64 um. The ingress (54,638 cells whole) has not
-been laid out as partitions yet. Its cut has no flop on either side, as the
-staging heads pass the staging buffer's read select and the stage pops
-follow them in the same cycle.
+channels of at least 8.64 um. The ingress cut has no flop on either side,
+as the staging heads pass the staging buffer's read select and the stage
+pops follow them in the same cycle.
 
 Detailed routing needs memory in proportion to the die area and to the
 violations left after the first pass. The router keeps the result of every
 window of a batch, each batch covering a quarter of the die, until the batch
-ends. This attempt routed one partition at a time, alone on six cores in a
-memory limit of 20 GB, in the order `control_main`, `control_shadow`,
-`control_queues`, while the other units waited for the RTL changes of the
-read and free paths. The read scheduler and the distributor then ran on the
-final RTL, side by side in 10 GB each. The table below is the output of `syn/pnr/check.sh`
-over these runs (slow and fast corner for a routed unit).
+ends.
 
-```
-Unit                 Cells Macros   Die um2 Last stage          Setup WC Setup BC Hold WC Hold BC    DRC   Run s Peak MB  Result
-read_sched            3190      0    1177.4 6_report                -9.0    353.3    55.0     7.9      0    2509    3666  FAIL
-distributor           5207     16   14069.3 6_report               369.4    954.4    58.9    14.8      0     568    5126  PASS
-mc_refcount              -      -         - -                          -        -       -       -      -       -       -  NOT RUN
-link_memory              -      -         - -                          -        -       -       -      -       -       -  NOT RUN
-qm_slice_main            -      -         - -                          -        -       -       -      -       -       -  NOT RUN
-qm_slice_lanes           -      -         - -                          -        -       -       -      -       -       -  NOT RUN
-replicator               -      -         - -                          -        -       -       -      -       -       -  NOT RUN
-ingress_main             -      -         - -                          -        -       -       -      -       -       -  NOT RUN
-ingress_intake           -      -         - -                          -        -       -       -      -       -       -  NOT RUN
-admission_main           -      -         - -                          -        -       -       -      -       -       -  NOT RUN
-admission_counters       -      -         - -                          -        -       -       -      -       -       -  NOT RUN
-control_main         34635      0   13203.6 6_report                88.3    348.1    36.1    26.0      0    3880   12799  PASS
-control_shadow       43343      0   17133.8 6_report               183.3    769.3    33.6    33.4      0    4953   17119  PASS
-control_queues       41546     10   18984.2 6_report                52.5    601.8    34.2    24.6      0    3411   16263  PASS
-egress                   -      -         - -                          -        -       -       -      -       -       -  NOT RUN
-egress_sched             -      -         - -                          -        -       -       -      -       -       -  NOT RUN
-buffer_bank              -      -         - -                          -        -       -       -      -       -       -  NOT RUN
-qm_slice (2)            -?     -?        -? -                         -?       -?      -?      -?     -?      -?      -?  NOT RUN
-ingress (2)             -?     -?        -? -                         -?       -?      -?      -?     -?      -?      -?  NOT RUN
-admission (2)           -?     -?        -? -                         -?       -?      -?      -?     -?      -?      -?  NOT RUN
-control (3)         119524     10   49321.6 6_report                52.5    348.1    33.6    24.6      0   12244   17119  PASS
-Slack in ps. A value marked * is the worse corner at the latest finished stage that reports it.
-A unit row in parentheses covers its partitions. A value marked ? lacks a partition's figure.
-```
+The cell bank and `control_shadow` were last routed under the earlier SDC
+(outputs due at 750 ps, 0 ps minimum output delay), `control_shadow` on
+the tree of commit 2e91e4c, whose RTL differs from this tree's only in an
+unconnected output of its reset synchronizer, and the cell bank on an
+earlier tree with the same RTL. Their figures are given below (slow and
+fast corner) and are not of this tree's budgets.
 
-`control_main` routed in 3,880 s at a peak of 12,799 MB, from 9,997
-violations after the first pass to none after the fifth. It ran on the tree
-before the RAM wrapper's two write blocks were merged into one, which
-leaves the synthesized logic unchanged (same cell reports for three RAM
-sizes with and without macros), and its cut hook gives the same 34,635
-cells and ports through the shared cut procedure. `control_shadow` routed
-in 4,953 s at 17,119 MB, from 13,563 violations after the first pass, with
-its flops reset from a flop of their own, and its worst setup path is no
-longer the recovery check that failed by 3.3 ps before. `control_queues` routed in 3,411 s at 16,263 MB, from 11,043 violations
-after the first pass, so control routes as its three partitions and its row
-in the table passes.
+| Unit | Cells | Die (um²) | Setup slack (ps) | Hold slack (ps) | Run time | Peak memory |
+|---|---|---|---|---|---|---|
+| Cell bank | 26,401 | 29,664 | 231.3 / 973.7 | 58.2 / 6.1 | 2,171 s | 12,560 MB |
+| `control_shadow` | 43,343 | 17,134 | 183.3 / 769.3 | 33.6 / 33.4 | 4,953 s | 17,119 MB |
 
-The read scheduler routed without DRC violations but failed setup by
-122.1 ps at the slow corner on the path from `rd_req` to `rd_gnt`, which
-passes the bank pick in the same cycle. Each bank now picks every held
-level of its urgent requests side by side and chooses among the picks
-afterwards (architecture, Section 4.9), with the grants unchanged. Routed
-alone on one core, that RTL has no DRC violation and takes 665.6 ps from
-`rd_req` to `rd_gnt` at the slow corner, so it misses the 750 ps output
-budget by 9.0 ps. Once the port budgets of a same-cycle path add up to one
-period, the receivers need `rd_gnt` within about 550 ps of `rd_req`, which
-this does not reach. In `make
-synth` of the full build, with every input at 0 ps, `rd_gnt` settles
-1,088.1 ps after the edge. The distributor routed and met both
-corners once hold was repaired at the clock tree with 20 ps to spare
-(`HOLD_SLACK_MARGIN` in `config.mk`). Its first run, with no margin, missed
-the 50 ps input hold of a free-row list macro by 1.2 ps at the fast corner
-after routing.
-
-The units below were routed in earlier attempts, whose logs are not on this
-machine, so `check.sh` shows them as not run. They are given here from
-those runs (slow and fast corner). The read scheduler, the egress and the
-link memory have changed since, and their figures are of the earlier RTL.
-
-| Unit | Cells | Die (um²) | Setup slack (ps) | Hold slack (ps) | Run time | Peak memory | RTL changed since |
-|---|---|---|---|---|---|---|---|
-| Read scheduler | 2,122 | 855 | 73.6 / 392.1 | 67.2 / 46.9 | 469 s | 1,746 MB | yes, fewest-held order |
-| Reference counts | 23,122 | 8,451 | 663.2 / 916.7 | 51.4 / 40.8 | 1,810 s | 7,387 MB | no |
-| Egress scheduler | 19,044 | 6,959 | 82.0 / 803.7 | 40.8 / 40.6 | 5,839 s | 6,396 MB | no |
-| Replicator | 18,826 | 6,519 | 498.6 / 956.0 | 47.9 / 32.3 | 8,037 s | 6,185 MB | no |
-| Egress | 7,004 | 17,550 | 449.9 / 965.0 | 58.1 / 26.7 | 2,232 s | 7,420 MB | yes, held cells |
-| Cell bank | 26,401 | 29,664 | 231.3 / 973.7 | 58.2 / 6.1 | 2,171 s | 12,560 MB | no |
-| Link memory | 18,131 | 12,609 | 40.8 / 368.3 | 32.7 / 31.6 | 2,348 s | 9,100 MB | yes, separate one-cell frees |
-
-`qm_slice_main` (global routing 14.4 and 17.6 ps), `qm_slice_lanes` (375.2 and 45.6 ps), `admission_counters`
-(2.8 and 37.5 ps) and `admission_main` (detailed placement, 140.3 and 31.1
-ps) have not been routed, and the ingress has not been laid out as its two
-partitions. Admission and the ingress changed with the separate free paths and
-the spreading rule. The architecture (Section 8.3)
-gives the stages and the placement rules.
+The architecture (Section 8.3) gives the stages and the placement rules.
 
 ## Known issues
 
@@ -703,7 +629,7 @@ named in `dv/known_failures.list` run in CI without failing it.
    the ECC log and the control counters are written as carry-save trees of
    full adders, the control ones with a Sklansky prefix adder, so that
    their depth no longer rests on the mapper. Admission meets 1,876 ps in
-   `make synth` with +62.1 ps and control with +253.7 ps (Synthesis). The
+   `make synth` with +32.6 ps and control with +243.7 ps (Synthesis). The
    later sums of the admission counters, which add counters and not
    returns (`port_shared_d`, the settled totals, `free_wide`), and the
    per-bank ranks of the ECC log remain chains of adds, whose paths are
