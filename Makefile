@@ -312,10 +312,14 @@ GATE_NETLIST  = $(PNR_WORK)/results/asap7/dtm_$(1)/base/1_2_yosys.v
 
 # Reset run of one netlist, given the test name, the netlist and the stem of
 # the files it writes. Icarus runs the PDK's own cell models, which start
-# every flop at X. A port width that the netlist does not match is only a
-# warning in Icarus, so the compile log is searched for it.
+# every flop at X. The testbench takes its port widths from a header written
+# from the netlist, which also fails on a port the testbench leaves open. A
+# port width that the netlist does not match is only a warning in Icarus, so
+# the compile log is searched for it.
 define GATE_RESET
-$(IVERILOG) -g2012 -Idv/gate -o $(3).vvp -s tb_$(1) \
+mkdir -p $(3)_ports
+dv/gate/gate_ports.py $(2) dv/gate/tb_$(1).v -o $(3)_ports/gate_ports.vh
+$(IVERILOG) -g2012 -Idv/gate -I$(3)_ports -o $(3).vvp -s tb_$(1) \
   dv/gate/tb_$(1).v $(2) $(ASAP7_CELLS)/*RVT*.v \
   $(ASAP7_CELLS)/empty.v $(PNR_MODELS) 2> $(3).compile.log
 ! grep -i "port.*expects" $(3).compile.log

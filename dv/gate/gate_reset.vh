@@ -9,6 +9,18 @@ localparam integer HalfPeriod = 938;
 localparam integer ResetTime = 10 * HalfPeriod;
 localparam integer IdleCycles = 32;
 
+// -----------------------------------------------------------------------------
+// Reduced build
+// -----------------------------------------------------------------------------
+// Port widths come from gate_ports.vh, written from the netlist. A field is
+// read from an array port at the port width over its count, and the wire is
+// declared as count times that width, so a count that does not divide the
+// port fails the port width check of the compile.
+
+localparam integer Ports   = 4;
+localparam integer Banks   = 4;
+localparam integer Classes = 8;
+
 reg     clk;
 reg     rst_n;
 reg     clock_on;

@@ -9,29 +9,18 @@ module tb_gate_reset_admission;
   localparam Test = "gate_reset_admission";
 
   `include "gate_reset.vh"
+  `include "gate_ports.vh"
 
-  localparam integer Ports = 4;
-  localparam integer Banks = 4;
-  localparam integer Queues = 32;
-  localparam integer Groups = 8;
-  localparam integer AdmReqW = 36;
-  localparam integer AdmRspW = 11;
-  localparam integer ReleaseW = 13;
-  localparam integer RdReqW = 25;
-  localparam integer ChargeRetW = 28;
-  localparam integer AdmEventW = 29;
-  localparam integer CellCountW = 11;
-  localparam integer PgUsageW = 22;
-  localparam integer CfgW = 4563;
+  localparam integer AdmEventW = AdmEventWidth / Ports;
 
-  wire [                Ports-1:0] adm_rsp_valid;
-  wire [        Ports*AdmRspW-1:0] adm_rsp;
-  wire [      Ports*AdmEventW-1:0] adm_event;
-  wire [    Queues*CellCountW-1:0] queue_cells;
-  wire [Ports*Groups*PgUsageW-1:0] pg_usage;
-  wire [           CellCountW-1:0] shared_used_total;
-  wire [         Ports*Groups-1:0] xoff;
-  wire [                Ports-1:0] event_valid;
+  wire [               Ports-1:0] adm_rsp_valid;
+  wire [         AdmRspWidth-1:0] adm_rsp;
+  wire [     Ports*AdmEventW-1:0] adm_event;
+  wire [     QueueCellsWidth-1:0] queue_cells;
+  wire [        PgUsageWidth-1:0] pg_usage;
+  wire [SharedUsedTotalWidth-1:0] shared_used_total;
+  wire [           XoffWidth-1:0] xoff;
+  wire [               Ports-1:0] event_valid;
 
   genvar port;
 
@@ -42,21 +31,23 @@ module tb_gate_reset_admission;
   dtm_pnr_admission u_admission (
       .clk              (clk),
       .rst_n            (rst_n),
-      .adm_req_valid    ({Ports{1'b0}}),
-      .adm_req          ({Ports * AdmReqW{1'b0}}),
+      .adm_req_valid    ({AdmReqValidWidth{1'b0}}),
+      .adm_req          ({AdmReqWidth{1'b0}}),
       .adm_rsp_valid    (adm_rsp_valid),
       .adm_rsp          (adm_rsp),
-      .release_cell     ({Banks * ReleaseW{1'b0}}),
-      .wk_free_valid    ({Banks{1'b0}}),
-      .wk_free          ({Banks * RdReqW{1'b0}}),
-      .charge_ret       ({Ports * ChargeRetW{1'b0}}),
-      .deq_valid        ({Ports{1'b0}}),
+      .release_cell     ({ReleaseCellWidth{1'b0}}),
+      .wk_free_valid    ({WkFreeValidWidth{1'b0}}),
+      .wk_free          ({WkFreeWidth{1'b0}}),
+      .rel_free_valid   ({RelFreeValidWidth{1'b0}}),
+      .rel_free         ({RelFreeWidth{1'b0}}),
+      .charge_ret       ({ChargeRetWidth{1'b0}}),
+      .deq_valid        ({DeqValidWidth{1'b0}}),
       .adm_event        (adm_event),
       .queue_cells      (queue_cells),
       .pg_usage         (pg_usage),
       .shared_used_total(shared_used_total),
       .xoff             (xoff),
-      .cfg              ({CfgW{1'b0}})
+      .cfg              ({CfgWidth{1'b0}})
   );
 
   generate

@@ -9,19 +9,18 @@ module tb_gate_reset_buffer_bank;
   localparam Test = "gate_reset_buffer_bank";
 
   `include "gate_reset.vh"
+  `include "gate_ports.vh"
 
-  localparam integer CellW = 1026;
-
-  wire             out_valid;
-  wire [      1:0] out_port;
-  wire [      4:0] out_tag;
-  wire [CellW-1:0] out_cell;
-  wire             out_dbe;
-  wire             err_valid;
-  wire             err_dbe;
-  wire [      7:0] err_row;
-  wire [      4:0] err_word;
-  wire [      7:0] err_syndrome;
+  wire                        out_valid;
+  wire [    OutPortWidth-1:0] out_port;
+  wire [     OutTagWidth-1:0] out_tag;
+  wire [    OutCellWidth-1:0] out_cell;
+  wire                        out_dbe;
+  wire                        err_valid;
+  wire                        err_dbe;
+  wire [     ErrRowWidth-1:0] err_row;
+  wire [    ErrWordWidth-1:0] err_word;
+  wire [ErrSyndromeWidth-1:0] err_syndrome;
 
   // ---------------------------------------------------------------------------
   // Netlist with idle inputs
@@ -31,12 +30,12 @@ module tb_gate_reset_buffer_bank;
       .clk         (clk),
       .rst_n       (rst_n),
       .wr_valid    (1'b0),
-      .wr_row      (8'd0),
-      .wr_cell     ({CellW{1'b0}}),
+      .wr_row      ({WrRowWidth{1'b0}}),
+      .wr_cell     ({WrCellWidth{1'b0}}),
       .rd_valid    (1'b0),
-      .rd_row      (8'd0),
-      .rd_port     (2'd0),
-      .rd_tag      (5'd0),
+      .rd_row      ({RdRowWidth{1'b0}}),
+      .rd_port     ({RdPortWidth{1'b0}}),
+      .rd_tag      ({RdTagWidth{1'b0}}),
       .out_valid   (out_valid),
       .out_port    (out_port),
       .out_tag     (out_tag),

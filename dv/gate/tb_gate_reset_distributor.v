@@ -9,24 +9,18 @@ module tb_gate_reset_distributor;
   localparam Test = "gate_reset_distributor";
 
   `include "gate_reset.vh"
+  `include "gate_ports.vh"
 
-  localparam integer Ports = 4;
-  localparam integer Banks = 4;
-  localparam integer WrReqW = 18;
-  localparam integer CellIdW = 10;
-  localparam integer BankWrW = 17;
-  localparam integer LinkWrW = 19;
-  localparam integer BankRdW = 26;
-  localparam integer RdReqW = 35;
-  localparam integer CellCountW = 11;
+  localparam integer BankWrW = BankWrWidth / Banks;
+  localparam integer LinkWrW = LinkWrWidth / Banks;
 
-  wire [        Ports-1:0] wr_gnt_valid;
-  wire [Ports*CellIdW-1:0] wr_gnt_cell;
-  wire [Banks*BankWrW-1:0] bank_wr;
-  wire [Banks*LinkWrW-1:0] link_wr;
-  wire [   CellCountW-1:0] free_cells;
-  wire [        Banks-1:0] bank_wr_valid;
-  wire [        Banks-1:0] link_wr_valid;
+  wire [         Ports-1:0] wr_gnt_valid;
+  wire [WrGntCellWidth-1:0] wr_gnt_cell;
+  wire [ Banks*BankWrW-1:0] bank_wr;
+  wire [ Banks*LinkWrW-1:0] link_wr;
+  wire [FreeCellsWidth-1:0] free_cells;
+  wire [         Banks-1:0] bank_wr_valid;
+  wire [         Banks-1:0] link_wr_valid;
 
   genvar bank;
 
@@ -35,18 +29,20 @@ module tb_gate_reset_distributor;
   // ---------------------------------------------------------------------------
 
   dtm_pnr_distributor u_distributor (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .wr_req_valid ({Ports{1'b0}}),
-      .wr_req       ({Ports * WrReqW{1'b0}}),
-      .wr_gnt_valid (wr_gnt_valid),
-      .wr_gnt_cell  (wr_gnt_cell),
-      .bank_wr      (bank_wr),
-      .link_wr      (link_wr),
-      .bank_rd      ({Banks * BankRdW{1'b0}}),
-      .wk_free_valid({Banks{1'b0}}),
-      .wk_free      ({Banks * RdReqW{1'b0}}),
-      .free_cells   (free_cells)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_req_valid  ({WrReqValidWidth{1'b0}}),
+      .wr_req        ({WrReqWidth{1'b0}}),
+      .wr_gnt_valid  (wr_gnt_valid),
+      .wr_gnt_cell   (wr_gnt_cell),
+      .bank_wr       (bank_wr),
+      .link_wr       (link_wr),
+      .bank_rd       ({BankRdWidth{1'b0}}),
+      .wk_free_valid ({WkFreeValidWidth{1'b0}}),
+      .wk_free       ({WkFreeWidth{1'b0}}),
+      .rel_free_valid({RelFreeValidWidth{1'b0}}),
+      .rel_free      ({RelFreeWidth{1'b0}}),
+      .free_cells    (free_cells)
   );
 
   generate

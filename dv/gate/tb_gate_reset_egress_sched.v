@@ -9,16 +9,11 @@ module tb_gate_reset_egress_sched;
   localparam Test = "gate_reset_egress_sched";
 
   `include "gate_reset.vh"
+  `include "gate_ports.vh"
 
-  localparam integer Ports = 4;
-  localparam integer Classes = 8;
-  localparam integer ClassW = 3;
-  localparam integer LenW = 14;
-  localparam integer CfgW = 4563;
-
-  wire [       Ports-1:0] deq_valid;
-  wire [Ports*ClassW-1:0] deq_tc;
-  wire [       Ports-1:0] port_urgent;
+  wire [           Ports-1:0] deq_valid;
+  wire [Ports*DeqTcWidth-1:0] deq_tc;
+  wire [           Ports-1:0] port_urgent;
 
   // ---------------------------------------------------------------------------
   // Netlists with idle inputs
@@ -30,16 +25,16 @@ module tb_gate_reset_egress_sched;
   dtm_pnr_egress_sched_``index u_egress_sched_``index (                       \
       .clk        (clk),                                                      \
       .rst_n      (rst_n),                                                    \
-      .q_ready    ({Classes{1'b0}}),                                          \
-      .q_len      ({Classes * LenW{1'b0}}),                                   \
-      .q_backlog  ({Classes{1'b0}}),                                          \
-      .pause      ({Classes{1'b0}}),                                          \
-      .egr_ready  (1'b0),                                                     \
+      .q_ready    ({QReadyWidth{1'b0}}),                                      \
+      .q_len      ({QLenWidth{1'b0}}),                                        \
+      .q_backlog  ({QBacklogWidth{1'b0}}),                                    \
+      .pause      ({PauseWidth{1'b0}}),                                       \
+      .egr_ready  ({EgrReadyWidth{1'b0}}),                                    \
       .deq_valid  (deq_valid[index]),                                         \
-      .deq_tc     (deq_tc[ClassW*index+:ClassW]),                             \
+      .deq_tc     (deq_tc[DeqTcWidth*index+:DeqTcWidth]),                     \
       .port_urgent(port_urgent[index]),                                       \
-      .cfg_commit (1'b0),                                                     \
-      .cfg        ({CfgW{1'b0}})                                              \
+      .cfg_commit ({CfgCommitWidth{1'b0}}),                                   \
+      .cfg        ({CfgWidth{1'b0}})                                          \
   );
 
   `EGRESS_SCHED_PORT(0)

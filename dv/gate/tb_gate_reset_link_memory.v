@@ -9,23 +9,19 @@ module tb_gate_reset_link_memory;
   localparam Test = "gate_reset_link_memory";
 
   `include "gate_reset.vh"
+  `include "gate_ports.vh"
 
-  localparam integer Ports = 4;
-  localparam integer Banks = 4;
-  localparam integer LinkWrW = 19;
-  localparam integer BankWrW = 17;
-  localparam integer BankRdW = 26;
-  localparam integer PtrRetW = 17;
-  localparam integer WalkJobW = 22;
-  localparam integer RdReqW = 25;
+  localparam integer PtrRetW = PtrRetWidth / Ports;
 
   wire [Ports*PtrRetW-1:0] ptr_ret;
   wire [        Ports-1:0] walk_ready;
   wire [        Banks-1:0] rel_ready;
   wire [        Banks-1:0] wk_req_valid;
-  wire [ Banks*RdReqW-1:0] wk_req;
+  wire [   WkReqWidth-1:0] wk_req;
   wire [        Banks-1:0] wk_free_valid;
-  wire [ Banks*RdReqW-1:0] wk_free;
+  wire [  WkFreeWidth-1:0] wk_free;
+  wire [        Banks-1:0] rel_free_valid;
+  wire [ RelFreeWidth-1:0] rel_free;
   wire [        Ports-1:0] ptr_ret_valid;
 
   genvar port;
@@ -35,23 +31,27 @@ module tb_gate_reset_link_memory;
   // ---------------------------------------------------------------------------
 
   dtm_pnr_link_memory u_link_memory (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .link_wr      ({Banks * LinkWrW{1'b0}}),
-      .bank_wr      ({Banks * BankWrW{1'b0}}),
-      .bank_rd      ({Banks * BankRdW{1'b0}}),
-      .ptr_ret      (ptr_ret),
-      .walk_valid   ({Ports{1'b0}}),
-      .walk_job     ({Ports * WalkJobW{1'b0}}),
-      .walk_ready   (walk_ready),
-      .rel_valid    ({Banks{1'b0}}),
-      .rel_job      ({Banks * WalkJobW{1'b0}}),
-      .rel_ready    (rel_ready),
-      .wk_req_valid (wk_req_valid),
-      .wk_req       (wk_req),
-      .wk_gnt       ({Banks{1'b0}}),
-      .wk_free_valid(wk_free_valid),
-      .wk_free      (wk_free)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .link_wr       ({LinkWrWidth{1'b0}}),
+      .bank_wr       ({BankWrWidth{1'b0}}),
+      .bank_rd       ({BankRdWidth{1'b0}}),
+      .ptr_ret       (ptr_ret),
+      .walk_valid    ({WalkValidWidth{1'b0}}),
+      .walk_job      ({WalkJobWidth{1'b0}}),
+      .walk_ready    (walk_ready),
+      .single_valid  ({SingleValidWidth{1'b0}}),
+      .single_job    ({SingleJobWidth{1'b0}}),
+      .rel_valid     ({RelValidWidth{1'b0}}),
+      .rel_job       ({RelJobWidth{1'b0}}),
+      .rel_ready     (rel_ready),
+      .wk_req_valid  (wk_req_valid),
+      .wk_req        (wk_req),
+      .wk_gnt        ({WkGntWidth{1'b0}}),
+      .wk_free_valid (wk_free_valid),
+      .wk_free       (wk_free),
+      .rel_free_valid(rel_free_valid),
+      .rel_free      (rel_free)
   );
 
   generate
@@ -64,15 +64,17 @@ module tb_gate_reset_link_memory;
   // Unknown outputs
   // ---------------------------------------------------------------------------
 
-  // Pointer returns, walker valids and the two readies
+  // Pointer returns, walker and release valids and the two readies
   task check_outputs;
     begin
       if ((^ptr_ret_valid === 1'bx) || (^walk_ready === 1'bx) || (^rel_ready === 1'bx) ||
-          (^wk_req_valid === 1'bx) || (^wk_free_valid === 1'bx)) begin
+          (^wk_req_valid === 1'bx) || (^wk_free_valid === 1'bx) ||
+          (^rel_free_valid === 1'bx)) begin
         errors = errors + 1;
         $display("cycle %0d after reset: ptr_ret_valid=%b walk_ready=%b rel_ready=%b", cycle,
                  ptr_ret_valid, walk_ready, rel_ready);
-        $display("  wk_req_valid=%b wk_free_valid=%b", wk_req_valid, wk_free_valid);
+        $display("  wk_req_valid=%b wk_free_valid=%b rel_free_valid=%b", wk_req_valid,
+                 wk_free_valid, rel_free_valid);
       end
     end
   endtask

@@ -9,15 +9,11 @@ module tb_gate_reset_mc_refcount;
   localparam Test = "gate_reset_mc_refcount";
 
   `include "gate_reset.vh"
+  `include "gate_ports.vh"
 
-  localparam integer Ports = 4;
-  localparam integer Banks = 4;
-  localparam integer BankWrW = 17;
-  localparam integer WalkJobW = 22;
-
-  wire [         Ports-1:0] mc_done_ready;
-  wire [         Banks-1:0] rel_valid;
-  wire [Banks*WalkJobW-1:0] rel_job;
+  wire [      Ports-1:0] mc_done_ready;
+  wire [      Banks-1:0] rel_valid;
+  wire [RelJobWidth-1:0] rel_job;
 
   // ---------------------------------------------------------------------------
   // Netlist with idle inputs
@@ -26,13 +22,13 @@ module tb_gate_reset_mc_refcount;
   dtm_pnr_mc_refcount u_mc_refcount (
       .clk          (clk),
       .rst_n        (rst_n),
-      .bank_wr      ({Banks * BankWrW{1'b0}}),
-      .mc_done_valid({Ports{1'b0}}),
-      .mc_done      ({Ports * WalkJobW{1'b0}}),
+      .bank_wr      ({BankWrWidth{1'b0}}),
+      .mc_done_valid({McDoneValidWidth{1'b0}}),
+      .mc_done      ({McDoneWidth{1'b0}}),
       .mc_done_ready(mc_done_ready),
       .rel_valid    (rel_valid),
       .rel_job      (rel_job),
-      .rel_ready    ({Banks{1'b0}})
+      .rel_ready    ({RelReadyWidth{1'b0}})
   );
 
   // ---------------------------------------------------------------------------

@@ -9,20 +9,14 @@ module tb_gate_reset_qm_slice;
   localparam Test = "gate_reset_qm_slice";
 
   `include "gate_reset.vh"
+  `include "gate_ports.vh"
 
-  localparam integer Ports = 4;
-  localparam integer Classes = 8;
-  localparam integer ClassW = 3;
-  localparam integer LenW = 14;
-  localparam integer EnqReqW = 46;
-  localparam integer DescW = 42;
-
-  wire [       2*Ports-1:0] stream_ack;
+  wire [StreamAckWidth-1:0] stream_ack;
   wire [     2*Classes-1:0] q_ready;
-  wire [2*Classes*LenW-1:0] q_len;
+  wire [     QLenWidth-1:0] q_len;
   wire [     2*Classes-1:0] q_backlog;
   wire [               1:0] deq_desc_valid;
-  wire [       2*DescW-1:0] deq_desc;
+  wire [  DeqDescWidth-1:0] deq_desc;
 
   // ---------------------------------------------------------------------------
   // Netlist of slice 0 with idle inputs
@@ -34,14 +28,14 @@ module tb_gate_reset_qm_slice;
   dtm_pnr_qm_slice_0 u_qm_slice_0 (
       .clk           (clk),
       .rst_n         (rst_n),
-      .stream_valid  ({Ports{1'b0}}),
-      .stream_head   ({Ports * EnqReqW{1'b0}}),
+      .stream_valid  ({StreamValidWidth{1'b0}}),
+      .stream_head   ({StreamHeadWidth{1'b0}}),
       .stream_ack    (stream_ack),
       .q_ready       (q_ready),
       .q_len         (q_len),
       .q_backlog     (q_backlog),
-      .deq_valid     (2'b00),
-      .deq_tc        ({2 * ClassW{1'b0}}),
+      .deq_valid     ({DeqValidWidth{1'b0}}),
+      .deq_tc        ({DeqTcWidth{1'b0}}),
       .deq_desc_valid(deq_desc_valid),
       .deq_desc      (deq_desc)
   );

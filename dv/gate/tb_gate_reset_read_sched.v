@@ -9,12 +9,10 @@ module tb_gate_reset_read_sched;
   localparam Test = "gate_reset_read_sched";
 
   `include "gate_reset.vh"
+  `include "gate_ports.vh"
 
-  localparam integer Ports = 4;
-  localparam integer Banks = 4;
-  localparam integer RdReqW = 25;
-  localparam integer BankRdW = 26;
-  localparam integer ReleaseW = 13;
+  localparam integer BankRdW = BankRdWidth / Banks;
+  localparam integer ReleaseW = ReleaseCellWidth / Banks;
 
   wire    [       2*Ports-1:0] rd_gnt;
   wire    [         Banks-1:0] wk_gnt;
@@ -31,11 +29,11 @@ module tb_gate_reset_read_sched;
   dtm_pnr_read_sched u_read_sched (
       .clk         (clk),
       .rst_n       (rst_n),
-      .rd_req_valid({2 * Ports{1'b0}}),
-      .rd_req      ({2 * Ports * RdReqW{1'b0}}),
+      .rd_req_valid({RdReqValidWidth{1'b0}}),
+      .rd_req      ({RdReqWidth{1'b0}}),
       .rd_gnt      (rd_gnt),
-      .wk_req_valid({Banks{1'b0}}),
-      .wk_req      ({Banks * RdReqW{1'b0}}),
+      .wk_req_valid({WkReqValidWidth{1'b0}}),
+      .wk_req      ({WkReqWidth{1'b0}}),
       .wk_gnt      (wk_gnt),
       .bank_rd     (bank_rd),
       .release_cell(release_cell)

@@ -9,21 +9,15 @@ module tb_gate_reset_replicator;
   localparam Test = "gate_reset_replicator";
 
   `include "gate_reset.vh"
+  `include "gate_ports.vh"
 
-  localparam integer Ports = 4;
-  localparam integer HdrW = 37;
-  localparam integer AdmReqW = 36;
-  localparam integer EnqReqW = 46;
-  localparam integer GtReqW = 13;
-  localparam integer CfgW = 4563;
-
-  wire [        Ports-1:0] adm_req_valid;
-  wire [Ports*AdmReqW-1:0] adm_req;
-  wire [        Ports-1:0] enq_ready;
-  wire [        Ports-1:0] stream_valid;
-  wire [Ports*EnqReqW-1:0] stream_head;
-  wire                     gt_rsp_valid;
-  wire [        Ports-1:0] gt_rsp;
+  wire [          Ports-1:0] adm_req_valid;
+  wire [    AdmReqWidth-1:0] adm_req;
+  wire [          Ports-1:0] enq_ready;
+  wire [          Ports-1:0] stream_valid;
+  wire [StreamHeadWidth-1:0] stream_head;
+  wire                       gt_rsp_valid;
+  wire [     GtRspWidth-1:0] gt_rsp;
 
   // ---------------------------------------------------------------------------
   // Netlist with idle inputs
@@ -32,21 +26,21 @@ module tb_gate_reset_replicator;
   dtm_pnr_replicator u_replicator (
       .clk          (clk),
       .rst_n        (rst_n),
-      .hdr_valid    ({Ports{1'b0}}),
-      .hdr          ({Ports * HdrW{1'b0}}),
+      .hdr_valid    ({HdrValidWidth{1'b0}}),
+      .hdr          ({HdrWidth{1'b0}}),
       .adm_req_valid(adm_req_valid),
       .adm_req      (adm_req),
-      .enq_valid    ({Ports{1'b0}}),
-      .enq_req      ({Ports * EnqReqW{1'b0}}),
+      .enq_valid    ({EnqValidWidth{1'b0}}),
+      .enq_req      ({EnqReqWidth{1'b0}}),
       .enq_ready    (enq_ready),
       .stream_valid (stream_valid),
       .stream_head  (stream_head),
-      .stream_ack   ({Ports * Ports{1'b0}}),
-      .gt_req_valid (1'b0),
-      .gt_req       ({GtReqW{1'b0}}),
+      .stream_ack   ({StreamAckWidth{1'b0}}),
+      .gt_req_valid ({GtReqValidWidth{1'b0}}),
+      .gt_req       ({GtReqWidth{1'b0}}),
       .gt_rsp_valid (gt_rsp_valid),
       .gt_rsp       (gt_rsp),
-      .cfg          ({CfgW{1'b0}})
+      .cfg          ({CfgWidth{1'b0}})
   );
 
   // ---------------------------------------------------------------------------

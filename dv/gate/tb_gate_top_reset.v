@@ -6,53 +6,49 @@
 
 module tb_gate_top_reset;
 
+  `include "gate_ports.vh"
+
   localparam integer HalfPeriod = 938;
   localparam integer ResetTime = 10 * HalfPeriod;
   localparam integer IdleCycles = 64;
   localparam integer ReadTimeout = 64;
-  localparam integer Ports = 4;
-  localparam integer Classes = 8;
-  localparam integer BeatW = 256;
-  localparam integer KeepW = 32;
-  localparam integer InUserW = 38;
-  localparam integer OutUserW = 2;
-  localparam integer AddrW = 16;
-  localparam integer DataW = 32;
+  localparam integer AddrW = SAxilAraddrWidth;
+  localparam integer DataW = SAxilRdataWidth;
 
   localparam [AddrW-1:0] RegId = 16'h0000;
   localparam [AddrW-1:0] RegIntStatus = 16'h000C;
   localparam [AddrW-1:0] RegFreeCells = 16'h0014;
   localparam [DataW-1:0] BlockId = 32'h44544D02;
 
-  reg                        clk;
-  reg                        rst_n;
-  reg                        clock_on;
+  reg                         clk;
+  reg                         rst_n;
+  reg                         clock_on;
 
-  wire [          Ports-1:0] s_axis_tready;
-  wire [          Ports-1:0] m_axis_tvalid;
-  wire [    Ports*BeatW-1:0] m_axis_tdata;
-  wire [    Ports*KeepW-1:0] m_axis_tkeep;
-  wire [          Ports-1:0] m_axis_tlast;
-  wire [ Ports*OutUserW-1:0] m_axis_tuser;
-  wire [  Ports*Classes-1:0] xoff_tx;
-  wire                       s_axil_awready;
-  wire                       s_axil_wready;
-  wire                       s_axil_bvalid;
-  wire [                1:0] s_axil_bresp;
-  wire                       s_axil_arready;
-  wire                       s_axil_rvalid;
-  wire [          DataW-1:0] s_axil_rdata;
-  wire [                1:0] s_axil_rresp;
-  wire                       irq;
+  wire [SAxisTreadyWidth-1:0] s_axis_tready;
+  wire [MAxisTvalidWidth-1:0] m_axis_tvalid;
+  wire [ MAxisTdataWidth-1:0] m_axis_tdata;
+  wire [ MAxisTkeepWidth-1:0] m_axis_tkeep;
+  wire [ MAxisTlastWidth-1:0] m_axis_tlast;
+  wire [ MAxisTuserWidth-1:0] m_axis_tuser;
+  wire [     XoffTxWidth-1:0] xoff_tx;
+  wire                        s_axil_awready;
+  wire                        s_axil_wready;
+  wire                        s_axil_bvalid;
+  wire [ SAxilBrespWidth-1:0] s_axil_bresp;
+  wire                        s_axil_arready;
+  wire                        s_axil_rvalid;
+  wire [           DataW-1:0] s_axil_rdata;
+  wire [ SAxilRrespWidth-1:0] s_axil_rresp;
+  wire                        irq;
 
-  reg                        arvalid;
-  reg  [          AddrW-1:0] araddr;
-  reg                        rready;
+  reg                         arvalid;
+  reg  [           AddrW-1:0] araddr;
+  reg                         rready;
 
-  integer                    cycle;
-  integer                    wait_cycles;
-  integer                    errors;
-  reg  [          DataW-1:0] rdata;
+  integer                     cycle;
+  integer                     wait_cycles;
+  integer                     errors;
+  reg  [           DataW-1:0] rdata;
 
   // ---------------------------------------------------------------------------
   // Netlist with idle traffic inputs
@@ -61,35 +57,35 @@ module tb_gate_top_reset;
   dtm_top_reduced u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
-      .s_axis_tvalid ({Ports{1'b0}}),
+      .s_axis_tvalid ({SAxisTvalidWidth{1'b0}}),
       .s_axis_tready (s_axis_tready),
-      .s_axis_tdata  ({Ports * BeatW{1'b0}}),
-      .s_axis_tkeep  ({Ports * KeepW{1'b0}}),
-      .s_axis_tlast  ({Ports{1'b0}}),
-      .s_axis_tuser  ({Ports * InUserW{1'b0}}),
+      .s_axis_tdata  ({SAxisTdataWidth{1'b0}}),
+      .s_axis_tkeep  ({SAxisTkeepWidth{1'b0}}),
+      .s_axis_tlast  ({SAxisTlastWidth{1'b0}}),
+      .s_axis_tuser  ({SAxisTuserWidth{1'b0}}),
       .m_axis_tvalid (m_axis_tvalid),
-      .m_axis_tready ({Ports{1'b1}}),
+      .m_axis_tready ({MAxisTreadyWidth{1'b1}}),
       .m_axis_tdata  (m_axis_tdata),
       .m_axis_tkeep  (m_axis_tkeep),
       .m_axis_tlast  (m_axis_tlast),
       .m_axis_tuser  (m_axis_tuser),
-      .pause_rx      ({Ports * Classes{1'b0}}),
+      .pause_rx      ({PauseRxWidth{1'b0}}),
       .xoff_tx       (xoff_tx),
       .s_axil_awvalid(1'b0),
       .s_axil_awready(s_axil_awready),
       .s_axil_awaddr ({AddrW{1'b0}}),
-      .s_axil_awprot (3'b000),
+      .s_axil_awprot ({SAxilAwprotWidth{1'b0}}),
       .s_axil_wvalid (1'b0),
       .s_axil_wready (s_axil_wready),
       .s_axil_wdata  ({DataW{1'b0}}),
-      .s_axil_wstrb  (4'b0000),
+      .s_axil_wstrb  ({SAxilWstrbWidth{1'b0}}),
       .s_axil_bvalid (s_axil_bvalid),
       .s_axil_bready (1'b1),
       .s_axil_bresp  (s_axil_bresp),
       .s_axil_arvalid(arvalid),
       .s_axil_arready(s_axil_arready),
       .s_axil_araddr (araddr),
-      .s_axil_arprot (3'b000),
+      .s_axil_arprot ({SAxilArprotWidth{1'b0}}),
       .s_axil_rvalid (s_axil_rvalid),
       .s_axil_rready (rready),
       .s_axil_rdata  (s_axil_rdata),
