@@ -779,6 +779,7 @@ module dtm_tb
   `include "dtm_tb_tests_crowd.svh"
   `include "dtm_tb_tests_place.svh"
   `include "dtm_tb_tests_start.svh"
+  `include "dtm_tb_tests_rank.svh"
 
   // ===========================================================================
   // Test selection
@@ -786,6 +787,7 @@ module dtm_tb
 
   initial begin
     int unsigned seed;
+    bit          found;
     if (!$value$plusargs("test=%s", test_name)) test_name = "sf_directed";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -806,7 +808,8 @@ module dtm_tb
     cycles(4);
     rst_n <= 1'b1;
     wait_out_of_reset();
-    run_test(test_name);
+    run_test_rank(test_name, found);
+    if (!found) run_test(test_name);
   end
 
   final begin
