@@ -124,7 +124,7 @@ test: sim
 	dv/run_tests.sh dv/tests.list $(BUILD) $(JOBS)
 
 .PHONY: test-extended
-test-extended: $(BUILD)/tb/Vdtm_tb
+test-extended: $(BUILD)/tb/Vdtm_tb $(BUILD)/tb_reduced/Vdtm_tb
 	dv/run_tests.sh dv/tests_extended.list $(BUILD) $(JOBS)
 
 clean:
