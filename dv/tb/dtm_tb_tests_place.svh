@@ -190,51 +190,67 @@ task automatic test_ct_paused_spread_crowd();
 endtask
 
 // =============================================================================
-// Stored frames of three cells with their last cells in one bank
+// Short frames of one writer with their last cells in one bank
 // =============================================================================
 
-// Banks 0 to 2 are emptied below a paused backlog and tie to within a cell.
-// Ingress 0 writes stored frames of three cells for every port at a quarter
-// of its line rate, so the counts catch up between cells. Each frame is a
-// new packet, so it takes the three banks in the order their counts give,
-// and that order repeats from frame to frame. The last cells therefore lie
-// in one of the three banks, whichever the fill left last in the order. The
-// lead class is released on every port in one cycle. No stored frame may
-// underrun.
-task automatic test_short_spread_crowd();
+// Banks 0 to cells - 1 are emptied below a paused backlog and tie to within a
+// cell. Ingress 0 writes frames of exactly cells cells for every port. Stored
+// frames are written at a quarter of its line rate, so the counts catch up
+// between cells. Cut-through frames are written at line rate, one cell time
+// apart, so the spreading rule never marks a bank when the next cell asks.
+// Each frame is a new packet, so it takes the tied banks in the order their
+// counts give, and that order repeats from frame to frame. Cell k of every
+// frame therefore lies in one bank, whichever the fill left k-th in the
+// order. The last cell holds 1 to last_bytes bytes. The lead class is
+// released on every port in one cycle. No frame may end in an underrun, and
+// ingress 0 must keep its line rate for the cut-through frames.
+task automatic short_spread_crowd(int unsigned cells, int unsigned last_bytes, bit ct, string name);
   localparam int unsigned ROUNDS = 3;
   int unsigned frames;
   int unsigned periods;
   watchdog_limit = 1000000;
   drain_limit    = 150000;
-  frames         = (P > 4) ? 6 : 8;
+  frames         = (ct || P <= 4) ? 8 : 6;
   periods        = P * frames + 12;
+  if (cells >= CFG.banks) fail($sformatf("%s needs more than %0d banks", name, cells));
   clear_stats();
   walker_watch_start();
-  empty_low_banks(3, periods, "short_spread_crowd fill");
+  empty_low_banks(cells, periods, {name, " fill"});
+  if (ct) begin
+    set_cut_through(0, all_ports());
+    commit();
+  end
 
   for (int round = 0; round < ROUNDS; round++) begin
     string           what;
     int unsigned     queued[MAX_PORTS];
     longint unsigned frames_before[MAX_PORTS];
     int unsigned     bank;
-    what = $sformatf("short_spread_crowd round %0d", round);
+    what = $sformatf("%s round %0d", name, round);
     mark_round(frames_before, queued);
+    for (int p = 0; p < MAX_PORTS; p++) begin
+      src_stall_cycles[p] = 0;
+      first_hold_cycle[p] = 0;
+      walker_ready_low[p] = 0;
+    end
 
-    // Three-cell frames, the last cell short, paused
+    // Frames of exactly cells cells, the last cell short, paused
     set_pause_all('1);
     crowd_write_begin();
-    src_rate_milli[0] = RATE_100G_MILLI / 4;
+    src_rate_milli[0] = ct ? RATE_100G_MILLI : RATE_100G_MILLI / 4;
     place_watch_begin();
     for (int n = 0; n < frames; n++) begin
       for (int k = 0; k < P; k++) begin
-        send(make_frame(0, crowd_port(k), 2 * CELL_BYTES + 1 + $urandom % (2 * BEAT_BYTES),
+        send(make_frame(0, crowd_port(k), (cells - 1) * CELL_BYTES + 1 + $urandom % last_bytes,
                         LEAD_CLASS, $urandom % LEAD_GROUP));
         queued[crowd_port(k)]++;
       end
     end
     crowd_write_end(what);
-    place_watch_end(what, 2, bank);
+    for (int position = 2; position < cells; position++) begin
+      place_watch_end(what, position, bank);
+    end
+    if (ct) check_ready_ports(what, 16'(1));
 
     // Every port released in one cycle
     pause_hold_only();
@@ -425,7 +441,7 @@ task automatic run_test_place(string name, output bit found);
   found = 1'b1;
   case (name)
     "ct_paused_spread_crowd": test_ct_paused_spread_crowd();
-    "short_spread_crowd":     test_short_spread_crowd();
+    "short_spread_crowd":     short_spread_crowd(3, 2 * BEAT_BYTES, 1'b0, "short_spread_crowd");
     "ct_low_mark_crowd":      test_ct_low_mark_crowd();
     "least_occupied_stored":  test_least_occupied_stored();
     default:                  run_test_start(name, found);
