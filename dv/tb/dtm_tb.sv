@@ -779,6 +779,7 @@ module dtm_tb
   `include "dtm_tb_tests_crowd.svh"
   `include "dtm_tb_tests_place.svh"
   `include "dtm_tb_tests_start.svh"
+  `include "dtm_tb_tests_ctplace.svh"
 
   // ===========================================================================
   // Test selection

@@ -379,6 +379,6 @@ task automatic run_test_start(string name, output bit found);
   case (name)
     "ct_paused_spread_crowd2": test_ct_paused_spread_crowd2();
     "plain_start_wait":        test_plain_start_wait();
-    default:                   found = 1'b0;
+    default:                   run_test_ctplace(name, found);
   endcase
 endtask
