@@ -190,8 +190,9 @@ longint unsigned level_held  [MAX_PORTS];
 longint unsigned level_past  [2][MAX_PORTS];
 int unsigned     level_writer[2];
 int unsigned     level_history[2][$];
-bit              level_waiting[2];
-bit              level_offered[2];
+bit              level_asked  [2];
+bit              level_pending[2][2];
+bit              level_offered[2][2];
 longint unsigned level_checked;
 longint unsigned level_least;
 longint unsigned level_ranked;
@@ -228,14 +229,15 @@ function automatic int unsigned level_least_bank(longint unsigned held[MAX_PORTS
   return best;
 endfunction
 
-// The distributor ranks from counts up to two cycles old, so a cell passes
-// if its bank is lowest by any of the last three counts. A ranked cell may
-// also sit one rank down when the other writer was ranked in the same cycle,
-// because a request ahead in port order keeps the bank at its rank, or when
-// the other writer's reservation took the lowest bank out of the match. A
-// cell that waited may take its own offer when the other writer was at the
-// offers in its reservation cycle, as a spread request or as a ranked cell
-// after the first.
+// Grants show at the ingress one cycle after the distributor's decision, so a
+// cell granted at g was decided at g - 1 and waited when it was still
+// pending at g - 2. The distributor ranks from counts up to two cycles old,
+// so a cell passes if its bank is lowest by any of the last three counts. A
+// ranked cell may also sit one rank down when the other writer asked in its
+// decision cycle, because a request ahead in port order keeps the bank at
+// its rank, or when the other writer's reservation took that bank out of the
+// match. A cell that waited may take its own offer when the other writer,
+// with a cell after the first, was at the offers in its reservation cycle.
 always @(posedge clk) begin
   if (rst_n && level_watch) begin
     bit          granted[2];
@@ -246,19 +248,23 @@ always @(posedge clk) begin
     end
 
     if (level_check) begin
-      if (level_waiting[0] && level_waiting[1]) level_both_waiting++;
+      if (level_pending[0][0] && level_pending[0][1] && level_pending[1][0] && level_pending[1][1]) begin
+        level_both_waiting++;
+      end
       for (int w = 0; w < 2; w++) begin
         int unsigned          p;
         int unsigned          other;
         logic [MAX_PORTS-1:0] allowed;
         bit                   least;
         bit                   ranked;
+        bit                   waited;
         if (!granted[w]) continue;
         p       = level_writer[w];
         other   = 1 - w;
         allowed = '0;
         for (int b = 0; b < CFG.banks; b++) allowed[b] = 1'b1;
         if (!place_first[p]) foreach (level_history[w][k]) allowed[level_history[w][k]] = 1'b0;
+        waited = level_pending[w][1];
 
         least  = 1'b0;
         ranked = 1'b0;
@@ -266,11 +272,11 @@ always @(posedge clk) begin
           longint unsigned held[MAX_PORTS];
           for (int b = 0; b < MAX_PORTS; b++) held[b] = (s == 0) ? level_held[b] : level_past[s - 1][b];
           if (held[bank[w]] <= level_lowest(held, allowed, CFG.banks)) least = 1'b1;
-          if (!level_waiting[w] && level_request[level_writer[other]] && !level_waiting[other] &&
+          if ((!waited || place_first[p]) && level_asked[other] &&
               held[bank[w]] <= level_lowest(held, allowed, level_least_bank(held))) begin
             ranked = 1'b1;
           end
-          if (!level_waiting[w] && granted[other] &&
+          if ((!waited || place_first[p]) && granted[other] &&
               held[bank[w]] <= level_lowest(held, allowed, bank[other])) begin
             ranked = 1'b1;
           end
@@ -282,17 +288,17 @@ always @(posedge clk) begin
           level_least++;
         end else if (ranked) begin
           level_ranked++;
-        end else if (level_waiting[w] && level_offered[other]) begin
+        end else if (waited && level_offered[other][1]) begin
           level_departed++;
         end else begin
-          if (level_misses == 0) begin
-            level_first_miss = $sformatf(
-                "cycle %0d, ingress %0d, bank %0d holding %0d, lowest allowed hold %0d, %s",
-                tb_cycle, p, bank[w], level_held[bank[w]],
-                level_lowest(level_held, allowed, CFG.banks),
-                level_waiting[w] ? "waited with no other request at an offer" :
-                                   "granted at its first request");
-          end
+          string miss;
+          miss = $sformatf("cycle %0d, ingress %0d, %s cell in bank %0d holding %0d, lowest allowed hold %0d, %s",
+                           tb_cycle, p, place_first[p] ? "first" : "later", bank[w],
+                           level_held[bank[w]], level_lowest(level_held, allowed, CFG.banks),
+                           waited ? "waited with no other request at an offer" :
+                                    "granted at its first decision");
+          if (level_misses == 0) level_first_miss = miss;
+          if (level_misses < 8) $display("INFO least_occupied_two: unexplained %s", miss);
           level_misses++;
         end
       end
@@ -310,9 +316,11 @@ always @(posedge clk) begin
         level_history[w].push_back(bank[w]);
         if (level_history[w].size() > stored_apart()) void'(level_history[w].pop_front());
       end
-      level_offered[w] = level_request[level_writer[w]] &&
-                         (level_waiting[w] || !place_first[level_writer[w]]);
-      level_waiting[w] = level_request[level_writer[w]] && !granted[w];
+      level_pending[w][1] = level_pending[w][0];
+      level_pending[w][0] = level_request[level_writer[w]] && !granted[w];
+      level_offered[w][1] = level_offered[w][0];
+      level_offered[w][0] = level_request[level_writer[w]] && !place_first[level_writer[w]];
+      level_asked[w]      = level_request[level_writer[w]];
     end
   end
 end
@@ -378,10 +386,9 @@ task automatic test_least_occupied_two();
     level_past[0][b] = 0;
     level_past[1][b] = 0;
   end
-  level_waiting[0] = 1'b0;
-  level_waiting[1] = 1'b0;
-  level_offered[0] = 1'b0;
-  level_offered[1] = 1'b0;
+  level_pending = '{default: 1'b0};
+  level_offered = '{default: 1'b0};
+  level_asked   = '{default: 1'b0};
   level_history[0].delete();
   level_history[1].delete();
   level_check   = 1'b0;
