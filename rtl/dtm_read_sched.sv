@@ -86,23 +86,20 @@ module dtm_read_sched #(
   // ---------------------------------------------------------------------------
   // Bank pickers
   // ---------------------------------------------------------------------------
-  // Port requests come in two levels, urgent and plain. An aged walker request
-  // sits between them, and a fresh one below both. A due walker request is
-  // above all of them. The walker offers at most one request per bank. Among
-  // urgent requests only those whose port holds the fewest cells take part in
-  // the round-robin pick.
+  // Levels of a bank, highest first: due walker, urgent at held 0 to 3 with
+  // start clear, Start (urgent with start set), aged walker, plain, and the
+  // walker on an idle bank. The walker offers at most one request per bank.
   //
   // The grant is on the path from the egress request flops back into the
   // egress, so each bank picks among the 2P requests as one vector. The bank
   // match, with the valid folded in, and the held level come one-hot from
-  // the egress flops. The plain level and every held level of the urgent
-  // requests are picked side by side, and the fewest-held level is chosen
-  // after the picks rather than before them, which keeps the search for that
-  // level off the grant path. The grant of a request is then an OR over
-  // banks.
+  // the egress flops. The four held levels, the Start level and the plain
+  // level are picked side by side, and the highest level asked for is chosen
+  // after the picks, which keeps that search off the grant path. The grant of
+  // a request is then an OR over banks.
   // Request 0 of a port goes ahead of its request 1 unless request 1 has the
   // turn, in which case request 0 is hidden from a bank that request 1 also
-  // asks for, at the same level and count of held cells.
+  // asks for at the same level.
 
   localparam int unsigned Slots = 2 * Ports;
   localparam int unsigned HeldLevels = 2 ** dtm_pkg::HELD_W;
@@ -143,17 +140,22 @@ module dtm_read_sched #(
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     logic [Slots-1:0] slot_hit;
     logic [Slots-1:0] slot_hit_urgent;
+    logic [Slots-1:0] slot_hit_frame;
+    logic [Slots-1:0] slot_hit_start;
     logic [Slots-1:0] slot_req;
-    logic [Slots-1:0] slot_urgent;
+    logic [Slots-1:0] slot_frame;
+    logic [Slots-1:0] slot_start;
     logic [Slots-1:0] slot_held       [HeldLevels];
     logic [Slots-1:0] asked_held      [HeldLevels];
     logic [Slots-1:0] pick_held       [HeldLevels];
     logic             level_first     [HeldLevels];
+    logic [Slots-1:0] pick_start;
     logic [Slots-1:0] pick_urgent;
     logic [Slots-1:0] pick_plain;
     logic [Ports-1:0] ports_ahead     [     Ports];
     logic [PortW-1:0] next_port;
     logic             any_urgent;
+    logic             any_frame;
     logic             any_port;
     logic             walk_first;
 
@@ -165,6 +167,8 @@ module dtm_read_sched #(
         for (int r = 0; r < 2; r++) begin
           slot_hit[2*p+r]        = rd_req[p][r].bank_onehot[b] && !walk_due[b];
           slot_hit_urgent[2*p+r] = slot_hit[2*p+r] && rd_req[p][r].urgent;
+          slot_hit_frame[2*p+r]  = slot_hit_urgent[2*p+r] && !rd_req[p][r].start;
+          slot_hit_start[2*p+r]  = slot_hit_urgent[2*p+r] && rd_req[p][r].start;
         end
       end
     end
@@ -174,18 +178,20 @@ module dtm_read_sched #(
       for (int p = 0; p < Ports; p++) begin
         slot_req[2*p] = slot_hit[2*p] && !(second_turn[p] && slot_hit[2*p+1]);
         slot_req[2*p+1] = slot_hit[2*p+1];
-        slot_urgent[2*p]   = slot_hit_urgent[2*p] &&
-                             !(second_turn[p] && slot_hit_urgent[2*p+1] && same_held[p]);
-        slot_urgent[2*p+1] = slot_hit_urgent[2*p+1];
+        slot_frame[2*p]   = slot_hit_frame[2*p] &&
+                            !(second_turn[p] && slot_hit_frame[2*p+1] && same_held[p]);
+        slot_frame[2*p+1] = slot_hit_frame[2*p+1];
+        slot_start[2*p]   = slot_hit_start[2*p] && !(second_turn[p] && slot_hit_start[2*p+1]);
+        slot_start[2*p+1] = slot_hit_start[2*p+1];
       end
     end
 
-    // Urgent requests by held level
+    // Frame-urgent requests by held level
     always_comb begin
       for (int level = 0; level < HeldLevels; level++) begin
         for (int slot = 0; slot < Slots; slot++) begin
-          slot_held[level][slot]  = slot_urgent[slot] && rd_req[slot/2][slot%2].held_onehot[level];
-          asked_held[level][slot] = slot_hit_urgent[slot] &&
+          slot_held[level][slot]  = slot_frame[slot] && rd_req[slot/2][slot%2].held_onehot[level];
+          asked_held[level][slot] = slot_hit_frame[slot] &&
                                     rd_req[slot/2][slot%2].held_onehot[level];
         end
       end
@@ -193,6 +199,7 @@ module dtm_read_sched #(
 
     // Priority level
     assign any_urgent = |slot_hit_urgent;
+    assign any_frame  = |slot_hit_frame;
     assign any_port   = |slot_hit;
     assign walk_first = !any_urgent && wk_req_valid[b] && walk_old[b];
 
@@ -210,14 +217,17 @@ module dtm_read_sched #(
       assign pick_held[level] = rr_pick(slot_held[level], asked_held[level], ports_ahead);
     end
 
-    // Fewest-held level chosen after the picks. A level is taken when no
-    // lower one is asked for, and the plain pick only when no level is.
+    assign pick_start = rr_pick(slot_start, slot_hit_start, ports_ahead);
+
+    // Highest level chosen after the picks. A held level is taken when no
+    // lower one is asked for, Start when no held level is, and the plain
+    // pick only when no urgent request is.
     always_comb begin
       level_first[0] = 1'b1;
       for (int level = 1; level < HeldLevels; level++) begin
         level_first[level] = level_first[level-1] && (asked_held[level-1] == '0);
       end
-      pick_urgent = '0;
+      pick_urgent = any_frame ? '0 : pick_start;
       for (int level = 0; level < HeldLevels; level++) begin
         pick_urgent |= level_first[level] ? pick_held[level] : '0;
       end
@@ -255,17 +265,34 @@ module dtm_read_sched #(
     assign walk_valid[b] = walk_first || (!any_port && wk_req_valid[b]);
 
 `ifndef SYNTHESIS
-    logic needier_urgent;
+    logic needier_frame;
+    logic picked_frame;
+    logic other_level;
 
+    // Picks checked against held compared directly
     always_comb begin
-      needier_urgent = 1'b0;
+      needier_frame = 1'b0;
+      picked_frame  = (slot_pick[b] & slot_hit_frame) != '0;
       for (int slot = 0; slot < Slots; slot++) begin
         for (int other = 0; other < Slots; other++) begin
-          if (slot_pick[b][slot] && slot_urgent[other] &&
+          if (slot_pick[b][slot] && slot_hit_frame[slot] && slot_hit_frame[other] &&
               rd_req[other/2][other%2].held < rd_req[slot/2][slot%2].held) begin
-            needier_urgent = 1'b1;
+            needier_frame = 1'b1;
           end
         end
+      end
+    end
+
+    // Other request of the picked port at this bank and the picked level
+    always_comb begin
+      logic [PortW:0] other;
+      other = {port_idx[b], !port_second[b]};
+      if (!any_urgent) begin
+        other_level = slot_hit[other];
+      end else if (picked_frame) begin
+        other_level = slot_hit_frame[other] && same_held[port_idx[b]];
+      end else begin
+        other_level = slot_hit_start[other];
       end
     end
 
@@ -274,17 +301,18 @@ module dtm_read_sched #(
     else $error("port pick not one-hot");
     a_urgent_first :
     assert property (@(posedge clk) disable iff (!rst_n)
-        port_valid[b] && any_urgent |-> (slot_pick[b] & ~slot_urgent) == '0)
+        port_valid[b] && any_urgent |-> (slot_pick[b] & ~slot_hit_urgent) == '0)
     else $error("plain request picked over an urgent one");
-    a_neediest_first :
+    a_frame_first :
     assert property (@(posedge clk) disable iff (!rst_n)
-        port_valid[b] && any_urgent |-> !needier_urgent)
-    else $error("urgent request picked over one holding fewer cells");
+        port_valid[b] && any_frame |-> (slot_pick[b] & slot_hit_start) == '0)
+    else $error("start request picked over a frame-urgent one");
+    a_neediest_first :
+    assert property (@(posedge clk) disable iff (!rst_n) port_valid[b] |-> !needier_frame)
+    else $error("frame-urgent request picked over one holding fewer cells");
     a_turn_order :
     assert property (@(posedge clk) disable iff (!rst_n)
-        port_valid[b] && (port_second[b] != second_turn[port_idx[b]]) |->
-        !(any_urgent ? slot_hit_urgent[2*port_idx[b]+!port_second[b]] && same_held[port_idx[b]]
-                     : slot_hit[2*port_idx[b]+!port_second[b]]))
+        port_valid[b] && (port_second[b] != second_turn[port_idx[b]]) |-> !other_level)
     else $error("request of a port picked out of its turn");
     a_walk_yields :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -299,14 +327,32 @@ module dtm_read_sched #(
   // ---------------------------------------------------------------------------
   // One grant per port
   // ---------------------------------------------------------------------------
-  // A port picked by two banks keeps its urgent request over a plain one, and
-  // the request whose turn it is when both are at one level. The bank that
-  // picked the other one stays idle for the cycle.
+  // A port picked by two banks keeps the request at the higher level: the
+  // lower held of two frame-urgent requests, a frame-urgent request over a
+  // Start one, and an urgent request over a plain one. The request with the
+  // turn is kept when both are at one level. The bank that picked the other
+  // request stays idle for the cycle.
+  // The precedence is formed from the request flops alongside the bank picks,
+  // so it adds nothing to the path from rd_req to rd_gnt.
 
   logic [Slots-1:0] picked;
   logic [Slots-1:0] granted;
+  logic [Ports-1:0] first_higher;
+  logic [Ports-1:0] second_higher;
   logic [Ports-1:0] keep_second;
   logic             bank_port_win[Banks];
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      first_higher[p]  = rd_req[p][0].urgent &&
+                         (!rd_req[p][1].urgent || (!rd_req[p][0].start &&
+                          (rd_req[p][1].start || rd_req[p][0].held < rd_req[p][1].held)));
+      second_higher[p] = rd_req[p][1].urgent &&
+                         (!rd_req[p][0].urgent || (!rd_req[p][1].start &&
+                          (rd_req[p][0].start || rd_req[p][1].held < rd_req[p][0].held)));
+      keep_second[p]   = second_higher[p] || (!first_higher[p] && second_turn[p]);
+    end
+  end
 
   always_comb begin
     picked = '0;
@@ -314,11 +360,6 @@ module dtm_read_sched #(
       picked |= slot_pick[b];
     end
     for (int p = 0; p < Ports; p++) begin
-      if (rd_req[p][0].urgent != rd_req[p][1].urgent) begin
-        keep_second[p] = rd_req[p][1].urgent;
-      end else begin
-        keep_second[p] = second_turn[p];
-      end
       granted[2*p]   = picked[2*p] && !(picked[2*p+1] && keep_second[p]);
       granted[2*p+1] = picked[2*p+1] && !(picked[2*p] && !keep_second[p]);
     end
@@ -401,7 +442,24 @@ module dtm_read_sched #(
 `ifndef SYNTHESIS
   logic [Ports+Banks-1:0] grant_bank_hits[Banks];
   logic [      Banks-1:0] bank_granted;
+  logic [      Banks-1:0] frame_at_bank;
   logic                   checks_armed;
+  int unsigned            request_rank   [Ports]      [2];
+
+  // Level of each request, lower first: held 0 to 3, Start, plain
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      for (int r = 0; r < 2; r++) begin
+        if (!rd_req[p][r].urgent) begin
+          request_rank[p][r] = HeldLevels + 1;
+        end else if (rd_req[p][r].start) begin
+          request_rank[p][r] = HeldLevels;
+        end else begin
+          request_rank[p][r] = int'(rd_req[p][r].held);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -412,8 +470,16 @@ module dtm_read_sched #(
   end
 
   always_comb begin
+    frame_at_bank = '0;
     for (int b = 0; b < Banks; b++) begin
       grant_bank_hits[b] = '0;
+    end
+    for (int p = 0; p < Ports; p++) begin
+      for (int r = 0; r < 2; r++) begin
+        if (rd_req_valid[p][r] && rd_req[p][r].urgent && !rd_req[p][r].start) begin
+          frame_at_bank[rd_req[p][r].addr.bank] = 1'b1;
+        end
+      end
     end
     for (int p = 0; p < Ports; p++) begin
       for (int r = 0; r < 2; r++) begin
@@ -444,15 +510,21 @@ module dtm_read_sched #(
     a_one_per_port :
     assert property (@(posedge clk) disable iff (!rst_n) !(rd_gnt[p][0] && rd_gnt[p][1]))
     else $error("two grants to one port");
-    a_port_urgent_first :
+    a_port_level :
     assert property (@(posedge clk) disable iff (!rst_n)
-        picked[2*p] && picked[2*p+1] && (rd_req[p][0].urgent != rd_req[p][1].urgent) |->
-        rd_gnt[p][0] == rd_req[p][0].urgent && rd_gnt[p][1] == rd_req[p][1].urgent)
-    else $error("port %0d kept a plain request over its urgent one", p);
+        picked[2*p] && picked[2*p+1] |-> rd_gnt[p][0] != rd_gnt[p][1] &&
+        rd_gnt[p][1] == (request_rank[p][1] < request_rank[p][0] ||
+                         (request_rank[p][1] == request_rank[p][0] && second_turn[p])))
+    else $error("port %0d picked by two banks kept the wrong request", p);
     for (genvar r = 0; r < 2; r++) begin : g_req
       a_grant_valid :
       assert property (@(posedge clk) disable iff (!rst_n) rd_gnt[p][r] |-> rd_req_valid[p][r])
       else $error("grant without request");
+      a_start_after_frame :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_gnt[p][r] && rd_req[p][r].urgent && rd_req[p][r].start |->
+          !frame_at_bank[rd_req[p][r].addr.bank])
+      else $error("port %0d start request %0d granted beside a frame-urgent request", p, r);
     end
   end
 
@@ -483,14 +555,16 @@ module dtm_read_sched #(
   // Waiting bounds
   // ---------------------------------------------------------------------------
   // The plain bounds are counted only while no port request is urgent,
-  // because an urgent request holds off plain ones by design. In the same way
-  // the urgent bound restarts while another urgent request of the bank holds
-  // fewer cells. A port request
-  // sees every other port twice and loses one pick to the other request of
-  // its port. Walker reads that win a requested bank are at least 17 cycles
-  // apart, so they add one cycle per 16 of the window. An urgent request has
-  // the same round among the urgent ones, and a due walker read, at least 33
-  // cycles after the last walker read of the bank, takes one more cycle.
+  // because an urgent request holds off plain ones by design. The urgent
+  // bound, of frame-urgent and Start requests alike, restarts while a
+  // frame-urgent request of the bank ranks above the request, or the other
+  // request of its port does, because that one wins a port conflict.
+  // A port request sees every other port twice and loses one pick to the
+  // other request of its port. Walker reads that win a requested bank are at
+  // least 17 cycles apart, so they add one cycle per 16 of the window. An
+  // urgent request has the same round at its level, and a due walker read, at
+  // least 33 cycles after the last walker read of the bank, takes one more
+  // cycle.
 
   localparam int unsigned PortWaitBound = 2 * Ports - 1 +
       (2 * Ports + WalkerPatience - 1) / WalkerPatience;
@@ -501,7 +575,7 @@ module dtm_read_sched #(
 
   logic        any_urgent_req;
   logic        urgent_at_bank [Banks];
-  logic        needier_rival  [Ports] [2];
+  logic        outranked      [Ports] [2];
   int unsigned port_wait      [Ports] [2];
   int unsigned urgent_wait    [Ports] [2];
   int unsigned walker_wait    [Banks];
@@ -521,13 +595,14 @@ module dtm_read_sched #(
     end
     for (int p = 0; p < Ports; p++) begin
       for (int r = 0; r < 2; r++) begin
-        needier_rival[p][r] = 1'b0;
+        outranked[p][r] = rd_req_valid[p][1-r] &&
+                          request_rank[p][1-r] < request_rank[p][r];
         for (int q = 0; q < Ports; q++) begin
           for (int s = 0; s < 2; s++) begin
-            if (rd_req_valid[q][s] && rd_req[q][s].urgent &&
+            if (rd_req_valid[q][s] && rd_req[q][s].urgent && !rd_req[q][s].start &&
                 rd_req[q][s].addr.bank == rd_req[p][r].addr.bank &&
-                rd_req[q][s].held < rd_req[p][r].held) begin
-              needier_rival[p][r] = 1'b1;
+                request_rank[q][s] < request_rank[p][r]) begin
+              outranked[p][r] = 1'b1;
             end
           end
         end
@@ -555,7 +630,7 @@ module dtm_read_sched #(
             port_wait[p][r] <= port_wait[p][r] + 1;
           end
           if (!rd_req_valid[p][r] || rd_gnt[p][r] || !rd_req[p][r].urgent ||
-              needier_rival[p][r]) begin
+              outranked[p][r]) begin
             urgent_wait[p][r] <= 0;
           end else begin
             urgent_wait[p][r] <= urgent_wait[p][r] + 1;

@@ -21,8 +21,9 @@ module fv_read_sched (
   // Most cycles a port or walker request waits. A plain request and the
   // aged walker are counted with no urgent port. A port request sees the
   // other ports twice each, loses one pick to the other request of its port
-  // and sees one walker read. An urgent request has the same bound among the
-  // urgent ones. A due walker request waits for nobody, whatever the urgency.
+  // and sees one walker read. An urgent request, frame-urgent or Start, has
+  // the same bound at its level. A due walker request waits for nobody,
+  // whatever the urgency.
   localparam int unsigned PortBound = 2 * (Ports - 1) + 2;
   localparam int unsigned UrgentBound = 2 * (Ports - 1) + 2;
   localparam int unsigned WalkerBound = 16;
@@ -112,8 +113,9 @@ module fv_read_sched (
   // Environment
   // ===========================================================================
   // Requests are held until granted, as the egress and the walker register
-  // them. Urgency and the held cells are left free in every cycle, because
-  // the egress sets them from its FIFO also while a request waits.
+  // them. The level of a request (urgent, start and held) is left free in
+  // every cycle, because the egress sets it from its FIFO also while a
+  // request waits.
 
   logic    port_waited[Ports][2];
   rd_req_t port_fixed [Ports][2];
@@ -126,6 +128,7 @@ module fv_read_sched (
       for (int r = 0; r < 2; r++) begin
         port_fixed[p][r]             = rd_req[p][r];
         port_fixed[p][r].urgent      = 1'b0;
+        port_fixed[p][r].start       = 1'b0;
         port_fixed[p][r].held        = '0;
         port_fixed[p][r].held_onehot = '0;
       end
@@ -222,36 +225,42 @@ module fv_read_sched (
 `endif
 
   // ===========================================================================
-  // Urgent requests first
+  // Levels
   // ===========================================================================
-  // A plain request of a port is granted over its urgent one only when
-  // another port asks for the urgent one's bank urgently, or the walker takes
-  // that bank. No request is granted while another port asks for its bank
-  // urgently and holds fewer cells, or urgently against a plain request.
+  // Levels, highest first: frame-urgent at held 0 to 3, Start, plain. No
+  // request is granted while another request of its bank is urgent at a
+  // higher level. A port whose request at the higher level is not granted
+  // lost that bank to another port at that level or above, or to the walker.
 
-  logic urgent_rival [Ports][2];
-  logic needier_rival[Ports][2];
-  logic better_rival [Ports][2];
+  logic [2:0] rank         [Ports][2];
+  logic       higher_rival [Ports][2];
+  logic       level_rival  [Ports][2];
+  logic       outranked    [Ports][2];
 
   always_comb begin
     for (int p = 0; p < Ports; p++) begin
       for (int r = 0; r < 2; r++) begin
-        urgent_rival[p][r]  = 1'b0;
-        needier_rival[p][r] = 1'b0;
-        better_rival[p][r]  = 1'b0;
+        rank[p][r] = !rd_req[p][r].urgent ? 3'd5 : rd_req[p][r].start ? 3'd4 :
+                     {1'b0, rd_req[p][r].held};
+      end
+    end
+    for (int p = 0; p < Ports; p++) begin
+      for (int r = 0; r < 2; r++) begin
+        higher_rival[p][r] = 1'b0;
+        level_rival[p][r]  = 1'b0;
+        outranked[p][r]    = rd_req_valid[p][1-r] && rank[p][1-r] < rank[p][r];
         for (int q = 0; q < Ports; q++) begin
           for (int s = 0; s < 2; s++) begin
-            if (q != p && rd_req_valid[q][s] && rd_req[q][s].urgent &&
-                rd_req[q][s].addr.bank == rd_req[p][r].addr.bank) begin
-              urgent_rival[p][r] = 1'b1;
-              if (!rd_req[p][r].urgent || rd_req[q][s].held < rd_req[p][r].held) begin
-                better_rival[p][r] = 1'b1;
+            if ((q != p || s != r) && rd_req_valid[q][s] && rd_req[q][s].urgent &&
+                rd_req[q][s].addr.bank == rd_req[p][r].addr.bank && rank[q][s] < rank[p][r]) begin
+              higher_rival[p][r] = 1'b1;
+              if (!rd_req[q][s].start) begin
+                outranked[p][r] = 1'b1;
               end
             end
-            if ((q != p || s != r) && rd_req_valid[q][s] && rd_req[q][s].urgent &&
-                rd_req[q][s].addr.bank == rd_req[p][r].addr.bank &&
-                rd_req[q][s].held < rd_req[p][r].held) begin
-              needier_rival[p][r] = 1'b1;
+            if (q != p && rd_req_valid[q][s] && rd_req[q][s].addr.bank == rd_req[p][r].addr.bank &&
+                rank[q][s] <= rank[p][r]) begin
+              level_rival[p][r] = 1'b1;
             end
           end
         end
@@ -264,13 +273,11 @@ module fv_read_sched (
     if (rst_n) begin
       for (int p = 0; p < Ports; p++) begin
         for (int r = 0; r < 2; r++) begin
-          if (rd_gnt[p][r] && !rd_req[p][r].urgent && rd_req_valid[p][1-r] &&
-              rd_req[p][1-r].urgent) begin
-            assert (urgent_rival[p][1-r] || wk_gnt[rd_req[p][1-r].addr.bank]);
-          end
-          // Fewest held cells first among urgent requests of other ports
           if (rd_gnt[p][r]) begin
-            assert (!better_rival[p][r]);
+            assert (!higher_rival[p][r]);
+          end
+          if (rd_gnt[p][r] && rd_req_valid[p][1-r] && rank[p][1-r] < rank[p][r]) begin
+            assert (level_rival[p][1-r] || wk_gnt[rd_req[p][1-r].addr.bank]);
           end
         end
       end
@@ -283,8 +290,9 @@ module fv_read_sched (
   // ===========================================================================
   // Plain requests are counted while no port request is urgent, because an
   // urgent request holds them off by design. An urgent request is counted
-  // while it stays urgent and no urgent request of its bank holds fewer
-  // cells, and a walker request in every cycle.
+  // while it stays urgent, no frame-urgent request of its bank ranks above
+  // it and the other request of its port does not either, because that one
+  // wins when both are picked. A walker request is counted in every cycle.
 
   logic [WaitW-1:0] port_wait      [Ports] [2];
   logic [WaitW-1:0] urgent_wait    [Ports] [2];
@@ -303,7 +311,7 @@ module fv_read_sched (
           port_wait[p][r] <= port_wait[p][r] + 1'b1;
         end
         if (!rst_n || !rd_req_valid[p][r] || rd_gnt[p][r] || !rd_req[p][r].urgent ||
-            needier_rival[p][r]) begin
+            outranked[p][r]) begin
           urgent_wait[p][r] <= '0;
         end else if (urgent_wait[p][r] != '1) begin
           urgent_wait[p][r] <= urgent_wait[p][r] + 1'b1;

@@ -99,6 +99,7 @@ module tb_read_sched;
   int unsigned due_walker_wins;
   int unsigned urgent_contests;
   int unsigned held_contests;
+  int unsigned start_contests;
 
   // ---------------------------------------------------------------------------
   // Pass and fail
@@ -116,6 +117,7 @@ module tb_read_sched;
     request.tag       = TAG_W'($urandom);
     request.free      = 1'($urandom);
     request.urgent    = urgent;
+    request.start     = 1'b0;
     request.held      = '0;
     request.src       = PortW'($urandom_range(Ports - 1));
     request.pg        = PG_W'($urandom);
@@ -131,6 +133,22 @@ module tb_read_sched;
     request.free   = 1'b1;
     request.urgent = 1'b0;
     request.tc     = '0;
+    return request;
+  endfunction
+
+  // Level of a request at its bank, lower first: held 0 to 3, Start, plain
+  function automatic int rank_of(input rd_req_t request);
+    if (!request.urgent) return HeldLevels + 1;
+    if (request.start) return HeldLevels;
+    return int'(request.held);
+  endfunction
+
+  // A read of a packet that has not started, as the egress sends it
+  function automatic rd_req_t start_req(input int bank);
+    rd_req_t request;
+    request       = random_req(1'b1, bank);
+    request.start = 1'b1;
+    request.held  = '1;
     return request;
   endfunction
 
@@ -225,7 +243,7 @@ module tb_read_sched;
   task automatic check_grants();
     int bank_owner  [Banks];
     bit bank_urgent [Banks];
-    int bank_held   [Banks];
+    int bank_rank   [Banks];
     bit bank_walker [Banks];
     bit port_wants  [Banks];
     bit urgent_wants[Banks];
@@ -234,7 +252,7 @@ module tb_read_sched;
     for (int b = 0; b < Banks; b++) begin
       bank_owner[b]   = -1;
       bank_urgent[b]  = 1'b0;
-      bank_held[b]    = 0;
+      bank_rank[b]    = 0;
       bank_walker[b]  = 1'b0;
       port_wants[b]   = 1'b0;
       urgent_wants[b] = 1'b0;
@@ -260,7 +278,7 @@ module tb_read_sched;
           port_got[p]        = 1'b1;
           bank_owner[b]      = p;
           bank_urgent[b]     = port_req[p][r].urgent;
-          bank_held[b]       = int'(port_req[p][r].held);
+          bank_rank[b]       = rank_of(port_req[p][r]);
           granted_port[p][r] = 1'b1;
         end
       end
@@ -291,44 +309,49 @@ module tb_read_sched;
         if (bank_owner[b] != -1 && (bank_walker[b] || !bank_urgent[b])) begin
           fail($sformatf("urgent port %0d lost bank %0d to a non-urgent request", p, b));
         end
-        if (bank_owner[b] != -1 && !bank_walker[b] && bank_held[b] != int'(port_req[p][r].held))
+        if (bank_owner[b] != -1 && !bank_walker[b] && bank_rank[b] != rank_of(port_req[p][r])) begin
           held_contests++;
-        if (bank_owner[b] != -1 && !bank_walker[b] && bank_held[b] > int'(port_req[p][r].held)) begin
+          if (port_req[p][r].start || bank_rank[b] == HeldLevels) start_contests++;
+        end
+        if (bank_owner[b] != -1 && !bank_walker[b] && bank_rank[b] > rank_of(port_req[p][r])) begin
           fail($sformatf(
-               "urgent port %0d holding %0d cells lost bank %0d to one holding %0d",
+               "urgent port %0d at level %0d lost bank %0d to level %0d",
                p,
-               port_req[p][r].held,
+               rank_of(port_req[p][r]),
                b,
-               bank_held[b]
+               bank_rank[b]
                ));
         end
       end
     end
 
-    // A plain grant must not leave the urgent request of the same port behind
-    // when no other port asks for that bank urgently and the walker is not due
+    // A port keeps its request at the higher level, so the other one is
+    // granted only when its rival at the bank of the higher one is another
+    // port at that level or above, or the due walker
     for (int p = 0; p < Ports; p++) begin
       for (int r = 0; r < 2; r++) begin
         int b;
         bit rival;
-        if (!granted_port[p][r] || port_req[p][r].urgent) continue;
-        if (!port_valid[p][1-r] || !port_req[p][1-r].urgent) continue;
+        if (!granted_port[p][r] || !port_valid[p][1-r]) continue;
+        if (rank_of(port_req[p][1-r]) >= rank_of(port_req[p][r])) continue;
         b     = int'(port_req[p][1-r].addr.bank);
         rival = bank_walker[b] && walker_age[b] >= WalkerDeadline;
         for (int q = 0; q < Ports; q++) begin
           for (int s = 0; s < 2; s++) begin
-            if (q != p && port_valid[q][s] && port_req[q][s].urgent &&
-                int'(port_req[q][s].addr.bank) == b) begin
+            if (q != p && port_valid[q][s] && int'(port_req[q][s].addr.bank) == b &&
+                rank_of(port_req[q][s]) <= rank_of(port_req[p][1-r])) begin
               rival = 1'b1;
             end
           end
         end
         if (!rival) begin
           fail($sformatf(
-               "port %0d granted plain request %0d over its urgent request %0d on bank %0d",
+               "port %0d granted request %0d at level %0d over its request %0d at level %0d on bank %0d",
                p,
                r,
+               rank_of(port_req[p][r]),
                1 - r,
+               rank_of(port_req[p][1-r]),
                b
                ));
         end
@@ -409,8 +432,7 @@ module tb_read_sched;
     for (int p = 0; p < Ports; p++) begin
       if (port_valid[p][0] && port_valid[p][1] &&
           port_req[p][0].addr.bank == port_req[p][1].addr.bank &&
-          port_req[p][0].urgent == port_req[p][1].urgent &&
-          (!port_req[p][0].urgent || port_req[p][0].held == port_req[p][1].held) && port_got[p]) begin
+          rank_of(port_req[p][0]) == rank_of(port_req[p][1]) && port_got[p]) begin
         turn_contests++;
         if (!granted_port[p][int'(second_turn[p])]) begin
           fail($sformatf("port %0d served request %0d out of turn", p, int'(!second_turn[p])));
@@ -440,22 +462,23 @@ module tb_read_sched;
       end
     end
 
-    // Waiting time per request while it stays urgent and no urgent request of
-    // its bank holds fewer cells, whatever the others do
+    // Waiting time per request while it stays urgent, no frame-urgent request
+    // of its bank ranks above it and the other request of its port does not
+    // either, whatever the others do
     for (int p = 0; p < Ports; p++) begin
       for (int r = 0; r < 2; r++) begin
-        bit needier;
-        needier = 1'b0;
+        bit outranked;
+        outranked = port_valid[p][1-r] && rank_of(port_req[p][1-r]) < rank_of(port_req[p][r]);
         for (int q = 0; q < Ports; q++) begin
           for (int s = 0; s < 2; s++) begin
-            if (port_valid[q][s] && port_req[q][s].urgent &&
+            if (port_valid[q][s] && port_req[q][s].urgent && !port_req[q][s].start &&
                 port_req[q][s].addr.bank == port_req[p][r].addr.bank &&
-                port_req[q][s].held < port_req[p][r].held) begin
-              needier = 1'b1;
+                rank_of(port_req[q][s]) < rank_of(port_req[p][r])) begin
+              outranked = 1'b1;
             end
           end
         end
-        if (port_valid[p][r] && port_req[p][r].urgent && !granted_port[p][r] && !needier) begin
+        if (port_valid[p][r] && port_req[p][r].urgent && !granted_port[p][r] && !outranked) begin
           urgent_wait[p][r]++;
           if (urgent_wait[p][r] > longest_urgent_wait) longest_urgent_wait = urgent_wait[p][r];
           if (urgent_wait[p][r] > UrgentWaitLimit) begin
@@ -576,34 +599,44 @@ module tb_read_sched;
   // ---------------------------------------------------------------------------
 
   // Random traffic: each free request slot is refilled with some probability.
+  // An urgent request is a Start one with probability start_pct, at held 3.
   // With split ranks one request of a port reads the frame being sent, urgent
-  // at any held level, and the other a packet not started, at held 3, as the
-  // egress ranks them.
+  // at any held level with start clear, and the other a packet not started,
+  // Start or plain, as the egress ranks them.
   task automatic refill_random(input int unsigned load_pct, input int unsigned urgent_pct,
                                input int unsigned walker_pct, input int unsigned bank_span,
-                               input bit vary_held = 1'b0, input bit split_rank = 1'b0);
+                               input bit vary_held = 1'b0, input bit split_rank = 1'b0,
+                               input int unsigned start_pct = 0);
     for (int p = 0; p < Ports; p++) begin
       bit                urgent      [2];
+      bit                start       [2];
       logic [HELD_W-1:0] held        [2];
       int                frame_read;
       urgent[0]  = ($urandom_range(99) < urgent_pct);
-      held[0]    = vary_held ? HELD_W'($urandom) : '0;
+      start[0]   = urgent[0] && ($urandom_range(99) < start_pct);
+      held[0]    = start[0] ? '1 : vary_held ? HELD_W'($urandom) : '0;
       urgent[1]  = urgent[0];
+      start[1]   = start[0];
       held[1]    = held[0];
       frame_read = $urandom_range(1);
       if (split_rank) begin
         urgent[frame_read]   = 1'b1;
+        start[frame_read]    = 1'b0;
+        held[frame_read]     = vary_held ? HELD_W'($urandom) : '0;
         urgent[1-frame_read] = ($urandom_range(99) < urgent_pct);
+        start[1-frame_read]  = urgent[1-frame_read];
         held[1-frame_read]   = '1;
       end
       for (int r = 0; r < 2; r++) begin
         if (port_valid[p][r]) begin
           port_req[p][r].urgent = urgent[r];
+          port_req[p][r].start  = start[r];
           port_req[p][r].held   = held[r];
         end else if ($urandom_range(99) < load_pct) begin
-          port_valid[p][r]    = 1'b1;
-          port_req[p][r]      = random_req(urgent[r], $urandom_range(bank_span - 1));
-          port_req[p][r].held = held[r];
+          port_valid[p][r]     = 1'b1;
+          port_req[p][r]       = random_req(urgent[r], $urandom_range(bank_span - 1));
+          port_req[p][r].start = start[r];
+          port_req[p][r].held  = held[r];
         end
       end
     end
@@ -966,10 +999,210 @@ module tb_read_sched;
     if (held_contests == 0 || jumps != 200) fail("no urgent request met one holding other counts");
   endtask
 
+  // Start requests rank below frame-urgent ones and above plain requests and
+  // the aged walker, and share their bank round robin
+  task automatic test_start_level();
+    check_port_wait = 1'b0;
+
+    // Start requests of most ports and plain requests of the others on one
+    // bank, with one frame-urgent request at any held level
+    for (int round = 0; round < 64; round++) begin
+      int bank;
+      int frame_port;
+      int starters;
+      int last_grant[Ports];
+      bank       = $urandom_range(Banks - 1);
+      frame_port = $urandom_range(Ports - 1);
+      starters   = 0;
+      for (int p = 0; p < Ports; p++) begin
+        last_grant[p] = -1;
+        if (p == frame_port || $urandom_range(99) < 75) begin
+          port_valid[p][0] = 1'b1;
+          port_req[p][0]   = start_req(bank);
+          starters++;
+        end
+        port_valid[p][1] = 1'b1;
+        port_req[p][1]   = random_req(p == frame_port, bank);
+        port_req[p][1].held = HELD_W'($urandom);
+      end
+      step();
+      if (!granted_port[frame_port][1]) begin
+        fail($sformatf("frame-urgent request of port %0d at held %0d not served ahead of Start",
+                       frame_port, port_req[frame_port][1].held));
+      end
+
+      // Start requests come back as soon as they are granted, so each port
+      // is served once in every round of the Start ports
+      for (int c = 0; c < 4 * starters; c++) begin
+        int grants;
+        step();
+        grants = 0;
+        for (int p = 0; p < Ports; p++) begin
+          if (granted_port[p][1]) begin
+            fail($sformatf("plain request of port %0d served beside Start requests", p));
+          end
+          if (!granted_port[p][0]) continue;
+          grants++;
+          if (last_grant[p] != -1 && c - last_grant[p] != starters) begin
+            fail($sformatf("Start request of port %0d served %0d cycles after its last, %0d ports",
+                           p, c - last_grant[p], starters));
+          end
+          last_grant[p]    = c;
+          port_valid[p][0] = 1'b1;
+          port_req[p][0]   = start_req(bank);
+        end
+        if (grants != 1) fail($sformatf("%0d Start grants in one cycle on bank %0d", grants, bank));
+      end
+      for (int p = 0; p < Ports; p++) begin
+        if (port_valid[p][0] && last_grant[p] == -1) begin
+          fail($sformatf("Start request of port %0d never served", p));
+        end
+      end
+
+      // Plain requests follow once the Start requests are gone
+      for (int p = 0; p < Ports; p++) port_valid[p][0] = 1'b0;
+      for (int c = 0; c < Ports + 2; c++) step();
+      for (int p = 0; p < Ports; p++) begin
+        if (port_valid[p][1]) fail($sformatf("plain request of port %0d not served after Start", p));
+      end
+      clear_requests();
+      idle(2);
+    end
+
+    // Start requests keep their bank from an aged walker until it is due
+    begin
+      int bank;
+      int waited;
+      bank               = $urandom_range(Banks - 1);
+      walker_valid[bank] = 1'b1;
+      walker_req[bank]   = walker_request(bank);
+      walker_age[bank]   = 0;
+      waited             = 0;
+      for (int c = 0; c < 4 * (WalkerDeadline + 1); c++) begin
+        for (int p = 0; p < Ports; p++) begin
+          if (!port_valid[p][0]) begin
+            port_valid[p][0] = 1'b1;
+            port_req[p][0]   = start_req(bank);
+          end
+          if (!port_valid[p][1]) begin
+            port_valid[p][1] = 1'b1;
+            port_req[p][1]   = random_req(1'b0, bank);
+          end
+        end
+        step();
+        for (int p = 0; p < Ports; p++) begin
+          if (granted_port[p][1]) fail($sformatf("plain request of port %0d served beside Start", p));
+        end
+        if (granted_walker[bank]) begin
+          if (waited != WalkerDeadline) begin
+            fail($sformatf("walker granted after %0d cycles beside Start requests", waited));
+          end
+          walker_valid[bank] = 1'b1;
+          walker_req[bank]   = walker_request(bank);
+          walker_age[bank]   = 0;
+          waited             = 0;
+        end else begin
+          waited++;
+        end
+      end
+      if (due_walker_wins != 4)
+        fail($sformatf("%0d due walker grants beside Start requests in 4 deadlines", due_walker_wins));
+      clear_requests();
+      idle(2);
+    end
+
+    // Frame reads and Start reads of split ports on few banks, checked by the
+    // rules of every cycle
+    for (int c = 0; c < 4000; c++) begin
+      refill_random(80, 60, 20, 3, 1'b1, c >= 2000, 40);
+      step();
+    end
+    if (start_contests == 0) fail("no Start request met a request at another level");
+  endtask
+
+  // The two requests of a port on two banks, each alone on its bank, so both
+  // banks pick the port in one cycle. At different urgent levels the port
+  // keeps the higher one whichever request has the turn, and at one level
+  // the one with the turn. The other bank stays idle for the cycle.
+  task automatic test_port_levels();
+    int unsigned split_levels;
+    check_port_wait = 1'b0;
+    split_levels    = 0;
+    for (int round = 0; round < 256; round++) begin
+      int p;
+      int bank[2];
+      int level[2];
+      bit turn;
+      int keep;
+      p       = $urandom_range(Ports - 1);
+      bank[0] = $urandom_range(Banks - 1);
+      bank[1] = (bank[0] + 1 + $urandom_range(Banks - 2)) % Banks;
+      turn    = round[0];
+
+      // Levels 0 to 3 are frame-urgent at that held, level 4 is Start
+      level[0] = $urandom_range(HeldLevels);
+      level[1] = (round % 4 == 3) ? level[0] : $urandom_range(HeldLevels);
+      if (round % 8 == 1) begin
+        // Request 0 reads the next packet at held 3, request 1 the frame
+        // being sent at held 1, and request 0 goes first
+        level[0] = HeldLevels;
+        level[1] = 1;
+      end
+
+      // Request 1 gets the turn when a lone request 0 is granted before it
+      if (turn) begin
+        port_valid[p][0] = 1'b1;
+        port_valid[p][1] = 1'b1;
+        port_req[p][0]   = random_req(1'b0, bank[0]);
+        port_req[p][1]   = random_req(1'b0, bank[1]);
+        step();
+        if (!granted_port[p][0] || !second_turn[p])
+          fail($sformatf("port %0d request 1 did not get the turn", p));
+      end
+
+      // A waiting request takes its new level in place, as at the egress
+      for (int r = 0; r < 2; r++) begin
+        if (!port_valid[p][r]) begin
+          port_valid[p][r] = 1'b1;
+          port_req[p][r]   = random_req(1'b1, bank[r]);
+        end
+        port_req[p][r].urgent = 1'b1;
+        port_req[p][r].start  = (level[r] == HeldLevels);
+        port_req[p][r].held   = (level[r] == HeldLevels) ? '1 : HELD_W'(level[r]);
+      end
+      if (level[0] != level[1]) begin
+        keep = (level[1] < level[0]) ? 1 : 0;
+        split_levels++;
+      end else begin
+        keep = int'(turn);
+      end
+      step();
+      if (!granted_port[p][keep] || granted_port[p][1-keep]) begin
+        fail($sformatf(
+             "port %0d kept request %0d at level %0d over request %0d at level %0d (turn %0b)",
+             p,
+             1 - keep,
+             level[1-keep],
+             keep,
+             level[keep],
+             turn
+             ));
+      end
+
+      // The other request is alone on its bank in the next cycle
+      step();
+      if (!granted_port[p][1-keep])
+        fail($sformatf("port %0d request %0d not served after the conflict", p, 1 - keep));
+      clear_requests();
+      idle(2);
+    end
+    if (split_levels < 64) fail("too few conflicts at different levels");
+  endtask
+
   task automatic test_random();
     check_port_wait = 1'b0;
     for (int c = 0; c < 20000; c++) begin
-      refill_random($urandom_range(20, 90), $urandom_range(0, 40), 30, Banks, 1'b1, c >= 10000);
+      refill_random($urandom_range(20, 90), $urandom_range(0, 40), 30, Banks, 1'b1, c >= 10000, 30);
       step();
     end
     if (walker_grants == 0 || total_grants < 20000) fail("random traffic too thin");
@@ -1004,6 +1237,7 @@ module tb_read_sched;
     due_walker_wins     = 0;
     urgent_contests     = 0;
     held_contests       = 0;
+    start_contests      = 0;
     longest_urgent_wait = 0;
     turn_contests       = 0;
     check_port_wait     = 1'b0;
@@ -1019,6 +1253,8 @@ module tb_read_sched;
       "second_wait":   test_second_wait();
       "urgent_turn":   test_urgent_turn();
       "held_order":    test_held_order();
+      "start_level":   test_start_level();
+      "port_levels":   test_port_levels();
       "random":        test_random();
       "reset":         test_reset();
       default:         fail("unknown test");
@@ -1042,6 +1278,8 @@ module tb_read_sched;
         "second_wait",
         "urgent_turn",
         "held_order",
+        "start_level",
+        "port_levels",
         "random",
         "reset"
     };
