@@ -562,7 +562,7 @@ module tb_read_sched;
     @(negedge clk);
   endtask
 
-  task automatic clear_requests();
+  task automatic clear_ports();
     for (int p = 0; p < Ports; p++) begin
       for (int r = 0; r < 2; r++) begin
         port_valid[p][r] = 1'b0;
@@ -570,6 +570,10 @@ module tb_read_sched;
       end
       port_wait[p] = 0;
     end
+  endtask
+
+  task automatic clear_requests();
+    clear_ports();
     for (int b = 0; b < Banks; b++) begin
       walker_valid[b] = 1'b0;
       walker_req[b]   = '0;
@@ -1259,6 +1263,11 @@ module tb_read_sched;
       "reset":         test_reset();
       default:         fail("unknown test");
     endcase
+
+    // The walker holds a request until it is granted, so the ports leave
+    // first and every waiting walker request gets its idle bank
+    clear_ports();
+    idle(2);
     clear_requests();
     idle(3);
     $display("TEST %s PASS", name);
