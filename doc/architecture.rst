@@ -1355,49 +1355,58 @@ Port                           Dir   Type              Function
                                                        ``queue_cell`` = not walker
 =============================  ====  ================  ==================================================
 
-Urgent requests win over others. Among urgent requests, those that hold
-the fewest cells go first, and requests at one level are served round robin.
-A request's holding is carried in ``rd_req.held`` (Section 4.10.1): the cells
-of its frame whose data has arrived or whose read has been granted, in cell
-times of a 100 Gb/s port, 0 to 3. The value 3 stands for 3 or more and for a
-read of a packet that has not started. The two requests of a port can
-therefore be at different levels, and the read of the frame being sent is
-never below the other. The two requests of a port take turns. Request 0 goes first, but when it is granted while
-request 1 waits, request 1 has the turn until it is granted. The walker gets a bank that no port requests. A walker request
+Each bank serves its requests by level, and requests at one level round
+robin. A port request is urgent or plain. An urgent request with ``start``
+clear reads the frame being sent or due to start (Section 4.10.1) and ranks
+by ``rd_req.held``, the cells of its frame whose data has arrived or whose
+read has been granted, in cell times of a 100 Gb/s port, 0 to 3. The value 3
+stands for 3 or more. Those holding the fewest cells go first. An urgent
+request with ``start`` set reads a packet that has not started and ranks on
+the Start level, below every urgent request with ``start`` clear, whatever
+its ``held``. The walker gets a bank that no port requests. A walker request
 that has waited 16 cycles (aged) wins its bank over plain requests, and one
-that has waited 32 cycles (due) wins it over urgent requests as well. The
-levels of a bank are listed below, highest first.
+that has waited 32 cycles (due) wins it over every port request. The levels
+of a bank are listed below, highest first.
 
-=========================  ==================================================
+=========================  ====================================================================
 Level                      Requests
-=========================  ==================================================
+=========================  ====================================================================
 Due walker                 Walker request that has waited 32 cycles
-Urgent, held 0             Port requests with ``urgent`` set and ``held`` = 0
-Urgent, held 1             Port requests with ``urgent`` set and ``held`` = 1
-Urgent, held 2             Port requests with ``urgent`` set and ``held`` = 2
+Urgent, held 0             Port requests with ``urgent`` set, ``start`` clear and ``held`` = 0
+Urgent, held 1             Port requests with ``urgent`` set, ``start`` clear and ``held`` = 1
+Urgent, held 2             Port requests with ``urgent`` set, ``start`` clear and ``held`` = 2
 Urgent, held 3             Port requests with ``urgent`` set, ``start`` clear and ``held`` = 3
 Start                      Port requests with ``urgent`` and ``start`` set
 Aged walker                Walker request that has waited 16 cycles
 Plain                      Port requests with ``urgent`` clear
 Walker                     Walker request on a bank no port requests
-=========================  ==================================================
+=========================  ====================================================================
+
+The two requests of a port take turns. Request 0 goes first, but when it is
+granted while request 1 waits, request 1 has the turn until it is granted.
+The two requests can be at different levels, and the read of the frame
+being sent is never below the other. When two banks pick the same port in
+one cycle, the port keeps the request at the higher level, and the request
+that has the turn only when both are at one level. The other bank stays idle
+for that cycle. A request 0 granted this way gives a waiting request 1 the
+turn, as any grant of request 0 does. For a walker grant,
+``bank_rd.walker`` is set, ``bank_rd.tag`` carries the chain index from the
+request, and ``bank_rd.port`` and ``release_cell.dst`` are 0.
 
 The waiting bounds that follow from these levels are given in the table
 below, for ``P`` ports. A wait is counted in the cycles in which the request
 is valid and not granted. The urgent bound is counted in the cycles in which
-the request is urgent and no urgent request of its bank holds fewer cells,
-whatever the other ports do. The plain bound holds while no port request is
-urgent. At 4 ports the walker and urgent bounds are proved in the
-read-scheduler deadline proof and the others in the read-scheduler proof, and
-all are asserted in the unit. The read-scheduler proof also shows that no
-urgent request is granted while another port's urgent request for the same
-bank holds fewer cells. The bound of a read of a frame holding nothing is
-counted over the cycles in which the read waits, belongs to the frame being
-sent (or due to start, Section 4.10.1) and that frame holds no cell. The
-count restarts in any other cycle. Like the urgent bound, it holds while no
-urgent request of the bank holds fewer cells, which at a holding of 0 only
-another such read can. The egress asserts this bound (``a_low_wait``), and the
-read scheduler asserts the urgent bound with the full condition.
+the request is urgent with ``start`` clear, no such request of its bank holds
+fewer cells and the other request of its port is not at a higher level,
+whatever the other ports do. The Start bound is counted in the cycles in
+which no urgent request with ``start`` clear asks the bank of the request,
+with the same condition on the other request of its port. The plain bound
+holds while no port request is urgent. The bound of a read of a frame
+holding nothing is counted over the cycles in which the read waits, belongs
+to the frame being sent (or due to start, Section 4.10.1) and that frame
+holds no cell. Its count restarts in any other cycle, and like the urgent
+bound it holds while no request of the bank holds fewer cells, which at a
+holding of 0 only another such read can.
 
 =========================  ==============================  ==========  ==========
 Request                    Most cycles waited              4 ports     16 ports
@@ -1405,9 +1414,19 @@ Request                    Most cycles waited              4 ports     16 ports
 Walker                     32                              32          32
 Walker, no urgent port     16                              16          16
 Urgent port request        ``2P - 1 + ceil(2P / 33)``      8           32
+Start port request         ``2P - 1 + ceil(2P / 33)``      8           32
 Read of a frame, held 0    ``2P + ceil(2P / 33)``          9           33
 Plain port request         ``2P - 1 + ceil(2P / 16)``      8           33
 =========================  ==============================  ==========  ==========
+
+At 4 ports the walker, urgent and Start bounds are proved in the
+read-scheduler deadline proof and the others in the read-scheduler proof.
+The read-scheduler proof also shows that no request is granted while another
+request of its bank is urgent at a higher level, and that a port whose
+request at the higher level is not granted lost that bank to another port at
+that level or above, or to the walker. The unit asserts every bound of the
+table except that of a read of a frame holding nothing, which the egress
+asserts (``a_low_wait``).
 
 An urgent request sees each other port at most twice in the bank's round
 and can lose one pick to the other request of its port, which makes ``2P``
@@ -1415,59 +1434,63 @@ picks at most. The due walker read adds one cycle, because a bank's walker
 reads are at least 33 cycles apart while urgent requests hold the bank. The
 deadline of 32 is at least ``2P`` at 16 ports, so no urgent request meets two
 due walker reads of its bank, and the walker still frees at least one cell
-per bank in every 33 cycles.
+per bank in every 33 cycles. A Start request has the same round among the
+Start requests of its bank.
 
-A plain request has no bound of its own while urgent requests compete. Every
-read of the frame being sent is urgent (Section 4.10.1), so a plain request
-is always a read of a packet that has not started, which cannot underrun and
-only loses latency by waiting. The urgent bit and ``held`` are loaded from
-the state of the FIFO, so they lag it by one cycle, and a read can lose that
-cycle at its former level. This gives the bound of a read of a frame holding
-nothing, one cycle above the urgent bound. An urgent request that holds more
-cells can wait behind needier ones, and its wait ends at the latest when it
-holds the fewest cells of its bank.
+A request loses every port conflict with the other request of its port while
+that one is at a higher level, and the egress can present a new read there
+after each grant, so its count restarts in those cycles. A plain request has
+no bound of its own while urgent requests compete. Every read of the frame
+being sent is urgent (Section 4.10.1), so a plain request is always a read of
+a packet that has not started, which cannot underrun and only loses latency
+by waiting. The urgent bit and ``held`` are loaded from the state of the
+FIFO, so they lag it by one cycle, and a read can lose that cycle at its
+former level. This gives the bound of a read of a frame holding nothing, one
+cycle above the urgent bound. An urgent request that holds more cells can
+wait behind needier ones, and its wait ends at the latest when it holds the
+fewest cells of its bank. A Start request waits in the same way until no
+urgent request with ``start`` clear asks its bank.
 
 The turns are needed because the egress engines take packets in turn, so
 either request can carry the next cell of the frame being sent. A request
 that lost every pick of its bank to the other request of its port would
 leave that frame to underrun.
 
-Each bank picks from the ``2P`` requests as one vector, with the four urgent
-levels and the plain level picked side by side, so the grant of a request is
-an OR over the banks' picks. The grant is on a same-cycle path from the egress
-request flops back into the egress, so everything on that path that does not
-depend on the requests is formed from flops. The bank match takes
-``rd_req.bank_onehot``, which the egress decodes from ``addr.bank`` and clears
-with the request valid, and the urgent levels take ``rd_req.held_onehot``, so
-neither compares fields. Each bank has its own round-robin pointer, which moves
-past every port it picks. The ports that come ahead of each port in the
-bank's round are decoded from the pointer, so a request is picked when no port
-ahead of it asks at its level. Request 0 of a port comes before its request 1
-at the same level. A request is left out of a bank's pick when the other
-request of its port has the turn and asks for the same bank at the same
-level.
+Each bank picks from the ``2P`` requests as one vector, with the four held
+levels, the Start level and the plain level picked side by side, so the
+grant of a request is an OR over the banks' picks. The grant is on a
+same-cycle path from the egress request flops back into the egress, so
+everything on that path that does not depend on the requests is formed from
+flops. The bank match takes ``rd_req.bank_onehot``, which the egress decodes
+from ``addr.bank`` and clears with the request valid, and the held levels
+take ``rd_req.held_onehot``, so neither compares fields. Each bank has its
+own round-robin pointer, which moves past every port it picks. The ports
+that come ahead of each port in the bank's round are decoded from the
+pointer, so a request is picked when no port ahead of it asks at its level.
+Request 0 of a port comes before its request 1 at the same level. A request
+is left out of a bank's pick when the other request of its port has the turn
+and asks for the same bank at the same level.
 
-A level is taken when no lower urgent level of the bank is asked for, and
-the plain pick when no urgent level is. These conditions are found in
-parallel with the picks and gate them afterwards, so the search for the
-lowest level is not on the path from ``rd_req`` to ``rd_gnt``. A bank grants
-the same request as it would with the level found first.
+A held level is taken when no lower held level of the bank is asked for,
+the Start level when no held level is, and the plain pick when no urgent
+request is. These conditions are found in parallel with the picks and gate
+them afterwards, so the search for the highest level is not on the path from
+``rd_req`` to ``rd_gnt``. A bank grants the same request as it would with
+the level found first. The precedence between the two requests of a port is
+likewise formed from the request flops in parallel with the picks and only
+gates the grant of each request.
 
-The aged and due flags of each bank are flops, loaded one cycle ahead from the
-walker's age counter. A due flag hides every port request of its bank at the
-bank match, so the pick itself is unchanged. When two banks pick the same port
-in one cycle, the port keeps its urgent request over a plain one, and the
-request that has the turn when both are at the same level. The other bank
-stays idle for that cycle. An urgent request 0 granted this way gives a
-waiting request 1 the turn, as any grant of request 0 does. For a walker
-grant, ``bank_rd.walker`` is set, ``bank_rd.tag`` carries the chain index from
-the request, and ``bank_rd.port`` and ``release_cell.dst`` are 0.
+The aged and due flags of each bank are flops, loaded one cycle ahead from
+the walker's age counter. A due flag hides every port request of its bank at
+the bank match, so the pick itself is unchanged.
 
 The unit asserts that the one-hot fields of a valid request match its
-``addr.bank`` and ``held``, that ``bank_onehot`` is zero otherwise, and that
-no urgent request is picked while another urgent request of its bank holds
-fewer cells. That check compares ``held`` directly,
-independently of the level picks.
+``addr.bank`` and ``held``, that ``bank_onehot`` is zero otherwise, that no
+Start request is granted while an urgent request with ``start`` clear asks
+its bank, that no urgent request with ``start`` clear is picked while
+another of its bank holds fewer cells, and that a port picked by two banks
+keeps the request that the rule above names. These checks compare ``urgent``,
+``start`` and ``held`` directly, independently of the level picks.
 
 4.9.1 Read lead
 ~~~~~~~~~~~~~~~
