@@ -2320,7 +2320,7 @@ with the arrival that both sides use.
 =================================================  ==============================  ===========  ==========  ============
 Sender                                             Receiver                        Output (ps)  Input (ps)  Arrival (ps)
 =================================================  ==============================  ===========  ==========  ============
-Read scheduler ``rd_gnt``                          Egress ``rd_gnt``               856          1,020       1,020
+Read scheduler ``rd_gnt``                          Egress ``rd_gnt``               776          1,100       1,100
 Read scheduler ``wk_gnt``                          Link memory ``wk_gnt``          856          1,020       1,020
 Link memory ``walk_ready``                         Ingress                         876          1,000       1,000
 Link memory ``rel_ready``                          Reference counts                876          1,000       1,000

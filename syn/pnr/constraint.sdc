@@ -25,7 +25,9 @@ set chip_outputs {s_axis_tready m_axis_* xoff_tx s_axil_* irq}
 set reset_max $input_max
 
 # Ports whose sender is logic deeper than a few gates move the arrival later
-# and share the cycle between sender and receiver. The descriptor limits leave
+# and share the cycle between sender and receiver. The read grant passes the
+# bank picks of five urgent levels and the port precedence, so it arrives at
+# 1,100 ps, while the walker grant keeps 1,020 ps. The descriptor limits leave
 # admission_main straight from flops and arrive earlier, to give the counters'
 # limit compare the time that it needs before port_open. The slice's outputs
 # get 13 to 18 ps over their arrivals after global routing. stream_ack is one
@@ -37,9 +39,9 @@ set reset_max $input_max
 #
 # Unit                    Port                     Dir     Max delay (ps)
 set split_budgets {
-  dtm_read_sched          rd_gnt                   output    856
+  dtm_read_sched          rd_gnt                   output    776
   dtm_read_sched          wk_gnt                   output    856
-  dtm_egress              rd_gnt                   input    1020
+  dtm_egress              rd_gnt                   input    1100
   dtm_link_memory         wk_gnt                   input    1020
   dtm_link_memory         walk_ready               output    876
   dtm_link_memory         rel_ready                output    876
