@@ -56,7 +56,7 @@ module dtm_control_shadow #(
   localparam int unsigned SliceDescReset = LaneDescs - DescReserveReset;
   localparam int unsigned PortDescReset = SliceDescReset / 2;
   localparam int unsigned XonHystReset = 32;
-  localparam int unsigned EgrCfgReset = 'h23;
+  localparam int unsigned EgrCfgReset = 'h33;
   localparam int unsigned WredWeightReset = 4;
   localparam int unsigned QuantumReset = 2048;
   localparam int unsigned QueueDtReset = 1;

@@ -197,6 +197,8 @@ module dtm_egress_read #(
   logic          [CELLS_W-1:0] create_left    [2];
   logic          [CELLS_W-1:0] create_count   [2];
   logic          [CELLS_W-1:0] create_commit  [2];
+  logic          [  NeedW-1:0] create_need    [2];
+  logic                        create_whole   [2];
   rd_req_t                     request_q      [2];
   logic                        request_valid_q[2];
   logic          [  Banks-1:0] request_bank_q [2];
@@ -207,6 +209,9 @@ module dtm_egress_read #(
   logic                        watch_valid    [2];
   logic                        watch_complete [2];
   logic                        complete_q     [2];
+  logic                        look_q         [2];
+  logic                        look_moved     [2];
+  logic                        look_moved_q   [2];
 
   // Multicast copies waiting to report completion
   logic                        done_pending   [2];
@@ -269,6 +274,20 @@ module dtm_egress_read #(
 
       watch_next[e] = progress[engine_active[e]?engine_packet[e].src : desc_head.src];
     end
+
+    // A short cut-through packet starts whole, like a stored one, when its
+    // ingress has begun another packet by the time the engine takes it. One
+    // that was only just completed keeps its cut-through start, so that
+    // frames of 3 cells do not add a chain loop to the cut-through latency.
+    // The progress is first seen in the cycle after the take, which is also
+    // the earliest cycle of the first read.
+    for (int e = 0; e < 2; e++) begin
+      look_moved[e]   = look_q[e] ? (watch_q[e].valid &&
+                        (addr_t'(watch_q[e].head) != engine_packet[e].head)) : look_moved_q[e];
+      create_whole[e] = engine_active[e] && create_first[e] && create_packet[e].ct &&
+                        (create_left[e] <= CELLS_W'(WholeCells)) && look_moved[e];
+      create_need[e]  = create_whole[e] ? NeedW'(create_left[e]) : create_packet[e].need;
+    end
   end
 
   assign create = engine_create[0] || engine_create[1];
@@ -311,20 +330,26 @@ module dtm_egress_read #(
   // A packet whose first slot is at the head has started once the output
   // sends, and is due to start once all its start cells are granted. Reads
   // of both are urgent at the frame's held level. Reads of any other packet
-  // cannot underrun, so only the low mark and port_urgent lift them, at the
-  // top held level.
+  // cannot underrun. They go to the start level, below every frame read, when
+  // the FIFO is low, the port is below its minimum rate or the port has run
+  // dry, and are plain otherwise.
   logic [ SlotW-1:0] head_slot;
   logic              fifo_low;
+  logic              port_dry;
+  logic              start_rank;
   logic              engine_head    [2];
   logic              engine_started [2];
   logic              engine_due     [2];
   logic              engine_frame   [2];
   logic              started_q      [2];
   logic [       1:0]             urgent_next;
+  logic [       1:0]             start_next;
   logic [       1:0][HELD_W-1:0] held_next;
 
-  assign head_slot = alloc_slot - SlotW'(filled_count + flight_count);
-  assign fifo_low  = filled_count < CountW'(cfg.egr_low_mark);
+  assign head_slot  = alloc_slot - SlotW'(filled_count + flight_count);
+  assign fifo_low   = filled_count < CountW'(cfg.egr_low_mark);
+  assign port_dry   = !sending && (filled_count == '0);
+  assign start_rank = fifo_low || port_urgent || port_dry;
 
   always_comb begin
     for (int e = 0; e < 2; e++) begin
@@ -333,7 +358,8 @@ module dtm_egress_read #(
       engine_due[e]     = !sending && !started_q[e] && engine_head[e] &&
                           (frame_held >= CountW'(engine_packet[e].need));
       engine_frame[e]   = (sending && engine_started[e]) || engine_due[e];
-      urgent_next[e]    = engine_frame[e] || fifo_low || port_urgent;
+      urgent_next[e]    = engine_frame[e] || start_rank;
+      start_next[e]     = !engine_frame[e] && start_rank;
       held_next[e]      = engine_frame[e] ? held_frame : HELD_W'(HeldMax);
     end
   end
@@ -362,7 +388,7 @@ module dtm_egress_read #(
     create_meta.sop  = create_first[create_engine];
     create_meta.eop  = (create_left[create_engine] == CELLS_W'(1));
     create_meta.tail = create_meta.eop ? create_packet[create_engine].tail : '1;
-    create_meta.need = create_packet[create_engine].need;
+    create_meta.need = create_need[create_engine];
     create_meta.ecn  = create_packet[create_engine].ecn;
     create_meta.ct   = create_packet[create_engine].ct;
     create_meta.src  = create_packet[create_engine].src;
@@ -381,6 +407,8 @@ module dtm_egress_read #(
         watch_valid[e]     <= 1'b0;
         complete_q[e]      <= 1'b0;
         started_q[e]       <= 1'b0;
+        look_q[e]          <= 1'b0;
+        look_moved_q[e]    <= 1'b0;
       end
     end else begin
       for (int e = 0; e < 2; e++) begin
@@ -418,6 +446,9 @@ module dtm_egress_read #(
         end else if (engine_active[e] && watch_valid[e] && watch_complete[e]) begin
           complete_q[e] <= 1'b1;
         end
+
+        look_q[e]       <= engine_load[e];
+        look_moved_q[e] <= look_moved[e];
       end
     end
   end
@@ -427,6 +458,8 @@ module dtm_egress_read #(
       watch_q[e] <= watch_next[e];
       if (engine_load[e]) begin
         engine_packet[e] <= desc_packet;
+      end else if (engine_create[e]) begin
+        engine_packet[e].need <= create_need[e];
       end
       if (engine_load[e] || engine_ptr_next[e]) begin
         engine_addr[e]  <= create_addr[e];
@@ -443,7 +476,7 @@ module dtm_egress_read #(
         request_q[e].tc   <= create_packet[e].tc;
       end
       request_q[e].urgent      <= urgent_next[e];
-      request_q[e].start       <= 1'b0;
+      request_q[e].start       <= start_next[e];
       request_q[e].held        <= held_next[e];
       request_q[e].held_onehot <= held_onehot_next[e];
       if (engine_create[e] && create_first[e]) begin
@@ -584,8 +617,8 @@ module dtm_egress_read #(
   else $error("port %0d: request withdrawn or changed before its grant", PORT);
   a_held_level :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req_valid[0] && rd_req_valid[1] |-> rd_req[0].held == HELD_W'(HeldMax) ||
-      rd_req[1].held == HELD_W'(HeldMax))
+      rd_req_valid[0] && rd_req_valid[1] |-> !(rd_req[0].urgent && !rd_req[0].start) ||
+      !(rd_req[1].urgent && !rd_req[1].start))
   else $error("port %0d: both requests ranked as the frame being sent", PORT);
   a_held_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -597,16 +630,22 @@ module dtm_egress_read #(
   else $error("port %0d: scaled held count below the cells held", PORT);
   a_urgent_low_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req_valid[0] |-> rd_req[0].urgent == $past(
-      urgent_next[0]
-  ))
+      rd_req_valid[0] |-> rd_req[0].urgent == $past(urgent_next[0]) &&
+      rd_req[0].start == $past(start_next[0]))
   else $error("port %0d: request urgency does not follow its packet", PORT);
   a_urgent_low_1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req_valid[1] |-> rd_req[1].urgent == $past(
-      urgent_next[1]
-  ))
+      rd_req_valid[1] |-> rd_req[1].urgent == $past(urgent_next[1]) &&
+      rd_req[1].start == $past(start_next[1]))
   else $error("port %0d: request urgency does not follow its packet", PORT);
+  a_start_level_0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid[0] && rd_req[0].start |-> rd_req[0].urgent && rd_req[0].held == HELD_W'(HeldMax))
+  else $error("port %0d: start-level request not urgent at the top held level", PORT);
+  a_start_level_1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid[1] && rd_req[1].start |-> rd_req[1].urgent && rd_req[1].held == HELD_W'(HeldMax))
+  else $error("port %0d: start-level request not urgent at the top held level", PORT);
 
   // Reads of the frame being sent or due to start, found from the first-cell
   // marks and start counts of the slots rather than from the engines. No slot
@@ -641,22 +680,31 @@ module dtm_egress_read #(
   for (genvar e = 0; e < 2; e++) begin : g_rank
     logic              waited;
     logic              frame_last;
+    logic              lifted_last;
     logic [HELD_W-1:0] held_last;
 
     always_ff @(posedge clk) begin
-      waited     <= rst_n && rd_req_valid[e] && !rd_gnt[e];
-      frame_last <= frame_slot[e] && (sending || head_due);
-      held_last  <= held_frame;
+      waited      <= rst_n && rd_req_valid[e] && !rd_gnt[e];
+      frame_last  <= frame_slot[e] && (sending || head_due);
+      lifted_last <= (filled_count < CountW'(cfg.egr_low_mark)) || port_urgent ||
+                     (!sending && filled_count == '0);
+      held_last   <= held_frame;
     end
 
     a_frame_rank :
     assert property (@(posedge clk) disable iff (!rst_n)
-        waited && frame_last |-> rd_req[e].urgent && rd_req[e].held == held_last)
+        waited && frame_last |-> rd_req[e].urgent && !rd_req[e].start &&
+        rd_req[e].held == held_last)
     else $error("port %0d: read %0d of the frame being sent not urgent at its held level", PORT, e);
     a_later_rank :
     assert property (@(posedge clk) disable iff (!rst_n)
-        waited && !frame_last |-> rd_req[e].held == HELD_W'(HeldMax))
+        waited && !frame_last |-> rd_req[e].held == HELD_W'(HeldMax) &&
+        rd_req[e].urgent == lifted_last)
     else $error("port %0d: read %0d of a later packet ranked as the frame being sent", PORT, e);
+    a_later_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        waited && !frame_last |-> !(rd_req[e].urgent && !rd_req[e].start))
+    else $error("port %0d: read %0d of a packet not started ranked with started frames", PORT, e);
     a_held_follows :
     assert property (@(posedge clk) disable iff (!rst_n)
         rd_req_valid[e] |-> rd_req[e].held == $past(held_next[e]))
@@ -697,6 +745,36 @@ module dtm_egress_read #(
       engine_create[1] && engine_active[1] && !complete_q[1] && !watch_complete[1]
       |-> watch_q[1].committed >= create_count[1] + CELLS_W'(2))
   else $error("port %0d: cut-through cell read before its successor was committed", PORT);
+
+  // Whole start of short cut-through packets
+  // The ingress state at the take is sampled here from the progress inputs,
+  // not from the engine's registered copy.
+  for (genvar e = 0; e < 2; e++) begin : g_ct_whole
+    logic               first_read;
+    logic               first_ct;
+    logic [CELLS_W-1:0] first_cells;
+    logic [  SlotW-1:0] first_slot;
+    logic               moved_at_take;
+
+    always_ff @(posedge clk) begin
+      first_read  <= rst_n && engine_create[e] && create_first[e];
+      first_ct    <= create_packet[e].ct;
+      first_cells <= create_left[e];
+      first_slot  <= alloc_slot;
+      if (engine_load[e]) begin
+        moved_at_take <= progress[desc_head.src].valid &&
+                         (addr_t'(progress[desc_head.src].head) != addr_t'(desc_head.head));
+      end
+    end
+
+    a_ct_whole :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        first_read && first_ct && first_cells <= CELLS_W'(WholeCells) && moved_at_take
+        |-> slot_need[first_slot] == NeedW'(first_cells))
+    else $error("port %0d: short cut-through packet of a moved-on ingress does not start whole",
+                PORT);
+  end
+
   a_ct_first_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
       engine_load[0] && desc_head.ct |-> !engine_create[0])

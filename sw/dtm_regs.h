@@ -262,7 +262,7 @@ extern "C" {
 
 #define DTM_COMMIT_RESET            0u
 #define DTM_XON_HYST_RESET          32u
-#define DTM_EGR_CFG_RESET           0x23u
+#define DTM_EGR_CFG_RESET           0x33u
 #define DTM_WRED_WEIGHT_RESET       4u
 #define DTM_CLASS_CFG_RESET         0u
 #define DTM_QUANTUM_RESET           2048u

@@ -664,7 +664,7 @@ package dtm_tb_pkg;
       shadow.desc_reserve     = defaults.desc_reserve;
       shadow.slice_desc_limit = defaults.slice_desc_limit;
       shadow.port_desc_limit  = defaults.port_desc_limit;
-      shadow.egr_start        = 2;
+      shadow.egr_start        = 3;
       shadow.xon_hyst         = XON_HYST_RESET;
       for (int g = 0; g < PGS; g++) begin
         shadow.pg_min[g]      = defaults.pg_min;

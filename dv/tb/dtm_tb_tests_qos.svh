@@ -1883,7 +1883,7 @@ function automatic void map_build();
   map_add("SHARED_SIZE", REG_SHARED_SIZE, KIND_RW, shared_reset, 32'h1ffff);
   map_add("SLICE_DESC_LIMIT", REG_SLICE_DESC_LIMIT, KIND_RW, slice_reset, 32'hffff);
   map_add("XON_HYST", REG_XON_HYST, KIND_RW, 32, 32'hffff);
-  map_add("EGR_CFG", REG_EGR_CFG, KIND_RW, 32'h23, 32'hff);
+  map_add("EGR_CFG", REG_EGR_CFG, KIND_RW, 32'h33, 32'hff);
   map_add("WRED_WEIGHT", REG_WRED_WEIGHT, KIND_RW, 4, 32'hf);
   map_add("DESC_RESERVE", REG_DESC_RESERVE, KIND_RW, reserve_reset, 32'hffff);
   map_add("PORT_DESC_LIMIT", REG_PORT_DESC_LIMIT, KIND_RW, port_reset, 32'hffff);
