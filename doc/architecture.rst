@@ -1501,36 +1501,43 @@ than bounding one wait.
 
 Every read that can end a frame in an underrun is urgent at the ``held`` of
 its frame, whatever ``EGR_LOW``, because it belongs to the frame being sent
-or to the packet due to start (Section 4.10.1). Every other read is plain or
-urgent at ``held`` = 3, so it ranks below every read holding fewer than 3
-cell times and takes no bank cycle from one. A read that waits at ``held`` =
-3 rises to 2 when its frame holds less than 3 cell times, which leaves it
-about the lead of the third cell of a stored start, and from then on it is
-counted below.
+or to the packet due to start (Section 4.10.1). These are the counted reads.
+Every other read belongs to a packet that has not started and is plain or
+at the start level, which lies below every urgent ``held`` level (Section
+4.9). Such a read is never counted, whatever ``EGR_LOW`` and
+``port_urgent``, and it never takes a bank cycle from a counted read. A
+counted read at ``held`` = 3 therefore waits only behind other counted reads,
+and it rises to ``held`` = 2 when its frame holds less than 3 cell times. The
+rank is loaded one cycle after the FIFO state it follows, so a read whose
+packet becomes due can lose that one cycle at its former level.
 
-The leads at the reset starts are given in the table below. A stored
-frame starts at the reset ``EGR_START`` of 2 when its second cell has
-arrived. Its third cell is needed 8 beats later, about 9 cycles with the
-two-beat burst, and was requested 4 cycles after the second grant, about a
-cycle before the start. The packet is due from the cycle after its second
+The leads at the reset starts are given in the table below. A stored frame
+of 4 cells or more starts at the reset ``EGR_START`` of 3 when its third cell
+has arrived. Its fourth cell is needed 12 beats later, about 14 cycles with
+the two-beat burst, and was requested 4 cycles after the third grant, about
+a cycle before the start. The packet is due from the cycle after its third
 grant when it is at the head of the FIFO, so this read is urgent at
-``held`` = 2 from its request. A packet queued behind the frame being sent
+``held`` = 3 from its request. A packet queued behind the frame being sent
 becomes due when the head of the FIFO reaches its first cell, which is also
 the earliest cycle of its start, and a read of it still waiting then turns
-urgent at ``held`` = 2 one cycle later, with a lead of about 3. A
+urgent at ``held`` = 3 one cycle later, with a lead of about 8. A
 cut-through frame at the reset ``PORT_CT_START`` of 2 requests cell ``k``
 only once cell ``k+1`` is committed (Section 4.10.2), and its ingress writes
 at the rate at which the port sends, so its lead does not grow past that of
-its start.
+its start. A cut-through frame of 4 cells or more that is already complete
+is read like a stored frame but starts at 2 cells, so its third cell has a
+lead of about 4, or about 3 when it starts right after another frame.
 
 =========================================  ==========  ============
 Read                                       ``held``    Lead
 =========================================  ==========  ============
-Third cell of a stored frame of 4 cells    2           about 4
+Fourth cell of a stored frame of 4 cells   3           about 9
 or more at its start
-The same, frame started right after        2           about 3
+The same, frame started right after        3           about 8
 another and read still waiting
 Any read of a cut-through frame            1 or 2      about 4
+Third cell of a complete cut-through       2           about 3
+frame started right after another
 Stored frame after reads without wait      3           11 or more
 =========================================  ==========  ============
 
@@ -1544,15 +1551,15 @@ then supplies every read of a bank whenever some order of its reads does.
 
 The coverage is one budget per bank. In any window of ``L + 1`` cycles at
 one bank, with ``L`` the smallest lead of the reads ready in the window, at
-most ``L + 1`` reads may fall due in it. These are the reads of frames being
-sent or due to start whose lead ends in the window, the due walker read, and
-a due release read if the free paths add one (each at most 1 in 33 cycles).
-First cells and other reads of packets that have not started are not
-counted, whatever ``EGR_LOW`` and ``port_urgent``. A cut-through frame that
+most ``L + 1`` reads may fall due in it. These are the counted reads whose
+lead ends in the window, the due walker read, and a due release read if the
+free paths add one (each at most 1 in 33 cycles). A cut-through frame that
 the speed rule holds at its start (Section 4.10.3) is due while it waits for
 its ingress, so its reads are counted although it cannot underrun yet. At
-the reset starts ``L`` is about 4, so five reads fit in five cycles. The margin of a case is ``L``
-less the longest wait, with the due walker read counted.
+the reset starts ``L`` is about 4 for the reads of cut-through frames, so
+five of them fit in five cycles, and about 9 for the first read after a
+stored start, so ten of those fit in ten cycles. The margin of a case is
+``L`` less the longest wait, with the due walker read counted.
 
 Every cell after the first of a packet avoids the banks of the packet's
 previous 7 cells in the full build (Section 4.4). A 100 Gb/s port reading
@@ -1579,11 +1586,14 @@ Reads of one bank                                  Longest wait  Margin
 Up to five 100 Gb/s ports reading consecutive      5             6 or more
 stored cells after their starts, and the due
 walker read
+Up to eight stored starts of frames of 4 cells     8             1
+or more with their fourth cells in the bank,
+and the due walker read
 Up to three cut-through reads ready at once, and   3             1
 the due walker read
-Five reads due in five cycles: reads at a lead of  4             0
-about 4 (stored starts and cut-through reads),
-the due walker read and a due release read
+Five reads due in five cycles: cut-through reads   4             0
+at a lead of about 4, the due walker read and a
+due release read
 =================================================  ============  ==========
 
 Five ports at 100 Gb/s need 0.92 reads per cycle, the due walker read
@@ -1602,11 +1612,15 @@ Reads of one bank above one per cycle over a long  Each port loses lead until on
 stretch, such as six or more ports at 100 Gb/s     Six ports need 1.10 reads per cycle
 reading consecutive stored cells, or five beside
 a steady stream of cut-through reads
-Six or more reads due within five cycles at a      The last read waits 5 cycles or more. Examples
-lead of about 4, or five within four cycles when   are five stored starts of frames of 4 cells or
-one of them has a lead of about 3, the due walker  more with their third cells in the bank beside
-read and a due release read counted                the due walker read, and four such starts beside
-                                                   one cut-through read and the due walker read
+More reads due in a window than its length plus    The last read waits longer than its lead.
+one, the due walker read and a due release read    Examples are nine stored starts with their fourth
+counted                                            cells in the bank beside the due walker read and a
+                                                   due release read, and five starts at 2 cells of
+                                                   complete cut-through frames (of 4 cells or more,
+                                                   or of 3 cells that their ingresses did not follow
+                                                   with another packet) or of stored frames at an
+                                                   ``EGR_START`` of 2, with their third cells in the
+                                                   bank beside the due walker read
 Cut-through cells of several frames written to     The reads become ready up to once per cycle, and
 one bank in consecutive cycles, which the          the lead of about 4 is spent
 distributor allows only when no other bank is
@@ -1615,12 +1629,9 @@ A port below 100 Gb/s near the end of a part-sent  It ranks with ports holding 3
 head cell, with no other cell of its frame held    may be nearer, up to one of its own cell times
 =================================================  ==================================================
 
-A reset ``EGR_START`` of 3 would give the third cell of a stored start a lead
-of about 9 cycles and take stored starts out of the budget at a lead of 4, at
-the cost of one cell time (5.46 cycles at 100 Gb/s) of stored latency. It
-has no effect on cut-through frames. The reset value is 2. The egress output
-asserts that a stored frame never underruns (``a_stored_underrun``), so a
-test that reaches one of the uncovered cases fails.
+The egress output asserts that a stored frame never underruns
+(``a_stored_underrun``), so a test that reaches one of the uncovered cases
+fails.
 
 4.10 Egress (``dtm_egress``, one per port)
 ------------------------------------------
@@ -1673,18 +1684,24 @@ packet of its engine. A read of the frame being sent is urgent, at the
 the head of the FIFO once every cell of its start (Section 4.10.3) has been
 granted. Such a packet is due to start, because it then starts as soon as
 that data arrives. Every other read belongs to a packet that has not started
-and cannot underrun, so it has ``held`` = 3 and is urgent only while the FIFO
-holds fewer than ``EGR_LOW`` cells whose data has arrived or ``port_urgent``
-is high. The rule for each read is given in the table below.
+and cannot underrun. It is placed at the start level (``urgent`` and
+``start`` set, ``held`` = 3) while the FIFO holds fewer than ``EGR_LOW``
+cells whose data has arrived, while ``port_urgent`` is high, or while the
+port sends no frame and its FIFO holds no arrived cell, whatever
+``EGR_LOW``. Otherwise it is plain. A read of a packet that has not started
+therefore never ties with a read of a started or due frame. The rule for
+each read is given in the table below.
 
-==========================================  ===========================  =============
-Read of                                     Urgent                       ``held``
-==========================================  ===========================  =============
-The frame being sent                        Always                       Of the frame
-The head packet, its start cells granted    Always                       Of the packet
-Any other packet                            FIFO below ``EGR_LOW``, or   3
-                                            ``port_urgent``
-==========================================  ===========================  =============
+==========================================  ==========  =========  =============
+Read of                                     ``urgent``  ``start``  ``held``
+==========================================  ==========  =========  =============
+The frame being sent                        1           0          Of the frame
+The head packet, its start cells granted    1           0          Of the packet
+Any other packet, FIFO below ``EGR_LOW``,   1           1          3
+``port_urgent`` high, or port idle with
+no arrived cell
+Any other packet, otherwise                 0           0          3
+==========================================  ==========  =========  =============
 
 The engine whose packet is being sent is found from the head slot of the
 FIFO, which is ``alloc_slot`` less the cells reserved (``filled_count`` plus
@@ -1698,12 +1715,13 @@ The cells held are counted from the head of the FIFO up to the packet's last
 cell or to the first read not yet granted, whichever comes first, so that
 cells of the next packet are never counted. The count is scaled by the port's
 speed code to cell times of a 100 Gb/s port (times 1, 2, 4 and 10 for 100,
-50, 25 and 10 Gb/s) and capped at 3. The urgent bit and ``held`` of both
-request registers are loaded in every cycle, for a new and a waiting request
-alike, so they lag the FIFO by one cycle. A waiting read can therefore rise
-to urgent when its packet becomes due, and fall back when its frame ends in
-an underrun. The read of the frame being sent never ranks below the other
-request of its port, which is at ``held`` = 3 or plain.
+50, 25 and 10 Gb/s) and capped at 3. The ``urgent`` and ``start`` bits and
+``held`` of both request registers are loaded in every cycle, for a new and a
+waiting request alike, so they lag the FIFO by one cycle. A waiting read can
+therefore rise to the level of its frame when its packet becomes due, and
+fall back when its frame ends in an underrun. The read of the frame being
+sent never ranks below the other request of its port, which is at the start
+level or plain.
 
 The read scheduler's grant is combinational from these registers (Section
 4.9), so each request also carries one-hot copies of its bank and level.
@@ -1740,7 +1758,12 @@ of its ingress and not by the FIFO level.
 A frame starts when the FIFO holds, from its first cell on, the number of
 cells given in the table below, or when its last cell has arrived. The
 threshold is taken from the active configuration when the descriptor enters
-its read engine, which is the packet boundary of the egress.
+its read engine, which is the packet boundary of the egress. A cut-through
+frame of up to 3 cells starts whole when its ingress has already begun a
+later packet as its engine takes it. The engine first sees the progress of
+the ingress in the cycle after it takes the frame (Section 4.10.2), which is
+also the earliest cycle of the first read, and decides the start from that
+look.
 
 =========================================  ==================================================
 Frame                                      Cells held before the first beat
@@ -1748,7 +1771,9 @@ Frame                                      Cells held before the first beat
 Store-and-forward, unicast, 1 to 3 cells   ``cells``
 Store-and-forward, unicast, 4 cells or     ``min(cells, EGR_START)``
 more
-Cut-through, unicast                       ``min(cells, PORT_CT_START[p])``
+Cut-through, unicast, 1 to 3 cells, its    ``cells``
+ingress on a later packet when taken
+Cut-through, unicast, other                ``min(cells, PORT_CT_START[p])``
 Multicast                                  ``min(cells, max(S, 4))``, ``S`` the value above
 =========================================  ==================================================
 
@@ -1757,50 +1782,62 @@ rule is checked again with the active configuration at the start of a
 cut-through frame. When the speed code of the ingress is now above that of
 the port, the frame also waits until its engine has seen the packet complete.
 
-A stored frame of up to 3 cells has no read after its first beat, so it
-cannot underrun wherever its cells lie. The limit of 3 cells is set by the
-reads that one bank can be asked for over a long stretch. A read after the
-start of a stored frame is a read of cell 3 or later at ``EGR_START`` 2.
-Any 8 consecutive cells of a packet lie in different banks in the full build
-(Section 4.4), so a frame of ``c`` cells has at most ``ceil((c - 2) / 8)``
-such reads in one bank, and a 100 Gb/s port sending such frames back to back
-takes ``5.46c`` cycles per frame. The distributor allows the same position
-of every frame to lie in one bank, and a cell placed under the waiver of
-Section 4.4 can add one read. The figures that Section 4.9.1 uses are given
-in the table below, for the 16 ports of the full build at 100 Gb/s.
+A frame of up to 3 cells that starts whole has no read after its first
+beat, so it cannot underrun wherever its cells lie. The limit of 3 cells is
+set by the reads that one bank can be asked for over a long stretch. A read
+after the start of a frame started at ``S`` cells is a read of cell ``S`` or
+later, counted from 0. Any 8 consecutive cells of a packet lie in different
+banks in the full build (Section 4.4), so a frame of ``c`` cells has at most
+``ceil((c - S) / 8)`` such reads in one bank, and a 100 Gb/s port sending
+such frames back to back takes ``5.46c`` cycles per frame. The distributor
+allows the same position of every frame to lie in one bank, and a cell
+placed under the waiver of Section 4.4 can add one read. The figures that
+Section 4.9.1 uses are given in the table below, for the 16 ports of the
+full build at 100 Gb/s.
 
 ==========================================================  ================
 Figure                                                      Value
 ==========================================================  ================
-Stored frame started whole                                  1 to 3 cells
+Stored or cut-through frame started whole                   1 to 3 cells
 Reads after the start in one bank, frames of 3 cells        0.98 per cycle
 started at 2 cells
 Reads after the start in one bank, frames of 4 cells or     0.73 per cycle
-more started at 2 cells
+more started at 2 or 3 cells
 Due walker and release reads of one bank                    0.06 per cycle
-Lead of the first read after a stored start at 2 cells      about 4 cycles
+Lead of the first read after a stored start at the reset    about 9 cycles
+``EGR_START`` of 3
+Lead of the first read after a start at 2 cells             about 4 cycles
 ==========================================================  ================
 
 Frames of 3 cells started at 2 cells would ask one bank for 1.04 reads per
 cycle with the walker and release reads, more than it gives, so every port
-would lose lead until one underran. Frames of 4 cells or more stay below one
-read per cycle, because ``ceil((c - 2) / 8) / c`` is largest at ``c`` = 4.
-Over a few cycles their reads are counted as in Section 4.9.1, where a stored
-start still reads its third cell with a lead of about 4 cycles.
+would lose lead until one underran. This holds for complete cut-through
+frames as for stored ones, because both are read without waiting for their
+ingress. An ingress writing such frames back to back has begun the next
+packet by the time each of them is complete, so every frame of the run that
+waits in a queue until then starts whole, except the last. A frame that its
+ingress has not followed with another keeps its cut-through start. Starting it whole would add a chain loop (4 cycles) to
+the first-beat latency of frames of 3 cells only, and widen the spread that
+the interface specification (Section 4.4) bounds to 4 cycles. Frames of 4
+cells or more stay below one read per cycle, because
+``ceil((c - S) / 8) / c`` is largest at ``c`` = 4 for a start ``S`` of 2 or
+3. Over a few cycles their reads are counted as in Section 4.9.1.
 
-Covering the stored starts of all 16 ports in one short window needs more
-lead. The reads due at one bank there are one per port, the due walker read
-and a due release read, so they need a lead of 17 cycles, which a start of 5
-cells gives (about 20 cycles). The urgent bound of 32 cycles alone needs a
-start of 8. Each cell of start adds one cell time of latency (5.46 cycles at
-100 Gb/s) and costs throughput after short frames. A packet's engine starts
-only once the engine before it has asked for its last cell, and it follows
-its chain at one read in 4 cycles, so the start of a long frame comes about
-4 cycles per start cell after the read of a short frame before it, while a
-64-byte frame leaves in less than 4 cycles. The reset ``EGR_START`` is
-therefore 2. A stored frame of up to 3 cells that starts whole waits one
-chain loop (4 cycles) longer than at a start of 2, and no other frame
-changes.
+The reset ``EGR_START`` is 3. A stored start then reads its fourth cell with
+a lead of about 9 cycles, which covers about eight stored starts in one bank
+beside the due walker read (Section 4.9.1), at one cell time (5.46 cycles at
+100 Gb/s) of latency more than a start of 2. Covering the stored starts of
+all 16 ports in one short window needs more lead. The reads due at one bank
+there are one per port, the due walker read and a due release read, so they
+need a lead of 17 cycles, which a start of 5 cells gives (about 20 cycles).
+The urgent bound of 32 cycles alone needs a start of 8. Each cell of start
+adds one cell time of latency and costs throughput after short frames. A
+packet's engine starts only once the engine before it has asked for its
+last cell, and it follows its chain at one read in 4 cycles, so the start
+of a long frame comes about 4 cycles per start cell after the read of a
+short frame before it, while a 64-byte frame leaves in less than 4 cycles.
+A cut-through frame of up to 3 cells that starts whole waits one chain loop
+(4 cycles) longer than at a start of 2.
 
 Once started, a frame has no idle cycle until its last beat. ``tuser.ecn`` is
 the descriptor's ECN mark on every beat. The last beat carries ``tkeep`` from

@@ -233,14 +233,22 @@ Frame                                        Cells held before the first beat
 ===========================================  ==================================================
 Store-and-forward, unicast, 1 to 3 cells     ``cells``
 Store-and-forward, unicast, 4 cells or more  ``min(cells, S)``
-Cut-through, unicast                         ``min(cells, S)``
+Cut-through, unicast, 1 to 3 cells, its      ``cells``
+ingress already storing a later frame when
+the egress begins to read it
+Cut-through, unicast, other                  ``min(cells, S)``
 Admitted to more than one port, either mode  ``min(cells, max(S, 4))``
 ===========================================  ==================================================
 
-A store-and-forward unicast frame of up to 3 cells starts only when all its
-cells are held, whatever ``EGR_START`` gives, because the last cells of such
-frames for every port can lie in one memory bank, whose reads could not then
-be supplied in time (Debrecen-TM Architecture, Section 4.10.3).
+A unicast frame of up to 3 cells starts only when all its cells are held,
+whatever ``EGR_START`` or ``PORT_CT_START`` gives, when it is stored and
+forwarded, or when it is cut through and its ingress port has already begun
+to store a later frame when the egress begins to read it. The last cells of
+such frames for every port can lie in one memory bank, whose reads could not
+then be supplied in time (Debrecen-TM Architecture, Section 4.10.3). Any
+other cut-through frame keeps the start of the table, so that the latency of
+Section 4.4 does not depend on whether a short frame was completed just
+before the egress reads it.
 
 Both registers keep the value written and return it when read. The
 effective start is the value written from 2 to 8. A write of 0 or 1 gives an
@@ -248,7 +256,8 @@ effective start of 2, and a write above 8 (9 to 15 for ``EGR_START``, 9 to
 127 for ``PORT_CT_START``) gives 8. A start of one cell is not offered,
 because the next cell's data could then arrive only as the last beat of the
 first cell leaves, and one cycle of wait in the read scheduler would end the
-frame in an underrun.
+frame in an underrun. ``EGR_START`` resets to 3, so at reset a stored frame
+of 4 cells or more starts with 3 cells held.
 
 The MAC must keep to its line rate as measured by a credit bucket. The bucket
 gains the rate of the port's speed code (``PORT_CFG``) in every cycle, holds
@@ -262,13 +271,21 @@ already being read arrives, is urgent at the bank read ports, whatever
 ``EGR_LOW``. Among urgent reads, those of a frame that holds fewer cells,
 arrived or being read, go first, and a read of a frame holding 3 cells or
 more goes last (Debrecen-TM Architecture, Sections 4.9 and 4.10.1). The
-reads of packets that have not started cannot end a frame in an underrun
-and are plain, except while the port's FIFO holds fewer than ``EGR_LOW``
-cells of arrived data, from the next cycle on, or the port is below its
-minimum rate (Section 5.2). They are then urgent, level with the reads of
-frames holding 3 cells or more, which shortens the start of a frame at a
-port that has run dry. ``EGR_LOW`` therefore changes the rank of no read
-that can end a frame in an underrun, at any value from 0 to 15.
+reads of packets that have not started cannot end a frame in an underrun.
+They are plain, except in the cases below, where they are placed at a
+start level of their own, below every read of a started or due frame and
+above plain reads. The start level shortens the start of a frame at a port
+that has run dry.
+
+* The port's FIFO holds fewer than ``EGR_LOW`` cells of arrived data, from
+  the next cycle on.
+* The port is below its minimum rate (Section 5.2).
+* The port sends no frame and its FIFO holds no arrived cell, whatever
+  ``EGR_LOW``.
+
+``EGR_LOW`` therefore changes the rank of no read that can end a frame in
+an underrun, at any value from 0 to 15, and a port that has run dry reaches
+the start level even at ``EGR_LOW`` 0.
 
 The egress reads cell ``k`` of a cut-through frame that its ingress is still
 writing only once cell ``k+1`` has been written, or once cell ``k`` has been
@@ -751,7 +768,7 @@ Name                        Address              Access  Reset                  
 ``SHARED_SIZE``             0x0040               RW, S   see below                             16:0 shared pool size in cells
 ``SLICE_DESC_LIMIT``        0x0044               RW, S   see below                             15:0 descriptors per slice, lossy
 ``XON_HYST``                0x0048               RW, S   32                                    15:0 cells
-``EGR_CFG``                 0x004C               RW, S   0x23                                  3:0 ``EGR_LOW`` cells, 7:4 ``EGR_START``
+``EGR_CFG``                 0x004C               RW, S   0x33                                  3:0 ``EGR_LOW`` cells, 7:4 ``EGR_START``
                                                                                                cells
 ``WRED_WEIGHT``             0x0050               RW, S   4                                     3:0 averaging shift
 ``DESC_RESERVE``            0x0054               RW, S   see below                             15:0 descriptors
