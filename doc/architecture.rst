@@ -1524,9 +1524,9 @@ urgent at ``held`` = 3 one cycle later, with a lead of about 8. A
 cut-through frame at the reset ``PORT_CT_START`` of 2 requests cell ``k``
 only once cell ``k+1`` is committed (Section 4.10.2), and its ingress writes
 at the rate at which the port sends, so its lead does not grow past that of
-its start. A cut-through frame of 4 cells or more that is already complete
-is read like a stored frame but starts at 2 cells, so its third cell has a
-lead of about 4, or about 3 when it starts right after another frame.
+its start. A complete cut-through frame that does not start whole (Section
+4.10.3) is read like a stored frame but starts at 2 cells, so its third cell
+has a lead of about 4, or about 3 when it starts right after another frame.
 
 =========================================  ==========  ============
 Read                                       ``held``    Lead
