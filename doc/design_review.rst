@@ -906,24 +906,49 @@ The fill was then built in a different form, because the one reviewed here
 missed the cycle. A waiting stored or cut-through cell reserves the
 least-occupied bank it may use from flops and is granted it in the next
 cycle, unless that bank was another port's offer or a waiting port ahead
-wanted it (Debrecen-TM Architecture, Section 4.4). The state of each finding
-on that RTL and the read rank and stored start reviewed above is given in
-the table below.
+wanted it (Debrecen-TM Architecture, Section 4.4). The findings were then
+taken up as follows. A read of a packet that has not started is ranked on a
+Start level of its own, below every read of a started or due frame and above
+the aged walker, while its port's FIFO is below ``EGR_LOW``, ``port_urgent``
+is high or the port is idle with no arrived cell, and plain otherwise
+(Architecture, Sections 4.9 and 4.10.1). A port whose two requests are picked
+by two banks keeps the one at the higher level. The reset ``EGR_START`` is 3.
+A cut-through frame of up to 3 cells starts whole when its ingress has begun
+a later packet by the time its engine takes it, because starting every
+complete short cut-through frame whole spread ``ct_latency`` to 5 cycles on
+the reduced build (Architecture, Section 4.10.3). DR46_TEXT The state of each
+finding is given in the table below, with results of seed 1 unless named.
 
 =========  ==========================================================================  ==========================================
 ID         State                                                                       Covered by
 =========  ==========================================================================  ==========================================
 DR-43      Fixed. Every cell of the 40-cell frames is placed in the least-occupied     ``top_least_occupied_stored``,
            bank it may use, seeds 1 to 3 on both builds.                               ``top_r_least_occupied_stored``
-DR-45      Open. Reads of packets not yet started are still lifted to ``held`` = 3     none
-           by ``EGR_LOW`` and ``port_urgent``.
-DR-46      Open, not reached by a test.                                                none
-DR-47      Open. A plain read has no bound while urgent reads hold its bank.           none
-DR-48      Open in the text.                                                           none
-DR-49      Stated in Section 4.4. A withheld cell takes its own offer when its         ``top_least_occupied_stored`` (one
-           wanted bank was another port's offer or wanted by a port ahead.             writer only)
-DR-50      ``ct_latency`` gives 37 cycles on both builds in the CI run of this RTL.     ``top_ct_latency``, ``top_r_ct_latency``
-DR-51      Open. Starts of stored frames of 4 cells or more stay at ``EGR_START``.      none
-DR-52      Open, not measured.                                                         none
-DR-53      Open, not reached by a test.                                                none
+DR-45      Fixed. On the RTL before the Start level a long frame of port 6            ``top_start_beside_short``,
+           underran in round 2 at ``EGR_LOW`` 3 and in round 0 at ``EGR_LOW`` 0.       ``top_start_beside_short_low0``,
+           Now no frame underruns in three rounds at either mark, with the             ``top_r_start_beside_short``
+           placement probed in every round.
+DR-46      DR46_STATE                                                                  ``top_ct_reserve_crowd``,
+                                                                                       ``top_r_ct_reserve_crowd``,
+                                                                                       ``unit_distributor_ct_reserve``
+DR-47      Fixed. The idle port's read waited 288 cycles before against a bound of     ``top_low_mark_min_rate``,
+           33, and now waits at most 9 (full) and 1 (reduced, bound 9).                ``top_r_low_mark_min_rate``
+DR-48      Fixed. The port keeps its request at the higher level, proved at 4 ports.   ``unit_read_sched_port_levels``,
+                                                                                       read-scheduler proofs
+DR-49      Stated in Section 4.4. With two writers 13, 11 and 11 of 240 cells on       ``top_r_least_occupied_two``,
+           seeds 1 to 3 of the reduced build went elsewhere than the least-occupied    ``top_least_occupied_two``
+           allowed bank, each by the stated departure. The full-build entry was not
+           run in its final form.
+DR-50      ``ct_latency`` gives 36 to 38 cycles, spread 2, on both builds.             ``top_ct_latency``, ``top_r_ct_latency``,
+           ``top_start_latency_crowd`` does not reach its crowd (at most 2 other       ``top_start_latency_crowd``
+           bank 0 requests met a probe read) and fails, so the finding is not
+           measured in the case it describes.
+DR-51      Reset ``EGR_START`` 3. The aligned 4-cell starts pass, without a probe      ``top_start_crowd_4``,
+           that the walker read of the bank was due at the release.                    ``top_short_spread_crowd_4``
+DR-52      Measured on the RTL before the Start level: port 0 at 99.996% (full) and    ``top_perf_perm_three_cells``,
+           99.998% (reduced) against a margin of 99.967%.                              ``top_r_perf_perm_three_cells``
+DR-53      Fixed for every frame that its ingress follows with another. A last         ``top_ct_short_spread_crowd``,
+           short frame of an ingress keeps its cut-through start and is listed in      ``top_r_ct_short_spread_crowd``
+           Architecture Section 4.9.1 as not covered. The crowd test passes with
+           128 of 128 last cells in bank 2.
 =========  ==========================================================================  ==========================================

@@ -819,6 +819,62 @@ Test                       Stimulus and checks                                  
                            ``FREE_CELLS`` must equal the buffer before each round
 =========================  ======================================================  ===============
 
+The tests of the rank of unstarted reads, the stored and cut-through starts
+and the cut-through write gap are listed in the table below. Each probes that
+the placement it builds was reached and fails otherwise, and every round is
+checked as in ``stored_crowd``.
+
+===========================  ======================================================  ===============
+Test                         Stimulus and checks                                     Specification
+===========================  ======================================================  ===============
+``start_beside_short``       Three rounds. Ingress 0 shapes the bank levels with     4.3, DR-45
+                             filler frames so that six stored frames of 24 cells
+                             (full build) have cells 0 to 2 outside bank 0, no
+                             cell index of two of them in one bank, and cell 3 in
+                             bank 0, beside ten one-cell frames in bank 0 for
+                             each other port and errored two-cell frames. The
+                             paused class is released on every port at once. Run
+                             at ``EGR_LOW`` 3 and 0 (``+egr_low``). No underrun
+``low_mark_min_rate``        ``EGR_LOW`` 0, ports 7 to 15 at a minimum rate of 80    4.3, DR-47
+                             Gb/s, 32 one-cell frames each in bank 0 and one
+                             frame for idle port 1, released together. Port 1's
+                             read is granted within ``2P + ceil(2P / 33)``
+                             cycles and its frame leaves within that bound plus
+                             the pause, choice and first-beat times
+``start_latency_crowd``      Ports 1 to 15 at 90% load of 24-cell stored frames      4.4, DR-50
+                             meeting bank 0, idle port 0 receiving cut-through
+                             probes whose first cell lies in bank 0. First beat
+                             within 48 cycles, spread within 4, and a probe that
+                             at least one probe met the crowd
+``start_crowd_4``            Six stored frames of 4 cells with cells 0 and 1 in      4.3, DR-51
+                             distinct banks and cell 2 in bank 2, released in one
+                             cycle beside errored two-cell frames, at the reset
+                             ``EGR_START`` (full build only)
+``short_spread_crowd_4``     ``short_spread_crowd`` with stored frames of 4 cells,   4.3, DR-51
+                             positions 2 and 3 probed (full build only)
+``ct_short_spread_crowd``    ``short_spread_crowd`` with cut-through frames of       4.4, DR-53
+                             exactly 3 cells from ingress 0 at line rate, which
+                             must never be held off
+``perf_perm_three_cells``    Permutation rounds with 257 to 384-byte stored frames   4.3, DR-52
+                             to port 0 beside long stored frames of the same wire
+                             time to the other ports. Port 0 against the ideal
+                             switch, margin 99.967%, and a probe that a read of
+                             port 0 waited while its bank served another port
+``ct_reserve_crowd``         Bank 0 emptied below a paused backlog, every ingress    4.4, DR-46
+                             sending cut-through frames of 513 to 768 bytes at
+                             line rate to the next port. No bank takes cut-through
+                             cells in consecutive cycles while a bank is left
+                             unwritten, and no underrun
+``least_occupied_two``       Banks 9 and 10 filled lowest, two stored 40-cell        4.4, DR-49
+                             frames with first beats in one cycle. Each cell in
+                             the least-occupied allowed bank, or in a bank the
+                             stated departure of a second withheld cell allows
+``ct_paused_crowd_fill``     Banks 0 to 7 emptied equally, complete cut-through      4.4, DR-42
+                             frames of 8 cells for every port in paused queues,
+                             cell ``k`` of every frame in bank ``k``, released
+                             together. No underrun
+===========================  ======================================================  ===============
+
 3.1 Pause
 ---------
 
