@@ -225,6 +225,11 @@ module dtm_distributor #(
   logic [      Ports-1:0] port_gnt;
   logic [      Ports-1:0] withheld;
   logic [      Ports-1:0] apart_waived;
+  logic [      Ports-1:0] resv_ct;
+  logic [      Ports-1:0] resv_hold;
+  logic [      Banks-1:0] ct_claim_mask;
+  logic [      Banks-1:0] hold_mask;
+  logic [      Banks-1:0] offer_allowed[Ports];
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
@@ -261,6 +266,28 @@ module dtm_distributor #(
     end
   end
 
+  // Cut-through gap
+  // A cut-through reservation whose bank took a cut-through cell in the
+  // previous cycle is held for one cycle and keeps its bank, which no other
+  // request may reserve meanwhile. A cut-through request is not offered, and
+  // does not fill, a bank that a cut-through reservation claims, because its
+  // own reservation would write that bank in the next cycle. Both masks come
+  // from flops, so neither the offer levels nor the ranks start later.
+  always_comb begin
+    ct_claim_mask = '0;
+    hold_mask     = '0;
+    for (int port = 0; port < Ports; port++) begin
+      resv_hold[port] = resv_valid[port] && resv_ct[port] &&
+                        ((resv_bank[port] & bank_ct_write) != '0);
+      if (resv_valid[port] && resv_ct[port]) ct_claim_mask = ct_claim_mask | resv_bank[port];
+      if (resv_hold[port]) hold_mask = hold_mask | resv_bank[port];
+    end
+    for (int port = 0; port < Ports; port++) begin
+      offer_allowed[port] = wr_req[port].ct ? ~(spread_mask[port] | ct_claim_mask) :
+                                              ~(spread_mask[port] | hold_mask);
+    end
+  end
+
   // Offer slots
   // Slot s holds port (s - t) mod Banks, so slot s is offered bank
   // (s + 2k) mod Banks at level k whatever the cycle. The port vectors are
@@ -280,7 +307,7 @@ module dtm_distributor #(
       for (int port = 0; port < Ports; port++) begin
         if (offer_base[(slot+Banks-port)%Banks]) begin
           slot_wait[slot]    = slot_wait[slot] | resv_wait[port];
-          slot_allowed[slot] = slot_allowed[slot] | ~spread_mask[port];
+          slot_allowed[slot] = slot_allowed[slot] | offer_allowed[port];
         end
       end
       slot_allowed[slot] = slot_allowed[slot] & bank_avail_two;
@@ -341,7 +368,7 @@ module dtm_distributor #(
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
       fill_wait[port] = resv_wait[port] && !(wr_req[port].mcast && !wr_req[port].first);
-      fill_free[port] = ~spread_mask[port] & bank_avail_two;
+      fill_free[port] = offer_allowed[port] & bank_avail_two;
       for (int bank = 0; bank < Banks; bank++) begin
         fill_want[port][bank] = fill_free[port][bank] &&
                                 ((fill_free[port] & bank_ahead[bank]) == '0);
@@ -366,12 +393,14 @@ module dtm_distributor #(
       for (int port = 0; port < Ports; port++) begin
         resv_valid[port] <= 1'b0;
         resv_bank[port]  <= '0;
+        resv_ct[port]    <= 1'b0;
       end
     end else begin
       offer_base <= {offer_base[Banks-2:0], offer_base[Banks-1]};
       for (int port = 0; port < Ports; port++) begin
-        resv_valid[port] <= resv_take[port] && !port_gnt[port];
-        resv_bank[port]  <= resv_pick[port];
+        resv_valid[port] <= (resv_take[port] && !port_gnt[port]) || resv_hold[port];
+        resv_bank[port]  <= resv_hold[port] ? resv_bank[port] : resv_pick[port];
+        resv_ct[port]    <= wr_req[port].ct;
       end
     end
   end
@@ -421,11 +450,11 @@ module dtm_distributor #(
   logic [ CountN:0] req_rank_onehot[Ports];
 
   // A port granted last cycle still shows the old request, so it sits out.
-  // A spread request goes only with its reservation.
+  // A spread request goes only with its reservation, and not while it is held.
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
       req_active[port] = wr_req_valid[port] && !wr_gnt_valid[port] &&
-                         (!spread_req[port] || resv_valid[port]);
+                         (!spread_req[port] || (resv_valid[port] && !resv_hold[port]));
       req_link[port] = req_active[port] && wr_req[port].prev_valid;
     end
   end
@@ -1035,6 +1064,18 @@ module dtm_distributor #(
   assert property (@(posedge clk) disable iff (!rst_n)
       fresh_left |-> (ranked_pop & bank_recent) == '0)
   else $error("ranked write into a bank written last cycle while another bank was open");
+
+  // Cut-through gap: a reservation never writes a cut-through cell into a
+  // bank given one in the previous cycle, and a ranked write does so only
+  // when no other open bank was left at its rank
+  logic [Banks-1:0] ct_repeat;
+
+  assign ct_repeat = bank_ct_write_d & bank_ct_write;
+
+  a_ct_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ct_repeat & ~ranked_pop) == '0 && (!fresh_left || ct_repeat == '0))
+  else $error("cut-through cells written to one bank in consecutive cycles");
   a_port_order :
   assert property (@(posedge clk) disable iff (!rst_n) !port_order_bad)
   else $error("port order is not strict");
@@ -1042,7 +1083,7 @@ module dtm_distributor #(
   assert property (@(posedge clk) disable iff (!rst_n) !resv_shared)
   else $error("two ports reserved one bank");
 
-  // Reservations not granted this cycle
+  // Reservations not granted this cycle, held ones included
   logic resv_lost;
   assign resv_lost = (resv_valid & ~port_gnt) != '0;
 
@@ -1078,17 +1119,21 @@ module dtm_distributor #(
   end
 
   // Cycles each request has waited, and whether a cause outside the pace
-  // bound came up meanwhile: a bank short of two rows, a lost reservation,
-  // a lost link bank or no open bank at the request's rank
+  // bound came up meanwhile: a bank short of two rows, a lost or held
+  // reservation, a lost link bank, no open bank at the request's rank, or an
+  // allowed bank kept from a cut-through request by the cut-through gap
   logic [Ports-1:0] wait_cause;
   logic [Ports-1:0] wait_excused;
   logic [      2:0] wait_age    [Ports];
+  logic [Ports-1:0] ct_denied;
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
+      ct_denied[port]  = wr_req[port].ct &&
+                         ((~packet_banks[port] & bank_avail_two & ct_claim_mask) != '0);
       wait_cause[port] = (bank_avail_two != '1) || resv_lost ||
                          (req_link[port] && link_lose[port]) ||
-                         (req_ranked[port] && req_rank[port] >= open_count);
+                         (req_ranked[port] && req_rank[port] >= open_count) || ct_denied[port];
     end
   end
 
@@ -1118,7 +1163,8 @@ module dtm_distributor #(
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      automatic logic [Banks-1:0] usable = bank_avail_two & ~packet_banks[port];
+      automatic logic [Banks-1:0] usable = bank_avail_two & ~packet_banks[port] &
+                                           ~(wr_req[port].ct ? ct_claim_mask : hold_mask);
       fill_best[port]  = '0;
       fill_taken[port] = 1'b0;
       for (int bank = 0; bank < Banks; bank++) begin
@@ -1195,12 +1241,15 @@ module dtm_distributor #(
     // is allowed and free, so a request that found none is not left waiting as
     // a spread request in the next cycle. A reservation that loses its link
     // bank reserves again and can take a second offer, which the bound does
-    // not cover, so those cycles are left out.
+    // not cover, so those cycles are left out, and so are held reservations
+    // and the cycles in which the cut-through gap keeps a cut-through request
+    // off an allowed bank.
     a_spread_pace :
     assert property (@(posedge clk) disable iff (!rst_n)
-        resv_wait[port] && !resv_take[port] && (bank_avail_two == '1) && !resv_lost |=>
+        resv_wait[port] && !resv_take[port] && (bank_avail_two == '1) && !resv_lost &&
+        !ct_denied[port] |=>
         !(spread_req[port] && resv_wait[port] && !resv_take[port] && (bank_avail_two == '1) &&
-          !resv_lost))
+          !resv_lost && !ct_denied[port]))
     else $error("port %0d spread request found no offer in two cycles", port);
 
     // A withheld cell without a reservation stays off its link bank. A
@@ -1228,6 +1277,10 @@ module dtm_distributor #(
     cover property (@(posedge clk) disable iff (!rst_n) fill_wait[port] && fill_clash[port]);
     c_withheld :
     cover property (@(posedge clk) disable iff (!rst_n) req_withheld[port]);
+    c_ct_hold :
+    cover property (@(posedge clk) disable iff (!rst_n) resv_hold[port]);
+    c_ct_denied :
+    cover property (@(posedge clk) disable iff (!rst_n) resv_wait[port] && ct_denied[port]);
     c_withheld_granted :
     cover property (@(posedge clk) disable iff (!rst_n) withheld[port] && port_gnt[port]);
   end

@@ -170,6 +170,7 @@ module tb_distributor;
   int unsigned alloc_limit;
   int unsigned mcast_pct;
   int unsigned walk_pct;
+  bit          ct_only;
 
   // Reads and walker frees driven toward the unit
   bank_rd_t    rd_drive          [Banks];
@@ -178,6 +179,7 @@ module tb_distributor;
   bit          rel_drive_valid   [Banks];
   rd_req_t     rel_drive         [Banks];
   bit          written_before    [Banks];
+  int unsigned ct_written_at     [Banks];
 
   // Statistics
   int unsigned grants_total;
@@ -196,6 +198,11 @@ module tb_distributor;
   int          watched_port;
   int unsigned watched_cells;
   int unsigned watched_apart;
+  int unsigned ct_gap_checks;
+  int unsigned ct_gap_two;
+  int unsigned ct_mixed_cycles;
+  int unsigned ct_withheld_cycles;
+  int unsigned ct_same_offer;
 
   localparam int unsigned PrevNone = 0;
   localparam int unsigned PrevChain = 1;
@@ -238,6 +245,17 @@ module tb_distributor;
   function automatic bit bank_settled(input int b);
     for (int unsigned k = 1; k <= SettleWindow; k++) begin
       if (Rows - used_hist[(cycle-k)%History][b] < 2) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Every bank held free rows well above its prefetch over the whole window,
+  // so every bank had a prefetched row in this cycle
+  function automatic bit all_banks_roomy();
+    for (int b = 0; b < Banks; b++) begin
+      for (int unsigned k = 1; k <= SettleWindow; k++) begin
+        if (Rows - used_hist[(cycle-k)%History][b] < 8) return 1'b0;
+      end
     end
     return 1'b1;
   endfunction
@@ -369,6 +387,21 @@ module tb_distributor;
                wr_gnt_cell[p].row
                ));
         end
+      end
+    end
+
+    // Cut-through gap. With at most as many ports as banks, every bank holding
+    // a prefetched row leaves another bank open for every cut-through cell,
+    // so no bank takes cut-through cells in consecutive cycles.
+    if (cycle >= reset_cycle + SettleWindow + 2 && all_banks_roomy()) begin
+      for (int b = 0; b < Banks; b++) begin
+        if (bank_port[b] == -1 || !pkt_ct[bank_port[b]]) continue;
+        ct_gap_checks++;
+        if (written_before[b]) begin
+          fail($sformatf("bank %0d given cut-through cells in consecutive cycles, port %0d now",
+                         b, bank_port[b]));
+        end
+        if (ct_written_at[b] + 2 == cycle) ct_gap_two++;
       end
     end
 
@@ -546,6 +579,7 @@ module tb_distributor;
     for (int b = 0; b < Banks; b++) begin
       used_hist[cycle%History][b] = used_rows(b);
       written_before[b] = (bank_port[b] != -1) && pkt_ct[bank_port[b]];
+      if (written_before[b]) ct_written_at[b] = cycle;
     end
     free_hist[cycle%History] = TotalCells - used_total;
 
@@ -604,6 +638,7 @@ module tb_distributor;
     if (!chain_on[p]) begin
       pkt_mcast[p]  = ($urandom_range(99) < mcast_pct);
       pkt_ct[p]     = $urandom_range(1);
+      if (ct_only) pkt_ct[p] = 1'b1;
       pkt_copies[p] = pkt_mcast[p] ? $urandom_range(2, Ports) : 1;
       pkt_cells[p]  = 0;
       pkt_banks[p].delete();
@@ -831,6 +866,7 @@ module tb_distributor;
     alloc_limit = TotalCells;
     mcast_pct   = 0;
     walk_pct    = 0;
+    ct_only     = 1'b0;
   endtask
 
   task automatic wait_no_requests(input int unsigned limit, input string what);
@@ -1177,6 +1213,98 @@ module tb_distributor;
     free_everything();
   endtask
 
+  // Lowest offer of a port in this cycle that its packet's latest banks allow
+  function automatic int lowest_allowed_offer(input int p);
+    int phase;
+    phase = 0;
+    for (int b = 0; b < Banks; b++) if (dut.offer_base[b]) phase = b;
+    for (int k = 0; k < Banks / 2; k++) begin
+      if (!in_latest_banks(p, (p + phase + 2 * k) % Banks)) return (p + phase + 2 * k) % Banks;
+    end
+    return -1;
+  endfunction
+
+  // Cut-through packets of every port beside one bank emptied far below the
+  // others. Withheld cells of several ports then have that bank as their
+  // lowest allowed offer in consecutive cycles, and cut-through reservations
+  // are granted beside ranked cut-through cells. The gap is checked in every
+  // cycle by check_cycle.
+  int          offer_last_cycle[Banks];
+
+  task automatic count_ct_cases();
+    int ranked_ct;
+    int spread_ct;
+    int held_ct;
+    ranked_ct = 0;
+    spread_ct = 0;
+    held_ct   = 0;
+    for (int p = 0; p < Ports; p++) begin
+      if (!req_on[p] || !req[p].ct) continue;
+      if (dut.port_gnt[p] && dut.spread_req[p]) spread_ct++;
+      if (dut.port_gnt[p] && !dut.spread_req[p]) ranked_ct++;
+      if (dut.req_withheld[p]) begin
+        int offer;
+        held_ct++;
+        offer = lowest_allowed_offer(p);
+        if (offer >= 0) begin
+          if (offer_last_cycle[offer] + 1 == cycle) ct_same_offer++;
+          offer_last_cycle[offer] = cycle;
+        end
+      end
+    end
+    if (spread_ct > 0 && ranked_ct > 0) ct_mixed_cycles++;
+    if (held_ct >= 2) ct_withheld_cycles++;
+  endtask
+
+  task automatic test_ct_reserve();
+    set_policy(100, PrevNone, 1, 0, 0, TotalCells);
+    alloc_limit = 64 * Banks;
+    while (used_total < alloc_limit) step();
+    quiesce();
+    for (int b = 0; b < Banks; b++) offer_last_cycle[b] = 0;
+    for (int round = 0; round < 8; round++) begin
+      int          low_bank;
+      int unsigned least;
+      low_bank = $urandom_range(Banks - 1);
+      least    = Rows;
+      for (int b = 0; b < Banks; b++) if (used_rows(b) < least) least = used_rows(b);
+      if (least < 48) fail($sformatf("only %0d rows in the least-occupied bank", least));
+      free_rows(low_bank, used_rows(low_bank) - (least - 40));
+      repeat (SettleWindow + 4) step();
+
+      set_policy(100, (round % 2 == 0) ? PrevNone : PrevChain, 24, 0, 0, TotalCells);
+      ct_only     = 1'b1;
+      alloc_limit = used_total + 1200;
+      for (int c = 0; c < 400; c++) begin
+        count_ct_cases();
+        step();
+      end
+      quiesce();
+
+      // Every bank is brought back to a few rows above the old least, so the
+      // next round starts from occupancies a few rows apart again
+      set_policy(100, PrevNone, 1, 0, 0, TotalCells);
+      alloc_limit = used_total;
+      for (int b = 0; b < Banks; b++) begin
+        if (used_rows(b) > least + 8) free_rows(b, used_rows(b) - least - $urandom_range(8));
+      end
+      for (int b = 0; b < Banks; b++) begin
+        alloc_limit += (used_rows(b) < least) ? least - used_rows(b) : 0;
+      end
+      while (used_total < alloc_limit) step();
+      quiesce();
+    end
+    $display("ct_reserve: %0d cut-through writes checked, %0d of them 2 cycles after the last",
+             ct_gap_checks, ct_gap_two);
+    $display("ct_reserve: %0d cycles with reserved and ranked cut-through grants, %0d with two or more withheld, %0d same lowest offer in consecutive cycles",
+             ct_mixed_cycles, ct_withheld_cycles, ct_same_offer);
+    if (ct_gap_checks < 5000 || ct_gap_two < 50 || ct_mixed_cycles < 200 ||
+        ct_withheld_cycles < 100 || ct_same_offer < 20) begin
+      fail("cut-through reservation cases not reached");
+    end
+    free_everything();
+  endtask
+
   task automatic test_random();
     set_policy(60, PrevChain, 72, 10, 15, TotalCells / 2);
     auto_reads = 1'b1;
@@ -1329,6 +1457,11 @@ module tb_distributor;
     release_frees     = 0;
     watched_port      = -1;
     check_wait        = 1'b0;
+    ct_gap_checks     = 0;
+    ct_gap_two        = 0;
+    ct_mixed_cycles   = 0;
+    ct_withheld_cycles = 0;
+    ct_same_offer     = 0;
     set_policy(0, PrevNone, 1, 0, 0, TotalCells);
     apply_reset(4);
     case (name)
@@ -1341,6 +1474,7 @@ module tb_distributor;
       "mcast_spread":   test_mcast_spread();
       "reset":          test_reset();
       "walker_free":    test_walker_free();
+      "ct_reserve":     test_ct_reserve();
       default:          fail("unknown test");
     endcase
     if (rank_checks == 0) fail("bank ranking never checked");
@@ -1363,7 +1497,8 @@ module tb_distributor;
         "random",
         "mcast_spread",
         "reset",
-        "walker_free"
+        "walker_free",
+        "ct_reserve"
     };
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
