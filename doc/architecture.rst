@@ -832,7 +832,9 @@ the level-0 offer of port ``p + 2`` in the same cycle, the only other port
 offered it, and that port reserves at most once in the two cycles. In the
 full build the bound is checked by the unit testbench and the assertion, and
 it is not proved. A reservation that loses its link bank reserves again, so
-the cycles of a lost reservation are left out.
+the cycles of a lost or held reservation are left out, and so are the cycles
+in which the cut-through gap takes an allowed bank from a cut-through
+request.
 
 A spread request takes part in the link arbitration only while it holds a
 reservation, so a withheld cell that has not reserved never holds its link
@@ -843,11 +845,13 @@ first request cycle and is granted at most 4 cycles after the previous grant
 of its port, the cell time of an ingress port that receives one beat per
 cycle. A withheld cell has waited for an offer in its withhold cycle, so it
 reserves then or in the next cycle, and it too is granted at most 4 cycles
-after the previous grant of its port. Every request is granted by its third
-request cycle unless a bank holds fewer than two prefetched rows, a
-reservation or link bank is lost, or no open bank is left at its rank
-(``a_grant_wait``), which keeps the cell time of 4 cycles that the
-interface specification (Section 3.4) relies on.
+after the previous grant of its port. A reservation held for the
+cut-through gap (below) adds one cycle to either bound. Every request is
+granted by its third request cycle unless a bank holds fewer than two
+prefetched rows, a reservation is lost or held, a link bank is lost, no open
+bank is left at its rank, or the cut-through gap keeps an allowed bank from a
+cut-through request (``a_grant_wait``), which keeps the cell time of 4
+cycles that the interface specification (Section 3.4) relies on.
 
 In a cycle in which all ports request, no spread request waits for a
 reservation, no cell is withheld, there is no link-bank conflict and
@@ -895,6 +899,29 @@ when the ports alternate in step and would leave the order to occupancy alone.
 A bank therefore takes a ranked write in the cycle after a cut-through cell
 only when no other open bank is left. Spread requests are not ranked and keep their reservations, and
 a reserved bank stays out of the match whatever its history.
+
+The reservations keep to the same gap. A cut-through request is not
+offered, and does not fill, a bank that a cut-through reservation claims in
+that cycle, because its own reservation would write the bank in the next
+cycle. A cut-through reservation whose bank was given a cut-through cell by
+its rank in the cycle of the reservation is held for one cycle. It keeps its
+bank and stays out of the link arbitration, no other request may reserve the
+held bank meanwhile, and it is granted in the next cycle if it wins its link
+bank. Both rules
+are formed from flops (the reservations, their ``ct`` and the per-bank
+cut-through flops of the spreading rule), so the offer levels and the
+request ranks start no later than before. A ranked cell is never kept from
+the bank at its rank by a reservation.
+
+While every bank holds a prefetched row, no bank is given cut-through cells
+in two consecutive cycles (``a_ct_gap``). A cut-through reservation never
+writes a bank given a cut-through cell in the previous cycle. Ports are granted at most
+every second cycle and a port holding a reservation is not ranked, so the
+ranked requests are then no more than the open banks that were not given a
+cut-through cell in the previous cycle, and the spreading rule places them
+all in those banks. A ranked cut-through cell follows one in the previous
+cycle only while a bank lacks a prefetched row and every open bank that was
+not given one lies at a lower rank.
 
 4.5 Buffer (``dtm_buffer``)
 ---------------------------
