@@ -900,28 +900,27 @@ A bank therefore takes a ranked write in the cycle after a cut-through cell
 only when no other open bank is left. Spread requests are not ranked and keep their reservations, and
 a reserved bank stays out of the match whatever its history.
 
-The reservations keep to the same gap. A cut-through request is not
-offered, and does not fill, a bank that a cut-through reservation claims in
-that cycle, because its own reservation would write the bank in the next
-cycle. A cut-through reservation whose bank was given a cut-through cell by
-its rank in the cycle of the reservation is held for one cycle. It keeps its
-bank and stays out of the link arbitration, no other request may reserve the
-held bank meanwhile, and it is granted in the next cycle if it wins its link
-bank. Both rules
-are formed from flops (the reservations, their ``ct`` and the per-bank
-cut-through flops of the spreading rule), so the offer levels and the
-request ranks start no later than before. A ranked cell is never kept from
-the bank at its rank by a reservation.
+The reservations keep to the same gap. A cut-through request is not offered,
+and does not fill, a bank that a cut-through reservation claims in that
+cycle, because its own reservation would write the bank in the next cycle. A
+cut-through reservation whose bank was given a cut-through cell by its rank
+in the cycle of the reservation is held for one cycle. It keeps its bank and
+stays out of the link arbitration, no other request may reserve the held
+bank meanwhile, and it is granted in the next cycle if it wins its link
+bank. The hold is a flop per port, loaded from the reservation and the bank
+writes of the cycle, and the claimed banks come from the reservation flops,
+so the offer levels and the request ranks start no later than before. A
+ranked cell is never kept from the bank at its rank by a reservation.
 
 While every bank holds a prefetched row, no bank is given cut-through cells
 in two consecutive cycles (``a_ct_gap``). A cut-through reservation never
-writes a bank given a cut-through cell in the previous cycle. Ports are granted at most
-every second cycle and a port holding a reservation is not ranked, so the
-ranked requests are then no more than the open banks that were not given a
-cut-through cell in the previous cycle, and the spreading rule places them
-all in those banks. A ranked cut-through cell follows one in the previous
-cycle only while a bank lacks a prefetched row and every open bank that was
-not given one lies at a lower rank.
+writes a bank given a cut-through cell in the previous cycle. Ports are
+granted at most every second cycle and a port holding a reservation is not
+ranked, so the ranked requests are then no more than the open banks that
+were not given a cut-through cell in the previous cycle, and the spreading
+rule places them all in those banks. A ranked cut-through cell follows one
+in the previous cycle only while a bank lacks a prefetched row and every
+open bank that was not given one lies at a lower rank.
 
 4.5 Buffer (``dtm_buffer``)
 ---------------------------
