@@ -227,6 +227,7 @@ module dtm_distributor #(
   logic [      Ports-1:0] apart_waived;
   logic [      Ports-1:0] resv_ct;
   logic [      Ports-1:0] resv_hold;
+  logic [      Ports-1:0] hold_next;
   logic [      Banks-1:0] ct_claim_mask;
   logic [      Banks-1:0] hold_mask;
   logic [      Banks-1:0] offer_allowed[Ports];
@@ -277,8 +278,6 @@ module dtm_distributor #(
     ct_claim_mask = '0;
     hold_mask     = '0;
     for (int port = 0; port < Ports; port++) begin
-      resv_hold[port] = resv_valid[port] && resv_ct[port] &&
-                        ((resv_bank[port] & bank_ct_write) != '0);
       if (resv_valid[port] && resv_ct[port]) ct_claim_mask = ct_claim_mask | resv_bank[port];
       if (resv_hold[port]) hold_mask = hold_mask | resv_bank[port];
     end
@@ -394,6 +393,7 @@ module dtm_distributor #(
         resv_valid[port] <= 1'b0;
         resv_bank[port]  <= '0;
         resv_ct[port]    <= 1'b0;
+        resv_hold[port]  <= 1'b0;
       end
     end else begin
       offer_base <= {offer_base[Banks-2:0], offer_base[Banks-1]};
@@ -401,6 +401,7 @@ module dtm_distributor #(
         resv_valid[port] <= (resv_take[port] && !port_gnt[port]) || resv_hold[port];
         resv_bank[port]  <= resv_hold[port] ? resv_bank[port] : resv_pick[port];
         resv_ct[port]    <= wr_req[port].ct;
+        resv_hold[port]  <= hold_next[port];
       end
     end
   end
@@ -654,6 +655,16 @@ module dtm_distributor #(
       for (int port = 0; port < Ports; port++) begin
         if (match[port][bank] && wr_req[port].ct) bank_ct_write_d[bank] = bank_pop[bank];
       end
+    end
+  end
+
+  // Holds of the next cycle
+  // The hold is registered from the writes of this cycle, because the request
+  // side starts from it and an AND-OR over the banks there failed timing.
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      hold_next[port] = resv_take[port] && !port_gnt[port] && wr_req[port].ct &&
+                        ((resv_pick[port] & bank_ct_write_d) != '0);
     end
   end
 
@@ -1076,6 +1087,22 @@ module dtm_distributor #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (ct_repeat & ~ranked_pop) == '0 && (!fresh_left || ct_repeat == '0))
   else $error("cut-through cells written to one bank in consecutive cycles");
+
+  logic hold_form_bad;
+
+  always_comb begin
+    hold_form_bad = 1'b0;
+    for (int port = 0; port < Ports; port++) begin
+      if (resv_hold[port] != (resv_valid[port] && resv_ct[port] &&
+                              ((resv_bank[port] & bank_ct_write) != '0))) begin
+        hold_form_bad = 1'b1;
+      end
+    end
+  end
+
+  a_hold_form :
+  assert property (@(posedge clk) disable iff (!rst_n) !hold_form_bad)
+  else $error("registered hold differs from the reservation and its bank's last write");
   a_port_order :
   assert property (@(posedge clk) disable iff (!rst_n) !port_order_bad)
   else $error("port order is not strict");

@@ -423,7 +423,11 @@ module fv_distributor (
         assert (!recent[b] || bank_wr[b].valid);
       end
       for (int p = 0; p < Ports; p++) begin
+        assert (dut.resv_valid[p] || !dut.resv_hold[p]);
         if (dut.resv_valid[p]) begin
+          assert (!wr_gnt_valid[p] && req_waited[p] && dut.resv_ct[p] == wr_req[p].ct);
+          assert (dut.resv_hold[p] == (dut.resv_ct[p] &&
+                                       (dut.resv_bank[p] & dut.bank_ct_write) != '0));
           assert (dut.resv_bank[p] != '0 && (dut.resv_bank[p] & (dut.resv_bank[p] - 1'b1)) == '0);
           assert ((dut.resv_bank[p] & ~dut.bank_avail) == '0);
           assert ((dut.resv_bank[p] & dut.spread_mask[p]) == '0);
