@@ -905,12 +905,14 @@ and does not fill, a bank that a cut-through reservation claims in that
 cycle, because its own reservation would write the bank in the next cycle. A
 cut-through reservation whose bank was given a cut-through cell by its rank
 in the cycle of the reservation is held for one cycle. It keeps its bank and
-stays out of the link arbitration, no other request may reserve the held
-bank meanwhile, and it is granted in the next cycle if it wins its link
-bank. The hold is a flop per port, loaded from the reservation and the bank
-writes of the cycle, and the claimed banks come from the reservation flops,
-so the offer levels and the request ranks start no later than before. A
-ranked cell is never kept from the bank at its rank by a reservation.
+is not granted in that cycle, although it still takes part in the link
+arbitration and can keep another request off its link bank. No other request
+may reserve the held bank meanwhile, and the reservation is granted in the
+next cycle if it wins its link bank. The hold is a flop per port, loaded
+from the reservation and the bank writes of the cycle, and the claimed banks
+come from the reservation flops, so the offer levels and the request ranks
+start no later than before. A ranked cell is never kept from the bank at its
+rank by a reservation.
 
 While every bank holds a prefetched row, no bank is given cut-through cells
 in two consecutive cycles (``a_ct_gap``). A cut-through reservation never

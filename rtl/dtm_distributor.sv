@@ -270,7 +270,7 @@ module dtm_distributor #(
   // Cut-through gap
   // A cut-through reservation whose bank took a cut-through cell in the
   // previous cycle is held for one cycle and keeps its bank, which no other
-  // request may reserve meanwhile. A cut-through request is not offered, and
+  // request may reserve meanwhile, but is not granted. A cut-through request is not offered, and
   // does not fill, a bank that a cut-through reservation claims, because its
   // own reservation would write that bank in the next cycle. Both masks come
   // from flops, so neither the offer levels nor the ranks start later.
@@ -451,11 +451,11 @@ module dtm_distributor #(
   logic [ CountN:0] req_rank_onehot[Ports];
 
   // A port granted last cycle still shows the old request, so it sits out.
-  // A spread request goes only with its reservation, and not while it is held.
+  // A spread request goes only with its reservation.
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
       req_active[port] = wr_req_valid[port] && !wr_gnt_valid[port] &&
-                         (!spread_req[port] || (resv_valid[port] && !resv_hold[port]));
+                         (!spread_req[port] || resv_valid[port]);
       req_link[port] = req_active[port] && wr_req[port].prev_valid;
     end
   end
@@ -559,7 +559,9 @@ module dtm_distributor #(
   // Match
   // ===========================================================================
   // The k-th ranked port in port order takes the k-th open bank in rank
-  // order. A spread request that won its link bank takes its reserved bank.
+  // order. A spread request that won its link bank takes its reserved bank
+  // unless the reservation is held. A held reservation still takes part in
+  // the link arbitration, because gating it there lengthened the request side.
   // The ranks are dense, so the ranked ports take exactly the banks whose
   // rank is below the count of ranked ports.
 
@@ -594,7 +596,8 @@ module dtm_distributor #(
     for (int port = 0; port < Ports; port++) begin
       for (int bank = 0; bank < Banks; bank++) begin
         match[port][bank] = (req_ranked[port] && rank_hit[port][bank] && rank_kept[port][bank]) ||
-                            (req_eligible[port] && spread_req[port] && resv_bank[port][bank]);
+                            (req_eligible[port] && spread_req[port] && !resv_hold[port] &&
+                             resv_bank[port][bank]);
       end
     end
   end
@@ -602,7 +605,7 @@ module dtm_distributor #(
   // Cell of each port, picked by its rank or its reservation
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      spread_gnt[port]  = req_eligible[port] && spread_req[port];
+      spread_gnt[port]  = req_eligible[port] && spread_req[port] && !resv_hold[port];
       spread_cell[port] = '0;
       for (int bank = 0; bank < Banks; bank++) begin
         if (resv_bank[port][bank]) begin
@@ -882,7 +885,7 @@ module dtm_distributor #(
   // Expected grant count
   // One port per requested link bank wins it. The ranked winners are granted
   // up to the number of open banks, less those withheld, and every spread
-  // winner is granted.
+  // winner that is not held is granted.
   int unsigned expect_grants;
   int unsigned link_banks;
   int unsigned link_winners;
@@ -901,7 +904,7 @@ module dtm_distributor #(
         link_winners++;
       end
       if (req_eligible[port] && spread_req[port]) begin
-        spread++;
+        spread += int'(!resv_hold[port]);
       end else if (req_eligible[port]) begin
         ranked++;
       end
