@@ -225,6 +225,12 @@ module dtm_distributor #(
   logic [      Ports-1:0] port_gnt;
   logic [      Ports-1:0] withheld;
   logic [      Ports-1:0] apart_waived;
+  logic [      Ports-1:0] resv_ct;
+  logic [      Ports-1:0] resv_hold;
+  logic [      Ports-1:0] hold_next;
+  logic [      Banks-1:0] ct_claim_mask;
+  logic [      Banks-1:0] hold_mask;
+  logic [      Banks-1:0] offer_allowed[Ports];
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
@@ -261,6 +267,26 @@ module dtm_distributor #(
     end
   end
 
+  // Cut-through gap
+  // A cut-through reservation whose bank took a cut-through cell in the
+  // previous cycle is held for one cycle and keeps its bank, which no other
+  // request may reserve meanwhile, but is not granted. A cut-through request is not offered, and
+  // does not fill, a bank that a cut-through reservation claims, because its
+  // own reservation would write that bank in the next cycle. Both masks come
+  // from flops, so neither the offer levels nor the ranks start later.
+  always_comb begin
+    ct_claim_mask = '0;
+    hold_mask     = '0;
+    for (int port = 0; port < Ports; port++) begin
+      if (resv_valid[port] && resv_ct[port]) ct_claim_mask = ct_claim_mask | resv_bank[port];
+      if (resv_hold[port]) hold_mask = hold_mask | resv_bank[port];
+    end
+    for (int port = 0; port < Ports; port++) begin
+      offer_allowed[port] = wr_req[port].ct ? ~(spread_mask[port] | ct_claim_mask) :
+                                              ~(spread_mask[port] | hold_mask);
+    end
+  end
+
   // Offer slots
   // Slot s holds port (s - t) mod Banks, so slot s is offered bank
   // (s + 2k) mod Banks at level k whatever the cycle. The port vectors are
@@ -280,7 +306,7 @@ module dtm_distributor #(
       for (int port = 0; port < Ports; port++) begin
         if (offer_base[(slot+Banks-port)%Banks]) begin
           slot_wait[slot]    = slot_wait[slot] | resv_wait[port];
-          slot_allowed[slot] = slot_allowed[slot] | ~spread_mask[port];
+          slot_allowed[slot] = slot_allowed[slot] | offer_allowed[port];
         end
       end
       slot_allowed[slot] = slot_allowed[slot] & bank_avail_two;
@@ -341,7 +367,7 @@ module dtm_distributor #(
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
       fill_wait[port] = resv_wait[port] && !(wr_req[port].mcast && !wr_req[port].first);
-      fill_free[port] = ~spread_mask[port] & bank_avail_two;
+      fill_free[port] = offer_allowed[port] & bank_avail_two;
       for (int bank = 0; bank < Banks; bank++) begin
         fill_want[port][bank] = fill_free[port][bank] &&
                                 ((fill_free[port] & bank_ahead[bank]) == '0);
@@ -366,12 +392,16 @@ module dtm_distributor #(
       for (int port = 0; port < Ports; port++) begin
         resv_valid[port] <= 1'b0;
         resv_bank[port]  <= '0;
+        resv_ct[port]    <= 1'b0;
+        resv_hold[port]  <= 1'b0;
       end
     end else begin
       offer_base <= {offer_base[Banks-2:0], offer_base[Banks-1]};
       for (int port = 0; port < Ports; port++) begin
-        resv_valid[port] <= resv_take[port] && !port_gnt[port];
-        resv_bank[port]  <= resv_pick[port];
+        resv_valid[port] <= (resv_take[port] && !port_gnt[port]) || resv_hold[port];
+        resv_bank[port]  <= resv_hold[port] ? resv_bank[port] : resv_pick[port];
+        resv_ct[port]    <= wr_req[port].ct;
+        resv_hold[port]  <= hold_next[port];
       end
     end
   end
@@ -529,7 +559,9 @@ module dtm_distributor #(
   // Match
   // ===========================================================================
   // The k-th ranked port in port order takes the k-th open bank in rank
-  // order. A spread request that won its link bank takes its reserved bank.
+  // order. A spread request that won its link bank takes its reserved bank
+  // unless the reservation is held. A held reservation still takes part in
+  // the link arbitration, because gating it there lengthened the request side.
   // The ranks are dense, so the ranked ports take exactly the banks whose
   // rank is below the count of ranked ports.
 
@@ -564,7 +596,8 @@ module dtm_distributor #(
     for (int port = 0; port < Ports; port++) begin
       for (int bank = 0; bank < Banks; bank++) begin
         match[port][bank] = (req_ranked[port] && rank_hit[port][bank] && rank_kept[port][bank]) ||
-                            (req_eligible[port] && spread_req[port] && resv_bank[port][bank]);
+                            (req_eligible[port] && spread_req[port] && !resv_hold[port] &&
+                             resv_bank[port][bank]);
       end
     end
   end
@@ -572,7 +605,7 @@ module dtm_distributor #(
   // Cell of each port, picked by its rank or its reservation
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      spread_gnt[port]  = req_eligible[port] && spread_req[port];
+      spread_gnt[port]  = req_eligible[port] && spread_req[port] && !resv_hold[port];
       spread_cell[port] = '0;
       for (int bank = 0; bank < Banks; bank++) begin
         if (resv_bank[port][bank]) begin
@@ -625,6 +658,16 @@ module dtm_distributor #(
       for (int port = 0; port < Ports; port++) begin
         if (match[port][bank] && wr_req[port].ct) bank_ct_write_d[bank] = bank_pop[bank];
       end
+    end
+  end
+
+  // Holds of the next cycle
+  // The hold is registered from the writes of this cycle, because the request
+  // side starts from it and an AND-OR over the banks there failed timing.
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      hold_next[port] = resv_take[port] && !port_gnt[port] && wr_req[port].ct &&
+                        ((resv_pick[port] & bank_ct_write_d) != '0);
     end
   end
 
@@ -842,7 +885,7 @@ module dtm_distributor #(
   // Expected grant count
   // One port per requested link bank wins it. The ranked winners are granted
   // up to the number of open banks, less those withheld, and every spread
-  // winner is granted.
+  // winner that is not held is granted.
   int unsigned expect_grants;
   int unsigned link_banks;
   int unsigned link_winners;
@@ -861,7 +904,7 @@ module dtm_distributor #(
         link_winners++;
       end
       if (req_eligible[port] && spread_req[port]) begin
-        spread++;
+        spread += int'(!resv_hold[port]);
       end else if (req_eligible[port]) begin
         ranked++;
       end
@@ -1035,6 +1078,34 @@ module dtm_distributor #(
   assert property (@(posedge clk) disable iff (!rst_n)
       fresh_left |-> (ranked_pop & bank_recent) == '0)
   else $error("ranked write into a bank written last cycle while another bank was open");
+
+  // Cut-through gap: a reservation never writes a cut-through cell into a
+  // bank given one in the previous cycle, and a ranked write does so only
+  // when no other open bank was left at its rank
+  logic [Banks-1:0] ct_repeat;
+
+  assign ct_repeat = bank_ct_write_d & bank_ct_write;
+
+  a_ct_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ct_repeat & ~ranked_pop) == '0 && (!fresh_left || ct_repeat == '0))
+  else $error("cut-through cells written to one bank in consecutive cycles");
+
+  logic hold_form_bad;
+
+  always_comb begin
+    hold_form_bad = 1'b0;
+    for (int port = 0; port < Ports; port++) begin
+      if (resv_hold[port] != (resv_valid[port] && resv_ct[port] &&
+                              ((resv_bank[port] & bank_ct_write) != '0))) begin
+        hold_form_bad = 1'b1;
+      end
+    end
+  end
+
+  a_hold_form :
+  assert property (@(posedge clk) disable iff (!rst_n) !hold_form_bad)
+  else $error("registered hold differs from the reservation and its bank's last write");
   a_port_order :
   assert property (@(posedge clk) disable iff (!rst_n) !port_order_bad)
   else $error("port order is not strict");
@@ -1042,7 +1113,7 @@ module dtm_distributor #(
   assert property (@(posedge clk) disable iff (!rst_n) !resv_shared)
   else $error("two ports reserved one bank");
 
-  // Reservations not granted this cycle
+  // Reservations not granted this cycle, held ones included
   logic resv_lost;
   assign resv_lost = (resv_valid & ~port_gnt) != '0;
 
@@ -1078,17 +1149,21 @@ module dtm_distributor #(
   end
 
   // Cycles each request has waited, and whether a cause outside the pace
-  // bound came up meanwhile: a bank short of two rows, a lost reservation,
-  // a lost link bank or no open bank at the request's rank
+  // bound came up meanwhile: a bank short of two rows, a lost or held
+  // reservation, a lost link bank, no open bank at the request's rank, or an
+  // allowed bank kept from a cut-through request by the cut-through gap
   logic [Ports-1:0] wait_cause;
   logic [Ports-1:0] wait_excused;
   logic [      2:0] wait_age    [Ports];
+  logic [Ports-1:0] ct_denied;
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
+      ct_denied[port]  = wr_req[port].ct &&
+                         ((~packet_banks[port] & bank_avail_two & ct_claim_mask) != '0);
       wait_cause[port] = (bank_avail_two != '1) || resv_lost ||
                          (req_link[port] && link_lose[port]) ||
-                         (req_ranked[port] && req_rank[port] >= open_count);
+                         (req_ranked[port] && req_rank[port] >= open_count) || ct_denied[port];
     end
   end
 
@@ -1118,7 +1193,8 @@ module dtm_distributor #(
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      automatic logic [Banks-1:0] usable = bank_avail_two & ~packet_banks[port];
+      automatic logic [Banks-1:0] usable = bank_avail_two & ~packet_banks[port] &
+                                           ~(wr_req[port].ct ? ct_claim_mask : hold_mask);
       fill_best[port]  = '0;
       fill_taken[port] = 1'b0;
       for (int bank = 0; bank < Banks; bank++) begin
@@ -1195,12 +1271,15 @@ module dtm_distributor #(
     // is allowed and free, so a request that found none is not left waiting as
     // a spread request in the next cycle. A reservation that loses its link
     // bank reserves again and can take a second offer, which the bound does
-    // not cover, so those cycles are left out.
+    // not cover, so those cycles are left out, and so are held reservations
+    // and the cycles in which the cut-through gap keeps a cut-through request
+    // off an allowed bank.
     a_spread_pace :
     assert property (@(posedge clk) disable iff (!rst_n)
-        resv_wait[port] && !resv_take[port] && (bank_avail_two == '1) && !resv_lost |=>
+        resv_wait[port] && !resv_take[port] && (bank_avail_two == '1) && !resv_lost &&
+        !ct_denied[port] |=>
         !(spread_req[port] && resv_wait[port] && !resv_take[port] && (bank_avail_two == '1) &&
-          !resv_lost))
+          !resv_lost && !ct_denied[port]))
     else $error("port %0d spread request found no offer in two cycles", port);
 
     // A withheld cell without a reservation stays off its link bank. A
@@ -1228,6 +1307,10 @@ module dtm_distributor #(
     cover property (@(posedge clk) disable iff (!rst_n) fill_wait[port] && fill_clash[port]);
     c_withheld :
     cover property (@(posedge clk) disable iff (!rst_n) req_withheld[port]);
+    c_ct_hold :
+    cover property (@(posedge clk) disable iff (!rst_n) resv_hold[port]);
+    c_ct_denied :
+    cover property (@(posedge clk) disable iff (!rst_n) resv_wait[port] && ct_denied[port]);
     c_withheld_granted :
     cover property (@(posedge clk) disable iff (!rst_n) withheld[port] && port_gnt[port]);
   end
