@@ -1621,8 +1621,11 @@ moving on from a frame to the next can add one more read, and so can a
 packet placed under the waiver of Section 4.4.
 
 The distributor ranks a bank given a cut-through cell in the previous cycle
-behind every other open bank (Section 4.4). The cut-through cells of one bank are therefore
-written at least 2 cycles apart while another bank is open. A cut-through
+behind every other open bank, keeps cut-through reservations off the banks
+that cut-through reservations claim, and holds for one cycle a cut-through
+reservation whose bank a ranked cut-through cell took (Section 4.4). While
+every bank holds a prefetched row, the cut-through cells of one bank are
+therefore written at least 2 cycles apart. A cut-through
 read becomes ready when the next cell of its frame commits, 5 or 6 cycles
 after its own cell for a full cell at line rate, but only 2 to 4 cycles after
 it when the next cell is a short last cell. Cells written at ``t``, ``t+2``
@@ -1674,8 +1677,8 @@ counted                                            cells in the bank beside the 
                                                    bank beside the due walker read
 Cut-through cells of several frames written to     The reads become ready up to once per cycle, and
 one bank in consecutive cycles, which the          the lead of about 4 is spent
-distributor allows only when no other bank is
-open
+distributor allows only for a ranked cell while a
+bank lacks a prefetched row
 A port below 100 Gb/s near the end of a part-sent  It ranks with ports holding 3 while its deadline
 head cell, with no other cell of its frame held    may be nearer, up to one of its own cell times
 =================================================  ==================================================
