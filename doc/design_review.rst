@@ -916,7 +916,9 @@ by two banks keeps the one at the higher level. The reset ``EGR_START`` is 3.
 A cut-through frame of up to 3 cells starts whole when its ingress has begun
 a later packet by the time its engine takes it, because starting every
 complete short cut-through frame whole spread ``ct_latency`` to 5 cycles on
-the reduced build (Architecture, Section 4.10.3). DR46_TEXT The state of each
+the reduced build (Architecture, Section 4.10.3). A cut-through reservation is kept off the banks that cut-through
+reservations claim, and one whose bank a ranked cut-through cell took in the
+cycle it was made is held for one cycle (Architecture, Section 4.4). The state of each
 finding is given in the table below, with results of seed 1 unless named.
 
 =========  ==========================================================================  ==========================================
@@ -928,9 +930,11 @@ DR-45      Fixed. On the RTL before the Start level a long frame of port 6      
            underran in round 2 at ``EGR_LOW`` 3 and in round 0 at ``EGR_LOW`` 0.       ``top_start_beside_short_low0``,
            Now no frame underruns in three rounds at either mark, with the             ``top_r_start_beside_short``
            placement probed in every round.
-DR-46      DR46_STATE                                                                  ``top_ct_reserve_crowd``,
-                                                                                       ``top_r_ct_reserve_crowd``,
-                                                                                       ``unit_distributor_ct_reserve``
+DR-46      Fixed while every bank holds a prefetched row. On the RTL before, one bank  ``top_ct_reserve_crowd``,
+           took cut-through cells in up to 5 consecutive cycles (187 such cells,       ``top_r_ct_reserve_crowd``,
+           full build), and now in none. A ranked cell can still follow one in the     ``unit_distributor_ct_reserve``
+           previous cycle while a bank lacks a prefetched row, which Architecture
+           Section 4.9.1 lists as not covered.
 DR-47      Fixed. The idle port's read waited 288 cycles before against a bound of     ``top_low_mark_min_rate``,
            33, and now waits at most 9 (full) and 1 (reduced, bound 9).                ``top_r_low_mark_min_rate``
 DR-48      Fixed. The port keeps its request at the higher level, proved at 4 ports.   ``unit_read_sched_port_levels``,

@@ -1631,11 +1631,15 @@ Read scheduler    At most one read per bank per cycle, and ``bank_rd`` follows  
                   is urgent only when another port asks for that bank urgently
                   or a due walker request takes it
                   No request is granted while another port asks for its bank     ``a_neediest_first``,
-                  urgently and holds fewer cells, or urgently against a plain    ``a_urgent_first``
-                  request
+                  at a higher level: a frame read holding fewer cells, a frame   ``a_urgent_first``,
+                  read against a Start read, or an urgent read against a plain   ``a_frame_first``,
+                  one                                                            ``a_start_after_frame``
+                  A port picked by two banks keeps its request at the higher     ``a_port_level``,
+                  level, and the request with the turn at one level              ``a_turn_order``
                   A port request waits at most ``2P - 1 + ceil(2P / 33)``        ``a_first_urgent_wait``,
-                  cycles while it stays urgent and no urgent request of its      ``a_second_urgent_wait``
-                  bank holds fewer cells (8 at 4 ports, 32 at 16)
+                  cycles while it stays urgent, no request of its bank is at a   ``a_second_urgent_wait``
+                  higher level and the other request of its port is not at a
+                  higher level (8 at 4 ports, 32 at 16)
                   A walker request waits at most 32 cycles whatever the          ``a_walker_due_wait``,
                   urgency of the port requests, and a request whose due flag     ``a_walk_due``
                   is set is granted in that cycle
@@ -1643,10 +1647,13 @@ Egress read       A read of the frame being sent, or of the packet due to       
                   start, is urgent at the cells its frame held in the previous   ``a_later_rank``,
                   cycle, arrived or granted up to the first read not granted,    ``a_held_level``,
                   scaled to 100 Gb/s cell times and capped at 3. Any other read  ``a_held_follows``,
-                  carries 3 and is urgent only while the FIFO held fewer than    ``a_held_range``,
-                  ``EGR_LOW`` cells of arrived data or ``port_urgent`` was       ``a_urgent_low_0``,
-                  high. A read of such a frame holding no cell waits at most     ``a_urgent_low_1``,
-                  ``2P + ceil(2P / 33)`` cycles (9 at 4 ports, 33 at 16)         ``a_low_wait``
+                  carries 3, with ``start`` set and urgent only while the FIFO   ``a_held_range``,
+                  held fewer than ``EGR_LOW`` cells of arrived data,             ``a_urgent_low_0``,
+                  ``port_urgent`` was high or the port sent nothing and held no  ``a_urgent_low_1``,
+                  arrived cell, and plain otherwise. A read of such a frame      ``a_later_start``,
+                  holding no cell waits at most ``2P + ceil(2P / 33)`` cycles    ``a_start_level_0``,
+                  (9 at 4 ports, 33 at 16). A complete cut-through frame of up   ``a_start_level_1``,
+                  to 3 cells whose ingress began a later packet starts whole     ``a_low_wait``, ``a_ct_whole``
 Egress output     No store-and-forward frame ends in an underrun                 ``a_stored_underrun``
 Egress scheduler  A class whose ``pause`` is high in cycle ``t`` is not           ``a_pause_bound``
                   dequeued in cycle ``t+2``
