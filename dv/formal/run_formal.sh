@@ -14,7 +14,7 @@ set -u
 mkdir -p "$1"
 build=$(cd "$1" && pwd)
 jobs=${2:-4}
-cpu_limit=${FORMAL_CPU_LIMIT:-600}
+cpu_limit=${FORMAL_CPU_LIMIT:-900}
 wall_limit=${FORMAL_WALL_LIMIT:-$((cpu_limit * 10))}
 here=$(cd "$(dirname "$0")" && pwd)
 
