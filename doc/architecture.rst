@@ -2729,6 +2729,11 @@ checked state, and the clock starts after the release. With idle inputs,
 every grant and the valid bit of every output must be known in each of the
 32 cycles after reset. Every unit has a reset testbench, and the twelve
 share their clock, reset and idle cycles through ``dv/gate/gate_reset.vh``.
+Each run first writes a header of the netlist's port widths
+(``dv/gate/gate_ports.py``), from which the testbench sizes its ports and
+fields. That step fails when the testbench leaves a port of the netlist
+open, because Icarus gives no warning for an open input, which floats at Z
+and reaches the outputs as X.
 The testbench of a per-port unit instantiates the netlist of every port,
 and that of the queue-manager slice the netlist of slice 0 only, because
 both slices together would take Icarus past 3 GB (slice 1 passed on a copy
@@ -2752,7 +2757,9 @@ comparison beside the RTL (20,000 cycles of random writes and reads, seed
 ~~~~~~~~~~~~~
 
 The runs of ``make gate-unit-top-UNIT`` and ``make gate-unit-reset-UNIT``
-on the RTL of this tree are listed below, smallest netlist first. Cells are
+are listed below, smallest netlist first. The read scheduler, the egress and
+the distributor ran on the RTL of this tree, and the other units on the RTL
+of earlier trees. Cells are
 those of the ASAP7 netlist, summed over the netlists of a per-port or
 per-slice unit. Synthesis gives the wall time and peak memory in MB of
 1,048,576 bytes, and the testbench build its wall time and the peak memory
@@ -2766,15 +2773,15 @@ time below is the simulation wall time only.
 Unit                     Cells    Synthesis     Testbench     sf_directed  mc_groups    Reset from X
                                                 build
 =======================  =======  ============  ============  ===========  ===========  ============
-Read scheduler           2,111    8 s, 169      252 s, 1,563  pass, 1 s    pass, 1 s    pass
+Read scheduler           2,672    9 s, 171      412 s, 2,354  pass, 2 s    pass, 3 s    pass
 Replicator               15,634   17 s, 194     384 s, 1,561  pass, 1 s    pass, 1 s    pass
 Reference counts         19,178   12 s, 195     189 s, 1,560  pass, 1 s    pass, 1 s    pass
-Egress (4)               20,690   20 s, 184     281 s, 1,561  pass, 1 s    pass, 1 s    pass
+Egress (4)               21,658   50 s, 185     414 s, 2,356  pass, 2 s    pass, 2 s    pass
 Cell bank (4 instances)  21,354   37 s, 229     301 s, 1,611  pass, 1 s    pass, 1 s    pass
 Egress scheduler (4)     60,032   45 s, 235     247 s, 1,623  pass, 1 s    pass, 1 s    pass
 Admission                59,580   50 s, 638     268 s, 1,621  pass, 1 s    pass, 2 s    pass
 Link memory              68,824   32 s, 540     199 s, 1,620  pass, 1 s    pass, 1 s    pass
-Distributor              74,191   37 s, 599     305 s, 1,625  pass, 1 s    pass, 1 s    pass
+Distributor              74,691   51 s, 600     508 s, 2,376  pass, 2 s    pass, 4 s    pass
 Control                  104,358  66 s, 1,044   245 s, 1,618  pass, 1 s    pass, 2 s    pass
 Ingress (4)              160,313  64 s, 349     287 s, 1,627  pass, 1 s    pass, 2 s    pass
 Queue-manager slice (2)  325,640  186 s, 1,243  528 s, 1,751  pass, 3 s    pass, 3 s    pass

@@ -939,18 +939,18 @@ DR-47      Fixed. The idle port's read waited 288 cycles before against a bound 
            33, and now waits at most 9 (full) and 1 (reduced, bound 9).                ``top_r_low_mark_min_rate``
 DR-48      Fixed. The port keeps its request at the higher level, proved at 4 ports.   ``unit_read_sched_port_levels``,
                                                                                        read-scheduler proofs
-DR-49      Stated in Section 4.4. With two writers 13, 11 and 11 of 240 cells on       ``top_r_least_occupied_two``,
-           seeds 1 to 3 of the reduced build went elsewhere than the least-occupied    ``top_least_occupied_two``
-           allowed bank, each by the stated departure. The full-build entry was not
-           run in its final form.
-DR-50      ``ct_latency`` gives 36 to 38 cycles, spread 2, on both builds.             ``top_ct_latency``, ``top_r_ct_latency``,
+DR-49      Stated in Section 4.4. With two writers 72 of 240 cells of the full build   ``top_r_least_occupied_two``,
+           and 13 of 240 of the reduced build went elsewhere than the least-occupied   ``top_least_occupied_two``
+           allowed bank, each by the stated departure, most of them withheld beside
+           the other writer at the offers.
+DR-50      ``ct_latency`` gives at most 38 cycles, spread 2 (39 and 3 reduced).        ``top_ct_latency``, ``top_r_ct_latency``,
            ``top_start_latency_crowd`` does not reach its crowd (at most 2 other       ``top_start_latency_crowd``
            bank 0 requests met a probe read) and fails, so the finding is not
            measured in the case it describes.
 DR-51      Reset ``EGR_START`` 3. The aligned 4-cell starts pass, without a probe      ``top_start_crowd_4``,
            that the walker read of the bank was due at the release.                    ``top_short_spread_crowd_4``
-DR-52      Measured on the RTL before the Start level: port 0 at 99.996% (full) and    ``top_perf_perm_three_cells``,
-           99.998% (reduced) against a margin of 99.967%.                              ``top_r_perf_perm_three_cells``
+DR-52      Measured: port 0 at 99.996% (full) and 99.998% (reduced) against a margin   ``top_perf_perm_three_cells``,
+           of 99.967%.                                                                 ``top_r_perf_perm_three_cells``
 DR-53      Fixed for every frame that its ingress follows with another. A last         ``top_ct_short_spread_crowd``,
            short frame of an ingress keeps its cut-through start and is listed in      ``top_r_ct_short_spread_crowd``
            Architecture Section 4.9.1 as not covered. The crowd test passes with
