@@ -926,7 +926,7 @@ ID         State                                                                
 =========  ==========================================================================  ==========================================
 DR-43      Fixed. Every cell of the 40-cell frames is placed in the least-occupied     ``top_least_occupied_stored``,
            bank it may use, seeds 1 to 3 on both builds.                               ``top_r_least_occupied_stored``
-DR-45      Fixed. On the RTL before the Start level a long frame of port 6            ``top_start_beside_short``,
+DR-45      Fixed. On the RTL before the Start level a long frame of port 6             ``top_start_beside_short``,
            underran in round 2 at ``EGR_LOW`` 3 and in round 0 at ``EGR_LOW`` 0.       ``top_start_beside_short_low0``,
            Now no frame underruns in three rounds at either mark, with the             ``top_r_start_beside_short``
            placement probed in every round.
