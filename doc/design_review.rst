@@ -916,10 +916,11 @@ by two banks keeps the one at the higher level. The reset ``EGR_START`` is 3.
 A cut-through frame of up to 3 cells starts whole when its ingress has begun
 a later packet by the time its engine takes it, because starting every
 complete short cut-through frame whole spread ``ct_latency`` to 5 cycles on
-the reduced build (Architecture, Section 4.10.3). A cut-through reservation is kept off the banks that cut-through
-reservations claim, and one whose bank a ranked cut-through cell took in the
-cycle it was made is held for one cycle (Architecture, Section 4.4). The state of each
-finding is given in the table below, with results of seed 1 unless named.
+the reduced build (Architecture, Section 4.10.3). A cut-through reservation
+is kept off the banks that cut-through reservations claim, and one whose
+bank a ranked cut-through cell took in the cycle it was made is held for one
+cycle (Architecture, Section 4.4). The state of each finding is given in the
+table below, with results of seed 1 unless named.
 
 =========  ==========================================================================  ==========================================
 ID         State                                                                       Covered by

@@ -53,10 +53,11 @@ run from the build folder:
 ``dv/tests.list`` through ``dv/run_tests.sh``, which prints the result and wall
 time of each run. A run named in ``dv/known_failures.list`` is reported but does
 not fail the suite. ``make test-extended`` runs ``dv/tests_extended.list`` in the
-same way: six full-build throughput tests and nineteen longer full-build
-scheduling, shaping, line-rate and flow-control tests, whose reduced-build runs stay in
-``make test``, and the further seeds of the full-build crowd and release
-tests. ``make ci`` leaves them out to keep within its time on a 2-core
+same way: the full-build entries of the longer throughput, scheduling,
+shaping, line-rate, flow-control, crowd, start, release and multicast tests,
+whose reduced-build runs stay in ``make test``, the full-build tests of the
+read rank, the starts and the cut-through write gap, and the further seeds
+of the full-build crowd and release tests. ``make ci`` leaves them out to keep within its time on a 2-core
 machine. Each list keeps its own results in the build folder, named after
 the list (``logs/times_tests.txt`` and ``coverage_tests/`` for
 ``dv/tests.list``, ``logs/times_tests_extended.txt`` and

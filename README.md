@@ -166,7 +166,7 @@ and `make mutants` killed all 68 rows with a CI mark on 4 cores. The last
 2-core run measured to the end, of the previous tree, took 5,425 s
 (90.4 minutes), with builds of 1,401 s, tests of 3,082 s and mutants of
 940 s. This tree adds eight mutant rows and seven short test entries, and
-moves twenty-two full-build entries of about 1,800 s of CPU time to
+moves twenty-two full-build entries of an estimated 1,800 s of CPU time to
 `make test-extended`, so with the longer builds its 2-core run is expected
 near 100 minutes, at the aim of 100 and under the limit of 120 (Known
 issues, item 25). The stages of
