@@ -58,6 +58,8 @@ The design is hand-written SystemVerilog for one 533 MHz clock on ASAP7.
 
 ## Repository
 
+The folders of the repository are given in the table below.
+
 | Path | Contents |
 |---|---|
 | `rtl/` | RTL, `dtm_full.f` and `dtm_reduced.f` file lists, lint waivers |
@@ -181,9 +183,7 @@ that run and the builds stage of this tree are given in the table below.
 
 `make ci` of this tree adds the reduced-build entries of the tests of the
 read rank, the starts and the cut-through write gap, `unit_read_sched_start_level`,
-`unit_read_sched_port_levels` and `unit_distributor_ct_reserve`, and moves
-twenty-two full-build crowd, start, release, placement and multicast
-entries to `make test-extended`.
+`unit_read_sched_port_levels` and `unit_distributor_ct_reserve`.
 
 ## Measured results
 
@@ -203,7 +203,7 @@ those of the tests of the read rank, the starts and the cut-through write
 gap and of the 22 entries that left `make ci` in this tree, which were run
 on this tree's RTL. The
 rows of `make synth`, `make pnr` and `make gate` name their runs, and the
-gate-level rows are of earlier trees and were not rerun.
+gate-level rows name the tree of each netlist.
 The throughput tests offer every port its line rate (23.45 bytes per
 cycle at 100 Gb/s and 533 MHz, 20 bytes of preamble and gap per frame) and
 measure a window of 200,000 cycles against the ideal output-queued switch of
@@ -230,7 +230,7 @@ tests every port sends to a different output in each round.
 | Its spread | 4 cycles | 2 | 3 | `make test` (`ct_latency`) |
 | Lossless incast, XOFF delay after a threshold crossing | 16 cycles | 0 | 0 | `make test` (reduced), `make test-extended` (full) (`pfc_incast_64`, `pfc_incast_129`) |
 | Lossless incast, lossless drops | 0 | 0 | 0, the 9,216-byte test fails | `make test` (reduced `pfc_incast_64`, `pfc_incast_129`, `pfc_incast_jumbo`), `make test-extended` (full) |
-| Lossless incast, headroom peak, 64, 129 and 9,216-byte frames | headroom set, 420 cells (150 reduced) | 270, 278, 216 | 51, 50 | `make test` (`pfc_incast_*`) |
+| Lossless incast, headroom peak, 64, 129 and 9,216-byte frames | headroom set, 420 cells (150 reduced) | 270, 278, 216 | 51, 50 | `make test` (reduced), `make test-extended` (full) (`pfc_incast_*`) |
 | Shaper rates over 100,000 cycles, worst shaper | 0.1% | 0.010% | 0.000% | `make test` (reduced), `make test-extended` (full) (`shaper_max`) |
 | Frames of a paused class starting after the pause rises | at most 6 | 6 | 6 | `make test` (reduced), `make test-extended` (full) (`pause_worst`) |
 | DWRR byte shares, quanta 1:2:4:8, 64 to 9,216 bytes, worst deviation | 1 point | 0.340 | 0.521 | `make test` (reduced), `make test-extended` (full) (`dwrr_weights`) |
@@ -250,31 +250,31 @@ tests every port sends to a different output in each round.
 | Large-frame backlogs drained with urgent reads beside errored one-beat frames on every port, `s_axis_tready` high, no underrun | pass | pass on seeds 1, 2 and 3 | pass on seeds 1, 2 and 3, egress at 99.2% to 99.7% of line rate while draining | `make test` (`urgent_hold`) |
 | One-cell multicast copies drained beside errored one-beat frames on every port, `s_axis_tready` high | pass | pass on seeds 1, 2 and 3 | pass on seeds 1 to 10 | `make test` (`discard_fill`) |
 | Errored two-cell frames at line rate beside one-cell multicast drains with urgent reads, discard-job queues filled, no frame lost | pass | pass on seed 1, all 16 queues filled, `s_axis_tready` low in runs of up to 18 cycles (Known issues, item 1), seeds 2 and 3 not rerun after the one-cell free change | pass on seed 1, no queue filled | `make test` (`chain_fill`) |
-| Aligned stored backlogs released on every port at once, and cut-through frames at line rate written mostly into one bank, beside errored two-cell frames, no underrun | pass | pass on seed 1 (`make test`), 12.0% to 12.6% of the cut-through cells in bank 0, and on seeds 2 to 10 (`make test-extended`), 12.0% to 12.8% of the cut-through cells in bank 0 over the ten seeds | pass on seeds 1 to 5 | `make test` (reduced), `make test-extended` (full and further seeds) (`urgent_crowd`) |
+| Aligned stored backlogs released on every port at once, and cut-through frames at line rate written mostly into one bank, beside errored two-cell frames, no underrun | pass | pass on seed 1, 12.0% to 12.6% of the cut-through cells in bank 0, and on seeds 2 to 10, 12.0% to 12.8% of the cut-through cells in bank 0 over the ten seeds | pass on seeds 1 to 5 | `make test` (reduced), `make test-extended` (full and further seeds) (`urgent_crowd`) |
 | Releases of one-cell copy pairs meeting errored one-cell frames at one bank, `s_axis_tready` high | pass | pass on seeds 1, 2 and 3, no discard-job queue ever holds a job (Known issues, item 1) | pass on seeds 1 to 5, no discard-job queue ever holds a job | `make test` (reduced), `make test-extended` (full) (`release_meet`) |
 | One-cell copies of bank 0 drained on every egress port beside errored one-cell frames at line rate, `s_axis_tready` high in every cycle | pass | pass on seeds 1, 2 and 3 | pass on seeds 1 to 5 | `make test` (reduced), `make test-extended` (full) (`release_meet_max`) |
-| Stored reads of every port crowded on one bank at line rate, repeated, long frames included, no underrun | pass | pass on seed 1 (`make test`) and seeds 2 and 3 (`make test-extended`), 20.0% of each round's cells in bank 0 where 90.6% to 93.4% were before the cells of a packet were kept apart (Known issues, item 18) | pass on seeds 1 to 5 | `make test` (reduced), `make test-extended` (full and further seeds) (`stored_crowd`) |
+| Stored reads of every port crowded on one bank at line rate, repeated, long frames included, no underrun | pass | pass on seeds 1, 2 and 3, 20.0% of each round's cells in bank 0 where 90.6% to 93.4% were before the cells of a packet were kept apart (Known issues, item 18) | pass on seeds 1 to 5 | `make test` (reduced), `make test-extended` (full and further seeds) (`stored_crowd`) |
 | Multicast at one beat per cycle from one port, and from every port to groups of two ports, `s_axis_tready` high | pass | pass | pass, where the earlier RTL held `s_axis_tready[1]` low for 109 cycles | `make test` (`mc_spread_ready`) |
 | A lossless group released once it empties with its XOFF point below `XON_HYST`, and never raised at an XOFF point of 0 | pass | pass | pass | `make test` (`xoff_release`) |
 | Stored starts of one 100 Gb/s port and slower ports in one bank, no underrun | pass | pass | pass on seed 1, and on seeds 2 and 3 on an earlier tree | `make test` (`mixed_speed_start`) |
-| Five 100 Gb/s stored starts in one bank beside waiting chain reads, no underrun | pass | pass | pass | `make test` (`start_walker`) |
-| Five ports draining backlogs of one bank beside one-cell releases and discards, `s_axis_tready` high, no underrun | pass | pass | pass | `make test` (`release_starve`) |
+| Five 100 Gb/s stored starts in one bank beside waiting chain reads, no underrun | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`start_walker`) |
+| Five ports draining backlogs of one bank beside one-cell releases and discards, `s_axis_tready` high, no underrun | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`release_starve`) |
 | Multicast spread requests beside link-bank conflicts, `s_axis_tready` high | pass | pass, longest wait of a spread request for its grant 8 cycles | pass, 6 cycles | `make test` (reduced), `make test-extended` (full) (`mc_link_conflict`) |
 | Stored jumbo multicast frames to every port of an idle block, repeated, no underrun | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`mc_jumbo_all`, `mc_broadcast`) |
-| Stored crowd on one bank repeated with short and long frames mixed, no underrun | pass | pass | pass | `make test` (`stored_crowd_repeat`) |
-| Long stored frames beside one-cell frames in one bank with waiting chain reads, no underrun | pass | pass | pass | `make test` (`short_beside_long`) |
+| Stored crowd on one bank repeated with short and long frames mixed, no underrun | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`stored_crowd_repeat`) |
+| Long stored frames beside one-cell frames in one bank with waiting chain reads, no underrun | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`short_beside_long`) |
 | Every ingress at one beat per cycle, stored, multicast and cut-through writers, `s_axis_tready` high | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`stored_beat_ready`) |
-| Cut-through frames at a low mark of 0 to 2 crowding one bank, no underrun | pass | pass, without reaching the crowded case (Known issues, item 18) | pass | `make test` (`ct_low_mark`) |
-| Cut-through frames from paused queues crowding one bank, no underrun | pass | fails before the release, its cells no longer crowd bank 0 (Known issues, item 18) | fails the same way | `make test` (`ct_paused_crowd`) |
-| Three-cell stored frames of every port with their last cells in one bank, no underrun | pass | pass, 128 of 128 last cells in bank 2 once waiting cells take the least-occupied allowed bank, the frames starting whole (Known issues, item 18) | pass | `make test` (`short_crowd`) |
+| Cut-through frames at a low mark of 0 to 2 crowding one bank, no underrun | pass | pass, without reaching the crowded case (Known issues, item 18) | pass | `make test` (reduced), `make test-extended` (full) (`ct_low_mark`) |
+| Cut-through frames from paused queues crowding one bank, no underrun | pass | fails before the release, its cells no longer crowd bank 0 (Known issues, item 18) | fails the same way | `make test` (reduced), `make test-extended` (full) (`ct_paused_crowd`) |
+| Three-cell stored frames of every port with their last cells in one bank, no underrun | pass | pass, 128 of 128 last cells in bank 2 once waiting cells take the least-occupied allowed bank, the frames starting whole (Known issues, item 18) | pass | `make test` (reduced), `make test-extended` (full) (`short_crowd`) |
 | Three-cell stored frames of every port with their last cells crowded on one bank by the placement rule, no underrun | pass | pass on seeds 1 to 3, 87 to 93 of 96 last cells in one bank, with stored frames of up to 3 cells started whole (Known issues, item 18) | pass on seeds 1 to 3, 32 of 32 last cells of each round in one bank | `make test` (reduced), `make test-extended` (full and further seeds) (`short_spread_crowd`) |
 | Cut-through reads crowded on one bank at `EGR_LOW` 0, 1 and 2, no underrun | pass | pass on seeds 1 to 3, with every read of a started frame urgent at its held level (Known issues, item 17) | pass on seeds 1 to 3 | `make test` (reduced), `make test-extended` (full) (`ct_low_mark_crowd`) |
 | Complete 9-cell cut-through frames of every port in paused queues, first cells and ninth cells in bank 0, released together, no underrun | pass | pass on seeds 1 to 3, every first cell and 16 of 16 ninth cells in bank 0 in every round (Known issues, item 18) | pass on seeds 1 to 3 | `make test` (reduced), `make test-extended` (full and further seeds) (`ct_paused_spread_crowd2`) |
 | Start reads of one port's stored frames in a bank crowded by other ports' long frames, longest wait | 81 cycles (15 reduced), no underrun | 15 on seed 1 (13 to 14 on seeds 1 to 3 on the RTL before the read rank of started frames) | 3 on seed 1 | `make test` (reduced), `make test-extended` (full) (`plain_start_wait`) |
 | Cells of 40-cell stored frames placed in the least-occupied bank they may use | pass | pass on seeds 1 to 3, 240 of 240 cells (Known issues, item 18) | pass on seeds 1 to 3, 120 of 120 cells | `make test` (reduced), `make test-extended` (full) (`least_occupied_stored`) |
-| Paused cut-through frames with their third cells crowded on one bank, no underrun | pass | pass, 32 of 32 third cells in bank 2 in every round (Known issues, item 18) | pass, 16 of 16 | `make test` (`ct_paused_spread_crowd`) |
+| Paused cut-through frames with their third cells crowded on one bank, no underrun | pass | pass, 32 of 32 third cells in bank 2 in every round (Known issues, item 18) | pass, 16 of 16 | `make test` (reduced), `make test-extended` (full) (`ct_paused_spread_crowd`) |
 | Short last cells of cut-through frames written to one bank, no underrun | pass | pass | pass on seed 1, and on seeds 2 and 3 on an earlier tree | `make test` (`ct_short_tails`) |
-| A 9,216-byte stored start with the MAC allowance full, no underrun | pass | pass | pass on seed 1, and on seeds 2 and 3 on an earlier tree | `make test` (`jumbo_allowance`) |
+| A 9,216-byte stored start with the MAC allowance full, no underrun | pass | pass | pass on seed 1, and on seeds 2 and 3 on an earlier tree | `make test` (reduced), `make test-extended` (full) (`jumbo_allowance`) |
 | Six long stored frames starting in one cycle with their fourth cells in bank 0 beside one-cell frames of every other port, at `EGR_LOW` 3 and 0, no underrun | pass | pass at both marks, three rounds, placement reached in each | pass | `make test` (reduced), `make test-extended` (full) (`start_beside_short`) |
 | Start read of an idle port beside ports below their minimum rate at `EGR_LOW` 0, longest wait | 33 cycles (9 reduced) | 9 | 1 | `make test` (reduced), `make test-extended` (full) (`low_mark_min_rate`) |
 | Cut-through first beat of an idle port beside 15 ports' stored reads crowding its bank | 48 cycles, spread 4 | fails its probe, the crowd not reached (Known issues, item 17) | | `make test-extended` (`start_latency_crowd`) |
@@ -285,7 +285,7 @@ tests every port sends to a different output in each round.
 | Cut-through writes of every ingress crowding one bank, never in consecutive cycles while a bank is left unwritten, no underrun | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`ct_reserve_crowd`) |
 | Two writers' 40-cell stored frames placed by occupancy, cells outside the least-occupied allowed bank, each by the stated departure | all explained | 72 of 240, 69 waited beside the other writer at the offers and 3 one rank down | 13 of 240 on seed 1 (13, 11 and 11 on seeds 1 to 3 on the RTL before the cut-through hold) | `make test` (reduced), `make test-extended` (full) (`least_occupied_two`) |
 | Complete 8-cell cut-through frames of every port in paused queues, cell `k` of every frame in bank `k`, released together, no underrun | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`ct_paused_crowd_fill`) |
-| Top-level tests | | every full-build entry of `make test` passes on this tree (the 43 now in it and the 22 moved to `make test-extended`, of which the listed `ct_paused_crowd` fails), run outside CI; the new entries of `make test-extended` pass except the listed `start_latency_crowd`; its other entries were not run on this tree's RTL (Known issues, items 17 and 18) | 119 of 123 pass, the 4 listed fail | `make test`, `make test-extended` |
+| Top-level tests | | the 43 full-build entries of `make test` pass on this tree, and the 22 moved to `make test-extended` pass except the listed `ct_paused_crowd`, run outside CI; the new entries of `make test-extended` pass except the listed `start_latency_crowd`; its other entries were not run on this tree's RTL (Known issues, items 17 and 18) | 119 of 123 pass, the 4 listed fail | `make test`, `make test-extended` |
 | Unit tests (six units) | | | 70 of 70 pass | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
@@ -390,8 +390,7 @@ has the 1,876 ps clock, input delays of 469 ps maximum and 50 ps minimum, and
 output delays of 1,407 ps maximum and -50 ps minimum, so that every sender
 delivers by the 469 ps that every receiver assumes and holds for 50 ps.
 Ports with logic behind them on one side, such as the read grants, share the
-period by a table of split budgets (architecture, Section 8.2). Every unit
-in the first table below was routed under these budgets. The RAM wrapper builds
+period by a table of split budgets (architecture, Section 8.2). The RAM wrapper builds
 RAMs over 4,096 bits from the platform's register-file macros
 (`DTM_RAM_MACROS`), and the project's own models of those macros serve the
 gate-level runs. Ports sit one track apart on M4 and M5, and a floorplan hook
@@ -471,11 +470,7 @@ and its output budget for `rd_gnt` is 776 ps, so the grant arrives at the
 egress at 1,100 ps. Routed, it meets that budget with 4.0 ps to spare and
 holds with exactly 0 ps at the fast corner, and the egress takes `rd_gnt` at
 1,100 ps with 240.6 ps to spare. The walker grant keeps 1,020 ps, which the
-link memory was timed with. The distributor fixes `clk` where a trial pin
-placement puts it and keeps the other ports off the three tracks on each
-side of it (`syn/pnr/clock_pin.tcl`, the distributor only), because its
-earlier runs left M5 spacing violations between the clock net and the port
-pins beside it at the die edge.
+link memory was timed with.
 
 The cell bank routed alone in 13,096 MB, and `control_shadow` beside the
 read scheduler in 16,383 MB. Each of them needs most of the machine's
@@ -569,7 +564,8 @@ withheld cell can still be placed outside the occupancy order (item 18).
 No top-level test has run on the whole netlist, and paths across the cuts
 of admission, the slice and the ingress are timed only through their split
 budgets (items 7 and 9). Each line below gives an open item and its reason.
-The tests named in `dv/known_failures.list` run in CI without failing it.
+The tests named in `dv/known_failures.list` run without failing `make test`
+or `make test-extended`.
 
 1. One-cell discard and release jobs use no bank read and no longer share a
    free port. A discard of one written cell leaves its ingress on
@@ -648,7 +644,7 @@ The tests named in `dv/known_failures.list` run in CI without failing it.
    lead of a start of 2 cells, so that such a start never underruns still
    rests on these runs.
 4. `top_r_perf_random_64` and `top_r_perf_random_mixed` fail on the reduced
-   build (99.30% and 91.41%). The ideal output-queued switch itself holds 341
+   build (99.30% and 91.78%). The ideal output-queued switch itself holds 341
    frames for one port, against a reduced `PORT_DESC_LIMIT` of 48, and 4,660
    cells, against a buffer of 1,024. This is a limit of the reduced build
    (verification plan, Section 5.8).
