@@ -2004,7 +2004,7 @@ shadow copy.
 The flops of ``dtm_control_shadow`` take their reset from a one-stage
 ``dtm_reset_sync`` of their own and leave reset one cycle after the rest of
 the block. Their reset tree is then driven by a flop inside the block, and
-not by ``rst_n`` with the input budget of a layout cut (Section 8.3). The
+not by ``rst_n`` with the input budget of a layout cut (Section 8.2). The
 earliest write or commit reaches the shadow block in the third cycle after
 reset ends, one cycle after the shadow block has left reset, so the later
 release cannot be seen at the ports. An assertion checks that no write or commit arrives while
@@ -2201,79 +2201,19 @@ why cut-through identifies a packet by its packet ID (Section 6.1).
 8 Layout
 ========
 
-The reduced build is placed and routed on the ASAP7 PDK with the OpenROAD
-flow by ``make pnr``, which is not part of the per-landing CI. Every block
-uses the same flow configuration and the same SDC. The build is placed unit
-by unit rather than whole, because the whole reduced build synthesizes to
-about 1,021,000 cells with 254 macros, one cell bank alone to about 26,400
-cells, and a flow run on the project's machine takes about 30,000 cells in
-an hour. ``PNR_UNITS`` names the twelve units, four of them as
-partitions: the read scheduler, the distributor, the reference counts, the
-link memory, the queue-manager slice (``qm_slice_main`` and
-``qm_slice_lanes``), the replicator, the ingress (``ingress_main`` and
-``ingress_intake``), admission
-(``admission_main`` and ``admission_counters``), control (``control_main``,
-``control_shadow`` and ``control_queues``), the egress, the egress
-scheduler and the cell bank. A unit whose ports use the build's types is
-wrapped by a block (``dtm_pnr_UNIT``) that takes those types from
-``dtm_pnr_pkg``, the reduced configuration's copy of ``dtm_types.svh``. The
-cell bank has only integer parameters and is placed directly with 256 rows.
-
-A unit of more than about 50,000 cells in the flow's synthesis is cut into
-partitions at its own submodule ports. Each partition runs through the same
-configuration and SDC, so the port budgets of Section 8.2 apply at the cut,
-and a path that cannot close within them is registered at the cut in the
-RTL. A ``*_main`` partition is synthesized from the whole-unit block, and a
-synthesis hook (``SYNTH_CANONICALIZE_TCL``) turns the cut submodules into
-black boxes and their ports into partition ports. Both ingress partitions
-are synthesized from the whole-unit block in this way, because the records
-passed between its intake and its cell assembly are local to the ingress.
-The hooks share one procedure (``cut_ports.tcl``). The partitions are listed
-below.
-
-======================  ==========================================  ======
-Partition               Contents                                    Cells
-======================  ==========================================  ======
-``admission_counters``  Counter block                               40,239
-``admission_main``      Deciders, WRED, XOFF, configuration copies  35,335
-``control_main``        Register interface, port counters,          34,629
-                        watermarks, ECC log, group table
-``control_shadow``      Shadow registers, active configuration      43,792
-``control_queues``      Queue counters, 10 register-file macros     41,546
-``qm_slice_main``       Enqueue match, lane lists, prefetch         47,145
-``qm_slice_lanes``      Two of the eight descriptor pools, taken    38,436
-                        four times
-``ingress_main``        Cell assembly, write requests, enqueue,     22,087
-                        discard jobs
-``ingress_intake``      Beat intake, staging, decisions             31,896
-======================  ==========================================  ======
-
-The ingress is cut at the ports between ``dtm_ingress_intake`` and
-``dtm_ingress_cells``, and no flop stands at this cut. The staging heads
-pass the staging buffer's read select, and the stage pops follow them in the
-same cycle, so that path crosses the cut twice.
-
-The die is sized from the utilization (40%, 52% for the cell bank and 20%
-for the egress) and the aspect ratio (1, 0.23 for the cell bank, 0.3 for
-the egress and 0.5 for the distributor), unless the ports need more. Ports are placed on every track of M4 (side edges) and M5 (top
-and bottom edges), 0.048 um apart, and a floorplan hook lowers the
-utilization until the die perimeter holds 1.1 times the ports at that
-spacing. In the distributor the clock pin stays where a trial placement
-puts it, and no other port is placed on the three tracks on each side of it,
-because the router left spacing violations there between the clock net and
-ports on the next tracks. The replicator (5,280 ports) and the egress scheduler (4,708
-ports) fit the die of 40% utilization at this spacing. At two tracks their
-dies had been set by the ports, at 12.8% and 17.3% utilization. The core
-starts 2.16 um inside the die, a common multiple of the site width
-(0.054 um), the row height (0.27 um) and the M4 and M5 track pitch
-(0.048 um).
-
-The die area also bounds the memory of detailed routing. The router works
-on windows of 7 by 7 GCells, taken in batches that each cover a quarter of
-the die, and every window of a batch keeps its state until the whole batch
-is done. Memory therefore grows with the die area rather than with the cell
-count, and not with the number of threads: at 10% of its first pass
-``control_main`` held 3,382 MB on one thread and 3,679 MB on three.
+``make pnr`` places and routes the reduced build on the ASAP7 PDK with the
+OpenROAD flow, and is not part of ``make ci``. The whole reduced build is far
+larger than one flow run on the project's machine can take, so every unit is
+laid out as a block of its own, and the largest units as partitions (Section
+8.3). ``PNR_UNITS`` names the twelve units, or the partitions of a unit that
+is cut: the read scheduler, the distributor, the reference counts, the link
+memory, the queue-manager slice, the replicator, the ingress, admission,
+control, the egress, the egress scheduler and the cell bank. Every block uses
+the same flow configuration and the same SDC. A unit whose ports use the
+build's types is wrapped by a block (``dtm_pnr_UNIT``) that takes those types
+from ``dtm_pnr_pkg``, the reduced configuration's copy of ``dtm_types.svh``.
+The cell bank has only integer parameters and is placed directly with 256
+rows. The results of the runs are given in the Layout section of the README.
 
 8.1 RAM macros
 --------------
@@ -2344,8 +2284,8 @@ mirrored 128 x 64 macro has its pins half a track off the M4 grid
 when its origin is on the grid, so the origin of the bottom row is chosen
 for the mirrored pin positions. The power grid is the platform's (M1 and M2
 rails, M5 and M6 straps every 5.4 um, macro M4 rails joined to M5). A
-channel between macros whose rows no strap crosses cannot be powered, which
-is what stopped the egress in power-grid insertion (PDN-0179) before.
+channel between macros whose rows no strap crosses cannot be powered, and
+power-grid insertion then stops (PDN-0179).
 
 8.2 Constraints
 ---------------
@@ -2385,73 +2325,51 @@ later arrival, and an output taken straight from a flop can give its
 receiver an earlier one. These split budgets are listed in the table below,
 with the arrival that both sides use.
 
-=================================================  ==============================  ===========  ==========  ============
-Sender                                             Receiver                        Output (ps)  Input (ps)  Arrival (ps)
-=================================================  ==============================  ===========  ==========  ============
-Read scheduler ``rd_gnt``                          Egress ``rd_gnt``               776          1,100       1,100
-Read scheduler ``wk_gnt``                          Link memory ``wk_gnt``          856          1,020       1,020
-Link memory ``walk_ready``                         Ingress                         876          1,000       1,000
-Link memory ``rel_ready``                          Reference counts                876          1,000       1,000
-Link memory ``rel_free_valid``                     Distributor, counters           1,076        800         800
-Counters ``slice_open``, ``port_open``             ``admission_main``              938          938         938
-``admission_main`` descriptor limits (flops)       Counters                        1,576        300         300
-``qm_slice_main`` ``alloc_taken``                  ``qm_slice_lanes``              1,081        795         795
-``qm_slice_lanes`` ``alloc_valid``, ``alloc_idx``  ``qm_slice_main``               726          1,150       1,150
-``qm_slice_main`` ``desc_wr_en``                   ``qm_slice_lanes``              1,111        765         765
-``qm_slice_main`` ``link_wr_en``                   ``qm_slice_lanes``              1,106        770         770
-``qm_slice_main`` ``link_wr_idx``                  ``qm_slice_lanes``              1,286        590         590
-``qm_slice_main`` ``stream_ack``                   Replicator, ``control_queues``  1,291        585         585
-``qm_slice_main`` ``q_backlog``                    Egress scheduler                1,376        500         500
-``ingress_intake`` heads, flags, counts            ``ingress_main``                1,201        675         675
-``ingress_main`` pops                              ``ingress_intake``              626          1,250       1,250
-``control_queues`` ``rd_ready`` (flop)             ``control_main``                1,576        300         300
-``control_main`` ``queue_counters_rd_start``       ``control_queues``              1,301        575         575
-``control_main`` ``queue_counters_rd_queue``       ``control_queues``              1,381        495         495
-=================================================  ==============================  ===========  ==========  ============
+====================================================  ==============================  ===========  ==========  ============
+Sender                                                Receiver                        Output (ps)  Input (ps)  Arrival (ps)
+====================================================  ==============================  ===========  ==========  ============
+Read scheduler ``rd_gnt``                             Egress ``rd_gnt``               776          1,100       1,100
+Read scheduler ``wk_gnt``                             Link memory ``wk_gnt``          856          1,020       1,020
+Link memory ``walk_ready``                            ``ingress_main``                876          1,000       1,000
+Link memory ``rel_ready``                             Reference counts                876          1,000       1,000
+Link memory ``rel_free_valid``                        Distributor,                    1,076        800         800
+                                                      ``admission_counters``
+``admission_counters`` ``slice_open``, ``port_open``  ``admission_main``              938          938         938
+``admission_main`` descriptor limits (flops)          ``admission_counters``          1,576        300         300
+``qm_slice_main`` ``alloc_taken``                     ``qm_slice_lanes``              1,081        795         795
+``qm_slice_lanes`` ``alloc_valid``, ``alloc_idx``     ``qm_slice_main``               726          1,150       1,150
+``qm_slice_main`` ``desc_wr_en``                      ``qm_slice_lanes``              1,111        765         765
+``qm_slice_main`` ``link_wr_en``                      ``qm_slice_lanes``              1,106        770         770
+``qm_slice_main`` ``link_wr_idx``                     ``qm_slice_lanes``              1,286        590         590
+``qm_slice_main`` ``stream_ack``                      Replicator, ``control_queues``  1,291        585         585
+``qm_slice_main`` ``q_backlog``                       Egress scheduler                1,376        500         500
+``ingress_intake`` heads, flags, counts               ``ingress_main``                1,201        675         675
+``ingress_main`` pops                                 ``ingress_intake``              626          1,250       1,250
+``control_queues`` ``rd_ready`` (flop)                ``control_main``                1,576        300         300
+``control_main`` ``queue_counters_rd_start``          ``control_queues``              1,301        575         575
+``control_main`` ``queue_counters_rd_queue``          ``control_queues``              1,381        495         495
+====================================================  ==============================  ===========  ==========  ============
 
-The slice's pool allocation and the ingress staging cross their cuts twice
-in one cycle. The ingress gives each of its three parts about a third of the
-period, and the intake's share is 50 ps over a third, because the cell
-assembly's layout takes the heads with time to spare. The admission open
-flags take an even share.
+The three paths that cross a cut without a flop (Section 8.3) share the
+cycle between their parts. The ingress gives each of its three parts about a
+third of the period, and the intake's share is 50 ps over a third, because
+the cell assembly's layout takes the heads with time to spare. The admission
+open flags take an even share.
 
-The slice's budgets follow its layout. ``qm_slice_main`` was laid out to
-global routing with a third of the period for each part of the pool
-allocation and the default budget elsewhere, and its ports below arrived
-later than those budgets at the slow corner. Every such output now has 13 to
-18 ps more than its arrival there. ``stream_ack`` is one gate and two
-buffers from the replicator's ``stream_head``, which arrives at 469 ps.
-``qm_slice_lanes`` was re-timed after routing with its new budgets. The
-units that receive ``stream_ack`` and ``q_backlog`` have no layout with
-these budgets, so their netlists of ``make synth`` (full build, slow corner)
-were timed with the new arrivals. The worst slack of each receiver is listed
-below, at the slow and the fast corner where it was laid out.
-
-==================================  =====================  =====================  ==================  ===================  =================
-Port                                Laid-out arrival (ps)  Budgeted arrival (ps)  Receiver            Receiver slack (ps)  Receiver timed on
-==================================  =====================  =====================  ==================  ===================  =================
-``alloc_taken`` (to ``alloc_idx``)  778.0                  795                    ``qm_slice_lanes``  97.3 / 236.6         Routed layout
-``desc_wr_en``                      751.6                  765                    ``qm_slice_lanes``  372.2 / 749.1        Routed layout
-``link_wr_en``                      756.2                  770                    ``qm_slice_lanes``  646.4 / 866.0        Routed layout
-``link_wr_idx``                     576.8                  590                    ``qm_slice_lanes``  808.0 / 1,041.4      Routed layout
-``alloc_valid``, ``alloc_idx``      1,052.7                1,150                  ``qm_slice_main``   99.8 / 422.7         Global routing
-``stream_ack``                      567.6                  585                    Replicator          687.4                Netlist
-``stream_ack``                      567.6                  585                    Control             1,183.8              Netlist
-``q_backlog``                       485.8                  500                    Egress scheduler    505.8                Netlist
-==================================  =====================  =====================  ==================  ===================  =================
-
-The arrival of ``alloc_valid`` and ``alloc_idx`` is the routed
-``qm_slice_lanes`` with ``alloc_taken`` at 795 ps. The lanes take
-``alloc_taken`` through their free lists into ``alloc_idx`` in 257.7 ps, and
-the enqueue match of ``qm_slice_main`` needs 626.2 ps after ``alloc_valid``,
-so the spare time of that path is split evenly between the two partitions.
-In the netlists the replicator takes ``stream_ack`` through about 520 ps
-of logic, the control queue counters register it after one gate, and the
-egress scheduler takes ``q_backlog`` through about 800 ps of arbitration.
-The replicator and the egress scheduler were routed by ``make pnr`` with
-these ports at 469 ps and a worst setup slack of 172.7 and 88.1 ps at the
-slow corner, so every path from them keeps at least 56.7 and 57.1 ps at the
-new arrivals. Their routed databases were not timed again.
+The outputs of ``qm_slice_main`` in the table are due 13 to 18 ps after
+the arrivals that its layout gave them after global routing at the slow
+corner. ``stream_ack`` is one gate and two buffers from the replicator's
+``stream_head``, which arrives at 469 ps. The pools take ``alloc_taken``
+through their free lists into ``alloc_idx``, and the time that the free
+lists and the enqueue match leave on that path is split evenly between the
+two partitions. The read grant passes the bank picks of five urgent levels
+and the port precedence, so it arrives later than the walker grant. The link
+memory's ready and free outputs follow the walker's lane arbitration in the
+same cycle. The descriptor limits leave ``admission_main`` from flops and
+arrive early, to give the counters' limit compare the time it needs before
+``port_open``, and the queue counters' read ready leaves a flop and arrives
+early as well. The register interface's read start and read queue follow
+the AXI read handshake and are due about 20 ps after their routed arrivals.
 
 The outputs with logic behind them were found from the coarse netlist of
 every partition (``syn/pnr/port_kinds.tcl``, then
@@ -2473,10 +2391,10 @@ Partition                   Outputs with logic
 ``ingress_main``            ``enq_valid``, ``enq_req``, ``walk_valid``, ``walk_job`` and
                             the pops to the intake
 ``ingress_intake``          ``s_axis_tready`` and every port to the cell assembly
-``control_main``            ``queue_counters_rd_start``, ``queue_counters_rd_queue``
 ``admission_counters``      ``slice_open``, ``port_open``
 ``control_main``            ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
-                            shadow write and commit, queue counter read request
+                            shadow write and commit, and the queue counter read request
+                            (``queue_counters_rd_start``, ``queue_counters_rd_queue``)
 ==========================  ===============================================================
 
 The distributor, ``admission_main``, ``control_shadow``, ``control_queues``
@@ -2491,176 +2409,135 @@ within 469 ps of the edge. No data path starts at ``rst_n``, because the
 ready outputs take ``ready_rst_n``, which is driven by a flop of its own
 and has the default input budget.
 
-8.3 Results
------------
+8.3 Flow, partitions and placement
+----------------------------------
 
-The runs of this configuration and SDC are listed below (``make pnr``, one
-unit at a time through the flow script of the target, two cores each).
-``syn/pnr/check.sh`` prints one table of every unit in ``PNR_UNITS``, and
-``make pnr-check`` prints it without running the flow. A unit fails on any
-missing report, section or number, and a unit without logs is shown as not
-run and fails. A unit laid out as partitions has a row of its own after
-them, which sums their cells, area, violations and run time, takes the worst
-slack and the least advanced stage, and passes only when every partition
-passes. ``make pnr`` copies the logs and reports of each run into the unit's
-results folder, and ``check.sh`` reads these copies when the flow's own
-folders lack the unit, so results gathered from several runs into one work
-folder are checked in one table. For a unit that did not finish, the table gives its last
-finished stage, with die area and slack from the latest finished stage that
-reports them. The stage metrics hold only the worse of the two corners, and
-that value is printed in the WC column and marked. Run time is the sum of
-the finished stage logs, peak memory the largest stage's, in MB of 1,048,576
-bytes. The machine was shared with other builds at a load of about 20 to 22
-on its 8 cores.
+``make pnr`` lints the layout blocks and then runs every name in
+``PNR_UNITS`` through the whole flow, one after another. The stages and the
+settings of the project for each are listed in the table below.
 
-================  ======  =======  ==============  ===============  ===============  ==============  =======  ======  ==========================
-Unit              Cells   Die um2  Last stage      Setup slack      Hold slack       DRC             Run      Memory  Result
-                                                                                                      time     MB
-================  ======  =======  ==============  ===============  ===============  ==============  =======  ======  ==========================
-Read scheduler    2,265   891      routed          62.6 / 385.4 ps  51.7 / 49.2 ps   0               1,547 s  3,549   pass
-Reference counts  23,122  8,451    global routing  613.7 ps         45.6 ps          4,892 after     4,702 s  6,926   stopped in detailed
-                                                                                     the first pass                   routing, memory limit
-Egress scheduler  19,044  15,526   global routing  21.7 ps          35.3 ps          778 at 40% of   4,281 s  7,318   stopped in detailed
-(two tracks)                                                                         the first pass                   routing, memory limit
-Egress scheduler  19,044  6,959    routed          82.0 / 803.7 ps  40.8 / 40.6 ps   0               5,839 s  6,396   pass
-Replicator        18,826  6,519    routed          498.6 / 956.0    47.9 / 32.3 ps   0               8,037 s  6,185   pass
-                                                   ps
-Cell bank         26,401  50,453   global routing  301.0 ps         10.1 ps          none, killed    1,219 s  7,152   stopped in detailed
-                                                                                     at the start                     routing, memory limit
-                                                                                     of the first
-                                                                                     pass
-Egress            7,004   17,550   global routing  397.8 ps         24.8 ps          2,511 after     1,360 s  7,151   stopped in detailed
-                                                                                     the first pass                   routing, memory limit
-Queue-manager                      none                                                                               fail in synthesis, loop
-slice                                                                                                                 unroll limit of slang
-Egress            7,004   17,550   routed          449.9 / 965.0    58.1 / 26.7 ps   0               2,232 s  7,420   pass
-                                                   ps
-Cell bank, alone  26,401  50,453   global routing  301.0 ps         10.1 ps          2,315 at 70%    1,119 s  19,084  stopped in detailed
-at 20 GB                                                                             of the first                     routing, memory limit
-                                                                                     pass
-Ingress, alone    54,638  19,750   global routing  40.0 ps          39.3 ps          11,603 at 50%   1,820 s  1,651   stopped in detailed
-at 20 GB                                                                             of the second                    routing to free the
-                                                                                     pass                             machine, 17.5 GB
-================  ======  =======  ==============  ===============  ===============  ==============  =======  ======  ==========================
+===========  =================================================================
+Stage        Settings
+===========  =================================================================
+Synthesis    slang frontend with an unroll limit of 100,000, arrays of up to
+             8,192 bits kept in flops (Section 8.1), the cut hook of a
+             partition (``SYNTH_CANONICALIZE_TCL``)
+Floorplan    Die sized by ``die_size.tcl``, core 2.16 um inside the die,
+             macros placed by ``macro_place.tcl`` (Section 8.1.1), the
+             platform's tap cells and power grid
+Placement    Ports on every M4 and M5 track, global placement at a density of
+             0.60 (0.45 in the cell bank, which has routability-driven
+             placement turned off), resizing and detailed placement
+Clock tree   Recovery and removal from ``rst_n`` timed from this stage on
+             (``reset_timing.tcl``), macro clusters within 30 um, the macro
+             tree not padded to the latency of the flops, hold repair
+Routing      Global and detailed routing, fill
+Sign-off     Signal nets without wire, macros placed, die area and
+             utilization, worst setup and hold slack at both corners
+             (``signoff.tcl``, on the routed database and its parasitics)
+===========  =================================================================
 
-Slack is given as WC / BC for a routed unit and as the worse corner after
-the named stage otherwise. The reference counts routed globally without
-overflow (9.8% of the resources) and met timing there, but the first pass
-of detailed routing left 4,892 violations and took 6,926 MB, and the run
-was stopped early in the second pass. The egress scheduler ran before the port
-spacing was halved, on a die of 15,526 um2 at 17.3% utilization. The
-queue-manager slice stopped in elaboration, because its enqueue match
-unrolls more than slang's default limit of 4,000 iterations. The limit is
-now raised to 100,000, as in the project's other slang runs.
+``make pnr`` copies the logs and reports of each run into the unit's results
+folder, prints one table of every name in ``PNR_UNITS`` with
+``syn/pnr/check.sh`` and then runs ``make gate`` (Section 8.4).
+``make pnr-check`` prints the table without running the flow. A unit passes
+when its flow has finished with no DRC violation left by the router, no
+unrouted signal net, every synthesized macro placed and no negative setup or
+hold slack at either corner. A missing report, section or number fails the
+unit, and a unit without logs is shown as not run and fails. A unit laid out
+as partitions has a row of its own after them, which sums their cells,
+macros, die area, violations and run time, takes the worst slack, the
+largest peak memory and the least advanced stage, and passes only when
+every partition passes. ``check.sh`` reads the kept copies when the flow's
+own folders lack the unit, so results gathered from several runs into one
+work folder are checked in one table. For a unit that did not finish, the
+table gives its last finished stage, with die area and slack from the latest
+finished stage that reports them. The stage metrics hold only the worse of
+the two corners, and that value is printed in the WC column and marked. Run
+time is the sum of the stage logs, and peak memory the largest stage's, in
+MB of 1,048,576 bytes.
 
-The replicator and the egress scheduler were rerun with ports on every
-track, on dies of 40% utilization, and both routed without violations and
-met both corners. At 30% of its first detailed-routing pass the replicator
-held 1,178 violations and 4,145 MB, against 5,150 MB for the reference
-counts at the same point. The queue-manager slice and the ingress were
-still in placement and clock tree synthesis when the table was made, and
-the distributor, the link memory and admission were not reached. The link
-memory (83,315 cells, 11,100 um2 of cells) and the distributor (a die of
-18,057 um2 in the previous attempt) need two to three times the die of the
-reference counts, and admission more, so they are not expected to route
-within 7 GB.
+A unit of more than about 50,000 cells in the flow's synthesis is brought
+under that size first. The link memory and the distributor build their link
+RAMs and free-row lists from macros (Section 8.1). Admission, control, the
+queue-manager slice and the ingress are cut into partitions at their own
+submodule ports, the ingress between ``dtm_ingress_intake`` and
+``dtm_ingress_cells``. Each partition runs through the same configuration
+and SDC, so the port budgets of Section 8.2 apply at the cut. A ``*_main``
+partition is synthesized from the whole-unit block, and its synthesis hook
+(``admission_cut.tcl``, ``control_cut.tcl``, ``qm_slice_cut.tcl`` or
+``ingress_cut.tcl``, all through ``cut_ports.tcl``) turns the cut submodules
+into black boxes and their ports into partition ports. The other partitions
+have blocks of their own, except ``ingress_intake``, which the ingress hook
+also cuts from the whole-unit block, because the records passed between the
+intake and the cell assembly are local to the ingress. The partitions are
+listed in the table below.
 
-The cell bank placed by density without delay, where routability-driven
-placement had been stopped after 78 minutes in the previous attempt. Its
-die is 405.1 by 124.6 um, with channels of at least 11.66 um between the
-macros. Global placement took 119 s, and clock tree synthesis inserted no
-delay buffers and 3,149 hold buffers. Global routing used 10.5% of the
-resources without overflow, and slack after it was 301.0 ps setup and
-10.1 ps hold at the worse corner. Detailed routing was killed at the 7 GB
-limit 7 minutes after it began, within its first pass and before any
-progress figure. The run time and memory in the table include that stage.
+======================  ==========================================
+Partition               Contents
+======================  ==========================================
+``admission_counters``  Counter block
+``admission_main``      Deciders, WRED, XOFF, configuration copies
+``control_main``        Register interface, port counters,
+                        watermarks, ECC log, group table
+``control_shadow``      Shadow registers, active configuration
+``control_queues``      Queue counters, 10 register-file macros
+``qm_slice_main``       Enqueue match, lane lists, prefetch
+``qm_slice_lanes``      Two of the eight descriptor pools, taken
+                        four times
+``ingress_main``        Cell assembly, write requests, enqueue,
+                        discard jobs
+``ingress_intake``      Beat intake, staging, decisions
+======================  ==========================================
 
-The egress stopped in macro placement at 40% utilization, because its
-12 columns per row left channels of 3.86 um on a core 164 um wide. A column
-can move left by up to one strap pitch to clear the straps, so the egress
-is now sized at 20% utilization, on a die of about 237 by 74 um with channels
-of at least 12.10 um. It passed clock tree synthesis with one delay buffer
-and 1,667 hold buffers, and global routing used 9.7% of the resources
-without overflow. Its first detailed-routing pass left 2,511 violations and
-reached 7,045 MB, and the run was killed at the 7 GB limit at 30% of the
-second pass with 1,869 violations. Rerun at 10 GB beside the cell bank, on
-RTL whose synthesized logic is that of the current egress, it routed without violations and
-met both corners.
+A path that cannot close within the budgets of a cut is registered at the
+cut in the RTL, as the shadow read word is (Section 4.11). Three paths cross
+a cut without a flop, because a flop there would change what the logic does
+in a cycle:
 
-The cell bank, rerun alone with 20 GB and four threads, resumed at detailed
-routing and was killed at 20 GB at 70% of its first pass with 2,315
-violations, so its die must shrink before another run. The ingress, run
-alone with 20 GB, left 12,032 violations after the first pass and was
-stopped at 50% of the second pass (11,603 violations, 17.5 GB) to free the
-machine, not by the limit. Run time and memory in the table cover the
-finished stages only.
+* the counters' descriptor-limit compare that forms ``slice_open`` and
+  ``port_open`` in admission;
+* a pool's ``alloc_valid`` after its ``alloc_taken`` in the slice, which
+  crosses the cut twice;
+* the staging heads of the ingress, which pass the staging buffer's read
+  select, and the stage pops that follow them in the same cycle, which also
+  cross the cut twice.
 
-The read scheduler with its walker deadline, the final RTL, routed
-without DRC violations on 2,122 cells and a die of 855.1 um2, with setup
-slack of 73.6 / 392.1 ps and hold slack of 67.2 / 46.9 ps, in 469 s and
-1,746 MB.
+Each is timed in parts through the split budgets of Section 8.2, and as a
+whole, without wires, in its unit by ``make synth`` (Section 3.1).
 
-Three units were also run two at a time with nothing heavy beside them,
-each in a memory limit of 10 GB, on three cores each. The reference counts
-routed there without DRC violations and met both corners, with setup slack
-of 663.2 / 916.7 ps and hold slack of 51.4 / 40.8 ps on a die of
-8,450.9 um2, in 1,810 s and 7,387 MB. The ingress (54,638 cells, a die of
-19,750 um2) finished global routing with 40.0 ps of setup and 39.3 ps of
-hold slack at the worse corner, and was stopped at the limit at 10% of its
-first detailed-routing pass with no violations, after 2,320 s. The
-queue-manager slice (208,022 cells, a die of 70,657 um2) finished global
-routing with 0.01 ps of setup and 28.9 ps of hold slack and was stopped at
-the limit as detailed routing began, after 6,857 s. The slice is four times
-the size that one run here can route, and must be cut into partitions or
-have its small arrays built from register-file macros first.
+The die is sized from the utilization and the aspect ratio of the core,
+unless the ports need more. The values are listed in the table below.
 
-In the last attempt every unit of more than about 50,000 cells was cut
-into partitions or had its small RAMs mapped to macros first (Sections 8
-and 8.1), and the cell bank's die was sized to its macros (52% utilization,
-aspect 0.23, channels of at least 8.64 um). Detailed routing ran one unit at
-a time in a limit of 15 GB on six cores, beside the stages up to global
-routing of other units in limits of 3 GB. The runs are listed below, on the
-final RTL. A unit stopped "for time" was stopped when the time set aside
-for layout ran out, so that CI and synthesis could run, not by its memory
-limit.
+===========  ===========  ============  ==================================================
+Unit         Utilization  Aspect ratio  Reason
+===========  ===========  ============  ==================================================
+Others       40%          1
+Cell bank    52%          0.23          Two macro rows along the long edges of a flat
+                                        core, and no more die than the macros need,
+                                        because the memory of detailed routing grows with
+                                        the die area
+Egress       20%          0.3           Twelve macro columns per row, each free to move
+                                        left by one strap pitch and keep its channel
+Distributor  40%          0.5           Eight macros per row, with a strap over the rows
+                                        right of the last column
+===========  ===========  ============  ==================================================
 
-======================  ======  ======  ===============  ================  ==============  =============  =======  ======  ====================
-Unit                    Cells   Die     Last stage       Setup slack (ps)  Hold slack      DRC            Run      Memory  Result
-                                um2                                        (ps)                           time     MB
-======================  ======  ======  ===============  ================  ==============  =============  =======  ======  ====================
-Cell bank               26,401  29,664  routed           231.3 / 973.7     58.2 / 6.1      0              2,171 s  12,560  pass
-Link memory             18,131  12,609  routed           40.8 / 368.3      32.7 / 31.6     0              2,348 s  9,100   pass
-``control_main``        34,629  13,475  global routing   2.6               29.3            10,859 after   845 s    1,237   stopped in detailed
-                                                                                           the first                       routing for time,
-                                                                                           pass                            14.0 GB
-``control_shadow``      43,792  17,131  global routing   -3.3              37.3            not run        1,463 s  1,543   stopped for time
-``control_queues``      41,546  18,984  global routing   4.6               28.1            not run        1,299 s  1,478   stopped for time
-``qm_slice_main``       47,145  15,382  global routing   14.4              17.6            not run        1,577 s  1,437   stopped for time
-``qm_slice_lanes``      38,436  14,275  global routing   375.2             45.6            not run        1,240 s  1,241   stopped for time
-Distributor             4,883   13,995  global routing   417.5             4.2             not run        266 s    642     stopped for time
-``admission_counters``  40,239  13,949  global routing   2.8               37.5            not run        1,196 s  1,220   stopped for time
-``admission_main``      35,335  12,008  detailed         140.3             31.1            not run        911 s    977     stopped for time
-                                        placement
-======================  ======  ======  ===============  ================  ==============  =============  =======  ======  ====================
+Ports are placed on every track of M4 (side edges) and M5 (top and bottom
+edges), 0.048 um apart, because at every second track the ports of the
+largest units set a die several times their cell area. ``die_size.tcl``
+lowers the utilization until the die perimeter holds 1.1 times the ports at
+that spacing. The core starts 2.16 um inside the die, a common multiple of
+the site width (0.054 um), the row height (0.27 um) and the M4 and M5 track
+pitch (0.048 um), so that the macro script finds origins on all of these
+grids.
 
-Slack of a unit that did not finish is the worse corner after its last
-stage, and its run time and memory cover the stages up to that one. The
-cell bank routed in seven passes (5,293 violations after the first) and the
-link memory in seven (7,548 after the first). ``control_main`` was stopped
-at 10% of its second pass, so that the link memory could route. The
-``control_shadow`` slack of -3.3 ps is the recovery check of a
-configuration flop's asynchronous set, reached from ``rst_n`` with the
-partition's input budget. The shadow block has since been given a reset flop
-of its own (Section 4.11), and ``control_shadow`` has not been laid out
-again. Before the shadow read word was registered
-(Section 4.11), ``control_shadow`` failed by 290.7 ps after clock tree
-synthesis on the read select, and the distributor with its free-row lists
-in flops synthesized to 98,484 cells on a die of 34,514 um2, and both runs
-were stopped. The partitions' ``*_main`` runs used separate blocks that
-repeated the whole-unit blocks. From the whole-unit block the synthesis step
-gives the same ports, the same 47,145 cells for ``qm_slice_main``, 34,635
-for ``control_main`` and 35,190 for ``admission_main``, the latter two
-because the cut leaves the items of the design in another order.
+In the distributor the clock pin stays where a trial placement puts it, and
+no other port is placed on the three tracks on each side of it
+(``clock_pin.tcl``), because the router left M5 spacing violations between
+the clock net and ports on the next tracks. The distributor also repairs
+hold with 20 ps to spare, because a free-row list pointer otherwise missed
+the 50 ps hold of its macro's input at the fast corner.
 
 8.4 Gate-level checks
 ---------------------

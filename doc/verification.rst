@@ -34,7 +34,19 @@ File                          Contents
                               tests
 ``dtm_tb_tests_sched.svh``    Class scheduling and minimum shaper tests
 ``dtm_tb_tests_mutant.svh``   Counter carry test
+``dtm_tb_tests_control.svh``  Queue counter flush test
+``dtm_tb_tests_egress.svh``   Egress delivery-order tests
 ``dtm_tb_tests_walker.svh``   Free walker tests under urgent egress reads
+``dtm_tb_tests_release.svh``  Multicast write rate and lossless XON tests
+``dtm_tb_tests_lead.svh``     Read lead and free paths at one bank
+``dtm_tb_tests_spread.svh``   Multicast spread and crowded stored reads
+``dtm_tb_tests_crowd.svh``    Stored placement and read crowds at one bank
+``dtm_tb_tests_place.svh``    Crowds built from the placement rule
+``dtm_tb_tests_start.svh``    First-cell crowds and packet start waits
+``dtm_tb_tests_starts.svh``   Crowded starts of short stored and cut-through
+                              frames
+``dtm_tb_tests_ctplace.svh``  Cut-through write gaps and placement checks
+``dtm_tb_tests_rank.svh``     Start reads ranked beside started frames
 ``dtm_sched_model.svh``       Deficit round robin reference of one port
 ``dtm_regs_dpi.c``            Register table of ``sw/dtm_regs.h`` through DPI-C
 ``tb.f``                      File list, paths relative to the repository root
@@ -50,22 +62,25 @@ run from the build folder:
    <build>/tb/Vdtm_tb +test=<name> +seed=<n> +verilator+rand+reset+2 +verilator+seed+<n>
 
 ``make test`` builds the top-level and unit testbenches and runs every line of
-``dv/tests.list`` through ``dv/run_tests.sh``, which prints the result and wall
-time of each run. A run named in ``dv/known_failures.list`` is reported but does
-not fail the suite. ``make test-extended`` runs ``dv/tests_extended.list`` in the
-same way: the full-build entries of the longer throughput, scheduling,
-shaping, line-rate, flow-control, crowd, start, release and multicast tests,
-whose reduced-build runs stay in ``make test``, the full-build tests of the
-read rank, the starts and the cut-through write gap, and the further seeds
-of the full-build crowd and release tests. ``make ci`` leaves them out to keep within its time on a 2-core
-machine. Each list keeps its own results in the build folder, named after
-the list (``logs/times_tests.txt`` and ``coverage_tests/`` for
-``dv/tests.list``, ``logs/times_tests_extended.txt`` and
-``coverage_tests_extended/`` for the other), and ``make coverage`` merges
-those of ``dv/tests.list``. The four-port build (``<build>/tb_reduced/Vdtm_tb``) is
-the same testbench compiled with ``+define+DTM_TB_REDUCED`` and with
-coverage. Every test runs on both builds and scales its traffic to the number
-of ports and the buffer size.
+``dv/tests.list`` through ``dv/run_tests.sh``, which prints the result and
+wall time of each run. A run named in ``dv/known_failures.list`` is reported
+but does not fail the suite. ``make test-extended`` runs
+``dv/tests_extended.list`` in the same way: the full-build entries of the
+longer throughput, scheduling, shaping, line-rate, flow-control, crowd, start,
+release, placement and multicast tests, whose reduced-build runs stay in
+``make test``, the full-build tests of the read rank, the starts and the
+cut-through write gap, both entries of ``perf_perm_three_cells``, and the
+further seeds of the full-build crowd and release tests. ``make ci`` leaves
+them out to keep within its time on a 2-core machine. Each list keeps its own
+results in the build folder, named after the list (``logs/times_tests.txt``
+and ``coverage_tests/`` for ``dv/tests.list``,
+``logs/times_tests_extended.txt`` and ``coverage_tests_extended/`` for the
+other), and ``make coverage`` merges those of ``dv/tests.list``. The four-port
+build (``<build>/tb_reduced/Vdtm_tb``) is the same testbench compiled with
+``+define+DTM_TB_REDUCED`` and with coverage. Every test scales its traffic to
+the number of ports and the buffer size and runs on both builds, except
+``start_latency_crowd``, ``start_crowd_4`` and ``short_spread_crowd_4``, which
+run on the full build only.
 
 2 Models
 ========
@@ -610,8 +625,7 @@ Test                   Stimulus and checks                                      
                        k. A probe at the write grants fails the round when fewer
                        than three quarters of the last cells lie in bank 2.
                        Class 6 is released on every port in one cycle with the
-                       MACs at 100 Gb/s. Checks as in ``stored_crowd``. Reduced
-                       build only
+                       MACs at 100 Gb/s. Checks as in ``stored_crowd``
 ``short_beside_long``  Bank 0 is emptied as in ``stored_crowd`` and three rounds  4.1, 4.3, DR-40
                        follow. In each, ingress 0 writes, paused, one stored
                        frame of 24 cells (16 reduced) to each of five ports (two
@@ -846,7 +860,7 @@ Test                         Stimulus and checks                                
                              meeting bank 0, idle port 0 receiving cut-through
                              probes whose first cell lies in bank 0. First beat
                              within 48 cycles, spread within 4, and a probe that
-                             at least one probe met the crowd
+                             at least one probe met the crowd (full build only)
 ``start_crowd_4``            Six stored frames of 4 cells with cells 0 and 1 in      4.3, DR-51
                              distinct banks and cell 2 in bank 2, released in one
                              cycle beside errored two-cell frames, at the reset
@@ -1434,8 +1448,8 @@ before, so it is left out of the gate-level build.
 5.8 Reduced build
 -----------------
 
-Every test runs in the reduced build with the same checks. The figures that
-depend on the build are listed in the table below.
+The reduced build runs its tests (Section 1) with the same checks. The
+figures that depend on the build are listed in the table below.
 
 ===========================  ========================================  ==========================================
 Test                         Full build                                Reduced build
@@ -1803,8 +1817,8 @@ slice             acknowledged to one queue in one cycle, and a full turn of
 The results of ``make formal FORMAL_JOBS=1`` within the CI run on two cores
 (``taskset -c 0,1``) are given in the table below. Every run passed.
 The CPU column is the user and system time of all processes of the proof, as
-``dv/formal/run_formal.sh`` reports it, and is the figure the limit of 900
-seconds applies to. For a k-induction proof the depth column gives the
+``dv/formal/run_formal.sh`` reports it, and is the figure the CPU limit of
+Section 6 applies to. For a k-induction proof the depth column gives the
 induction length, and every property holds in any state that satisfies all
 properties and assumptions one cycle earlier.
 
@@ -1830,19 +1844,19 @@ slice             (k-induction, ``bitwuzla``)
 The target used 1,660 seconds of CPU time in all, on two cores. The
 distributor proof takes about 600 seconds with the cut-through reservations
 held for the write gap, and the read-scheduler proofs about 200 to 270 with
-the Start level and the port precedence, so the limit per proof is 900
-seconds. The distributor harness also
-proves the spreading rule: the rank
-order with banks given a cut-through cell in the previous cycle placed last
-is strict, a ranked write goes to such a bank only when every other open bank
-is written too, and a bank so marked was written. The marks are taken from
-the design, so that they follow the cut-through grants is checked in the
+the Start level and the port precedence, and the limit per proof (Section 6)
+is set above them. The distributor harness also proves the spreading rule: the
+rank order with banks given a cut-through cell in the previous cycle placed
+last is strict, a ranked write goes to such a bank only when every other open
+bank is written too, and a bank so marked was written. The marks are taken
+from the design, so that they follow the cut-through grants is checked in the
 distributor unit test, whose model marks the banks of its own cut-through
-grants. Its release frees (``rel_free``) are held low. With them driven freely,
-as a separate free or as the read free of the same row, the induction ran
-past the limit of that time (600 seconds) in both forms tried, so the release path into the
-read list is checked in simulation only, by ``unit_distributor_walker_free``
-and the unit's assertions ``a_release_free_alone`` and ``a_no_bad_free``.
+grants. Its release frees (``rel_free``) are held low. With them driven
+freely, as a separate free or as the read free of the same row, the induction
+ran past the limit of that time (600 seconds) in both forms tried, so the
+release path into the read list is checked in simulation only, by
+``unit_distributor_walker_free`` and the unit's assertions
+``a_release_free_alone`` and ``a_no_bad_free``.
 
 The queue manager slice is proved unbounded at the sizes of Section 6.1, so no
 depth has to cover its pipelines or arbiters. Their lengths at these sizes are
@@ -1965,11 +1979,12 @@ Egress read           ``c_low_turned_urgent``   A request that waited as plain w
 7.1 Results
 -----------
 
-The coverage runs were made on seed 1 with all 53 unit tests and the 61
-reduced-build top-level tests. The unit tests and 56 of the top-level tests
-passed. The other 5 are known failures (``perf_random_64``,
+The figures of this section are of earlier trees. The coverage runs were made
+on seed 1 with all 53 unit tests and the 61 reduced-build top-level tests of
+the list at the time. The unit tests and 56 of the top-level tests passed. The
+other 5, then listed as known failures (``perf_random_64``,
 ``perf_random_mixed``, ``pfc_incast_jumbo``, ``start_zero`` and
-``one_beat_ready``), which stop on their failure, write no data and are left
+``one_beat_ready``), stopped on their failure, wrote no data and were left
 out. Every cover point of the plan was hit. The figures per unit are given in
 the table below.
 
@@ -2018,11 +2033,11 @@ cycles against the bound of 32.
 
 The egress read cover points were added later. With them, every reduced-build
 entry of the test list and every unit test was run on seed 1, and the run
-passed with 99.44% of lines, 99.57% of branches and every cover point hit,
-the four listed failures left out. ``c_low_turned_urgent`` was hit 3,092 times
-and ``c_low_wait_half`` 691 times, the latter mostly in ``discard_fill`` and
-``mc_group_b2b``. The hits of targeted runs of the reduced build on seeds 1 to
-3 are given in the table below, and ``a_low_wait`` held in all of them.
+passed with 99.44% of lines, 99.57% of branches and every cover point hit, the
+four failures then listed left out. ``c_low_turned_urgent`` was hit 3,092
+times and ``c_low_wait_half`` 691 times, the latter mostly in ``discard_fill``
+and ``mc_group_b2b``. The hits of targeted runs of the reduced build on seeds
+1 to 3 are given in the table below, and ``a_low_wait`` held in all of them.
 
 =====================  ========================  ====================
 Test                   ``c_low_turned_urgent``   ``c_low_wait_half``
@@ -2068,16 +2083,17 @@ time, and the 44 tests of five unit testbenches 534 s, two at a time.
 8 Results
 =========
 
-Every entry of the test list was run once on the final design with seed 1,
-from random flop and RAM values, by ``.ci/run`` in a clean clone, the
-reduced build with coverage. All 60 unit tests pass. The results of the
-top-level tests are listed in the table below, with the figure of every test
-that measures one: throughput in percent of the ideal output-queued switch,
-the cut-through latency in cycles, the XOFF delay of the lossless incasts,
-the largest lag of ``class_refill`` in cycles and the worst share deviation
-in points for the scheduling tests. The failures are listed with their
-reasons in the known-issues list of the README and in
-``dv/known_failures.list``.
+The results of this tree's test lists are given in the measured results of the
+README. The results below are of an earlier tree, whose test list held 60 unit
+tests. Every entry of that list was run once with seed 1, from random flop and
+RAM values, by ``.ci/run`` in a clean clone, the reduced build with coverage,
+and all 60 unit tests passed. The results of the top-level tests are listed in
+the table below, with the figure of every test that measures one: throughput
+in percent of the ideal output-queued switch, the cut-through latency in
+cycles, the XOFF delay of the lossless incasts, the largest lag of
+``class_refill`` in cycles and the worst share deviation in points for the
+scheduling tests. The failures are listed with their reasons in the
+known-issues list of the README and in ``dv/known_failures.list``.
 
 =========================  ====  =======  =======  =======
 Test                       Full  Figure   Reduced  Figure
@@ -2156,7 +2172,7 @@ Test                       Full  Figure   Reduced  Figure
 =========================  ====  =======  =======  =======
 
 The tests listed below were also run on seeds 1 to 3 outside ``.ci/run``,
-on the final design, and ``adm_edge`` and ``short_twins`` on the design
+on the same tree, and ``adm_edge`` and ``short_twins`` on the design
 before the slice's stream holds and the walker's one-cell path.
 
 =========================  ================  =======================
@@ -2183,8 +2199,8 @@ sooner (``one_beat_ready`` at 17,189 cycles in place of 20,969).
 =======================================================  ======  ====================================
 Run                                                      Seeds   Result
 =======================================================  ======  ====================================
-Every reduced-build entry of the test list               1       68 pass, the three listed failures
-                                                                 fail as before
+Every reduced-build entry of the test list               1       68 pass, the three failures then
+                                                                 listed fail as before
 ``short_twins``                                          1 to 5  PASS
 ``one_byte_same_sig``                                    1 to 5  PASS
 ``one_beat_ready``                                       1 to 5  PASS
