@@ -354,7 +354,9 @@ below, as cells and flops from Yosys `stat` on the kept hierarchy with the
 mapping steps of `syn/synth_unit.tcl`, on wrappers of each unit, before and
 after the area changes. Full-build figures of admission's
 submodules were not obtained, because its synthesis before the change was
-stopped by the kernel; its total after the change is from the whole run.
+stopped by the kernel; its total after the change is from the whole run of
+the tree that made the change, and this tree's totals are in the table
+above.
 The full-build control figures before the change are its whole-unit total
 from the earlier whole run.
 
@@ -482,7 +484,7 @@ The link memory and the distributor lower the wrapper's bound to 1,024 bits
 (`DTM_RAM_FLOP_BITS`, set in `config.mk` for these two units only), so their
 link RAMs (256 x 11 bits) and free-row lists (256 x 8 bits) are built from
 two `fakeregfile_128x64` macros each. The distributor fell from 98,484 cells
-in flops to 4,883 cells and 16 macros. Admission, control and the
+in flops, on the tree that mapped these RAMs, to 4,883 cells and 16 macros. Admission, control and the
 queue-manager slice are laid out as partitions cut at their own submodule
 ports, each through the same configuration and SDC, so that the port
 budgets apply at the cuts. The `*_main` partition is synthesized from the
@@ -509,9 +511,9 @@ the cells of the flow's synthesis step.
 The shadow register read was combinational across the control cut and
 failed by 290.7 ps after clock tree synthesis, so the shadow block now
 registers its read word, and the register interface takes it one stage
-later with the read latency unchanged (architecture, Section 4.11). Two paths
-still cross a cut without a flop on either side, and both are left to be
-timed on the assembled unit, because a flop at the cut would change what
+later with the read latency unchanged (architecture, Section 4.11). Three
+paths still cross a cut without a flop on either side, and each is left to
+be timed on the assembled unit, because a flop at the cut would change what
 the logic does in a cycle.
 
 In admission the descriptor-limit compare that forms `slice_open` and
@@ -520,7 +522,7 @@ admission's descriptors three cycles after it, the lag of two cycles that
 the interface specification (Section 6.2) allows. A flop on the compare
 would add a third cycle. Comparing the next count inside the counters would
 keep the lag, but it lengthens the counter update of `admission_counters`,
-whose worst path had 2.8 ps of slack after global routing, and applies a
+whose routed worst path keeps 36.6 ps of setup slack, and applies a
 committed limit one cycle late.
 
 In the slice a pool's `alloc_valid` follows its `alloc_taken` in the same
@@ -533,13 +535,14 @@ cycle. Moving the pool's choice between its two ready halves into
 but it changes the pool ports, the layout blocks and the slice proofs, and
 has not been done.
 
-Both paths lie inside one unit in `make synth`, which times them without
-wires and meets 1,876 ps in admission (+52.6 ps) and in the slice
-(+116.3 ps). The cell bank's die is sized
-to its macros, 352.0 by 84.3 um at 52% utilization and aspect 0.23, with
-channels of at least 8.64 um. The ingress cut has no flop on either side,
-as the staging heads pass the staging buffer's read select and the stage
-pops follow them in the same cycle.
+In the ingress the staging heads pass the staging buffer's read select, and
+the stage pops follow them in the same cycle.
+
+Each of the three paths lies inside one unit in `make synth`, which times
+them without wires and meets 1,876 ps in admission (+52.6 ps), in the slice
+(+116.3 ps) and in the ingress (+100.7 ps). The cell bank's die is sized to
+its macros, 352.0 by 84.3 um at 52% utilization and a core aspect of 0.23,
+with channels of at least 8.64 um.
 
 Detailed routing needs memory in proportion to the die area and to the
 violations left after the first pass. The router keeps the result of every
@@ -708,7 +711,7 @@ or `make test-extended`.
    every register in one cycle, and the port counters (2,968 flops reduced)
    stay in flops because `counter_carry` presets them by name.
 9. No top-level test has run on the reduced-build netlist as a whole. The
-   netlist (1,064,780 cells) synthesized in 6,721 s, and its Verilator
+   netlist (1,064,780 cells on an earlier tree) synthesized in 6,721 s, and its Verilator
    build needs more than this machine gives: the hierarchical build was
    stopped by the kernel at 5.04 GB on the shared machine, and with 18 GB
    free the flat build's C++ would have compiled for hours (Verification
