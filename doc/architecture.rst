@@ -2545,16 +2545,18 @@ the 50 ps hold of its macro's input at the fast corner.
 The synthesized unit netlists are checked by ``make gate``. Each unit is cut
 as for layout, from its block in ``syn/pnr/``, and synthesized on its own by
 ``syn/gate_synth.tcl`` with ``GATE_UNIT`` set. The mapping is that of the
-whole reduced build (Debrecen-TM Verification Plan, Section 9.1): flops by
+whole reduced build (Debrecen-TM Verification Plan, Section 8.1): flops by
 ``dfflibmap`` and logic by ``abc`` from the slow-corner RVT Liberty files, with
 the register-file macros as black boxes. Two netlists are written. The first
 is of ASAP7 cells and runs in Icarus with the PDK's ``verilog/stdcell`` RVT
 models. In the second every cell is replaced by the function of its Liberty
 view, because the PDK's Verilog models use primitives that Verilator cannot
-read.
+read. The link memory's and the distributor's netlists keep their small RAMs
+in flops, as ``syn/gate_synth.tcl`` does not lower the RAM bound of the
+layout flow (Section 8.1).
 
 The whole reduced build as one netlist could not be built by Verilator on
-the shared machine (Verification Plan, Section 9.4). The top-level tests are
+the shared machine (Verification Plan, Section 8.4). The top-level tests are
 therefore run with one unit's netlist at a time in place of its RTL, and
 every unit takes its turn.
 
@@ -2594,7 +2596,17 @@ Queue-manager slice    SLICE      2
 The tests are those of ``GATE_TESTS``, ``sf_directed`` and ``mc_groups``,
 run with ``+verilator+rand+reset+2`` against the reference model and
 scoreboard of the RTL runs. A test passes when it exits with 0 and prints
-its pass line within ``GATE_UNIT_TIME`` seconds (7,200 by default).
+its pass line within ``GATE_UNIT_TIME`` seconds (7,200 by default). Control
+runs with the gate-level test set (Verification Plan, Section 8.2), because
+the tests left out of that set read its signals by name.
+
+To show that the netlist is the logic under test, data bit 0 of the cell
+bank's plain netlist output was inverted in a copy of the build, and both
+tests then failed on the scoreboard (``sf_directed`` at 81,606 ps on a
+corrupted 1-byte frame). Earlier, one row bit of bank 0 in the read
+scheduler's plain netlist (``bank_rd[9]``) inverted the same way stopped
+both tests on the distributor's assertion that no row is freed that is not
+allocated.
 
 8.4.2 Reset from X
 ~~~~~~~~~~~~~~~~~~
@@ -2616,7 +2628,9 @@ and that of the queue-manager slice the netlist of slice 0 only, because
 both slices together would take Icarus past 3 GB (slice 1 passed on a copy
 of the testbench). In the egress scheduler idle inputs make the checked
 outputs known one cycle after the release even without a reset, so its
-check can fail only in the first cycle. ``make gate`` runs the reset
+check can fail only in the first cycle. The reset testbenches of the read
+scheduler and the ten other units with a layout block fail with the reset
+held inactive. ``make gate`` runs the reset
 testbenches of the cell bank and the read scheduler on the layout flow's
 netlists, and ``make gate-units`` runs every one on the unit netlists.
 
@@ -2629,58 +2643,4 @@ gate-level test set, because one test flips bits of its RAM by name. Its reset c
 comparison beside the RTL (20,000 cycles of random writes and reads, seed
 1) run on the netlist of the layout flow (``1_2_yosys.v``) under
 ``gate-reset-buffer_bank`` and ``gate-compare-buffer_bank``.
-
-8.4.3 Results
-~~~~~~~~~~~~~
-
-The runs of ``make gate-unit-top-UNIT`` and ``make gate-unit-reset-UNIT``
-are listed below, smallest netlist first. The read scheduler, the egress and
-the distributor ran on the RTL of this tree, and the other units on the RTL
-of earlier trees. Cells are
-those of the ASAP7 netlist, summed over the netlists of a per-port or
-per-slice unit. Synthesis gives the wall time and peak memory in MB of
-1,048,576 bytes, and the testbench build its wall time and the peak memory
-of its compile, with two or four jobs on a machine where a CI run used two
-other cores. Every test ran with the default seed (1) and took the same
-number of cycles on every unit, 6,052 for ``sf_directed`` (76 frames
-delivered) and 8,797 for ``mc_groups`` (218 frames delivered), so the test
-time below is the simulation wall time only.
-
-=======================  =======  ============  ============  ===========  ===========  ============
-Unit                     Cells    Synthesis     Testbench     sf_directed  mc_groups    Reset from X
-                                                build
-=======================  =======  ============  ============  ===========  ===========  ============
-Read scheduler           2,672    9 s, 171      412 s, 2,354  pass, 2 s    pass, 3 s    pass
-Replicator               15,634   17 s, 194     384 s, 1,561  pass, 1 s    pass, 1 s    pass
-Reference counts         19,178   12 s, 195     189 s, 1,560  pass, 1 s    pass, 1 s    pass
-Egress (4)               21,658   50 s, 185     414 s, 2,356  pass, 2 s    pass, 2 s    pass
-Cell bank (4 instances)  21,354   37 s, 229     301 s, 1,611  pass, 1 s    pass, 1 s    pass
-Egress scheduler (4)     60,032   45 s, 235     247 s, 1,623  pass, 1 s    pass, 1 s    pass
-Admission                59,580   50 s, 638     268 s, 1,621  pass, 1 s    pass, 2 s    pass
-Link memory              68,824   32 s, 540     199 s, 1,620  pass, 1 s    pass, 1 s    pass
-Distributor              74,691   51 s, 600     508 s, 2,376  pass, 2 s    pass, 4 s    pass
-Control                  104,358  66 s, 1,044   245 s, 1,618  pass, 1 s    pass, 2 s    pass
-Ingress (4)              160,313  64 s, 349     287 s, 1,627  pass, 1 s    pass, 2 s    pass
-Queue-manager slice (2)  325,640  186 s, 1,243  528 s, 1,751  pass, 3 s    pass, 3 s    pass
-=======================  =======  ============  ============  ===========  ===========  ============
-
-A count in parentheses is the number of netlists of the unit. Control and
-the cell bank run with the gate-level test set (Verification Plan, Section
-9.2), because tests left out of that set read their signals by name. The
-link memory's and the distributor's netlists keep their small RAMs in
-flops, as ``syn/gate_synth.tcl`` does not lower the RAM bound of the
-layout flow (Section 8.1). A scratch run of the link memory's netlist with
-the bound lowered (16,081 cells, 8 macros) passed both tests. The reset
-testbenches of the cell bank and the link memory also pass on their routed
-netlists (``6_final.v``).
-
-To show again that the netlist is the logic under test, data bit 0 of the
-cell bank's plain netlist output was inverted in a copy of the build, and
-both tests then failed on the scoreboard (``sf_directed`` at 81,606 ps on a
-corrupted 1-byte frame). Earlier, one row bit of bank 0 in the read
-scheduler's plain netlist (``bank_rd[9]``) inverted the same way stopped
-both tests on the distributor's assertion that no row is freed that is not
-allocated. The reset testbenches of the read scheduler and the ten other
-units with a layout block fail with the reset held inactive (the egress
-scheduler's in the first cycle only).
 

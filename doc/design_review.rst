@@ -266,8 +266,8 @@ other and a verifier cannot tell which rule to check, are listed below.
 =========  ==================================================  ==================================================  ==========================================
 ID         Failing case                                        Fix                                                 Covered by
 =========  ==================================================  ==================================================  ==========================================
-DR-34      The distributor (architecture, Section 4.4) ranks   Quote the one-cycle rule in the read-lead section,  New ``unit_distributor_recent_bank``, new
-           behind the others only a bank written in the        count the short last cells and state the margin of  ``top_ct_short_tail`` (cut-through frames
+DR-34      The distributor (architecture, Section 4.4) ranks   Quote the one-cycle rule in the read-lead section,  ``unit_distributor_random``, new
+           behind the others only a bank written in the        count the short last cells and state the margin of  ``top_ct_short_tails`` (cut-through frames
            previous cycle, so one bank can be written in       1 cycle. The distributor unit test checks the rule  with short last cells written mostly into
            cycles t, t+2 and t+4 while other banks are open.   as the architecture (Section 4.4) gives it.         one bank).
            The read-lead section instead takes banks written
@@ -341,10 +341,10 @@ below.
 =========  ==================================================  ==================================================  ==========================================
 ID         Failing case                                        Fix                                                 Covered by
 =========  ==================================================  ==================================================  ==========================================
-DR-36      Full build, bank 9 holds 100 rows and every other   None is given by this review that keeps the offers  New ``unit_distributor_spread_occupancy``
-           bank 1,900 after a drain. Port 0 alone receives a   free of collisions. Spread cells must either be     (one bank emptied below full ones, one
-           stored 40-cell frame at one beat per cycle, so      placed by occupancy among their allowed banks,      port writing stored frames, the bank of
-           each later cell requests in a cycle 4 after the     which needs a match with exclusion masks in place   every spread grant checked against the
+DR-36      Full build, bank 9 holds 100 rows and every other   None is given by this review that keeps the offers  ``unit_distributor_least_occupied`` (one
+           bank 1,900 after a drain. Port 0 alone receives a   free of collisions. Spread cells must either be     bank emptied below full ones, one port
+           stored 40-cell frame at one beat per cycle, so      placed by occupancy among their allowed banks,      writing stored frames, the bank of every
+           each later cell requests in a cycle 4 after the     which needs a match with exclusion masks in place   stored cell checked against the
            one before, and the first such cycle is even. All   of the fixed level order, or the departure from     least-occupied allowed bank).
            offers of port 0 in even cycles are the even banks  the statement of work must be stated in the
            (0 + t + 2k) mod 16. With 7 of them excluded,       architecture and in the README known issues. The
@@ -362,14 +362,14 @@ DR-36      Full build, bank 9 holds 100 rows and every other   None is given by 
            The architecture (Section 4.4) says the cells are
            placed rather than by occupancy, but lists no
            deviation.
-DR-37      Reduced build (4 ports, 4 banks, S = 2), cycle t a  Let a reservation that loses its link bank keep     New ``unit_distributor_spread_link`` (the
-           multiple of 4. Ports 0 and 2 each hold a spread     its bank into the next cycle and win its link bank  case above on the reduced build,
-           request whose latest two cells lie in banks 0 and   there, so a request reserves once per cell, or      ``a_spread_pace`` enabled), new
-           1, port 2 with its previous cell in bank 1. In      state the bound as 4 cycles plus the link-bank      ``top_spread_link_conflict`` (stored
-           cycle t port 0 is offered bank 0 (excluded) and     waits of the port and show that the interface       frames at one beat per cycle on every port
-           bank 2 at level 1, while port 2 is offered bank 2   specification (Section 3.4) still holds at one      beside cut-through ports whose cells share
-           at level 0 and reserves it. In cycle t+1 a cut-     beat per cycle. State the outcome of a lost         link banks, ``s_axis_tready`` checked
-           through request of port 3, previous cell also in    reservation and say in the definition of an open    against Section 3.4).
+DR-37      Reduced build (4 ports, 4 banks, S = 2), cycle t a  Let a reservation that loses its link bank keep     A unit test of the case above on the
+           multiple of 4. Ports 0 and 2 each hold a spread     its bank into the next cycle and win its link bank  reduced build with ``a_spread_pace``
+           request whose latest two cells lie in banks 0 and   there, so a request reserves once per cell, or      enabled was not written. New
+           1, port 2 with its previous cell in bank 1. In      state the bound as 4 cycles plus the link-bank      ``top_stored_beat_ready`` (stored frames
+           cycle t port 0 is offered bank 0 (excluded) and     waits of the port and show that the interface       at one beat per cycle on every port beside
+           bank 2 at level 1, while port 2 is offered bank 2   specification (Section 3.4) still holds at one      cut-through ports whose cells share link
+           at level 0 and reserves it. In cycle t+1 a cut-     beat per cycle. State the outcome of a lost         banks, ``s_axis_tready`` checked against
+           through request of port 3, previous cell also in    reservation and say in the definition of an open    Section 3.4).
            bank 1, wins link bank 1, so port 2 is not granted  bank that every spread reservation closes it.
            and reserves again, now bank 3 at level 0, which
            is the level-1 offer of port 0, while its level-0
@@ -401,10 +401,10 @@ listed below.
 =========  ==================================================  ==================================================  ==========================================
 ID         Failing case                                        Fix                                                 Covered by
 =========  ==================================================  ==================================================  ==========================================
-DR-38      A 9,216-byte stored multicast frame goes to all 16  Restrict the demand table to ports reading          New ``top_mc_stored_broadcast`` (16 copies
-           ports while their queues are empty. The spread      distinct packets and add copies of one stored       of one jumbo stored frame,
-           rule places each of its cells in one bank, and      multicast packet read in step to the table of       ``a_stored_underrun`` enabled, listed as a
-           every copy reads that same cell, so 16 reads of     uncovered cases, or stagger the copies of one       known failure if it underruns).
+DR-38      A 9,216-byte stored multicast frame goes to all 16  Restrict the demand table to ports reading          New ``top_mc_broadcast`` (16 copies of one
+           ports while their queues are empty. The spread      distinct packets and add copies of one stored       jumbo stored frame, ``a_stored_underrun``
+           rule places each of its cells in one bank, and      multicast packet read in step to the table of       enabled, listed as a known failure if it
+           every copy reads that same cell, so 16 reads of     uncovered cases, or stagger the copies of one       underruns).
            one bank fall due within one cell time at each      packet at their starts.
            cell of the frame, starting with the third cell at
            a lead of about 4. The read-lead section (Section
@@ -413,9 +413,9 @@ DR-38      A 9,216-byte stored multicast frame goes to all 16  Restrict the dema
            every port, which holds only when the ports read
            distinct packets, and its table of uncovered cases
            names no copies of one packet.
-DR-39      Reduced build at the reset values (``PG_DT`` = 1,   State the rise as a level, within 16 cycles of any  New ``top_pfc_point_fall`` (a group held
-           ``XON_HYST`` = 32). A lossless group holds          cycle in which ``shared_used`` is at or above the   below its point while other ports fill the
-           ``shared_used`` = 40 with the pool nearly empty,    XOFF point, whichever of the two moved.             pool), ``top_pfc_hysteresis``.
+DR-39      Reduced build at the reset values (``PG_DT`` = 1,   State the rise as a level, within 16 cycles of any  ``top_pfc_hysteresis``. A test of a group
+           ``XON_HYST`` = 32). A lossless group holds          cycle in which ``shared_used`` is at or above the   held below its point while other ports
+           ``shared_used`` = 40 with the pool nearly empty,    XOFF point, whichever of the two moved.             fill the pool was not written.
            so its XOFF point is 128. Other ports then fill
            the pool to ``free`` = 78, and the point falls to
            39 while ``shared_used`` stays at 40. The

@@ -82,6 +82,9 @@ the number of ports and the buffer size and runs on both builds, except
 ``start_latency_crowd``, ``start_crowd_4`` and ``short_spread_crowd_4``, which
 run on the full build only.
 
+The results of the test lists, with the figure of every test that measures
+one, are given in the README under Measured results.
+
 2 Models
 ========
 
@@ -1976,93 +1979,17 @@ Egress read           ``c_low_turned_urgent``   A request that waited as plain w
                                                 or more since its FIFO was low
 ====================  ========================  ==============================================
 
-7.1 Results
------------
+The coverage figures and the cover points hit are given in the README under
+Measured results.
 
-The figures of this section are of earlier trees. The coverage runs were made
-on seed 1 with all 53 unit tests and the 61 reduced-build top-level tests of
-the list at the time. The unit tests and 56 of the top-level tests passed. The
-other 5, then listed as known failures (``perf_random_64``,
-``perf_random_mixed``, ``pfc_incast_jumbo``, ``start_zero`` and
-``one_beat_ready``), stopped on their failure, wrote no data and were left
-out. Every cover point of the plan was hit. The figures per unit are given in
-the table below.
-
-============================  ================  ======  ================  ======
-Unit                          Lines             %       Branches          %
-============================  ================  ======  ================  ======
-Ingress                       254 of 254        100.0   262 of 263        99.6
-Replicator                    73 of 73          100.0   57 of 57          100.0
-Reference counts              61 of 61          100.0   72 of 72          100.0
-Admission                     439 of 440        99.8    504 of 506        99.6
-Distributor                   187 of 187        100.0   226 of 226        100.0
-Buffer                        118 of 118        100.0   60 of 60          100.0
-Link memory and free walker   124 of 124        100.0   148 of 148        100.0
-Queue manager                 220 of 220        100.0   255 of 255        100.0
-Egress scheduler              105 of 105        100.0   104 of 105        99.0
-Read scheduler                110 of 110        100.0   129 of 129        100.0
-Egress                        309 of 313        98.7    382 of 386        99.0
-Control                       804 of 820        98.0    280 of 288        97.2
-Shared wrappers               50 of 50          100.0   57 of 57          100.0
-All RTL                       2,854 of 2,875    99.3    2,536 of 2,552    99.4
-============================  ================  ======  ================  ======
-
-A write of an ``MC_GROUP`` entry with partial byte strobes, which merges the
-old bitmap, is never made. The choice of a class below its minimum rate is
-taken in ``shaper_min_strict``, and ``start_zero`` sets ``EGR_START`` and
-``PORT_CT_START`` to 0.
-
-The figures above were taken before the walker deadline of the read
-scheduler, and its two cover points were then checked with the 11
-``unit_read_sched`` tests alone on seed 1. All passed. The hits of the three
-read-scheduler cover points are given in the table below.
-
-======================  ======  ==============================================
-Cover point             Hits    Tests that hit it
-======================  ======  ==============================================
-``c_walker_aged``       2,981   ``random``, ``reset``, ``walker_age``
-``c_walker_due``        4       ``walker_age``
-``c_urgent_crowded``    13,800  ``fairness``, ``walker_age``
-======================  ======  ==============================================
-
-In that run the read scheduler had 118 of 118 lines and 51 of 52 branches.
-The branch left is the one that holds the age of a due walker request that
-was not granted, which cannot be taken because a due request is always
-granted (``a_walk_due``). The longest urgent wait in ``fairness`` was 31
-cycles against the bound of 32.
-
-The egress read cover points were added later. With them, every reduced-build
-entry of the test list and every unit test was run on seed 1, and the run
-passed with 99.44% of lines, 99.57% of branches and every cover point hit, the
-four failures then listed left out. ``c_low_turned_urgent`` was hit 3,092
-times and ``c_low_wait_half`` 691 times, the latter mostly in ``discard_fill``
-and ``mc_group_b2b``. The hits of targeted runs of the reduced build on seeds
-1 to 3 are given in the table below, and ``a_low_wait`` held in all of them.
-
-=====================  ========================  ====================
-Test                   ``c_low_turned_urgent``   ``c_low_wait_half``
-=====================  ========================  ====================
-``uc_random``          6                         0
-``urgent_read``        536                       4
-``urgent_hold``        1                         0
-``ct_latency``         279                       0
-``ct_underrun``        0                         0
-=====================  ========================  ====================
-
-No random test waits half the bound. ``uc_random`` does not on seeds 1 to 20,
-and ``perf_random_64`` and ``perf_random_mixed`` on seeds 1 to 3 stop on their
-listed failure, with no assertion failed, before they write coverage data, so
-their hits are not known.
-
-7.2 Cost of coverage
+7.1 Cost of coverage
 --------------------
 
-The coverage binaries passed and failed the same tests as the results of
-Section 8, so the unit and reduced-build entries of ``make test`` can run on
-them. The reduced-build
-testbench was built both ways on a shared machine under heavy load, and four
-tests were run on both binaries side by side. The times are given in the
-table below.
+The coverage binaries give the same verdicts as the plain ones, so the unit
+and reduced-build entries of ``make test`` can run on them. The
+reduced-build testbench of an earlier tree was built both ways on a shared
+machine under heavy load, and four tests were run on both binaries side by
+side. The times are given in the table below.
 
 ==============================  ==========  ==========
 Measurement                     Plain       Coverage
@@ -2080,160 +2007,7 @@ lighter load took 604 s. Coverage adds up to about a quarter to the run time
 of a test. At the time, the 48 reduced-build tests took 1,320 s with coverage, three at a
 time, and the 44 tests of five unit testbenches 534 s, two at a time.
 
-8 Results
-=========
-
-The results of this tree's test lists are given in the measured results of the
-README. The results below are of an earlier tree, whose test list held 60 unit
-tests. Every entry of that list was run once with seed 1, from random flop and
-RAM values, by ``.ci/run`` in a clean clone, the reduced build with coverage,
-and all 60 unit tests passed. The results of the top-level tests are listed in
-the table below, with the figure of every test that measures one: throughput
-in percent of the ideal output-queued switch, the cut-through latency in
-cycles, the XOFF delay of the lossless incasts, the largest lag of
-``class_refill`` in cycles and the worst share deviation in points for the
-scheduling tests. The failures are listed with their reasons in the
-known-issues list of the README and in ``dv/known_failures.list``.
-
-=========================  ====  =======  =======  =======
-Test                       Full  Figure   Reduced  Figure
-=========================  ====  =======  =======  =======
-``sf_directed``            PASS           PASS     
-``uc_random``              PASS           PASS     
-``mac_backpressure``       PASS           PASS     
-``err_frames``             PASS           PASS     
-``len_mismatch``           PASS           PASS     
-``adm_drop``               PASS           PASS     
-``reset_traffic``          PASS           PASS     
-``reset_full``             PASS           PASS     
-``reset_first_cycle``      PASS           PASS     
-``pause``                  PASS           PASS     
-``pause_worst``            PASS           PASS     
-``regs``                   PASS           PASS     
-``perf_random_64``         PASS  100.00   FAIL     99.30
-``perf_random_mixed``      PASS  99.98    FAIL     91.41
-``perf_perm_64``           PASS  100.00   PASS     100.00
-``perf_perm_mixed``        PASS  100.00   PASS     99.99
-``perf_perm_one_class``    PASS  100.00   PASS     100.00
-``perf_perm_jumbo``        PASS  100.00   PASS     100.00
-``perf_incast``            PASS  99.99    PASS     99.99
-``mc_groups``              PASS           PASS     
-``mc_pause``               PASS           PASS     
-``mc_err``                 PASS           PASS     
-``mc_reset``               PASS           PASS     
-``mc_line_rate``           PASS  100.00   PASS     100.00
-``mc_jumbo``               PASS           PASS     
-``mc_group_b2b``           PASS           PASS     
-``ct_latency``             PASS  37       PASS     37
-``ct_link_conflict``       PASS           PASS     
-``ct_speed_up``            PASS           PASS     
-``ct_short``               PASS           PASS     
-``ct_seq_wrap``            PASS           PASS     
-``ct_underrun``            PASS           PASS     
-``ct_mixed``               PASS           PASS     
-``speeds``                 PASS           PASS     
-``perf_write_sf``          PASS  100.00   PASS     100.00
-``perf_write_ct``          PASS  100.00   PASS     100.00
-``pfc_incast_64``          PASS  0        PASS     0
-``pfc_incast_129``         PASS  0        PASS     0
-``pfc_incast_jumbo``       PASS  0        FAIL     
-``pfc_slice_incast``       PASS           PASS     
-``pfc_hysteresis``         PASS           PASS     
-``pfc_mixed``              PASS           PASS     
-``lossy_incast_partner``   PASS           PASS     
-``lossless_drop``          PASS           PASS     
-``wred_ecn``               PASS           PASS     
-``shaper_max``             PASS           PASS     
-``shaper_min``             PASS           PASS     
-``shaper_change``          PASS           PASS     
-``shaper_min_backlogged``  PASS           PASS     
-``dwrr_weights``           PASS  0.470    PASS     0.472
-``strict_priority``        PASS  0.091    PASS     0.070
-``dwrr_jumbo_quantum``     PASS  99.999   PASS     100.000
-``commit_line_rate``       PASS           PASS     
-``ecc``                    PASS           PASS     
-``counters``               PASS           PASS     
-``counter_carry``          PASS           PASS     
-``class_refill``           PASS  32       PASS     32
-``counter_flush``          PASS           PASS     
-``desc_limit_busy``        PASS           PASS     
-``dwrr_refill``            PASS  0.453    PASS     0.561
-``dwrr_weights_short``     PASS  0.131    PASS     0.107
-``err_discard``            PASS           PASS     
-``one_beat_ready``         PASS           PASS     
-``one_byte_same_sig``      PASS           PASS     
-``shaper_min_strict``      PASS  0.066    PASS     0.073
-``start_zero``             PASS           PASS     
-``adm_edge``               PASS           PASS     
-``short_twins``            PASS           PASS     
-``dwrr_fetch``             PASS  0.118    PASS     0.118
-``urgent_read``            PASS           PASS     
-``walker_mix``             PASS           PASS     
-=========================  ====  =======  =======  =======
-
-The tests listed below were also run on seeds 1 to 3 outside ``.ci/run``,
-on the same tree, and ``adm_edge`` and ``short_twins`` on the design
-before the slice's stream holds and the walker's one-cell path.
-
-=========================  ================  =======================
-Test                       Full              Reduced
-=========================  ================  =======================
-``one_beat_ready``         PASS on 1, 2, 3   PASS on 1, 2, 3
-``walker_mix``             PASS on 1, 2, 3   PASS on 1, 2, 3
-``perf_random_64``         PASS on 1, 2      not run
-``adm_edge``               PASS on 1, 2, 3   PASS on 1, 2, 3
-``short_twins``            PASS on 1, 2, 3   PASS on 1, 2, 3
-``urgent_hold``            not run           PASS on 1, 2, 3
-``discard_fill``           not run           FAIL on 1, PASS on 2, 3
-=========================  ================  =======================
-
-``one_beat_ready`` keeps ``s_axis_tready`` high in both paced phases on
-every run, and ``perf_random_64`` reaches 99.997% on seeds 1 and 2.
-
-The runs after the joint counter comparison was moved into every end-of-test
-check (Section 2.5) are given in the table below. They were made on the
-reduced build only, and the full build was not run with it. The three tests
-that read every counter once more for that comparison now end about 3,780 cycles
-sooner (``one_beat_ready`` at 17,189 cycles in place of 20,969).
-
-=======================================================  ======  ====================================
-Run                                                      Seeds   Result
-=======================================================  ======  ====================================
-Every reduced-build entry of the test list               1       68 pass, the three failures then
-                                                                 listed fail as before
-``short_twins``                                          1 to 5  PASS
-``one_byte_same_sig``                                    1 to 5  PASS
-``one_beat_ready``                                       1 to 5  PASS
-``uc_random``                                            1 to 5  PASS
-``short_twins``, scratch copy reading ``RX_DROP[2]`` +1  1       FAIL, where a range per counter
-                                                                 passes
-=======================================================  ======  ====================================
-
-With ``RX_DROP[2]`` one high both twins of the first pair read as dropped.
-Each counter alone lies within the bounds of one pairing, but no pairing
-drops both.
-
-The descriptor allowances of Section 2.4 were then counted per port and from
-the frames each port starts, and the same runs pass with the same verdicts.
-That model takes 9 of the reduced-build tests closer to certain verdicts
-(``shaper_max`` from 10,167 either-way admissions to 910). The scratch
-copies of the table below give the design a reset ``PORT_DESC_LIMIT`` other
-than the model's, so that the design refuses or admits copies at the wrong
-count.
-
-==========================================  =====================  ==============  ==============
-Scratch copy, seed 1                        Test                   Per-port model  Earlier model
-==========================================  =====================  ==============  ==============
-Design refuses 8 descriptors under limit    ``shaper_max``         FAIL            PASS
-Design admits 8 descriptors over limit      ``desc_limit_busy``    FAIL            FAIL
-Design admits 3 descriptors over limit      ``desc_limit_busy``,   PASS            PASS
-                                            ``shaper_max``
-==========================================  =====================  ==============  ==============
-
-An admission 3 over the limit still passes, because in both tests the port
-keeps chosen packets waiting behind the frame in progress.
-
-9 Gate-level simulation
+8 Gate-level simulation
 =======================
 
 ``make gate`` runs the synthesized netlists. The whole reduced build is
@@ -2244,7 +2018,7 @@ netlist at a time in place of its RTL (Debrecen-TM Architecture, Section
 8.4). The units placed by
 ``make pnr`` keep their own checks (Debrecen-TM Architecture, Section 8.4).
 
-9.1 Netlist
+8.1 Netlist
 -----------
 
 ``syn/gate_synth.tcl`` reads ``dtm_top_reduced`` with ``DTM_RAM_MACROS``, so
@@ -2260,7 +2034,7 @@ could not be written in the memory left on a shared machine. In simulation
 the macros are the project's own models, which read and write X on an
 unknown enable or address.
 
-9.2 Top-level tests on the netlist
+8.2 Top-level tests on the netlist
 ----------------------------------
 
 The testbench is built with ``DTM_TB_REDUCED`` and ``DTM_TB_GATE``, which puts
@@ -2278,7 +2052,7 @@ No other check is dropped. The tests run are named by ``GATE_TESTS``, by
 default ``sf_directed`` (frames of every length from every port, unicast) and
 ``mc_groups`` (multicast groups and first-beat drops).
 
-9.3 Reset from X
+8.3 Reset from X
 ----------------
 
 ``dv/gate/tb_gate_top_reset.v`` runs the ASAP7 netlist in Icarus with the
@@ -2294,7 +2068,7 @@ each be 0 or 1. Three register reads follow (``ID``, ``INT_STATUS`` and
 known data, ``ID`` must read 0x44544D02, and the control outputs are checked
 again for 8 cycles.
 
-9.4 Results
+8.4 Results
 -----------
 
 The netlist figures of ``make gate`` are given in the table below. The
