@@ -432,16 +432,16 @@ The fixes taken after the review are given in the table below.
 ID         Fix taken                                                                   Covered by
 =========  ==========================================================================  ==========================================
 DR-36      The spread rule of stored cells was withdrawn. Stored cells keep the rank   ``unit_distributor_least_occupied``.
-           match and the least-occupied placement, and only multicast cells after the  ``top_stored_crowd`` (full build fails
-           first are spread. A crowd of stored frames on one bank is again a known     and is listed).
+           match and the least-occupied placement, and only multicast cells after the  ``top_stored_crowd`` passes on both
+           first are spread. A crowd of stored frames on one bank is again a known     builds.
            fault of the design.
 DR-37      Not fixed. The 4-cycle bound of a spread request holds only over cycles in  ``top_mc_spread_ready``,
            which every reservation was granted, and ``a_spread_pace`` checks it over   ``a_spread_pace``. No test of a lost
            those cycles only. A lost reservation is made again in a later cycle, and   reservation beside spread requests.
            the bank it held returns to the match.
-DR-38      Not fixed. With the stored rule withdrawn the demand table left the         none
-           architecture, and copies of one multicast packet read in step are the
-           case of six or more reads due within five cycles that Section 4.9.1 lists
+DR-38      Not fixed. With the stored rule withdrawn the demand table left the         ``top_mc_broadcast`` and
+           architecture, and copies of one multicast packet read in step are the       ``top_mc_jumbo_all`` pass. No bound
+           case of six or more reads due within five cycles that Section 4.9.1 lists   covers the case.
            as not covered.
 DR-39      The interface specification (Section 6.3) states the rise as a level,       ``top_pfc_hysteresis``,
            within 16 cycles of any cycle in which ``shared_used`` is at or above the   ``top_xoff_release``. No test of a point

@@ -1219,8 +1219,8 @@ Test                         Stimulus and checks                                
                              24 commits swap which of classes 5 and 6 is strict, with
                              their quanta
 ``ecc``                      Bit flips in the buffer RAM model while frames are held           8, 10.4
-                             (Section 6.6 below)
-``counters``                 Counters and watermarks (Section 6.7 below)                       10.2, 10.4
+                             (Section 5.6)
+``counters``                 Counters and watermarks (Section 5.7)                       10.2, 10.4
 ``regs``                     Register map walk and the software header (Section 3.2)           10
 ===========================  ================================================================  ==============
 
@@ -2071,9 +2071,10 @@ again for 8 cycles.
 8.4 Results
 -----------
 
-The netlist figures of ``make gate`` are given in the table below. The
-synthesis ran on a shared machine, so its times are wall-clock times under
-load.
+The netlist figures of ``make gate`` are given in the table below. They are
+of an earlier tree, before the walker's one-cell frees, and were not measured
+again. The synthesis ran on a shared machine, so its times are wall-clock
+times under load.
 
 =====================================  ======================================
 Figure                                 Value

@@ -715,7 +715,7 @@ or `make test-extended`.
    build needs more than this machine gives: the hierarchical build was
    stopped by the kernel at 5.04 GB on the shared machine, and with 18 GB
    free the flat build's C++ would have compiled for hours (Verification
-   Plan, Section 9.4). Icarus cannot run the testbench, which uses classes
+   Plan, Section 8.4). Icarus cannot run the testbench, which uses classes
    and DPI. Instead, `sf_directed` and `mc_groups` ran with one unit's
    netlist at a time in place of its RTL (`make gate-unit-top-UNIT`,
    architecture, Section 8.4), on seed 1 and the RTL of earlier trees, and
