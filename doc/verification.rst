@@ -1220,7 +1220,7 @@ Test                         Stimulus and checks                                
                              their quanta
 ``ecc``                      Bit flips in the buffer RAM model while frames are held           8, 10.4
                              (Section 5.6)
-``counters``                 Counters and watermarks (Section 5.7)                       10.2, 10.4
+``counters``                 Counters and watermarks (Section 5.7)                             10.2, 10.4
 ``regs``                     Register map walk and the software header (Section 3.2)           10
 ===========================  ================================================================  ==============
 
