@@ -957,3 +957,78 @@ DR-53      Fixed for every frame that its ingress follows with another. A last  
            Architecture Section 4.9.1 as not covered. The crowd test passes with
            128 of 128 last cells in bank 2.
 =========  ==========================================================================  ==========================================
+
+8 Review of the read lead at every port speed and of the walker lanes
+=====================================================================
+
+A review of the read lead at every port speed, of the walker's job lanes and
+of the write wait of withheld cut-through cells was made on the documents of
+this tree after the changes of Section 7. It read the Interface
+Specification, Debrecen-TM Architecture Sections 4.4, 4.6, 4.9, 4.9.1 and
+4.10, the earlier sections of this review and the README known issues, and
+not the RTL or the testbench. Each case below was predicted from the text and
+checked against the placement, start, rank and walker rules, and none has
+been run. Three findings are of high severity, because each ends a frame in
+an underrun or holds ``s_axis_tready`` low where the interface specification
+does not allow it. They are listed in the table below.
+
+=========  ==================================================  ==================================================  ==========================================
+ID         Failing case                                        Fix                                                 Covered by
+=========  ==================================================  ==================================================  ==========================================
+DR-54      Any build at the reset values. Ports 0 and 1 run    Start a cut-through frame that is still being       None. Proposed: ``top_ct_early_head`` and
+           at 25 Gb/s (``PORT_CFG`` code 2, 5.46 cycles a      written no earlier than the cycle in which cell S   ``top_r_ct_early_head`` (the frames above
+           beat) and bit 1 of ``PORT_CT[0]`` is set. Ingress   would be complete at the egress port's line rate,   at 25, 50 and 100 Gb/s, with
+           0 sends a 1,518-byte frame to an idle port 1,       counted from the frame's first beat. The ingress    ``TX_UNDERRUN`` and ``TX_ERR`` expected
+           beats 0 to 11 in consecutive cycles from t0 and     adds the age of its packet in cycles, saturating,   0).
+           beat n from 12 on at t0 + floor(5.46 n), so that    to its progress, and the egress compares it with
+           no beat arrives later than the line rate allows     (4S + 3) beat times of its port. A frame sent at
+           counted from the first beat (Interface              its line rate starts as now.
+           Specification, Section 4.4). Cell 2 is written at
+           about t0 + 13, so the frame starts at about t0 +
+           30 with cells 0 and 1 held. The MAC, with a full
+           credit bucket, needs beat 8 at about t0 + 68,
+           while cell 2 can be read only once cell 3 is
+           written at about t0 + 83. The copy ends in an
+           underrun after 288 bytes. At 10 Gb/s the same
+           frame misses by about 60 cycles, and at 100 Gb/s a
+           head sent at one beat per cycle takes about 1.5
+           cycles off the lead of Architecture Section 4.9.1.
+DR-55      Full build at the reset values. Bank 0 is emptied   Give every port source of a lane a chain and a job  None. Proposed: ``top_walk_lane_block``
+           and a paused class holds 200 one-cell frames in     entry of its own, or give release jobs lanes of     (the case above, ``s_axis_tready[4]``
+           bank 0 for each of nine egress ports. When it is    their own, so that a port waits only for reads of   expected high while none of its cells
+           released, bank 0 serves Start-level reads in        its own cells (Architecture, Section 4.6).          waits for a read).
+           almost every cycle for about 1,800 cycles, and its
+           walker slot is granted only when due, once in 33
+           cycles. Ingresses 8 and 12 send errored two-cell
+           frames at line rate whose cells fall into bank 0,
+           which fills the 8 chains and the 8-entry job FIFO
+           of walker lane 0. Ingress 4, also of lane 0, then
+           sends errored two-cell frames whose cells lie in
+           banks that no egress port reads. Its chain jobs
+           wait for the lane, its walk FIFO fills and
+           ``s_axis_tready[4]`` falls for several hundred
+           cycles, although no job of port 4 waits for a bank
+           read of its own cells (Interface Specification,
+           Section 3.4).
+DR-56      Full build at the reset values, every port at 100   Count the write wait of a withheld and held cell    None. Proposed:
+           Gb/s. Cell k of several cut-through frames lies in  in the read lead of Architecture Section 4.9.1,     ``top_ct_write_wait_crowd`` (the crowd
+           bank 0, written at t, t + 2 and t + 4 (DR-34).      for example by starting a cut-through frame still   above, with a monitor of each cut-through
+           Cell k + 1 of frame X is withheld in its first      being written only once S + 2 cells are written,    read's lead and the grant wait of its next
+           request cycle r, its reservation is made at r + 1   or by holding the ranked cut-through cell instead   cell).
+           and held for a cycle because a ranked cut-through   of the reservation.
+           cell took that bank (DR-46), and it is granted at
+           r + 3. The read of cell k of X then has a lead of
+           about 1 cycle against about 4. With a second frame
+           of the crowd in the same state and a due walker
+           read of bank 0, the second of the two waits 2
+           cycles and underruns while no ingress stalled.
+=========  ==================================================  ==================================================  ==========================================
+
+None of the three is fixed, and the tests proposed in the table have not been
+written. The README lists each as a known issue.
+
+The review also found that the first-beat latency of Interface
+Specification Section 4.4 cannot be met below 100 Gb/s, because at 25 Gb/s
+the third cell of a frame arrives about 60 cycles after its first beat. The
+bound is a target of a 100 Gb/s switch, so Section 4.4 now states it for
+ingress and egress ports at 100 Gb/s.

@@ -315,9 +315,11 @@ waits in a paused queue.
 The first-beat latency of a frame is the number of cycles from the rising
 edge at which its first beat is accepted on ``s_axis`` to the rising edge at
 which its first beat is first presented on ``m_axis`` (``tvalid`` high). For a
-cut-through frame into an empty queue of an idle egress port, with
-``PORT_CT_START`` at its default of 2, it is at most 48 cycles, with a spread
-of at most 4 cycles, while every other port carries 90% load.
+cut-through frame from a 100 Gb/s ingress port into an empty queue of an idle
+100 Gb/s egress port, with ``PORT_CT_START`` at its default of 2, it is at
+most 48 cycles, with a spread of at most 4 cycles, while every other port
+carries 90% load. At a lower port speed the latency grows with the time that
+the first cells take to arrive.
 
 If the egress runs out of data inside a cut-through frame because its ingress
 stalled, that is, a beat of the frame arrived later than the egress port's
