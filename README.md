@@ -556,8 +556,11 @@ The architecture (Section 8.3) gives the stages and the placement rules.
 This is not a release. Every feature of the interface specification is in
 the RTL and wired to the top level of both builds, and every verdict that
 could have been a lost or corrupted frame has been traced to its cause
-(items 2 and 3). The block is not ready for release for three reasons.
-The read lead covers the reads of one bank only up to a budget, and the
+(items 2 and 3). The block is not ready for release for four reasons.
+A review of the documents predicts an underrun of a cut-through frame whose
+first beats arrive early at a port below 100 Gb/s, an underrun from the
+write wait of a withheld cut-through cell, and an ingress held by other
+ports' chain jobs in its walker lane, none of them fixed (item 26). The read lead covers the reads of one bank only up to a budget, and the
 placements beyond it that the distributor allows, such as nine stored starts
 with their fourth cells in one bank beside the due walker and release reads,
 or five starts at 2 cells of complete cut-through frames in one bank, can
