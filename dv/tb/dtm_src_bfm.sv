@@ -26,6 +26,7 @@ module dtm_src_bfm
   int unsigned        stall_left;
   logic        [63:0] sig;
   longint             credit;
+  longint unsigned    first_cycle;
 
   // ---------------------------------------------------------------------------
   // Beat formatting
@@ -67,6 +68,12 @@ module dtm_src_bfm
     tuser  <= user_for(current, beat, beats);
   endtask
 
+  // Cycles from the first beat's acceptance to that of beat n on the
+  // schedule of an early head
+  function automatic longint unsigned head_due(int unsigned n);
+    return (longint'(n) * BEAT_MILLI) / src_rate_milli[PORT];
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Stream process
   // ---------------------------------------------------------------------------
@@ -93,7 +100,10 @@ module dtm_src_bfm
         if (tb_cycle >= window_start && tb_cycle < window_end) begin
           src_window_milli[PORT] += 1000 * $countones(tkeep) + (tlast ? 1000 * WIRE_OVERHEAD : 0);
         end
-        if (beat == 0) sb.first_beat(current);
+        if (beat == 0) begin
+          sb.first_beat(current);
+          first_cycle = tb_cycle;
+        end
         sig = fold_beat(sig, tdata, tkeep);
         beat++;
         tvalid <= 1'b0;
@@ -124,6 +134,13 @@ module dtm_src_bfm
         if (beat != 0 && beat == current.stall_beat && stall_left != 0) begin
           stall_left--;
           sb.note_gap(current.id);
+        end else if (beat != 0 && current.head_beats != 0) begin
+          // A beat driven now is accepted at the next edge
+          if (beat < current.head_beats || tb_cycle + 1 >= first_cycle + head_due(beat)) begin
+            drive_beat();
+          end else if (src_rate_milli[PORT] < SPEED_MILLI[sb.act.speed[PORT]]) begin
+            sb.note_gap(current.id);
+          end
         end else if (credit < 0) begin
           // Pacing below the line rate of the port leaves idle cycles in the frame
           if (beat != 0 && src_rate_milli[PORT] < SPEED_MILLI[sb.act.speed[PORT]]) begin

@@ -399,6 +399,7 @@ module dtm_tb
     frame.gap   = 0;
     frame.stall_beat   = 0;
     frame.stall_cycles = 0;
+    frame.head_beats   = 0;
     return frame;
   endfunction
 
@@ -782,6 +783,7 @@ module dtm_tb
   `include "dtm_tb_tests_starts.svh"
   `include "dtm_tb_tests_ctplace.svh"
   `include "dtm_tb_tests_rank.svh"
+  `include "dtm_tb_tests_early.svh"
 
   // ===========================================================================
   // Test selection

@@ -160,7 +160,9 @@ package dtm_tb_pkg;
   // Frames
   // ---------------------------------------------------------------------------
 
-  // stall_cycles idle cycles are inserted before beat stall_beat
+  // stall_cycles idle cycles are inserted before beat stall_beat. A frame
+  // with head_beats set sends that many beats back to back and every later
+  // beat n at n beat times of the source rate after its first, rounded down.
   typedef struct {
     int unsigned       id;
     int unsigned       src;
@@ -174,6 +176,7 @@ package dtm_tb_pkg;
     int unsigned       gap;
     int unsigned       stall_beat;
     int unsigned       stall_cycles;
+    int unsigned       head_beats;
   } frame_t;
 
   typedef enum {

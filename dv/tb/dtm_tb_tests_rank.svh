@@ -759,6 +759,6 @@ task automatic run_test_rank(string name, output bit found);
     "start_beside_short":  test_start_beside_short();
     "low_mark_min_rate":   test_low_mark_min_rate();
     "start_latency_crowd": test_start_latency_crowd();
-    default:               found = 1'b0;
+    default:               run_test_early(name, found);
   endcase
 endtask
