@@ -784,6 +784,7 @@ module dtm_tb
   `include "dtm_tb_tests_ctplace.svh"
   `include "dtm_tb_tests_rank.svh"
   `include "dtm_tb_tests_early.svh"
+  `include "dtm_tb_tests_wait.svh"
 
   // ===========================================================================
   // Test selection

@@ -271,6 +271,6 @@ task automatic run_test_early(string name, output bit found);
   found = 1'b1;
   case (name)
     "ct_early_head": test_ct_early_head();
-    default:         found = 1'b0;
+    default:         run_test_wait(name, found);
   endcase
 endtask
