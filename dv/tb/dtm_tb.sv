@@ -785,6 +785,7 @@ module dtm_tb
   `include "dtm_tb_tests_rank.svh"
   `include "dtm_tb_tests_early.svh"
   `include "dtm_tb_tests_wait.svh"
+  `include "dtm_tb_tests_lanes.svh"
 
   // ===========================================================================
   // Test selection

@@ -409,6 +409,6 @@ task automatic run_test_wait(string name, output bit found);
   found = 1'b1;
   case (name)
     "ct_write_wait_crowd": test_ct_write_wait_crowd();
-    default:               found = 1'b0;
+    default:               run_test_lanes(name, found);
   endcase
 endtask
