@@ -500,6 +500,13 @@ module dtm_ingress_cells #(
         progress.last_committed <= head_entry.payload.tag.last;
       end
 
+      // Packet age, saturating
+      if (wr_gnt_valid && head_entry.meta.first) begin
+        progress.age <= '0;
+      end else if (progress.age != '1) begin
+        progress.age <= progress.age + 1'b1;
+      end
+
       // Unused reservation, and for a discarded frame its queue and slice
       // charges. A cut-through frame ending errored is already queued and
       // returns only what it did not write.

@@ -68,6 +68,7 @@ package dtm_pkg;
   localparam int unsigned ADM_LAT_MAX = 8;
   localparam int unsigned WALK_CHAINS = 32;
   localparam int unsigned MC_START_CELLS = 4;
+  localparam int unsigned PROGRESS_AGE_W = 9;
   localparam int unsigned RATE_W = 32;
   localparam int unsigned RATE_FRAC_W = 20;
   localparam int unsigned BURST_W = 16;

@@ -166,11 +166,13 @@ typedef struct packed {
 
 // Cut-through progress of the packet an ingress is writing, named by its
 // packet ID. A descriptor whose head differs describes a complete packet.
+// The age counts the cycles since the grant of the packet's first cell.
 typedef struct packed {
-  logic                        valid;
-  cell_id_t                    head;
-  logic [dtm_pkg::CELLS_W-1:0] committed;
-  logic                        last_committed;
+  logic                               valid;
+  cell_id_t                           head;
+  logic [dtm_pkg::CELLS_W-1:0]        committed;
+  logic                               last_committed;
+  logic [dtm_pkg::PROGRESS_AGE_W-1:0] age;
 } progress_t;
 
 typedef struct packed {
