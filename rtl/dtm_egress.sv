@@ -80,6 +80,7 @@ module dtm_egress #(
   slot_meta_t                  create_meta;
   logic                        hold_valid      [2];
   logic       [     SlotW-1:0] hold_slot       [2];
+  logic                        age_wait        [2];
   logic                        read_idle;
   logic                        packet_gone;
   logic                        output_idle;
@@ -120,6 +121,7 @@ module dtm_egress #(
       .mc_done_ready  (mc_done_ready),
       .hold_valid     (hold_valid),
       .hold_slot      (hold_slot),
+      .age_wait       (age_wait),
       .read_idle      (read_idle),
       .cfg            (cfg)
   );
@@ -147,6 +149,7 @@ module dtm_egress #(
       .rd_data      (rd_data),
       .hold_valid   (hold_valid),
       .hold_slot    (hold_slot),
+      .age_wait     (age_wait),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tdata (m_axis_tdata),

@@ -28,6 +28,7 @@ module dtm_egress_output #(
     input  rd_data_t                                 rd_data,
     input  logic                                     hold_valid   [2],
     input  logic               [          SlotW-1:0] hold_slot    [2],
+    input  logic                                     age_wait     [2],
     output logic                                     m_axis_tvalid,
     input  logic                                     m_axis_tready,
     output logic               [dtm_pkg::BEAT_W-1:0] m_axis_tdata,
@@ -152,6 +153,7 @@ module dtm_egress_output #(
   logic                   errored_packet;
   logic                   count_reached;
   logic                   head_incomplete;
+  logic                   head_young;
   logic                   ingress_slower;
   logic                   start_ok;
   logic                   drop_ok;
@@ -185,11 +187,14 @@ module dtm_egress_output #(
 
   // Speed rule again at the start of a cut-through frame. An ingress that is
   // now slower than this port makes the frame wait until its packet is
-  // completely written.
+  // completely written. A frame still being written also waits for its start
+  // age, so that an early head does not start it ahead of its later beats.
   always_comb begin
     head_incomplete = 1'b0;
+    head_young      = 1'b0;
     for (int e = 0; e < 2; e++) begin
       head_incomplete |= hold_valid[e] && (hold_slot[e] == head_slot);
+      head_young      |= age_wait[e] && (hold_slot[e] == head_slot);
     end
   end
 
@@ -198,7 +203,7 @@ module dtm_egress_output #(
   // An errored cut-through packet found whole before its start is dropped
   // without a beat.
   assign start_ok = head_ready && (count_reached || whole_packet) && !errored_packet &&
-                    !(ingress_slower && head_incomplete);
+                    !(ingress_slower && head_incomplete) && !head_young;
   assign drop_ok = head_ready && errored_packet;
 
   // ---------------------------------------------------------------------------

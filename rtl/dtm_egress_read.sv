@@ -43,6 +43,7 @@ module dtm_egress_read #(
     input  logic                                     mc_done_ready,
     output logic                                     hold_valid     [    2],
     output logic       [                  SlotW-1:0] hold_slot      [    2],
+    output logic                                     age_wait       [    2],
     output logic                                     read_idle,
     input  rt_cfg_t                                  cfg
 );
@@ -162,6 +163,57 @@ module dtm_egress_read #(
   end
 
   // ---------------------------------------------------------------------------
+  // Start age of a cut-through frame still being written
+  // ---------------------------------------------------------------------------
+  // Such a frame starts no earlier than one whose beats arrive at the line rate
+  // of this port. That frame has cell need complete floor((4 need + 3) beat
+  // times) after its first beat at the latest, and starts StartLag cycles
+  // later. The ingress age counts from the first grant, which follows the
+  // first beat by at least AGE_LEAD cycles, and the engine sees it SeenLag
+  // cycles late, so the gate in age is that much less.
+
+  localparam int unsigned ClockPs = 1876;
+  localparam int unsigned Speeds = 2 ** SPEED_W;
+  // Last beat of a cell to the start of a frame waiting for it: write 3, seen 2, read 7
+  localparam int unsigned StartLag = 12;
+  // Progress register of the ingress and watch register of the engine
+  localparam int unsigned SeenLag = 2;
+
+  typedef logic [PROGRESS_AGE_W-1:0] age_t;
+  typedef age_t [Speeds-1:0][Slots:0] age_table_t;
+
+  function automatic int unsigned line_gbps(logic [SPEED_W-1:0] speed);
+    case (speed)
+      SPEED_100G: return 100;
+      SPEED_50G:  return 50;
+      SPEED_25G:  return 25;
+      default:    return 10;
+    endcase
+  endfunction
+
+  function automatic age_table_t age_gates();
+    age_table_t  gates;
+    int unsigned bits;
+    int unsigned cycles;
+    for (int unsigned speed = 0; speed < Speeds; speed++) begin
+      for (int unsigned need = 0; need <= Slots; need++) begin
+        bits   = (CELL_BEATS * need + CELL_BEATS - 1) * BEAT_W;
+        cycles = (bits * 1000) / (line_gbps(SPEED_W'(speed)) * ClockPs) + StartLag;
+        if (cycles <= AGE_LEAD + SeenLag) begin
+          gates[speed][need] = '0;
+        end else if (cycles - AGE_LEAD - SeenLag >= 2 ** PROGRESS_AGE_W) begin
+          gates[speed][need] = '1;
+        end else begin
+          gates[speed][need] = age_t'(cycles - AGE_LEAD - SeenLag);
+        end
+      end
+    end
+    return gates;
+  endfunction
+
+  localparam age_table_t AgeGate = age_gates();
+
+  // ---------------------------------------------------------------------------
   // Read engines
   // ---------------------------------------------------------------------------
   // Each engine follows one packet chain and owns request slot rd_req[e]. Only
@@ -177,6 +229,7 @@ module dtm_egress_read #(
   logic          [  SlotW-1:0] engine_wait_tag[2];
   logic          [  SlotW-1:0] engine_sop_slot[2];
   packet_t                     engine_packet  [2];
+  age_t                        engine_gate    [2];
   logic                        older;
   logic                        engine_active  [2];
   logic                        engine_more    [2];
@@ -355,7 +408,7 @@ module dtm_egress_read #(
     for (int e = 0; e < 2; e++) begin
       engine_head[e]    = engine_active[e] && !engine_first[e] && (head_slot == engine_sop_slot[e]);
       engine_started[e] = engine_active[e] && (started_q[e] || (sending && engine_head[e]));
-      engine_due[e]     = !sending && !started_q[e] && engine_head[e] &&
+      engine_due[e]     = !sending && !started_q[e] && engine_head[e] && !age_wait[e] &&
                           (frame_held >= CountW'(engine_packet[e].need));
       engine_frame[e]   = (sending && engine_started[e]) || engine_due[e];
       urgent_next[e]    = engine_frame[e] || start_rank;
@@ -458,6 +511,7 @@ module dtm_egress_read #(
       watch_q[e] <= watch_next[e];
       if (engine_load[e]) begin
         engine_packet[e] <= desc_packet;
+        engine_gate[e]   <= AgeGate[cfg.port_speed[PORT]][desc_packet.need];
       end else if (engine_create[e]) begin
         engine_packet[e].need <= create_need[e];
       end
@@ -502,6 +556,7 @@ module dtm_egress_read #(
     for (int e = 0; e < 2; e++) begin
       hold_valid[e] = engine_active[e] && !engine_first[e] && !complete_q[e];
       hold_slot[e]  = engine_sop_slot[e];
+      age_wait[e]   = hold_valid[e] && !watch_complete[e] && (watch_q[e].age < engine_gate[e]);
     end
   end
 
@@ -648,11 +703,13 @@ module dtm_egress_read #(
   else $error("port %0d: start-level request not urgent at the top held level", PORT);
 
   // Reads of the frame being sent or due to start, found from the first-cell
-  // marks and start counts of the slots rather than from the engines. No slot
-  // after the head and up to the read's own starts a packet.
+  // marks and start counts of the slots rather than from the engines. Only
+  // the start age of a frame still being written is taken from its engine.
+  // No slot after the head and up to the read's own starts a packet.
   logic [Slots-1:0] slot_sop;
   logic [NeedW-1:0] slot_need [Slots];
   logic             frame_slot[2];
+  logic             head_young;
   logic             head_due;
 
   always_ff @(posedge clk) begin
@@ -662,7 +719,10 @@ module dtm_egress_read #(
     end
   end
 
-  assign head_due = slot_sop[head_slot] && (frame_held >= CountW'(slot_need[head_slot]));
+  assign head_young = (age_wait[0] && hold_slot[0] == head_slot) ||
+                      (age_wait[1] && hold_slot[1] == head_slot);
+  assign head_due = slot_sop[head_slot] && !head_young &&
+                    (frame_held >= CountW'(slot_need[head_slot]));
 
   always_comb begin
     for (int e = 0; e < 2; e++) begin
@@ -779,6 +839,31 @@ module dtm_egress_read #(
   assert property (@(posedge clk) disable iff (!rst_n)
       engine_load[0] && desc_head.ct |-> !engine_create[0])
   else $error("port %0d: cut-through packet read before its progress was seen", PORT);
+
+  // Start age of cut-through frames still being written
+  // The gate is looked up again from the slot's start count and the port
+  // speed at the take, and checked against the age seen when the frame began.
+  for (genvar e = 0; e < 2; e++) begin : g_start_age
+    logic [SPEED_W-1:0] take_speed;
+    logic               young_head;
+    age_t               head_age;
+    age_t               head_gate;
+
+    always_ff @(posedge clk) begin
+      if (engine_load[e]) begin
+        take_speed <= cfg.port_speed[PORT];
+      end
+      young_head <= rst_n && !sending && engine_head[e] && !complete_q[e] && !watch_complete[e];
+      head_age   <= watch_q[e].age;
+      head_gate  <= AgeGate[take_speed][slot_need[engine_sop_slot[e]]];
+    end
+
+    a_ct_start_age :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        young_head && sending |-> head_age >= head_gate)
+    else $error("port %0d: cut-through frame still being written started at age %0d, gate %0d",
+                PORT, head_age, head_gate);
+  end
 
   // ---------------------------------------------------------------------------
   // Read waits of a frame holding nothing

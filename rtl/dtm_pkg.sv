@@ -66,6 +66,8 @@ package dtm_pkg;
   localparam int unsigned RD_DATA_LAT = 4;
   localparam int unsigned PTR_RET_LAT = 2;
   localparam int unsigned ADM_LAT_MAX = 8;
+  // First beat to the first grant of a packet of 2 cells or more, fewest cycles
+  localparam int unsigned AGE_LEAD = 11;
   localparam int unsigned WALK_CHAINS = 32;
   localparam int unsigned MC_START_CELLS = 4;
   localparam int unsigned PROGRESS_AGE_W = 9;
