@@ -313,7 +313,10 @@ errored when ``err`` is set on its last beat, its byte count differs from
 (``head``), with the number of its cells committed and whether its last cell
 is committed. It is loaded in the cycle of each grant, so it shows a commit from
 the following cycle, and it holds until the next packet's first cell is
-granted. ``valid`` is set by the first grant after reset.
+granted. ``valid`` is set by the first grant after reset. ``age`` counts the
+cycles since the grant of the packet's first cell. It is 0 in the cycle after
+that grant, rises by one in every cycle and saturates at 511
+(``PROGRESS_AGE_W`` = 9 bits).
 
 4.2 Multicast replicator (``dtm_replicator``, ``dtm_replicator_port``)
 -----------------------------------------------------------------------
@@ -1736,12 +1739,13 @@ The rank of a request in the read scheduler (Section 4.9) is set by the
 packet of its engine. A read of the frame being sent is urgent, at the
 ``held`` of that frame, whatever ``EGR_LOW``. So is a read of the packet at
 the head of the FIFO once every cell of its start (Section 4.10.3) has been
-granted. Such a packet is due to start, because it then starts as soon as
-that data arrives. Every other read belongs to a packet that has not started
-and cannot underrun. It is placed at the start level (``urgent`` and
-``start`` set, ``held`` = 3) while the FIFO holds fewer than ``EGR_LOW``
-cells whose data has arrived, while ``port_urgent`` is high, or while the
-port sends no frame and its FIFO holds no arrived cell, whatever
+granted and, for a cut-through frame still being written, once it has
+reached its start age. Such a packet is due to start, because it then starts
+as soon as that data arrives. Every other read belongs to a packet that has
+not started and cannot underrun. It is placed at the start level
+(``urgent`` and ``start`` set, ``held`` = 3) while the FIFO holds fewer than
+``EGR_LOW`` cells whose data has arrived, while ``port_urgent`` is high, or
+while the port sends no frame and its FIFO holds no arrived cell, whatever
 ``EGR_LOW``. Otherwise it is plain. A read of a packet that has not started
 therefore never ties with a read of a started or due frame. The rule for
 each read is given in the table below.
@@ -1751,6 +1755,7 @@ Read of                                     ``urgent``  ``start``  ``held``
 ==========================================  ==========  =========  =============
 The frame being sent                        1           0          Of the frame
 The head packet, its start cells granted    1           0          Of the packet
+and its start age reached
 Any other packet, FIFO below ``EGR_LOW``,   1           1          3
 ``port_urgent`` high, or port idle with
 no arrived cell
@@ -1835,6 +1840,64 @@ Both thresholds below 2 count as 2, and values above 8 count as 8. The speed
 rule is checked again with the active configuration at the start of a
 cut-through frame. When the speed code of the ingress is now above that of
 the port, the frame also waits until its engine has seen the packet complete.
+
+A cut-through frame that its ingress is still writing also waits for its
+start age (interface specification, Section 4.3). The first beats of such a
+frame may arrive faster than the line rate of the port, for example back to
+back at 25 Gb/s, while the later beats keep to the line rate counted from the
+first. Started as soon as it held ``need`` cells, the frame would send them
+before its later cells could be written, and it would end in an underrun
+although no beat was late (Debrecen-TM Design Review, DR-54). It therefore
+starts no earlier than a frame whose beats arrive at the line rate. That
+frame has cell ``need`` complete at the latest ``floor((4 need + 3) B)``
+cycles after its first beat, with ``B`` the beat time of the port (256 bits
+at its line rate in cycles of 1,876 ps), and starts ``StartLag`` = 12 cycles
+later at the earliest. Of these, 3 cycles write the cell, 2 pass before its
+engine sees the commit and 7 read the cell before it.
+
+The egress cannot see the first beat. The ingress counts the age of its
+packet from the grant of the first cell (``progress.age``, Section 4.1), and
+that grant follows the first beat by at least ``AGE_LEAD`` = 11 cycles. The
+admission response comes at ``t+7`` (Section 3), the four beats of the first
+cell drain from staging in ``t+8`` and ``t+9``, the write request is
+registered at ``t+10`` and the grant at ``t+11``. The engine sees the age
+``SeenLag`` = 2 cycles late, through the progress register and its own
+watch register. The gate of a frame, in the age seen by its engine, is
+therefore ``floor((4 need + 3) B) + StartLag - AGE_LEAD - SeenLag``.
+``dtm_egress_read`` holds the gates in a constant table over the speed code
+and ``need`` from 0 to 8, built by a constant function. An engine registers
+the gate of its frame when it takes the descriptor, so the start adds only a
+compare of two registers. The gates are given in the table below.
+
+==========  ==========  =================================================
+Speed       ``B``       Gate at ``need`` = 2, 3, 4, 5, 6, 7, 8 (cycles)
+==========  ==========  =================================================
+100 Gb/s    1.365       14, 19, 24, 30, 35, 41, 46
+50 Gb/s     2.729       29, 39, 50, 61, 72, 83, 94
+25 Gb/s     5.458       59, 80, 102, 124, 146, 168, 190
+10 Gb/s     13.646      149, 203, 258, 312, 367, 422, 476
+==========  ==========  =================================================
+
+The start is held while the progress watched by the frame's engine names
+the frame's packet, its last cell is not committed and the age is below the
+gate. A store-and-forward frame, a complete cut-through frame and one whose
+ingress has begun another packet are never held. The read side passes the
+hold of each engine to the output side (``age_wait``), which matches it to
+the head slot as for the speed rule. The read side counts a held frame as
+not yet due, so its reads keep the rank of a packet that has not started
+(Section 4.10.1). ``dtm_egress_read`` asserts that no such frame starts
+below its gate (``a_ct_start_age``).
+
+A frame whose first grant comes later than ``AGE_LEAD`` after its first beat
+starts later than the gate needs, by the difference. At 100 and 50 Gb/s the
+first grant of a frame at the line rate waits for the admission response, as
+for an early head, so the gate is met when its start cells are held and its
+start does not move. At 25 and 10 Gb/s the first cell of such a frame is
+complete only about 3 beat times after the first beat, and the gate holds
+its start by about 7 and 31 cycles. A gate of ``4 need + 3`` beat times less
+``AGE_LEAD`` alone would start an early head about 10 cycles ahead of a
+frame at the line rate, and such frames still end in an underrun at 25 and
+50 Gb/s.
 
 A frame of up to 3 cells that starts whole has no read after its first
 beat, so it cannot underrun wherever its cells lie. The limit of 3 cells is
@@ -2109,8 +2172,8 @@ units follow them.
 ---------------
 
 The ingress publishes, every cycle, the packet ID of the packet it is
-writing, the number of its cells committed and whether its last cell is
-committed. An egress reads cell ``k`` of a cut-through packet only when cell
+writing, the number of its cells committed, whether its last cell is
+committed and the cycles since its first cell was granted. An egress reads cell ``k`` of a cut-through packet only when cell
 ``k+1`` is committed or cell ``k`` is the committed last cell. A descriptor
 whose packet ID differs from the one published by its ingress describes a
 complete packet. The first cell of a packet cannot be reused while its

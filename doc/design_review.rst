@@ -975,11 +975,11 @@ does not allow it. They are listed in the table below.
 =========  ==================================================  ==================================================  ==========================================
 ID         Failing case                                        Fix                                                 Covered by
 =========  ==================================================  ==================================================  ==========================================
-DR-54      Any build at the reset values. Ports 0 and 1 run    Start a cut-through frame that is still being       None. Proposed: ``top_ct_early_head`` and
-           at 25 Gb/s (``PORT_CFG`` code 2, 5.46 cycles a      written no earlier than the cycle in which cell S   ``top_r_ct_early_head`` (the frames above
-           beat) and bit 1 of ``PORT_CT[0]`` is set. Ingress   would be complete at the egress port's line rate,   at 25, 50 and 100 Gb/s, with
-           0 sends a 1,518-byte frame to an idle port 1,       counted from the frame's first beat. The ingress    ``TX_UNDERRUN`` and ``TX_ERR`` expected
-           beats 0 to 11 in consecutive cycles from t0 and     adds the age of its packet in cycles, saturating,   0).
+DR-54      Any build at the reset values. Ports 0 and 1 run    Start a cut-through frame that is still being       ``top_ct_early_head``,
+           at 25 Gb/s (``PORT_CFG`` code 2, 5.46 cycles a      written no earlier than the cycle in which cell S   ``top_r_ct_early_head``
+           beat) and bit 1 of ``PORT_CT[0]`` is set. Ingress   would be complete at the egress port's line rate,
+           0 sends a 1,518-byte frame to an idle port 1,       counted from the frame's first beat. The ingress
+           beats 0 to 11 in consecutive cycles from t0 and     adds the age of its packet in cycles, saturating,
            beat n from 12 on at t0 + floor(5.46 n), so that    to its progress, and the egress compares it with
            no beat arrives later than the line rate allows     (4S + 3) beat times of its port. A frame sent at
            counted from the first beat (Interface              its line rate starts as now.

@@ -296,6 +296,16 @@ ingress, or all its cells. At an effective start of 2, which a write of 0, 1
 or 2 gives, a cut-through frame still being written starts once 3 of its
 cells have arrived or the whole frame, and holds 2 cells at its first beat.
 
+A cut-through frame that its ingress is still writing also starts no earlier
+than ``floor((4S + 3) B) + 12`` cycles after its first beat was accepted, with
+``S`` the effective ``PORT_CT_START`` (``max(S, 4)`` for a frame admitted to
+more than one port) and ``B`` the time of one beat at the line rate of the
+egress port in cycles. Beat ``4S + 3``, the last beat of cell ``S``, arrives
+at that rate ``floor((4S + 3) B)`` cycles after the first beat at the latest,
+and a frame whose beats keep to that rate needs 12 more cycles to write cell
+``S`` and read the cell before it. A frame whose first beats arrive early is
+therefore not started ahead of its later beats.
+
 4.4 Cut-through
 ---------------
 
