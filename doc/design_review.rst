@@ -967,8 +967,8 @@ this tree after the changes of Section 7. It read the Interface
 Specification, Debrecen-TM Architecture Sections 4.4, 4.6, 4.9, 4.9.1 and
 4.10, the earlier sections of this review and the README known issues, and
 not the RTL or the testbench. Each case below was predicted from the text and
-checked against the placement, start, rank and walker rules, and none has
-been run. Three findings are of high severity, because each ends a frame in
+checked against the placement, start, rank and walker rules before any
+test of it was written. Three findings are of high severity, because each ends a frame in
 an underrun or holds ``s_axis_tready`` low where the interface specification
 does not allow it. They are listed in the table below.
 
@@ -976,16 +976,16 @@ does not allow it. They are listed in the table below.
 ID         Failing case                                        Fix                                                 Covered by
 =========  ==================================================  ==================================================  ==========================================
 DR-54      Any build at the reset values. Ports 0 and 1 run    Start a cut-through frame that is still being       ``top_ct_early_head``,
-           at 25 Gb/s (``PORT_CFG`` code 2, 5.46 cycles a      written no earlier than the cycle in which cell S   ``top_r_ct_early_head``
-           beat) and bit 1 of ``PORT_CT[0]`` is set. Ingress   would be complete at the egress port's line rate,
-           0 sends a 1,518-byte frame to an idle port 1,       counted from the frame's first beat. The ingress
-           beats 0 to 11 in consecutive cycles from t0 and     adds the age of its packet in cycles, saturating,
-           beat n from 12 on at t0 + floor(5.46 n), so that    to its progress, and the egress compares it with
-           no beat arrives later than the line rate allows     (4S + 3) beat times of its port. A frame sent at
-           counted from the first beat (Interface              its line rate starts as now.
-           Specification, Section 4.4). Cell 2 is written at
-           about t0 + 13, so the frame starts at about t0 +
-           30 with cells 0 and 1 held. The MAC, with a full
+           at 25 Gb/s (``PORT_CFG`` code 2, 5.46 cycles a      written no earlier than a frame whose beats keep    ``top_r_ct_early_head``
+           beat) and bit 1 of ``PORT_CT[0]`` is set. Ingress   to the egress port's line rate could start,
+           0 sends a 1,518-byte frame to an idle port 1,       floor((4S + 3) B) + 12 cycles after its first beat
+           beats 0 to 11 in consecutive cycles from t0 and     (Interface Specification, Section 4.3). The
+           beat n from 12 on at t0 + floor(5.46 n), so that    ingress adds the age of its packet since the grant
+           no beat arrives later than the line rate allows     of its first cell to its progress, and the egress
+           counted from the first beat (Interface              compares it with a gate per port speed and start,
+           Specification, Section 4.4). Cell 2 is written at   less the 11 cycles that at least pass from the
+           about t0 + 13, so the frame starts at about t0 +    first beat to that grant (Architecture, Section
+           30 with cells 0 and 1 held. The MAC, with a full    4.10.3).
            credit bucket, needs beat 8 at about t0 + 68,
            while cell 2 can be read only once cell 3 is
            written at about t0 + 83. The copy ends in an
@@ -993,10 +993,10 @@ DR-54      Any build at the reset values. Ports 0 and 1 run    Start a cut-throu
            frame misses by about 60 cycles, and at 100 Gb/s a
            head sent at one beat per cycle takes about 1.5
            cycles off the lead of Architecture Section 4.9.1.
-DR-55      Full build at the reset values. Bank 0 is emptied   Give every port source of a lane a chain and a job  None. Proposed: ``top_walk_lane_block``
-           and a paused class holds 200 one-cell frames in     entry of its own, or give release jobs lanes of     (the case above, ``s_axis_tready[4]``
-           bank 0 for each of nine egress ports. When it is    their own, so that a port waits only for reads of   expected high while none of its cells
-           released, bank 0 serves Start-level reads in        its own cells (Architecture, Section 4.6).          waits for a read).
+DR-55      Full build at the reset values. Bank 0 is emptied   Give every port source of a lane a chain and a job  ``top_walk_lane_block``,
+           and a paused class holds 200 one-cell frames in     entry of its own, or give release jobs lanes of     ``top_r_walk_lane_block`` (both fail and
+           bank 0 for each of nine egress ports. When it is    their own, so that a port waits only for reads of   are listed)
+           released, bank 0 serves Start-level reads in        its own cells (Architecture, Section 4.6).
            almost every cycle for about 1,800 cycles, and its
            walker slot is granted only when due, once in 33
            cycles. Ingresses 8 and 12 send errored two-cell
@@ -1010,11 +1010,11 @@ DR-55      Full build at the reset values. Bank 0 is emptied   Give every port s
            cycles, although no job of port 4 waits for a bank
            read of its own cells (Interface Specification,
            Section 3.4).
-DR-56      Full build at the reset values, every port at 100   Count the write wait of a withheld and held cell    None. Proposed:
-           Gb/s. Cell k of several cut-through frames lies in  in the read lead of Architecture Section 4.9.1,     ``top_ct_write_wait_crowd`` (the crowd
-           bank 0, written at t, t + 2 and t + 4 (DR-34).      for example by starting a cut-through frame still   above, with a monitor of each cut-through
-           Cell k + 1 of frame X is withheld in its first      being written only once S + 2 cells are written,    read's lead and the grant wait of its next
-           request cycle r, its reservation is made at r + 1   or by holding the ranked cut-through cell instead   cell).
+DR-56      Full build at the reset values, every port at 100   Count the write wait of a withheld and held cell    ``top_ct_write_wait_crowd``,
+           Gb/s. Cell k of several cut-through frames lies in  in the read lead of Architecture Section 4.9.1,     ``top_r_ct_write_wait_crowd``
+           bank 0, written at t, t + 2 and t + 4 (DR-34).      for example by starting a cut-through frame still
+           Cell k + 1 of frame X is withheld in its first      being written only once S + 2 cells are written,
+           request cycle r, its reservation is made at r + 1   or by holding the ranked cut-through cell instead
            and held for a cycle because a ranked cut-through   of the reservation.
            cell took that bank (DR-46), and it is granted at
            r + 3. The read of cell k of X then has a lead of
@@ -1024,8 +1024,19 @@ DR-56      Full build at the reset values, every port at 100   Count the write w
            cycles and underruns while no ingress stalled.
 =========  ==================================================  ==================================================  ==========================================
 
-None of the three is fixed, and the tests proposed in the table have not been
-written. The README lists each as a known issue.
+DR-54 is fixed. ``ct_early_head`` ended every frame with an early head at 25
+and 10 Gb/s in an underrun before the fix (5 to 10 of 10 at 50 Gb/s, none at
+100 Gb/s, seeds 1 and 2 on both builds), and none after it. The gate delays a
+frame whose beats keep to the line rate by up to 7 cycles at 25 Gb/s and 31
+cycles at 10 Gb/s, because its first grant comes later than the 11 cycles the
+gate assumes, and leaves 100 and 50 Gb/s unchanged. DR-55 is not fixed.
+``walk_lane_block`` holds ``s_axis_tready[4]`` low for about 1,100 of 1,290
+cycles on the full build and ``s_axis_tready[0]`` for about 180 of 335 on the
+reduced build, while none of that port's cells lies in a bank that an egress
+port reads, and both entries are listed. DR-56 was not reproduced.
+``ct_write_wait_crowd`` reaches the crowd with a late next cell 34 to 53 times
+on full seeds 1 to 3, and the smallest read lead it measures there is 7 cycles,
+with no underrun, so the case the review predicted has not been shown.
 
 The review also found that the first-beat latency of Interface
 Specification Section 4.4 cannot be met below 100 Gb/s, because at 25 Gb/s

@@ -285,15 +285,18 @@ tests every port sends to a different output in each round.
 | Cut-through writes of every ingress crowding one bank, never in consecutive cycles while a bank is left unwritten, no underrun | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`ct_reserve_crowd`) |
 | Two writers' 40-cell stored frames placed by occupancy, cells outside the least-occupied allowed bank, each by the stated departure | all explained | 72 of 240, 69 waited beside the other writer at the offers and 3 one rank down | 13 of 240 on seed 1 (13, 11 and 11 on seeds 1 to 3 on the RTL before the cut-through hold) | `make test` (reduced), `make test-extended` (full) (`least_occupied_two`) |
 | Complete 8-cell cut-through frames of every port in paused queues, cell `k` of every frame in bank `k`, released together, no underrun | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`ct_paused_crowd_fill`) |
-| Top-level tests | | the 43 full-build entries of `make test` pass on this tree, and the 22 moved to `make test-extended` pass except the listed `ct_paused_crowd`, run outside CI; the new entries of `make test-extended` pass except the listed `start_latency_crowd`; its other entries were not run on this tree's RTL (Known issues, items 17 and 18) | 119 of 123 pass, the 4 listed fail | `make test`, `make test-extended` |
+| Cut-through frames with their first 12 beats back to back and the rest on the line-rate schedule, at 25, 10, 50 and 100 Gb/s, no underrun | pass | pass on seeds 1 and 2, first-beat latency 74, 164, 44 and 36 cycles; on the RTL before the start age every frame at 25 and 10 Gb/s underran (Known issues, item 26) | pass on seeds 1 and 2, the same latencies | `make test` (reduced), `make test-extended` (full) (`ct_early_head`) |
+| Cut-through cells of a bank-0 crowd whose next cell is granted late, no underrun | pass | pass on seeds 1 to 3, the crowd with a late next cell reached 34 to 53 times, smallest read lead there 7 cycles | pass, the crowd reached 3 times | `make test` (reduced), `make test-extended` (full) (`ct_write_wait_crowd`) |
+| Chain jobs of one ingress in a walker lane whose other sources wait for a busy bank, `s_axis_tready` high while none of its cells waits for a read | pass | fails on seeds 1 and 2, `s_axis_tready[4]` low for 1,094 of 1,291 cycles (Known issues, item 26) | fails on seeds 1 and 2, `s_axis_tready[0]` low for 178 of 334 cycles | `make test-extended` (`walk_lane_block`) |
+| Top-level tests | | the 43 full-build entries of `make test` pass in the timed CI run of this tree. The 22 entries moved to `make test-extended` passed on this tree's RTL before the start age of cut-through frames, except the listed `ct_paused_crowd`, and the cut-through entries among them passed again with it. Of the new entries of `make test-extended`, `start_latency_crowd` and `walk_lane_block` fail and are listed. Its other entries were not run on this tree's RTL (Known issues, items 17, 18 and 26) | 121 of 125 pass, the 4 listed fail | `make test`, `make test-extended` |
 | Unit tests (six units) | | | 70 of 70 pass | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
 | Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 1,660 s of CPU time in all on two cores, the distributor proof 600 s against the limit of 900 s | | `make formal` |
 | RTL line and branch coverage, unit and reduced-build tests | 90% | | not measured on this tree (its 2-core CI run did not finish); 98.63% of lines and 99.52% of branches on the previous tree | `make coverage` |
 | Cover points of the verification plan | all hit | | not measured on this tree; 10 of 10 hit on the previous tree | `make coverage` |
-| Mutants killed, deliberate one-line faults | 30 | 70 rows, 68 of the 68 rows with a CI mark killed by `make mutants` of this tree on 4 cores; two rows waived, M90 and M91 (the whole start of short stored frames), because at the reset `EGR_START` of 3 that start changes nothing (Known issues, item 18) | | `make mutants` |
-| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | every unit meets, worst +10.7 ps (distributor), admission +52.6 ps, egress +477.9 ps (Synthesis) | | `make synth` |
+| Mutants killed, deliberate one-line faults | 30 | 72 rows, MUTANTS_KILLED of the 70 rows with a CI mark killed by `make mutants` in the timed CI run of this tree; two rows waived, M90 and M91 (the whole start of short stored frames), because at the reset `EGR_START` of 3 that start changes nothing (Known issues, item 18) | | `make mutants` |
+| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | every unit meets on this tree's RTL before the start age of cut-through frames, worst +10.7 ps (distributor), admission +52.6 ps, egress +477.9 ps; the egress and the ingress were not synthesized again with it (Synthesis, Known issues, item 26) | | `make synth` |
 | Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 4.0 and 333.2 ps setup, 47.8 and 0.0 ps hold, no DRC violation, with the read grant due at 1,100 ps (Layout) | `make pnr` |
 | Cell bank placed and routed (26,401 cells, 38 macros, die of 29,664 um²) | routed, slack 0 or more | | routed without DRC violations, setup 163.0 and 374.1 ps, hold 46.8 and 5.4 ps, 13,096 MB | `make pnr` |
 | Egress scheduler and replicator placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | under the budgets of this tree: 88.1 and 350.1 ps, 45.1 and 26.1 ps; 172.7 and 332.6 ps (timed again at outputs due at 1,407 ps), 47.9 and 7.8 ps (Layout) | `make pnr` |
@@ -314,7 +317,8 @@ input starts at the measured arrival of the unit output that drives it plus
 50 ps, iterated until the arrivals settle (architecture, Section 3.1). Chip
 inputs start at 150 ps and chip outputs are due at 938 ps. The top is the sum
 of its units. The table below comes from one whole run of `make synth` on
-this tree (about 6,400 s with `SYN_JOBS=2` on two cores beside two
+this tree's RTL before the start age of cut-through frames, which changes
+only the egress and the ingress (Known issues, item 26) (about 6,400 s with `SYN_JOBS=2` on two cores beside two
 layout flows, a CI run and top-level tests). `syn/sta_unit.tcl` sets no false path from `rst_n`, and `syn/time_units.sh` found no data
 path from it in any unit (`reset_data_paths` 0 in all twelve reports).
 
@@ -399,7 +403,8 @@ gate-level runs. Ports sit one track apart on M4 and M5, and a floorplan hook
 lowers the utilization only when the ports need a longer perimeter.
 
 The units in the table below were routed under the budgets of this tree,
-each on a copy of its RTL in this tree, at most two at a time beside a CI
+each on a copy of its RTL in this tree before the start age of cut-through
+frames, which the egress and `ingress_main` have not been routed with, at most two at a time beside a CI
 run or the unit tests on cores of their own, with the peak memory of each
 run in its row. The read scheduler, the distributor, the egress, the cell
 bank and `control_shadow` were routed on this tree's final RTL and SDC,
@@ -557,10 +562,9 @@ This is not a release. Every feature of the interface specification is in
 the RTL and wired to the top level of both builds, and every verdict that
 could have been a lost or corrupted frame has been traced to its cause
 (items 2 and 3). The block is not ready for release for four reasons.
-A review of the documents predicts an underrun of a cut-through frame whose
-first beats arrive early at a port below 100 Gb/s, an underrun from the
-write wait of a withheld cut-through cell, and an ingress held by other
-ports' chain jobs in its walker lane, none of them fixed (item 26). The read lead covers the reads of one bank only up to a budget, and the
+An ingress can be held off by other ports' chain jobs in its walker lane,
+which the interface specification does not allow, and `walk_lane_block`
+shows it on both builds (item 26). The read lead covers the reads of one bank only up to a budget, and the
 placements beyond it that the distributor allows, such as nine stored starts
 with their fourth cells in one bank beside the due walker and release reads,
 or five starts at 2 cells of complete cut-through frames in one bank, can
@@ -976,3 +980,33 @@ or `make test-extended`.
     builds and the mutant copies was not measured. A faster simulation form
     of the distributor, proved equal to its RTL like the other simulation
     forms, has not been written.
+26. A review of the documents after the Start level (design review,
+    Section 8) predicted three faults. A cut-through frame whose first beats
+    arrive back to back and the rest on the line-rate schedule counted from
+    the first beat started on its early cells and underran, with no beat
+    late, at every speed below 100 Gb/s (DR-54). `ct_early_head` showed it
+    on both builds (every frame at 25 and 10 Gb/s, 5 to 10 of 10 at
+    50 Gb/s). A cut-through frame still being written now starts no earlier
+    than a frame whose beats keep to the line rate could (interface
+    specification, Section 4.3), from the age of its packet that the
+    ingress adds to its progress, and the test passes. Because the age
+    counts from the grant of the first cell, the gate also delays a frame
+    sent at its line rate by up to 7 cycles at 25 Gb/s and 31 cycles at
+    10 Gb/s. Counting from the first beat in the intake would remove that.
+    The egress and the ingress were not synthesized or laid out again with
+    the age and its 9-bit compare, so their figures in Synthesis and Layout
+    are of the RTL before it, and no gate-level run has their new netlists.
+    An ingress can be held off by chain jobs of other sources of its walker
+    lane that wait for a busy bank (DR-55). `walk_lane_block` holds
+    `s_axis_tready[4]` low for 1,094 of 1,291 cycles on the full build and
+    `s_axis_tready[0]` for 178 of 334 on the reduced build while none of
+    the port's cells lies in a bank that an egress port reads, which
+    interface specification Section 3.4 does not allow. Both entries fail
+    and are listed, and the lanes are not changed yet (a chain and a job
+    entry per source of a lane would mend it). On the reduced build the
+    test reaches its case only with 20 two-cell multicast frames in its
+    backlog, not with 16 or 24. The write wait of a withheld and held
+    cut-through cell (DR-56) was predicted to leave a read about 1 cycle of
+    lead. `ct_write_wait_crowd` reaches crowds with a late next cell 34 to
+    53 times on full seeds 1 to 3 and measures at least 7 cycles of lead
+    there, with no underrun, so the fault has not been shown.
