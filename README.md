@@ -188,22 +188,13 @@ read rank, the starts and the cut-through write gap, `unit_read_sched_start_leve
 ## Measured results
 
 All figures are from seed 1 unless a row names its seeds, with flops and
-RAMs starting from random values. The figures of `perf_random_mixed`,
-`perf_perm_mixed` (reduced), `ct_latency` and of the tests of the read
-rank, the starts and the cut-through write gap come from runs of this tree's
-`dv/tests.list` and new entries outside CI, in which every entry passed or
-was listed. The other figures of rows that name `make test` come from the
-logs of the 2-core `.ci/run` of the previous tree and were not read again
-from this tree's runs, and the coverage figures are of that run. The
-full-build figures of the rows that name `make test-extended` were
-measured on the RTL of commit d8ccf8b, before the read rank of started
-frames, the whole start of short stored frames and the distributor's
-reservation of the least-occupied bank, and not on this tree's RTL, except
-those of the tests of the read rank, the starts and the cut-through write
-gap and of the 22 entries that left `make ci` in this tree, which were run
-on this tree's RTL. The
-rows of `make synth`, `make pnr` and `make gate` name their runs, and the
-gate-level rows name the tree of each netlist.
+RAMs starting from random values. The figures of rows that name `make test`
+come from the logs of the 2-core `.ci/run` of this tree, and those that name
+`make test-extended` from one run of `make test-extended` on this tree's
+RTL, in which every entry passed except the four listed failures
+(`start_latency_crowd`, `ct_paused_crowd` and both builds of
+`walk_lane_block`). The rows of `make synth`, `make pnr` and `make gate`
+name their runs, and the gate-level rows name the tree of each netlist.
 The throughput tests offer every port its line rate (23.45 bytes per
 cycle at 100 Gb/s and 533 MHz, 20 bytes of preamble and gap per frame) and
 measure a window of 200,000 cycles against the ideal output-queued switch of
@@ -219,7 +210,7 @@ tests every port sends to a different output in each round.
 | Uniform random unicast, 64-byte frames, no drops | 100% | 100.00% (99.997%) | 99.30%, fails | `make test` (reduced), `make test-extended` (full) (`perf_random_64`) |
 | Uniform random unicast, mixed sizes, no drops | 100% | 99.92% | 91.78%, fails | `make test` (`perf_random_mixed`) |
 | Permutation rounds, 64-byte frames | 100% | 100.00% | 100.00% | `make test` (reduced), `make test-extended` (full) (`perf_perm_64`) |
-| Permutation rounds, mixed sizes | 100% | 100.00% | 99.92% | `make test` (reduced), `make test-extended` (full) (`perf_perm_mixed`) |
+| Permutation rounds, mixed sizes | 100% | 99.91% | 99.92% | `make test` (reduced), `make test-extended` (full) (`perf_perm_mixed`) |
 | Permutation rounds, each port's traffic in one class | 100% | 100.00% | 100.00% | `make test` (reduced), `make test-extended` (full) (`perf_perm_one_class`) |
 | Permutation rounds, 9,216-byte frames | 100% | 100.00% | 100.00% | `make test` (reduced), `make test-extended` (full) (`perf_perm_jumbo`) |
 | Worst-case write rate, 129-byte frames, store-and-forward | 100% | 100.00% | 100.00% | `make test` (reduced), `make test-extended` (full) (`perf_write_sf`) |
@@ -230,27 +221,27 @@ tests every port sends to a different output in each round.
 | Its spread | 4 cycles | 2 | 3 | `make test` (`ct_latency`) |
 | Lossless incast, XOFF delay after a threshold crossing | 16 cycles | 0 | 0 | `make test` (reduced), `make test-extended` (full) (`pfc_incast_64`, `pfc_incast_129`) |
 | Lossless incast, lossless drops | 0 | 0 | 0, the 9,216-byte test fails | `make test` (reduced `pfc_incast_64`, `pfc_incast_129`, `pfc_incast_jumbo`), `make test-extended` (full) |
-| Lossless incast, headroom peak, 64, 129 and 9,216-byte frames | headroom set, 420 cells (150 reduced) | 270, 278, 216 | 51, 50 | `make test` (reduced), `make test-extended` (full) (`pfc_incast_*`) |
-| Shaper rates over 100,000 cycles, worst shaper | 0.1% | 0.010% | 0.000% | `make test` (reduced), `make test-extended` (full) (`shaper_max`) |
+| Lossless incast, headroom peak, 64, 129 and 9,216-byte frames | headroom set, 420 cells (150 reduced) | 270, 278, 216 | 50, 50 | `make test` (reduced), `make test-extended` (full) (`pfc_incast_*`) |
+| Shaper rates over 100,000 cycles, worst shaper | 0.1% | 0.009% | 0.001% | `make test` (reduced), `make test-extended` (full) (`shaper_max`) |
 | Frames of a paused class starting after the pause rises | at most 6 | 6 | 6 | `make test` (reduced), `make test-extended` (full) (`pause_worst`) |
-| DWRR byte shares, quanta 1:2:4:8, 64 to 9,216 bytes, worst deviation | 1 point | 0.340 | 0.521 | `make test` (reduced), `make test-extended` (full) (`dwrr_weights`) |
-| Strict classes ahead, remainder shared 3:1, worst deviation | 1 point | 0.057 | 0.055 | `make test` (reduced), `make test-extended` (full) (`strict_priority`) |
-| Minimum-rate class ahead of backlogged strict and round-robin classes, worst deviation | 1 point | 0.172 | 0.044 | `make test` (reduced), `make test-extended` (full) (`shaper_min_strict`) |
+| DWRR byte shares, quanta 1:2:4:8, 64 to 9,216 bytes, worst deviation | 1 point | 0.540 | 0.521 | `make test` (reduced), `make test-extended` (full) (`dwrr_weights`) |
+| Strict classes ahead, remainder shared 3:1, worst deviation | 1 point | 0.097 | 0.064 | `make test` (reduced), `make test-extended` (full) (`strict_priority`) |
+| Minimum-rate class ahead of backlogged strict and round-robin classes, worst deviation | 1 point | 0.102 | 0.025 | `make test` (reduced), `make test-extended` (full) (`shaper_min_strict`) |
 | DWRR byte shares with frames of 64 to 127 bytes, worst deviation | 1 point | 0.131 | 0.107 | `make test` (reduced), `make test-extended` (full) (`dwrr_weights_short`) |
 | Line rate at the smallest quantum (64 bytes), 9,216-byte frames | 100% | 99.999% | 100.000% | `make test` (reduced), `make test-extended` (full) (`dwrr_jumbo_quantum`) |
 | One-beat errored frames at line rate on every port, discard jobs | pass | pass | pass | `make test` (`err_discard`) |
 | Start thresholds of 2, 1, 0, 8 and 9 cells, stored and cut through, cut-through start with exactly the cells needed | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`start_zero`) |
-| Ingress frame rate with one-beat frames, paced and at line rate, no loss | pass | pass on seeds 1, 2 and 3, `s_axis_tready` never low in the paced phases | pass on seeds 1, 2 and 3 | `make test` (`one_beat_ready`) |
-| Errored one-beat frames every second cycle beside line-rate multicast, `s_axis_tready` high, no loss | pass | pass on seeds 1, 2 and 3 | pass on seeds 1, 2 and 3 | `make test` (reduced), `make test-extended` (full) (`walker_mix`) |
+| Ingress frame rate with one-beat frames, paced and at line rate, no loss | pass | pass on seed 1, `s_axis_tready` never low in the paced phases, and on seeds 2 and 3 on an earlier tree | pass on seed 1, and on seeds 2 and 3 on an earlier tree | `make test` (`one_beat_ready`) |
+| Errored one-beat frames every second cycle beside line-rate multicast, `s_axis_tready` high, no loss | pass | pass on seed 1, and on seeds 2 and 3 on an earlier tree | pass on seed 1, and on seeds 2 and 3 on an earlier tree | `make test` (reduced), `make test-extended` (full) (`walker_mix`) |
 | Cut-through and stored starts while other ports load the banks, no underrun | pass | pass | pass | `make test` (`urgent_read`) |
 | Every class running empty and refilling, largest lag behind the ideal switch | 48 cycles | 32 | 32 | `make test` (`class_refill`) |
-| Round-robin classes running empty and refilling beside backlogged ones, worst share deviation | 1 point | 0.458 | 0.255 | `make test` (`dwrr_refill`) |
-| Round-robin class sending each frame as its head is fetched, worst share deviation | 1 point | 0.117 | 0.118 | `make test` (reduced), `make test-extended` (full) (`dwrr_fetch`) |
+| Round-robin classes running empty and refilling beside backlogged ones, worst share deviation | 1 point | 0.702 | 0.000 | `make test` (`dwrr_refill`) |
+| Round-robin class sending each frame as its head is fetched, worst share deviation | 1 point | 0.118 | 0.118 | `make test` (reduced), `make test-extended` (full) (`dwrr_fetch`) |
 | A busy port filled to its descriptor limit, copies over the limit refused | pass | pass | pass | `make test` (`desc_limit_busy`) |
-| Large-frame backlogs drained with urgent reads beside errored one-beat frames on every port, `s_axis_tready` high, no underrun | pass | pass on seeds 1, 2 and 3 | pass on seeds 1, 2 and 3, egress at 99.2% to 99.7% of line rate while draining | `make test` (`urgent_hold`) |
-| One-cell multicast copies drained beside errored one-beat frames on every port, `s_axis_tready` high | pass | pass on seeds 1, 2 and 3 | pass on seeds 1 to 10 | `make test` (`discard_fill`) |
-| Errored two-cell frames at line rate beside one-cell multicast drains with urgent reads, discard-job queues filled, no frame lost | pass | pass on seed 1, all 16 queues filled, `s_axis_tready` low in runs of up to 18 cycles (Known issues, item 1), seeds 2 and 3 not rerun after the one-cell free change | pass on seed 1, no queue filled | `make test` (`chain_fill`) |
-| Aligned stored backlogs released on every port at once, and cut-through frames at line rate written mostly into one bank, beside errored two-cell frames, no underrun | pass | pass on seed 1, 12.0% to 12.6% of the cut-through cells in bank 0, and on seeds 2 to 10, 12.0% to 12.8% of the cut-through cells in bank 0 over the ten seeds | pass on seeds 1 to 5 | `make test` (reduced), `make test-extended` (full and further seeds) (`urgent_crowd`) |
+| Large-frame backlogs drained with urgent reads beside errored one-beat frames on every port, `s_axis_tready` high, no underrun | pass | pass on seed 1, and on seeds 2 and 3 on an earlier tree | pass on seed 1, egress at 99.6% of line rate while draining, and on seeds 2 and 3 on an earlier tree | `make test` (`urgent_hold`) |
+| One-cell multicast copies drained beside errored one-beat frames on every port, `s_axis_tready` high | pass | pass on seed 1, and on seeds 2 and 3 on an earlier tree | pass on seeds 1 and 4, and on seeds 2, 3 and 5 to 10 on an earlier tree | `make test` (`discard_fill`) |
+| Errored two-cell frames at line rate beside one-cell multicast drains with urgent reads, discard-job queues filled, no frame lost | pass | pass on seed 1, all 16 queues filled, `s_axis_tready` low in runs of up to 28 cycles (Known issues, item 1), and on seeds 2 and 3 on an earlier tree | pass on seed 1, no queue filled | `make test` (`chain_fill`) |
+| Aligned stored backlogs released on every port at once, and cut-through frames at line rate written mostly into one bank, beside errored two-cell frames, no underrun | pass | pass on seed 1, 13.1% to 13.3% of the cut-through cells in bank 0, and on seeds 2 to 10, 12.6% to 13.5% of the cut-through cells in bank 0 over the ten seeds | pass on seeds 1 to 5 | `make test` (reduced), `make test-extended` (full and further seeds) (`urgent_crowd`) |
 | Releases of one-cell copy pairs meeting errored one-cell frames at one bank, `s_axis_tready` high | pass | pass on seeds 1, 2 and 3, no discard-job queue ever holds a job (Known issues, item 1) | pass on seeds 1 to 5, no discard-job queue ever holds a job | `make test` (reduced), `make test-extended` (full) (`release_meet`) |
 | One-cell copies of bank 0 drained on every egress port beside errored one-cell frames at line rate, `s_axis_tready` high in every cycle | pass | pass on seeds 1, 2 and 3 | pass on seeds 1 to 5 | `make test` (reduced), `make test-extended` (full) (`release_meet_max`) |
 | Stored reads of every port crowded on one bank at line rate, repeated, long frames included, no underrun | pass | pass on seeds 1, 2 and 3, 20.0% of each round's cells in bank 0 where 90.6% to 93.4% were before the cells of a packet were kept apart (Known issues, item 18) | pass on seeds 1 to 5 | `make test` (reduced), `make test-extended` (full and further seeds) (`stored_crowd`) |
@@ -259,7 +250,7 @@ tests every port sends to a different output in each round.
 | Stored starts of one 100 Gb/s port and slower ports in one bank, no underrun | pass | pass | pass on seed 1, and on seeds 2 and 3 on an earlier tree | `make test` (`mixed_speed_start`) |
 | Five 100 Gb/s stored starts in one bank beside waiting chain reads, no underrun | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`start_walker`) |
 | Five ports draining backlogs of one bank beside one-cell releases and discards, `s_axis_tready` high, no underrun | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`release_starve`) |
-| Multicast spread requests beside link-bank conflicts, `s_axis_tready` high | pass | pass, longest wait of a spread request for its grant 8 cycles | pass, 6 cycles | `make test` (reduced), `make test-extended` (full) (`mc_link_conflict`) |
+| Multicast spread requests beside link-bank conflicts, `s_axis_tready` high | pass | pass, longest wait of a spread request for its grant 8 cycles | pass, 5 cycles | `make test` (reduced), `make test-extended` (full) (`mc_link_conflict`) |
 | Stored jumbo multicast frames to every port of an idle block, repeated, no underrun | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`mc_jumbo_all`, `mc_broadcast`) |
 | Stored crowd on one bank repeated with short and long frames mixed, no underrun | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`stored_crowd_repeat`) |
 | Long stored frames beside one-cell frames in one bank with waiting chain reads, no underrun | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`short_beside_long`) |
@@ -267,28 +258,28 @@ tests every port sends to a different output in each round.
 | Cut-through frames at a low mark of 0 to 2 crowding one bank, no underrun | pass | pass, without reaching the crowded case (Known issues, item 18) | pass | `make test` (reduced), `make test-extended` (full) (`ct_low_mark`) |
 | Cut-through frames from paused queues crowding one bank, no underrun | pass | fails before the release, its cells no longer crowd bank 0 (Known issues, item 18) | fails the same way | `make test` (reduced), `make test-extended` (full) (`ct_paused_crowd`) |
 | Three-cell stored frames of every port with their last cells in one bank, no underrun | pass | pass, 128 of 128 last cells in bank 2 once waiting cells take the least-occupied allowed bank, the frames starting whole (Known issues, item 18) | pass | `make test` (reduced), `make test-extended` (full) (`short_crowd`) |
-| Three-cell stored frames of every port with their last cells crowded on one bank by the placement rule, no underrun | pass | pass on seeds 1 to 3, 87 to 93 of 96 last cells in one bank, with stored frames of up to 3 cells started whole (Known issues, item 18) | pass on seeds 1 to 3, 32 of 32 last cells of each round in one bank | `make test` (reduced), `make test-extended` (full and further seeds) (`short_spread_crowd`) |
-| Cut-through reads crowded on one bank at `EGR_LOW` 0, 1 and 2, no underrun | pass | pass on seeds 1 to 3, with every read of a started frame urgent at its held level (Known issues, item 17) | pass on seeds 1 to 3 | `make test` (reduced), `make test-extended` (full) (`ct_low_mark_crowd`) |
-| Complete 9-cell cut-through frames of every port in paused queues, first cells and ninth cells in bank 0, released together, no underrun | pass | pass on seeds 1 to 3, every first cell and 16 of 16 ninth cells in bank 0 in every round (Known issues, item 18) | pass on seeds 1 to 3 | `make test` (reduced), `make test-extended` (full and further seeds) (`ct_paused_spread_crowd2`) |
-| Start reads of one port's stored frames in a bank crowded by other ports' long frames, longest wait | 81 cycles (15 reduced), no underrun | 15 on seed 1 (13 to 14 on seeds 1 to 3 on the RTL before the read rank of started frames) | 3 on seed 1 | `make test` (reduced), `make test-extended` (full) (`plain_start_wait`) |
-| Cells of 40-cell stored frames placed in the least-occupied bank they may use | pass | pass on seeds 1 to 3, 240 of 240 cells (Known issues, item 18) | pass on seeds 1 to 3, 120 of 120 cells | `make test` (reduced), `make test-extended` (full) (`least_occupied_stored`) |
+| Three-cell stored frames of every port with their last cells crowded on one bank by the placement rule, no underrun | pass | pass on seeds 1 to 3, 96 of 96 last cells in bank 2 in every round, with stored frames of up to 3 cells started whole (Known issues, item 18) | pass on seed 1, 32 of 32 last cells of each round in one bank, and on seeds 2 and 3 on an earlier tree | `make test` (reduced), `make test-extended` (full and further seeds) (`short_spread_crowd`) |
+| Cut-through reads crowded on one bank at `EGR_LOW` 0, 1 and 2, no underrun | pass | pass on seed 1, and on seeds 2 and 3 on an earlier tree, with every read of a started frame urgent at its held level (Known issues, item 17) | pass on seed 1, and on seeds 2 and 3 on an earlier tree | `make test` (reduced), `make test-extended` (full) (`ct_low_mark_crowd`) |
+| Complete 9-cell cut-through frames of every port in paused queues, first cells and ninth cells in bank 0, released together, no underrun | pass | pass on seeds 1 to 3, every first cell and 16 of 16 ninth cells in bank 0 in every round (Known issues, item 18) | pass on seed 1, and on seeds 2 and 3 on an earlier tree | `make test` (reduced), `make test-extended` (full and further seeds) (`ct_paused_spread_crowd2`) |
+| Start reads of one port's stored frames in a bank crowded by other ports' long frames, longest wait | 81 cycles (15 reduced), no underrun | 15 on seed 1, 13 and 12 on seeds 2 and 3 | 3 on seed 1 | `make test` (reduced), `make test-extended` (full) (`plain_start_wait`) |
+| Cells of 40-cell stored frames placed in the least-occupied bank they may use | pass | pass on seed 1, 240 of 240 cells, and on seeds 2 and 3 on an earlier tree (Known issues, item 18) | pass on seed 1, 120 of 120 cells, and on seeds 2 and 3 on an earlier tree | `make test` (reduced), `make test-extended` (full) (`least_occupied_stored`) |
 | Paused cut-through frames with their third cells crowded on one bank, no underrun | pass | pass, 32 of 32 third cells in bank 2 in every round (Known issues, item 18) | pass, 16 of 16 | `make test` (reduced), `make test-extended` (full) (`ct_paused_spread_crowd`) |
 | Short last cells of cut-through frames written to one bank, no underrun | pass | pass | pass on seed 1, and on seeds 2 and 3 on an earlier tree | `make test` (`ct_short_tails`) |
 | A 9,216-byte stored start with the MAC allowance full, no underrun | pass | pass | pass on seed 1, and on seeds 2 and 3 on an earlier tree | `make test` (reduced), `make test-extended` (full) (`jumbo_allowance`) |
 | Six long stored frames starting in one cycle with their fourth cells in bank 0 beside one-cell frames of every other port, at `EGR_LOW` 3 and 0, no underrun | pass | pass at both marks, three rounds, placement reached in each | pass | `make test` (reduced), `make test-extended` (full) (`start_beside_short`) |
-| Start read of an idle port beside ports below their minimum rate at `EGR_LOW` 0, longest wait | 33 cycles (9 reduced) | 9 | 1 | `make test` (reduced), `make test-extended` (full) (`low_mark_min_rate`) |
+| Start read of an idle port beside ports below their minimum rate at `EGR_LOW` 0, longest wait | 33 cycles (9 reduced) | 9 | 3 | `make test` (reduced), `make test-extended` (full) (`low_mark_min_rate`) |
 | Cut-through first beat of an idle port beside 15 ports' stored reads crowding its bank | 48 cycles, spread 4 | fails its probe, the crowd not reached (Known issues, item 17) | | `make test-extended` (`start_latency_crowd`) |
 | Six aligned 4-cell stored starts in one bank beside errored frames, no underrun | pass | pass | | `make test-extended` (`start_crowd_4`) |
 | Four-cell stored frames of every port with positions 2 and 3 crowded on one bank, no underrun | pass | pass | | `make test-extended` (`short_spread_crowd_4`) |
 | Three-cell cut-through frames of every port with their last cells in one bank, no underrun, ingress never held off | pass | pass, 128 of 128 last cells in bank 2 | pass, 32 of 32 | `make test` (reduced), `make test-extended` (full) (`ct_short_spread_crowd`) |
 | Port 0 sending 257 to 384-byte stored frames beside long frames of the same banks, against the ideal switch | 99.967% | 99.996% | 99.998% | `make test-extended` (`perf_perm_three_cells`) |
 | Cut-through writes of every ingress crowding one bank, never in consecutive cycles while a bank is left unwritten, no underrun | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`ct_reserve_crowd`) |
-| Two writers' 40-cell stored frames placed by occupancy, cells outside the least-occupied allowed bank, each by the stated departure | all explained | 72 of 240, 69 waited beside the other writer at the offers and 3 one rank down | 13 of 240 on seed 1 (13, 11 and 11 on seeds 1 to 3 on the RTL before the cut-through hold) | `make test` (reduced), `make test-extended` (full) (`least_occupied_two`) |
+| Two writers' 40-cell stored frames placed by occupancy, cells outside the least-occupied allowed bank, each by the stated departure | all explained | 72 of 240, 69 waited beside the other writer at the offers and 3 one rank down | 13 of 240 on seed 1 | `make test` (reduced), `make test-extended` (full) (`least_occupied_two`) |
 | Complete 8-cell cut-through frames of every port in paused queues, cell `k` of every frame in bank `k`, released together, no underrun | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`ct_paused_crowd_fill`) |
-| Cut-through frames with their first 12 beats back to back and the rest on the line-rate schedule, at 25, 10, 50 and 100 Gb/s, no underrun | pass | pass on seeds 1 and 2, first-beat latency 74, 164, 44 and 36 cycles; on the RTL before the start age every frame at 25 and 10 Gb/s underran (Known issues, item 26) | pass on seeds 1 and 2, the same latencies | `make test` (reduced), `make test-extended` (full) (`ct_early_head`) |
-| Cut-through cells of a bank-0 crowd whose next cell is granted late, no underrun | pass | pass on seeds 1 to 3, the crowd with a late next cell reached 34 to 53 times, smallest read lead there 7 cycles | pass, the crowd reached 3 times | `make test` (reduced), `make test-extended` (full) (`ct_write_wait_crowd`) |
-| Chain jobs of one ingress in a walker lane whose other sources wait for a busy bank, `s_axis_tready` high while none of its cells waits for a read | pass | fails on seeds 1 and 2, `s_axis_tready[4]` low for 1,094 of 1,291 cycles (Known issues, item 26) | fails on seeds 1 and 2, `s_axis_tready[0]` low for 178 of 334 cycles | `make test-extended` (`walk_lane_block`) |
-| Top-level tests | | the 43 full-build entries of `make test` pass in the timed CI run of this tree. The 22 entries moved to `make test-extended` passed on this tree's RTL before the start age of cut-through frames, except the listed `ct_paused_crowd`, and the cut-through entries among them passed again with it. Of the new entries of `make test-extended`, `start_latency_crowd` and `walk_lane_block` fail and are listed. Its other entries were not run on this tree's RTL (Known issues, items 17, 18 and 26) | 121 of 125 pass, the 4 listed fail | `make test`, `make test-extended` |
+| Cut-through frames with their first 12 beats back to back and the rest on the line-rate schedule, at 25, 10, 50 and 100 Gb/s, no underrun | pass | pass on seed 1, first-beat latency 74, 164, 44 and 36 cycles, and on seed 2 on an earlier tree. On the RTL before the start age every frame at 25 and 10 Gb/s underran (Known issues, item 26) | pass on seed 1, the same latencies, and on seed 2 on an earlier tree | `make test` (reduced), `make test-extended` (full) (`ct_early_head`) |
+| Cut-through cells of a bank-0 crowd whose next cell is granted late, no underrun | pass | pass on seed 1, the crowd with a late next cell reached 34 times, smallest read lead there 8 cycles, and on seeds 2 and 3 on an earlier tree | pass, the crowd reached 3 times | `make test` (reduced), `make test-extended` (full) (`ct_write_wait_crowd`) |
+| Chain jobs of one ingress in a walker lane whose other sources wait for a busy bank, `s_axis_tready` high while none of its cells waits for a read | pass | fails on seed 1, `s_axis_tready[4]` low for 1,094 of 1,291 cycles, and on seed 2 on an earlier tree (Known issues, item 26) | fails on seed 1, `s_axis_tready[0]` low for 178 of 334 cycles, and on seed 2 on an earlier tree | `make test-extended` (`walk_lane_block`) |
+| Top-level tests | | the 43 full-build entries of `make test` pass in the timed CI run of this tree. In one run of `make test-extended` on this tree's RTL, 90 of its 94 entries pass and the four listed fail: `start_latency_crowd`, `ct_paused_crowd` and both builds of `walk_lane_block` (Known issues, items 17, 18 and 26) | 121 of 125 pass, the 4 listed fail | `make test`, `make test-extended` |
 | Unit tests (six units) | | | 70 of 70 pass | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
