@@ -1035,8 +1035,9 @@ cycles on the full build and ``s_axis_tready[0]`` for about 180 of 335 on the
 reduced build, while none of that port's cells lies in a bank that an egress
 port reads, and both entries are listed. DR-56 was not reproduced.
 ``ct_write_wait_crowd`` reaches the crowd with a late next cell 34 to 53 times
-on full seeds 1 to 3, and the smallest read lead it measures there is 7 cycles,
-with no underrun, so the case the review predicted has not been shown.
+on full seeds 1 to 3 on the RTL before DR-54 was fixed, and the smallest read
+lead it measures there is 7 cycles, with no underrun, so the case the review
+predicted has not been shown.
 
 The review also found that the first-beat latency of Interface
 Specification Section 4.4 cannot be met below 100 Gb/s, because at 25 Gb/s

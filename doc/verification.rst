@@ -1844,11 +1844,11 @@ slice             (k-induction, ``bitwuzla``)
                   Cover                            18     319      314
 ================  ===============================  =====  =======  ========
 
-The target used 1,660 seconds of CPU time in all, on two cores. The
-distributor proof takes about 600 seconds with the cut-through reservations
-held for the write gap, and the read-scheduler proofs about 200 to 270 with
-the Start level and the port precedence, and the limit per proof (Section 6)
-is set above them. The distributor harness also proves the spreading rule: the
+In the timed CI run of this tree the target used 895 seconds of CPU time in
+all on one core beside the builds. The distributor proof took 336 seconds
+with the cut-through reservations held for the write gap, and the
+read-scheduler proofs 163 and 133 with the Start level and the port
+precedence, well under the limit per proof (Section 6). The distributor harness also proves the spreading rule: the
 rank order with banks given a cut-through cell in the previous cycle placed
 last is strict, a ranked write goes to such a bank only when every other open
 bank is written too, and a bank so marked was written. The marks are taken
@@ -1856,7 +1856,7 @@ from the design, so that they follow the cut-through grants is checked in the
 distributor unit test, whose model marks the banks of its own cut-through
 grants. Its release frees (``rel_free``) are held low. With them driven
 freely, as a separate free or as the read free of the same row, the induction
-ran past the limit of that time (600 seconds) in both forms tried, so the
+ran past the limit of that time, then 600 seconds, in both forms tried, so the
 release path into the read list is checked in simulation only, by
 ``unit_distributor_walker_free`` and the unit's assertions
 ``a_release_free_alone`` and ``a_no_bad_free``.

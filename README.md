@@ -116,7 +116,7 @@ of whose reduced-build entries stay in `make ci`, the full-build tests of the re
 starts and the cut-through write gap and both entries of
 `perf_perm_three_cells`, and the further seeds of the full-build crowd and
 release tests are in `dv/tests_extended.list` and run in `make test-extended`, not in
-`make ci`, to keep a 2-core run within its time (Known issues, item 25).
+`make ci`, to keep a 2-core run well within its time (Known issues, item 25).
 Each list writes its CPU times and coverage data under its own name in the
 build folder (`logs/times_tests.txt` and `coverage_tests/` for
 `dv/tests.list`), so `make test-extended` leaves the results of `make test`
@@ -154,36 +154,19 @@ below.
 | Each test run of a mutant | 1,200 s | `MUTANT_CPU_LIMIT` | ten times the limit |
 | Each proof, all its processes together | 900 s | `FORMAL_CPU_LIMIT` | ten times the limit (`FORMAL_WALL_LIMIT`) |
 
-The 2-core time of `.ci/run` of this tree was not measured to the end. A
-run from a clean clone with an empty HOME, restricted to cores 0 and 1 with
-`taskset`, failed in its builds stage when this machine's own memory guard
-for the layout flows stopped its elaboration, and a second run could not
-finish in the time left, so no figure of this tree's whole run is given.
-Its builds stage took 2,646 s, against 1,401 s on the previous tree,
-because the proofs now take 1,660 s of CPU time on one core against 814 s.
-Run outside CI on this tree, every entry of `dv/tests.list` passed or was a
-listed failure, `make lint` and `make elab` passed, `make formal` passed in
-the failed CI run (1,660 s of CPU time in all, the distributor proof 600 s),
-and `make mutants` killed all 68 rows with a CI mark on 4 cores. The last
-2-core run measured to the end, of the previous tree, took 5,425 s
-(90.4 minutes), with builds of 1,401 s, tests of 3,082 s and mutants of
-940 s. This tree adds eight mutant rows and seven short test entries, and
-moves twenty-two full-build entries of an estimated 1,800 s of CPU time to
-`make test-extended`, so with the longer builds its 2-core run is expected
-near 100 minutes, at the aim of 100 and under the limit of 120 (Known
-issues, item 25). The stages of
-that run and the builds stage of this tree are given in the table below.
+One `.ci/run` of this tree from a clean clone with an empty HOME,
+restricted to cores 0 and 1 with `taskset`, passed in 4,691 s
+(78.2 minutes), under the aim of 100 minutes and the limit of 120,
+with test runs of other work on the other six cores throughout. The tree
+handed over differs from the timed one only in the README, the design
+review and one coverage exclusion (Measured results). The stages of the run
+are given in the table below.
 
-| Stage | Wall, previous tree | CPU, previous tree | Wall, this tree | CPU, this tree |
-|---|---|---|---|---|
-| Builds (lint, elaboration, simulation forms, proofs, eight testbenches) | 1,401 s | 2,679 s | 2,646 s | 5,102 s |
-| Tests and coverage | 3,082 s | 6,157 s | not finished | |
-| Mutants | 940 s | 1,869 s | not run | |
-| Total | 5,425 s | 10,705 s | not measured | |
-
-`make ci` of this tree adds the reduced-build entries of the tests of the
-read rank, the starts and the cut-through write gap, `unit_read_sched_start_level`,
-`unit_read_sched_port_levels` and `unit_distributor_ct_reserve`.
+| Stage | Wall | CPU |
+|---|---|---|
+| Builds (lint, elaboration, simulation forms, proofs, eight testbenches) | 1,412 s | 2,696 s |
+| Tests and coverage | 2,018 s | 4,025 s |
+| Mutants | 1,260 s | 2,501 s |
 
 ## Measured results
 
@@ -276,17 +259,17 @@ tests every port sends to a different output in each round.
 | Cut-through writes of every ingress crowding one bank, never in consecutive cycles while a bank is left unwritten, no underrun | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`ct_reserve_crowd`) |
 | Two writers' 40-cell stored frames placed by occupancy, cells outside the least-occupied allowed bank, each by the stated departure | all explained | 72 of 240, 69 waited beside the other writer at the offers and 3 one rank down | 13 of 240 on seed 1 | `make test` (reduced), `make test-extended` (full) (`least_occupied_two`) |
 | Complete 8-cell cut-through frames of every port in paused queues, cell `k` of every frame in bank `k`, released together, no underrun | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`ct_paused_crowd_fill`) |
-| Cut-through frames with their first 12 beats back to back and the rest on the line-rate schedule, at 25, 10, 50 and 100 Gb/s, no underrun | pass | pass on seed 1, first-beat latency 74, 164, 44 and 36 cycles, and on seed 2 on an earlier tree. On the RTL before the start age every frame at 25 and 10 Gb/s underran (Known issues, item 26) | pass on seed 1, the same latencies, and on seed 2 on an earlier tree | `make test` (reduced), `make test-extended` (full) (`ct_early_head`) |
-| Cut-through cells of a bank-0 crowd whose next cell is granted late, no underrun | pass | pass on seed 1, the crowd with a late next cell reached 34 times, smallest read lead there 8 cycles, and on seeds 2 and 3 on an earlier tree | pass, the crowd reached 3 times | `make test` (reduced), `make test-extended` (full) (`ct_write_wait_crowd`) |
-| Chain jobs of one ingress in a walker lane whose other sources wait for a busy bank, `s_axis_tready` high while none of its cells waits for a read | pass | fails on seed 1, `s_axis_tready[4]` low for 1,094 of 1,291 cycles, and on seed 2 on an earlier tree (Known issues, item 26) | fails on seed 1, `s_axis_tready[0]` low for 178 of 334 cycles, and on seed 2 on an earlier tree | `make test-extended` (`walk_lane_block`) |
+| Cut-through frames with their first 12 beats back to back and the rest on the line-rate schedule, at 25, 10, 50 and 100 Gb/s, no underrun | pass | pass on seeds 1 and 2 (seed 2 run outside the lists on this RTL), first-beat latency 74, 164, 44 and 36 cycles. On the RTL before the start age every frame at 25 and 10 Gb/s underran (Known issues, item 26) | pass on seeds 1 and 2 (seed 2 outside the lists), the same latencies | `make test` (reduced), `make test-extended` (full) (`ct_early_head`) |
+| Cut-through cells of a bank-0 crowd whose next cell is granted late, no underrun | pass | pass on seed 1, the crowd with a late next cell reached 34 times, smallest read lead there 8 cycles, and on seeds 2 and 3 on this tree's RTL before the start age | pass, the crowd reached 3 times | `make test` (reduced), `make test-extended` (full) (`ct_write_wait_crowd`) |
+| Chain jobs of one ingress in a walker lane whose other sources wait for a busy bank, `s_axis_tready` high while none of its cells waits for a read | pass | fails on seed 1, `s_axis_tready[4]` low for 1,094 of 1,291 cycles, and on seed 2 on this tree's RTL before the start age (Known issues, item 26) | fails on seed 1, `s_axis_tready[0]` low for 178 of 334 cycles, and on seed 2 on this tree's RTL before the start age | `make test-extended` (`walk_lane_block`) |
 | Top-level tests | | the 43 full-build entries of `make test` pass in the timed CI run of this tree. In one run of `make test-extended` on this tree's RTL, 90 of its 94 entries pass and the four listed fail: `start_latency_crowd`, `ct_paused_crowd` and both builds of `walk_lane_block` (Known issues, items 17, 18 and 26) | 121 of 125 pass, the 4 listed fail | `make test`, `make test-extended` |
 | Unit tests (six units) | | | 70 of 70 pass | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
-| Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 1,660 s of CPU time in all on two cores, the distributor proof 600 s against the limit of 900 s | | `make formal` |
-| RTL line and branch coverage, unit and reduced-build tests | 90% | | not measured on this tree (its 2-core CI run did not finish); 98.63% of lines and 99.52% of branches on the previous tree | `make coverage` |
-| Cover points of the verification plan | all hit | | not measured on this tree; 10 of 10 hit on the previous tree | `make coverage` |
-| Mutants killed, deliberate one-line faults | 30 | 72 rows, MUTANTS_KILLED of the 70 rows with a CI mark killed by `make mutants` in the timed CI run of this tree; two rows waived, M90 and M91 (the whole start of short stored frames), because at the reset `EGR_START` of 3 that start changes nothing (Known issues, item 18) | | `make mutants` |
+| Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 895 s of CPU time in all in the timed CI run, the distributor proof 336 s against the limit of 900 s | | `make formal` |
+| RTL line and branch coverage, unit and reduced-build tests | 90% | | 98.65% of lines and 99.53% of branches, from the data of the timed CI run of this tree with the constant gate functions of the egress excluded; that run reported 98.06% and 98.84% before the exclusion was added | `make coverage` |
+| Cover points of the verification plan | all hit | | 10 of 10 hit | `make coverage` |
+| Mutants killed, deliberate one-line faults | 30 | 72 rows, 70 of the 70 rows with a CI mark killed by `make mutants` in the timed CI run of this tree; two rows waived, M90 and M91 (the whole start of short stored frames), because at the reset `EGR_START` of 3 that start changes nothing (Known issues, item 18) | | `make mutants` |
 | Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | every unit meets on this tree's RTL before the start age of cut-through frames, worst +10.7 ps (distributor), admission +52.6 ps, egress +477.9 ps; the egress and the ingress were not synthesized again with it (Synthesis, Known issues, item 26) | | `make synth` |
 | Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 4.0 and 333.2 ps setup, 47.8 and 0.0 ps hold, no DRC violation, with the read grant due at 1,100 ps (Layout) | `make pnr` |
 | Cell bank placed and routed (26,401 cells, 38 macros, die of 29,664 um²) | routed, slack 0 or more | | routed without DRC violations, setup 163.0 and 374.1 ps, hold 46.8 and 5.4 ps, 13,096 MB | `make pnr` |
@@ -295,7 +278,7 @@ tests every port sends to a different output in each round.
 | Gate-level checks of unit netlists from X and against RTL | pass | | reset from X passes on this tree's netlists of the read scheduler, the egress and the distributor, and on netlists of this tree before the Start level for admission, the link memory and the other units, the testbenches now sized from the netlist's ports; cell bank comparison (9,570 reads) passed after the earlier floorplan changes, not rerun (Known issues, item 9) | `make gate`, `make gate-units` |
 | Reduced-build netlist (1,070,944 cells) from X through reset in Icarus | pass | | pass on the RTL before the walker's one-cell frees, not rerun | `make gate` |
 | Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | whole netlist not run (its Verilator build needs more than this machine). One unit's netlist at a time instead: both pass for this tree's netlists of the read scheduler, the egress and the distributor, and passed for every other unit on the RTL of earlier trees, seed 1 (Known issues, item 9) | `make gate-units` |
-| Continuous integration, `.ci/run` from a clean clone with an empty HOME | 30 min on 8 cores, within 120 min | not measured to the end on this tree, expected near 95 min on 2 cores; 90.4 min on 2 cores on the previous tree (Building and testing, Known issues, item 25) | | `.ci/run` |
+| Continuous integration, `.ci/run` from a clean clone with an empty HOME | 30 min on 8 cores, within 120 min | 78.2 min on 2 cores (Building and testing); not measured on 8 cores (Known issues, item 16) | | `.ci/run` |
 
 ## Synthesis
 
@@ -649,7 +632,7 @@ or `make test-extended`.
    frames for one port, against a reduced `PORT_DESC_LIMIT` of 48, and 4,660
    cells, against a buffer of 1,024. This is a limit of the reduced build
    (verification plan, Section 5.8).
-5. `top_r_pfc_incast_jumbo` fails on the reduced build (port 1 at 97.86% of
+5. `top_r_pfc_incast_jumbo` fails on the reduced build (port 1 at 97.81% of
    its offered load, no lossless drop). Three jumbo lossless senders need 432
    cells of headroom in a buffer of 1,024 cells (interface specification,
    Section 6.5). The reduced `pfc_incast` tests give the lossy stream's
@@ -955,22 +938,14 @@ or `make test-extended`.
     synthesis tool may merge into the last stage of the synchronizer when
     the top level is synthesized whole. The unit flows never see them
     together, and no keep attribute is set.
-25. The 2-core time of `.ci/run` of this tree is not measured (Building and
-    testing). The last measured run, of the previous tree, took 90.4
-    minutes. The builds stage of this tree took 2,646 s on 2 cores, and the
-    whole run is expected near 100 minutes, at the aim that leaves a margin
-    under the 120-minute limit, so the margin is gone until the proofs are
-    made cheaper. The proofs grew
-    with the Start level and the cut-through hold (the distributor proof to
-    about 600 s of CPU time, so the limit per proof is now 900 s), and
-    twenty-two more full-build entries moved to `make test-extended` to pay
-    for it.
-    The admission counters' carry-save sums made their unit tests and the
-    full-build tests slower (item 6). `-O3` for the full-build model took
-    11% off two long tests and was not adopted, because its cost in the
-    builds and the mutant copies was not measured. A faster simulation form
-    of the distributor, proved equal to its RTL like the other simulation
-    forms, has not been written.
+25. The 2-core `.ci/run` of this tree took 78.2 minutes, so the
+    full-build crowd, start, release, placement, flow-control and
+    throughput entries that left `make ci` could come back to it within the
+    aim of 100 minutes. They stay in `make test-extended` until a timed run
+    with them is made. The admission counters' carry-save sums made their
+    unit tests and the full-build tests slower (item 6), and a faster
+    simulation form of the distributor, proved equal to its RTL like the
+    other simulation forms, has not been written.
 26. A review of the documents after the Start level (design review,
     Section 8) predicted three faults. A cut-through frame whose first beats
     arrive back to back and the rest on the line-rate schedule counted from
@@ -998,6 +973,7 @@ or `make test-extended`.
     test reaches its case only with 20 two-cell multicast frames in its
     backlog, not with 16 or 24. The write wait of a withheld and held
     cut-through cell (DR-56) was predicted to leave a read about 1 cycle of
-    lead. `ct_write_wait_crowd` reaches crowds with a late next cell 34 to
-    53 times on full seeds 1 to 3 and measures at least 7 cycles of lead
-    there, with no underrun, so the fault has not been shown.
+    lead. `ct_write_wait_crowd` reaches crowds with a late next cell 34 times on
+    the full build (34 to 53 times on seeds 1 to 3 on the RTL before the
+    start age) and measures at least 8 cycles of lead there (7 before),
+    with no underrun, so the fault has not been shown.
