@@ -159,7 +159,8 @@ restricted to cores 0 and 1 with `taskset`, passed in 4,691 s
 (78.2 minutes), under the aim of 100 minutes and the limit of 120,
 with test runs of other work on the other six cores throughout. The tree
 handed over differs from the timed one only in the README, the design
-review and one coverage exclusion (Measured results). The stages of the run
+review, the verification plan and one coverage exclusion (Measured
+results). The stages of the run
 are given in the table below.
 
 | Stage | Wall | CPU |
