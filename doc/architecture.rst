@@ -974,8 +974,8 @@ Port                           Dir   Type              Function
 ``rel_valid[Banks]``,          in,   ``walk_job_t``    Release jobs from the reference counts, indexed
 ``rel_job[Banks]``,            out                     by the bank of the packet ID
 ``rel_ready[Banks]``
-``wk_req_valid[Banks]``,       out   ``rd_req_t``      reg. One walker request per bank, ``tag`` = chain
-``wk_req[Banks]``                                      index, ``free`` = 1
+``wk_req_valid[Banks]``,       out   ``rd_req_t``      reg. One walker request per bank, ``tag`` = 0,
+``wk_req[Banks]``                                      ``free`` = 1
 ``wk_gnt[Banks]``              in    logic             Grant of the bank's walker request, same cycle
 ``wk_free_valid[Banks]``,      out   ``rd_req_t``      reg. One-cell discard frees, one per bank and
 ``wk_free[Banks]``                                     cycle, ``addr``, ``src`` and ``pg`` of the job
@@ -996,19 +996,36 @@ ingress ports. A cell that is not last is read only after its pointer is
 written (Section 6.1), so a flag left from an earlier use of the row is never
 seen. The flag returns on ``ptr_ret`` with the pointer, and the egress ends a
 chain at a row whose flag is set. For a walker read, the pointer and the flag
-return to the chain named by ``bank_rd.tag``, registered per chain with the
-same timing as ``ptr_ret``.
+are registered per bank with the same timing as ``ptr_ret`` and go to the
+walker, which hands them to the chain of the grant. The tag of a walker read
+is not used.
 
 The free walker frees the cells of packets that are never read with
 ``free`` set: store-and-forward frames discarded by their ingress and
 multicast packets whose last copy has been read. A job with a cell count of 1
 needs no pointer walk and is freed without a read, as described below. Every
-other job is walked on one of ``WALK_CHAINS`` (32) chains, which are grouped
-in 4 job lanes of 8 chains. Lane ``k`` takes these jobs from ports ``k``,
-``k+4``, ... and from banks ``k``, ``k+4``, ... round robin, one per cycle,
-into an 8-entry job FIFO, and starts one job per cycle on its lowest-numbered
-idle chain. A job with a cell count of 0 leaves the FIFO without taking a
-chain.
+other job is a chain job and is walked on a chain.
+
+Each job source owns its chains. The sources are the ingress ports, with
+their discard jobs on ``walk_job``, and the banks, with their release jobs on
+``rel_job``. The number of chains is given by ``walk_chains(CFG)`` in
+``dtm_pkg``, the larger of 32 and two per source, as listed below. Source
+``s`` owns ``C`` consecutive chains from chain ``s x C``, ports first and then
+banks.
+
+==============  ==========  ==========  ==========================
+Build           Sources     Chains      Chains per source (``C``)
+==============  ==========  ==========  ==========================
+Full            32          64          2
+Reduced         8           32          4
+==============  ==========  ==========  ==========================
+
+A chain job is taken in the cycle it is offered if one of its source's
+chains is idle, and it starts on the lowest-numbered of them. A job with a
+cell count of 0 is taken in the cycle it is offered and dropped without a
+chain. The walker has no job queue and no arbitration between sources, so
+``walk_ready`` and ``rel_ready`` of a chain job are formed only from the
+job's valid and cell count and the states of the source's own chains.
 
 A chain holds the job's current cell, the cells left, the ingress port and
 the priority group. Its states are given in the table below.
@@ -1030,10 +1047,32 @@ lies in the bank, and only chains use the slot. A grant frees the row. When
 the cell count is reached the chain goes idle at the grant and can start a new
 job in the next cycle. Otherwise it waits for the pointer, which returns 3
 cycles after the grant, and offers the next cell to its slot in the same
-cycle. A chain therefore loops from grant to grant in 4 cycles, and 32 chains
-free up to 8 cells per cycle. A returned flag ends the chain even if cells are
-left in the count. The pointer of a chain's last read by count returns while
-the chain no longer waits and is ignored, and it must carry the flag.
+cycle. A chain therefore loops from grant to grant in 4 cycles. The 64 chains
+of the full build free up to 16 cells per cycle, as many as its 16 banks can
+grant. The 32 chains of the reduced build could free 8, and its 4 banks bound
+them to 4. A returned flag ends the chain even if cells are left in the count.
+The pointer of a chain's last read by count returns while the chain no longer
+waits and is ignored, and it must carry the flag.
+
+The read tag has 5 bits and cannot name 64 chains, so a walker request
+carries ``tag`` 0. The walker keeps, per bank, the index of the chain of each
+grant for 3 cycles. The link memory returns the pointer and the flag of a
+walker read per bank, 3 cycles after the grant, and the walker hands each
+return to the chain kept for its bank.
+
+A source's chain job waits only for its own chains, and these wait only for
+the bank slots of the source's own cells, whose grants are bounded by the read
+scheduler (Section 4.9). A chain frees a job of ``n`` cells in ``4n - 1``
+cycles from the cycle the job is taken when each of its slot requests is
+granted at once. A port at one beat per cycle writes a frame of ``n`` cells in
+no fewer than ``4(n - 1) + 1`` cycles, and hands over its job after the last
+cell. Two chains per source therefore keep up with a port at line rate. This
+holds for a run of frames of one length. A long frame holds one chain for up
+to 287 cycles, and two-cell frames of up to 144 bytes that follow it at line
+rate arrive faster than the other chain alone frees them (a 129-byte frame
+every 6.4 cycles against a job every 7). The release jobs of a bank are
+bounded by the reads of the bank, because each follows the last read of a
+packet whose head lies in the bank.
 
 A one-cell job uses neither the slot nor the read scheduler, and its row is
 not read. Discards and releases take separate free ports of the bank, because
@@ -1097,21 +1136,21 @@ The walker's own ports are listed below.
 =============================  ====  ================  ==================================================
 Port                           Dir   Type              Function
 =============================  ====  ================  ==================================================
-``walk_valid[P]``,             in,   ``walk_job_t``    Chain discard jobs, port ``p`` to lane ``p mod 4``
+``walk_valid[P]``,             in,   ``walk_job_t``    Chain discard jobs, port ``p`` to its own chains
 ``walk_job[P]``,               out
 ``walk_ready[P]``
 ``single_valid[P]``,           in    ``walk_job_t``    One-cell discard jobs, taken by the bank of
 ``single_job[P]``                                      ``head`` in the cycle they are offered
-``rel_valid[Banks]``,          in,   ``walk_job_t``    Release jobs, bank ``b`` to lane ``b mod 4`` or,
+``rel_valid[Banks]``,          in,   ``walk_job_t``    Release jobs, bank ``b`` to its own chains or,
 ``rel_job[Banks]``,            out                     for one cell, to release queue ``b``
 ``rel_ready[Banks]``
 ``read_free[Banks]``           in    logic             ``bank_rd`` of the bank frees a row this cycle
-``wk_req_valid[Banks]``,       out   ``rd_req_t``      reg. Bank slots, chain cells only
+``wk_req_valid[Banks]``,       out   ``rd_req_t``      reg. Bank slots, chain cells only, ``tag`` = 0
 ``wk_req[Banks]``
 ``wk_gnt[Banks]``              in    logic             Grant in the same cycle
-``ptr_valid[32]``,             in    ``cell_id_t``     Pointer and flag returned to each chain, 3
-``ptr_next[32]``,                                      cycles after its grant
-``ptr_last[32]``
+``ptr_valid[Banks]``,          in    ``cell_id_t``     Pointer and flag of the bank's walker read, 3
+``ptr_next[Banks]``,                                   cycles after its grant, registered in the link
+``ptr_last[Banks]``                                    memory
 ``wk_free_valid[Banks]``,      out   ``rd_req_t``      reg. One-cell discard frees, one per bank and
 ``wk_free[Banks]``                                     cycle
 ``rel_free_valid[Banks]``,     out   ``rd_req_t``      One-cell release frees. The head of the release
@@ -1145,12 +1184,13 @@ One-cell discard, per bank       1 (output    One per cycle, never waits
 Release queue, per bank          4            Reads without ``free`` of the bank in the
                                               reference counts' lag, then ``rel_ready`` low
 Ingress walk FIFO                2            Full only behind a chain job not yet taken
-Lane job FIFO                    8            Unchanged, chain jobs only
+Chains, per source               2 (4         A job waits only while every chain of its
+                                 reduced)     source is busy
 ===============================  ===========  ===============================================
 
 The ingress walk FIFO holds chain jobs only, so 2 entries remain enough. An
-ingress is held by it only while a chain job waits for its lane, whose chains
-wait for bank reads.
+ingress is held by it only while a chain job waits for the port's own chains,
+which wait for bank reads of the port's own cells.
 
 ``dtm_desc_pool`` is one lane's descriptor pool: a descriptor RAM and a
 next-descriptor RAM of ``lane_descs`` words, and a free list in a FIFO RAM fed
@@ -1421,8 +1461,8 @@ one cycle, the port keeps the request at the higher level, and the request
 that has the turn only when both are at one level. The other bank stays idle
 for that cycle. A request 0 granted this way gives a waiting request 1 the
 turn, as any grant of request 0 does. For a walker grant,
-``bank_rd.walker`` is set, ``bank_rd.tag`` carries the chain index from the
-request, and ``bank_rd.port`` and ``release_cell.dst`` are 0.
+``bank_rd.walker`` is set, ``bank_rd.tag`` carries the tag of the request (0
+from the walker), and ``bank_rd.port`` and ``release_cell.dst`` are 0.
 
 The waiting bounds that follow from these levels are given in the table
 below, for ``P`` ports. A wait is counted in the cycles in which the request
@@ -2223,7 +2263,8 @@ the full build.
 
 Multicast cells are freed only by the free walker, after the last copy is
 read. The walker must therefore free up to 5 cells per cycle, the worst-case
-cell arrival rate, so it keeps 32 chains in flight and may take a grant from
+cell arrival rate. The two chains of each bank, 32 in the full build, free
+up to 8 cells per cycle of release jobs, and the walker may take a grant from
 every bank in one cycle. Its release-job queues are sized for that rate. A
 one-cell release job skips the chains and is freed without a read through the
 release queue of its bank, on the bank's read-list port in a cycle without a
@@ -2427,9 +2468,10 @@ through their free lists into ``alloc_idx``, and the time that the free
 lists and the enqueue match leave on that path is split evenly between the
 two partitions. The read grant passes the bank picks of five urgent levels
 and the port precedence, so it arrives later than the walker grant. The link
-memory's ready and free outputs follow the walker's lane arbitration in the
-same cycle. The descriptor limits leave ``admission_main`` from flops and
-arrive early, to give the counters' limit compare the time it needs before
+memory's ready outputs follow the job's valid and cell count in the same
+cycle, and its release frees follow the read free of the same cycle. The
+descriptor limits leave ``admission_main`` from flops and arrive early, to
+give the counters' limit compare the time it needs before
 ``port_open``, and the queue counters' read ready leaves a flop and arrives
 early as well. The register interface's read start and read queue follow
 the AXI read handshake and are due about 20 ps after their routed arrivals.

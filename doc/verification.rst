@@ -557,22 +557,20 @@ Test                   Stimulus and checks                                      
                        equal to the buffer at the end. With mutant M44 the
                        walk FIFO overflow assertion of an ingress fires
 ``chain_fill``         Eight rounds with the backlog of ``discard_fill`` at 150   3.4, 8
-                       copies per port and ``EGR_LOW`` 15. While it drains, the
-                       ports of one job lane (lanes 0 to 3 in turn), then every
-                       port, send errored frames of 129 to 160 bytes at line
-                       rate, so every discard job is a chain of two cells.
+                       copies per port and ``EGR_LOW`` 15. While it drains,
+                       ports ``k``, ``k+4``, ... (``k`` = 0 to 3 in turn), then
+                       every port, send errored frames of 129 to 160 bytes at
+                       line rate, so every discard job is a chain of two cells.
                        Checks as in ``discard_fill`` but the ready checks,
                        because the cells of these frames wait for reads of
                        their banks. The low cycles of ``s_axis_tready`` and the
                        cycles in which the discard-job queue of each ingress
                        holds 2 jobs (counted from ``wr_gnt_valid``,
                        ``cell_data.tag`` and the walk handshake at the ingress)
-                       are reported. In the full build the queues fill in
-                       the rounds in which every port sends, and few or none
-                       in the rounds of one lane. In the reduced build a lane
-                       serves one port and no queue fills. With mutant M44
-                       the walk FIFO overflow assertion of an ingress fires
-                       in the full build
+                       are reported. A queue fills only while the chains of
+                       its own port wait for reads of that port's cells. With
+                       mutant M44 the walk FIFO overflow assertion of an
+                       ingress fires in the full build
 ``urgent_crowd``       Four rounds. Even rounds fill paused queues through one    3.4, 4.1, 8
                        ingress at half rate, so that every frame starts in
                        bank 0, and release every port in one cycle beside
