@@ -9,7 +9,7 @@ module dtm_free_walker #(
     parameter  type           rd_req_t   = logic,
     localparam int unsigned   Ports      = CFG.ports,
     localparam int unsigned   Banks      = CFG.banks,
-    localparam int unsigned   Chains     = dtm_pkg::WALK_CHAINS
+    localparam int unsigned   Chains     = dtm_pkg::walk_chains(CFG)
 ) (
     input  logic      clk,
     input  logic      rst_n,
@@ -24,9 +24,9 @@ module dtm_free_walker #(
     output logic      wk_req_valid  [ Banks],
     output rd_req_t   wk_req        [ Banks],
     input  logic      wk_gnt        [ Banks],
-    input  logic      ptr_valid     [Chains],
-    input  cell_id_t  ptr_next      [Chains],
-    input  logic      ptr_last      [Chains],
+    input  logic      ptr_valid     [ Banks],
+    input  cell_id_t  ptr_next      [ Banks],
+    input  logic      ptr_last      [ Banks],
     input  logic      read_free     [ Banks],
     output logic      wk_free_valid [ Banks],
     output rd_req_t   wk_free       [ Banks],
@@ -34,15 +34,11 @@ module dtm_free_walker #(
     output rd_req_t   rel_free      [ Banks]
 );
 
-  localparam int unsigned Lanes = 4;
-  localparam int unsigned LaneChains = Chains / Lanes;
-  localparam int unsigned LanePorts = Ports / Lanes;
-  localparam int unsigned LaneBanks = Banks / Lanes;
-  localparam int unsigned LaneSources = LanePorts + LaneBanks;
-  localparam int unsigned JobDepth = 8;
+  localparam int unsigned Sources = Ports + Banks;
+  localparam int unsigned SourceChains = Chains / Sources;
+  localparam int unsigned ReturnLat = 3;
   localparam int unsigned ReleaseDepth = 4;
   localparam int unsigned ReleaseCountW = $clog2(ReleaseDepth + 1);
-  localparam int unsigned JobCountW = $clog2(JobDepth + 1);
   localparam int unsigned BankW = dtm_pkg::bank_w(CFG);
   localparam int unsigned ChainW = dtm_pkg::clog2_min1(Chains);
   localparam int unsigned CellsW = dtm_pkg::CELLS_W;
@@ -57,19 +53,24 @@ module dtm_free_walker #(
   } chain_state_e;
 
   // ---------------------------------------------------------------------------
-  // Job lanes
+  // Job sources
   // ---------------------------------------------------------------------------
-  // Lane k takes the jobs of ports and banks k, k + Lanes, ... that need a
-  // pointer walk and starts them on its own group of chains. One-cell jobs
-  // skip the lanes, discards on single_job and releases through the release
-  // queue of their bank.
+  // Source s is port s or bank s - Ports and owns chains s * SourceChains up.
+  // A chain job starts on the lowest idle chain of its source in the cycle it
+  // is offered, and a job without cells is taken without a chain. One-cell
+  // jobs skip the chains, discards on single_job and releases through the
+  // release queue of their bank.
 
-  chain_state_e                 chain_state[Chains];
-  logic         [   Chains-1:0] chain_idle;
-  logic         [   Chains-1:0] start;
-  walk_job_t                    lane_job   [ Lanes];
-  logic                         lane_drop  [ Lanes];
-  logic         [JobCountW-1:0] lane_queued[ Lanes];
+  chain_state_e              chain_state [ Chains];
+  logic         [Chains-1:0] chain_idle;
+  logic         [Chains-1:0] start;
+  walk_job_t                 chain_job   [ Chains];
+  logic                      src_valid   [Sources];
+  walk_job_t                 src_job     [Sources];
+  logic                      src_empty   [Sources];
+  logic                      src_take    [Sources];
+  logic                      rel_single  [  Banks];
+  logic                      rel_queue_ok[  Banks];
 
   always_comb begin
     for (int i = 0; i < Chains; i++) begin
@@ -77,55 +78,80 @@ module dtm_free_walker #(
     end
   end
 
-  // One-cell releases and the rest
-  logic rel_single  [Banks];
-  logic port_lane_ok[Ports];
-  logic rel_lane_ok [Banks];
-  logic rel_queue_ok[Banks];
-
-  for (genvar p = 0; p < Ports; p++) begin : g_port_path
-    assign walk_ready[p] = port_lane_ok[p];
+  for (genvar p = 0; p < Ports; p++) begin : g_port_source
+    assign src_valid[p]  = walk_valid[p];
+    assign src_job[p]    = walk_job[p];
+    assign walk_ready[p] = src_take[p];
   end
 
-  for (genvar b = 0; b < Banks; b++) begin : g_release_path
-    assign rel_single[b] = (rel_job[b].cells == CellsW'(1));
-    assign rel_ready[b]  = rel_single[b] ? rel_valid[b] && rel_queue_ok[b] : rel_lane_ok[b];
+  for (genvar b = 0; b < Banks; b++) begin : g_bank_source
+    assign rel_single[b]      = (rel_job[b].cells == CellsW'(1));
+    assign src_valid[Ports+b] = rel_valid[b] && !rel_single[b];
+    assign src_job[Ports+b]   = rel_job[b];
+    assign rel_ready[b]       = rel_single[b] ? rel_valid[b] && rel_queue_ok[b] : src_take[Ports+b];
   end
 
-  for (genvar k = 0; k < Lanes; k++) begin : g_lane
-    logic      src_valid[LaneSources];
-    walk_job_t src_job  [LaneSources];
-    logic      src_ready[LaneSources];
+  for (genvar s = 0; s < Sources; s++) begin : g_source
+    logic [SourceChains-1:0] idle;
+    logic [SourceChains-1:0] first_idle;
 
-    for (genvar s = 0; s < LanePorts; s++) begin : g_port_source
-      assign src_valid[s] = walk_valid[k+s*Lanes];
-      assign src_job[s] = walk_job[k+s*Lanes];
-      assign port_lane_ok[k+s*Lanes] = src_ready[s];
+    assign idle         = chain_idle[s*SourceChains+:SourceChains];
+    assign first_idle   = idle & ~(idle - 1'b1);
+    assign src_empty[s] = (src_job[s].cells == '0);
+    assign src_take[s]  = src_valid[s] && (src_empty[s] || idle != '0);
+
+    assign start[s*SourceChains+:SourceChains] = (src_take[s] && !src_empty[s]) ? first_idle : '0;
+
+    for (genvar c = 0; c < SourceChains; c++) begin : g_chain_job
+      assign chain_job[s*SourceChains+c] = src_job[s];
     end
+  end
 
-    for (genvar s = 0; s < LaneBanks; s++) begin : g_bank_source
-      assign src_valid[LanePorts+s] = rel_valid[k+s*Lanes] && !rel_single[k+s*Lanes];
-      assign src_job[LanePorts+s]   = rel_job[k+s*Lanes];
-      assign rel_lane_ok[k+s*Lanes] = src_ready[LanePorts+s];
+  // ---------------------------------------------------------------------------
+  // Pointer returns
+  // ---------------------------------------------------------------------------
+  // Walker reads carry tag 0, because the read tag cannot name every chain.
+  // Each bank keeps the chain of its grants instead until their pointers
+  // return, ReturnLat cycles later, and hands the bank's return to it.
+
+  logic     [ChainW-1:0] slot_idx [Banks];
+  logic     [ChainW-1:0] gnt_chain[Banks] [ReturnLat];
+  logic     [ Banks-1:0] ret_hit  [Chains];
+  logic     [Chains-1:0] ret_valid;
+  logic     [Chains-1:0] ret_last;
+  cell_id_t              ret_next [Chains];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < Banks; b++) begin
+        for (int h = 0; h < ReturnLat; h++) begin
+          gnt_chain[b][h] <= '0;
+        end
+      end
+    end else begin
+      for (int b = 0; b < Banks; b++) begin
+        gnt_chain[b][0] <= slot_idx[b];
+        for (int h = 1; h < ReturnLat; h++) begin
+          gnt_chain[b][h] <= gnt_chain[b][h-1];
+        end
+      end
     end
+  end
 
-    dtm_free_walker_lane #(
-        .walk_job_t(walk_job_t),
-        .SOURCES   (LaneSources),
-        .CHAINS    (LaneChains),
-        .JOB_DEPTH (JobDepth)
-    ) u_lane (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .src_valid (src_valid),
-        .src_job   (src_job),
-        .src_ready (src_ready),
-        .chain_idle(chain_idle[k*LaneChains+:LaneChains]),
-        .start     (start[k*LaneChains+:LaneChains]),
-        .start_job (lane_job[k]),
-        .drop_empty(lane_drop[k]),
-        .queued    (lane_queued[k])
-    );
+  always_comb begin
+    for (int i = 0; i < Chains; i++) begin
+      logic [$bits(cell_id_t)-1:0] next_bits;
+      ret_valid[i] = 1'b0;
+      ret_last[i]  = 1'b0;
+      next_bits    = '0;
+      for (int b = 0; b < Banks; b++) begin
+        ret_hit[i][b] = ptr_valid[b] && gnt_chain[b][ReturnLat-1] == ChainW'(i);
+        ret_valid[i] |= ret_hit[i][b];
+        ret_last[i] |= ret_hit[i][b] && ptr_last[b];
+        next_bits |= ret_hit[i][b] ? ptr_next[b] : '0;
+      end
+      ret_next[i] = next_bits;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -146,10 +172,10 @@ module dtm_free_walker #(
 
   always_comb begin
     for (int i = 0; i < Chains; i++) begin
-      ret_taken[i] = ptr_valid[i] && (chain_state[i] == CHAIN_WAIT);
-      ret_stale[i] = ptr_valid[i] && (chain_state[i] != CHAIN_WAIT);
-      want[i]      = (chain_state[i] == CHAIN_READY) || (ret_taken[i] && !ptr_last[i]);
-      want_addr[i] = (chain_state[i] == CHAIN_READY) ? chain_addr[i] : ptr_next[i];
+      ret_taken[i] = ret_valid[i] && (chain_state[i] == CHAIN_WAIT);
+      ret_stale[i] = ret_valid[i] && (chain_state[i] != CHAIN_WAIT);
+      want[i]      = (chain_state[i] == CHAIN_READY) || (ret_taken[i] && !ret_last[i]);
+      want_addr[i] = (chain_state[i] == CHAIN_READY) ? chain_addr[i] : ret_next[i];
     end
   end
 
@@ -198,9 +224,11 @@ module dtm_free_walker #(
       if (!rst_n) begin
         slot_valid[b] <= 1'b0;
         slot_chain[b] <= '0;
+        slot_idx[b]   <= '0;
       end else if (take_chain[b]) begin
         slot_valid[b] <= 1'b1;
         slot_chain[b] <= bank_pick[b];
+        slot_idx[b]   <= pick_idx[b];
       end else if (wk_gnt[b]) begin
         slot_valid[b] <= 1'b0;
         slot_chain[b] <= '0;
@@ -211,7 +239,6 @@ module dtm_free_walker #(
       if (take_chain[b]) begin
         slot_req[b]      <= '0;
         slot_req[b].addr <= want_addr[pick_idx[b]];
-        slot_req[b].tag  <= dtm_pkg::TAG_W'(pick_idx[b]);
         slot_req[b].free <= 1'b1;
         slot_req[b].src  <= chain_src[pick_idx[b]];
         slot_req[b].pg   <= chain_pg[pick_idx[b]];
@@ -329,14 +356,6 @@ module dtm_free_walker #(
   // Chain state
   // ---------------------------------------------------------------------------
 
-  walk_job_t chain_job[Chains];
-
-  always_comb begin
-    for (int i = 0; i < Chains; i++) begin
-      chain_job[i] = lane_job[i/LaneChains];
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < Chains; i++) begin
@@ -354,7 +373,7 @@ module dtm_free_walker #(
           chain_state[i] <= (chain_left[i] == CellsW'(1)) ? CHAIN_IDLE : CHAIN_WAIT;
           chain_left[i]  <= chain_left[i] - 1'b1;
         end else if (ret_taken[i]) begin
-          chain_state[i] <= ptr_last[i] ? CHAIN_IDLE : CHAIN_READY;
+          chain_state[i] <= ret_last[i] ? CHAIN_IDLE : CHAIN_READY;
         end
       end
     end
@@ -367,7 +386,7 @@ module dtm_free_walker #(
         chain_src[i]  <= chain_job[i].src;
         chain_pg[i]   <= chain_job[i].pg;
       end else if (ret_taken[i]) begin
-        chain_addr[i] <= ptr_next[i];
+        chain_addr[i] <= ret_next[i];
       end
     end
   end
@@ -388,7 +407,7 @@ module dtm_free_walker #(
   int unsigned              bank_grants;
   logic        [CellsW-1:0] job_cells     [Chains];
   logic        [CellsW-1:0] job_freed     [Chains];
-  logic        [Chains-1:0] grant_hist    [     3];
+  logic        [Chains-1:0] grant_hist    [ReturnLat];
 
   always_comb begin
     jobs_entering = 0;
@@ -409,14 +428,13 @@ module dtm_free_walker #(
       jobs_ending += int'(rel_free_valid[b]);
       bank_grants += int'(wk_gnt[b]);
     end
-    for (int k = 0; k < Lanes; k++) begin
-      jobs_ending += int'(lane_drop[k]);
-      jobs_queued += int'(lane_queued[k]);
+    for (int s = 0; s < Sources; s++) begin
+      jobs_ending += int'(src_take[s] && src_empty[s]);
     end
     for (int i = 0; i < Chains; i++) begin
       jobs_running += int'(chain_state[i] != CHAIN_IDLE);
       jobs_ending += int'(granted[i] && chain_left[i] == CellsW'(1));
-      jobs_ending += int'(ret_taken[i] && ptr_last[i]);
+      jobs_ending += int'(ret_taken[i] && ret_last[i]);
     end
   end
 
@@ -424,7 +442,7 @@ module dtm_free_walker #(
     if (!rst_n) begin
       jobs_taken <= 0;
       jobs_done  <= 0;
-      for (int h = 0; h < 3; h++) begin
+      for (int h = 0; h < ReturnLat; h++) begin
         grant_hist[h] <= '0;
       end
       for (int i = 0; i < Chains; i++) begin
@@ -435,8 +453,9 @@ module dtm_free_walker #(
       jobs_taken <= jobs_taken + jobs_entering;
       jobs_done <= jobs_done + jobs_ending;
       grant_hist[0] <= granted;
-      grant_hist[1] <= grant_hist[0];
-      grant_hist[2] <= grant_hist[1];
+      for (int h = 1; h < ReturnLat; h++) begin
+        grant_hist[h] <= grant_hist[h-1];
+      end
       for (int i = 0; i < Chains; i++) begin
         if (start[i]) begin
           job_cells[i] <= chain_job[i].cells;
@@ -457,13 +476,38 @@ module dtm_free_walker #(
   assert property (@(posedge clk) disable iff (!rst_n) $countones(granted) == bank_grants)
   else $error("walker grants on two banks went to one chain");
 
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (start & ~chain_idle) == '0)
+  else $error("walker job started on a busy chain");
+
+  // A source's chain job waits only while every chain of that source is busy
+  logic source_idle[Sources];
+
+  for (genvar s = 0; s < Sources; s++) begin : g_source_checks
+    always_comb begin
+      source_idle[s] = 1'b0;
+      for (int c = 0; c < SourceChains; c++) begin
+        source_idle[s] |= (chain_state[s*SourceChains+c] == CHAIN_IDLE);
+      end
+    end
+
+    a_take_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) src_take[s] |-> src_valid[s])
+    else $error("walker took a job without valid from source %0d", s);
+
+    a_start_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $onehot0(start[s*SourceChains+:SourceChains]))
+    else $error("source %0d started a job on two chains", s);
+  end
+
   for (genvar b = 0; b < Banks; b++) begin : g_bank_checks
     logic        [$bits(rd_req_t)-1:0] req_bits;
     logic        [$bits(rd_req_t)-1:0] req_last;
     logic                              req_waiting;
     logic                              slot_holds_chain;
     logic                              slot_one;
-    logic        [         ChainW-1:0] slot_tag;
+    logic                              gnt_seen        [ReturnLat];
     int unsigned                       singles;
     logic                              single_seen;
     cell_id_t                          single_head;
@@ -477,10 +521,9 @@ module dtm_free_walker #(
     int unsigned                       head_wait;
 
     assign req_bits = wk_req[b];
-    assign slot_tag = wk_req[b].tag[ChainW-1:0];
     assign slot_one = $onehot(slot_chain[b]);
-    assign slot_holds_chain = slot_one && slot_chain[b][slot_tag]
-        && chain_state[slot_tag] == CHAIN_OFFERED;
+    assign slot_holds_chain = slot_one && slot_chain[b][slot_idx[b]]
+        && chain_state[slot_idx[b]] == CHAIN_OFFERED;
 
     // One-cell discards of this bank as the ports offered them. The free is
     // checked against this copy rather than single_pick, which also loads
@@ -506,7 +549,14 @@ module dtm_free_walker #(
         single_seen <= 1'b0;
         walk_seen   <= 1'b0;
         head_wait   <= 0;
+        for (int h = 0; h < ReturnLat; h++) begin
+          gnt_seen[h] <= 1'b0;
+        end
       end else begin
+        gnt_seen[0] <= wk_gnt[b];
+        for (int h = 1; h < ReturnLat; h++) begin
+          gnt_seen[h] <= gnt_seen[h-1];
+        end
         req_waiting <= wk_req_valid[b] && !wk_gnt[b];
         single_seen <= (singles != 0);
         walk_seen   <= release_walk[b];
@@ -536,14 +586,27 @@ module dtm_free_walker #(
         req_waiting |-> wk_req_valid[b] && req_bits == req_last)
     else $error("walker request on bank %0d changed before its grant", b);
 
-    a_slot_tag :
+    a_slot_chain :
     assert property (@(posedge clk) disable iff (!rst_n) wk_req_valid[b] |-> slot_holds_chain)
     else $error("walker slot of bank %0d does not hold its chain", b);
+
+    a_req_tag :
+    assert property (@(posedge clk) disable iff (!rst_n) wk_req_valid[b] |-> wk_req[b].tag == '0)
+    else $error("walker request on bank %0d carries tag %0d", b, wk_req[b].tag);
+
+    a_bank_return :
+    assert property (@(posedge clk) disable iff (!rst_n) ptr_valid[b] == gnt_seen[ReturnLat-1])
+    else $error("pointer return of bank %0d does not follow its walker grant", b);
 
     a_release_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
         rel_valid[b] && rel_single[b] |-> rel_job[b].head.bank == BankW'(b))
     else $error("one-cell release job of bank %0d names bank %0d", b, rel_job[b].head.bank);
+
+    a_release_refused_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rel_valid[b] && !rel_single[b] && !rel_ready[b] |-> !source_idle[Ports+b])
+    else $error("chain release of bank %0d refused while a chain of the bank is idle", b);
 
     // One discard per bank and cycle, and one free per discard
     a_single_once :
@@ -609,6 +672,11 @@ module dtm_free_walker #(
     assert property (@(posedge clk) disable iff (!rst_n)
         single_valid[p] |-> single_job[p].cells == CellsW'(1))
     else $error("port %0d one-cell discard names %0d cells", p, single_job[p].cells);
+
+    a_port_refused_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        walk_valid[p] && !walk_ready[p] |-> !source_idle[p])
+    else $error("port %0d chain job refused while a chain of the port is idle", p);
   end
 
   for (genvar i = 0; i < Chains; i++) begin : g_chain_checks
@@ -629,11 +697,15 @@ module dtm_free_walker #(
     else $error("chain %0d offered on %0d banks", i, $countones(offered_on));
 
     a_return_follows_grant :
-    assert property (@(posedge clk) disable iff (!rst_n) ptr_valid[i] == grant_hist[2][i])
+    assert property (@(posedge clk) disable iff (!rst_n) ret_valid[i] == grant_hist[ReturnLat-1][i])
     else $error("chain %0d pointer return does not follow its grant", i);
 
+    a_one_return :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ret_hit[i]))
+    else $error("two pointer returns for chain %0d in one cycle", i);
+
     a_count_ends_at_flag :
-    assert property (@(posedge clk) disable iff (!rst_n) ret_stale[i] |-> ptr_last[i])
+    assert property (@(posedge clk) disable iff (!rst_n) ret_stale[i] |-> ret_last[i])
     else $error("chain %0d reached its cell count on a cell without the last flag", i);
 
     a_cells_per_job :
@@ -646,10 +718,8 @@ module dtm_free_walker #(
   end
 
   initial begin
-    assert (Chains % Lanes == 0 && Ports % Lanes == 0 && Banks % Lanes == 0)
-    else $fatal(1, "walker lanes must divide chains, ports and banks");
-    assert (Chains <= (1 << dtm_pkg::TAG_W))
-    else $fatal(1, "walker chain index does not fit the read tag");
+    assert (Chains % Sources == 0 && SourceChains >= 2)
+    else $fatal(1, "walker chains must give every source the same two or more");
   end
 `endif
 

@@ -28,7 +28,6 @@ rtl/dtm_egress_read.sv
 rtl/dtm_egress_output.sv
 rtl/dtm_egress_sched.sv
 rtl/dtm_free_walker.sv
-rtl/dtm_free_walker_lane.sv
 rtl/dtm_ingress_intake.sv
 rtl/dtm_ingress_cells.sv
 rtl/dtm_ingress.sv

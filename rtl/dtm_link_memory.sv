@@ -38,7 +38,6 @@ module dtm_link_memory #(
 );
 
   localparam int unsigned Rows = CFG.bank_rows;
-  localparam int unsigned Chains = dtm_pkg::WALK_CHAINS;
   localparam int unsigned PortW = dtm_pkg::port_w(CFG);
   localparam int unsigned CellIdW = $bits(cell_id_t);
   localparam int unsigned TagW = dtm_pkg::TAG_W;
@@ -245,45 +244,29 @@ module dtm_link_memory #(
   // ---------------------------------------------------------------------------
   // Walker pointer return
   // ---------------------------------------------------------------------------
+  // Registered per bank, and the walker hands each return to the chain it
+  // granted
 
-  logic     [  Banks-1:0] chain_hit      [Chains];
-  logic                   chain_hit_any  [Chains];
-  logic     [CellIdW-1:0] chain_hit_next [Chains];
-  logic                   chain_hit_last [Chains];
-  logic                   chain_ptr_valid[Chains];
-  cell_id_t               chain_ptr_next [Chains];
-  logic                   chain_ptr_last [Chains];
-
-  always_comb begin
-    for (int i = 0; i < Chains; i++) begin
-      chain_hit_any[i]  = 1'b0;
-      chain_hit_next[i] = '0;
-      chain_hit_last[i] = 1'b0;
-      for (int b = 0; b < Banks; b++) begin
-        chain_hit[i][b] = read_meta[b].valid && read_meta[b].walker && read_meta[b].tag == TagW'(i);
-        chain_hit_any[i] |= chain_hit[i][b];
-        chain_hit_next[i] |= chain_hit[i][b] ? ram_next[b] : '0;
-        chain_hit_last[i] |= chain_hit[i][b] && ram_last[b];
-      end
-    end
-  end
+  logic     walk_ret_valid[Banks];
+  cell_id_t walk_ret_next [Banks];
+  logic     walk_ret_last [Banks];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < Chains; i++) begin
-        chain_ptr_valid[i] <= 1'b0;
+      for (int b = 0; b < Banks; b++) begin
+        walk_ret_valid[b] <= 1'b0;
       end
     end else begin
-      for (int i = 0; i < Chains; i++) begin
-        chain_ptr_valid[i] <= chain_hit_any[i];
+      for (int b = 0; b < Banks; b++) begin
+        walk_ret_valid[b] <= read_meta[b].valid && read_meta[b].walker;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < Chains; i++) begin
-      chain_ptr_next[i] <= chain_hit_next[i];
-      chain_ptr_last[i] <= chain_hit_last[i];
+    for (int b = 0; b < Banks; b++) begin
+      walk_ret_next[b] <= ram_next[b];
+      walk_ret_last[b] <= ram_last[b];
     end
   end
 
@@ -316,9 +299,9 @@ module dtm_link_memory #(
       .wk_req_valid  (wk_req_valid),
       .wk_req        (wk_req),
       .wk_gnt        (wk_gnt),
-      .ptr_valid     (chain_ptr_valid),
-      .ptr_next      (chain_ptr_next),
-      .ptr_last      (chain_ptr_last),
+      .ptr_valid     (walk_ret_valid),
+      .ptr_next      (walk_ret_next),
+      .ptr_last      (walk_ret_last),
       .read_free     (read_free),
       .wk_free_valid (wk_free_valid),
       .wk_free       (wk_free),
@@ -335,19 +318,6 @@ module dtm_link_memory #(
     a_one_return :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(port_hit[p]))
     else $error("two pointer returns for port %0d in one cycle", p);
-  end
-
-  for (genvar i = 0; i < Chains; i++) begin : g_chain_checks
-    a_one_walk_return :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chain_hit[i]))
-    else $error("two pointer returns for chain %0d in one cycle", i);
-  end
-
-  for (genvar b = 0; b < Banks; b++) begin : g_bank_checks
-    a_walker_tag :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        bank_rd[b].valid && bank_rd[b].walker |-> 32'(bank_rd[b].tag) < Chains)
-    else $error("walker read on bank %0d carries chain tag %0d", b, bank_rd[b].tag);
   end
 `endif
 

@@ -68,7 +68,6 @@ package dtm_pkg;
   localparam int unsigned ADM_LAT_MAX = 8;
   // First beat to the first grant of a packet of 2 cells or more, fewest cycles
   localparam int unsigned AGE_LEAD = 11;
-  localparam int unsigned WALK_CHAINS = 32;
   localparam int unsigned MC_START_CELLS = 4;
   localparam int unsigned PROGRESS_AGE_W = 9;
   localparam int unsigned RATE_W = 32;
@@ -198,6 +197,11 @@ package dtm_pkg;
 
   function automatic int unsigned slice_descs(cfg_t cfg);
     return cfg.slice_lanes * cfg.lane_descs;
+  endfunction
+
+  // Free walker chains: two per job source (port or bank), 32 at least
+  function automatic int unsigned walk_chains(cfg_t cfg);
+    return (2 * (cfg.ports + cfg.banks) > 32) ? 2 * (cfg.ports + cfg.banks) : 32;
   endfunction
 
   // Hsiao (72,64) parity-check column of a data bit

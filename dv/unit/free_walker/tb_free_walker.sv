@@ -8,7 +8,8 @@ module tb_free_walker;
   import dtm_pkg::*;
   `include "dtm_types.svh"
 
-  localparam int unsigned Chains = WALK_CHAINS;
+  localparam int unsigned Chains = walk_chains(CFG);
+  localparam int unsigned SourceChains = Chains / (Ports + Banks);
   localparam int unsigned WalkerAge = 16;
   localparam int unsigned ReuseGap = 4;
   localparam int unsigned PortLoadPct = 31;
@@ -154,6 +155,8 @@ module tb_free_walker;
   bank_rd_t     next_rd              [      Banks];
   port_return_t port_expect          [      Ports] [   $];
   bit           grant_block;
+  bit           bank_blocked         [      Banks];
+  int           avoid_bank;
   bit           read_free_before     [      Banks];
   int unsigned  release_walker_frees;
 
@@ -242,6 +245,7 @@ module tb_free_walker;
       end
       walker_wait[b] = 0;
       urgent_left[b] = 0;
+      bank_blocked[b] = 1'b0;
       next_rd[b]     = '0;
       port_busy[b]   = 1'b0;
       single_due[b]  = 1'b0;
@@ -263,6 +267,7 @@ module tb_free_walker;
     held_jobs.delete();
     jobs_open    = 0;
     cells_queued = 0;
+    avoid_bank   = -1;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -278,6 +283,7 @@ module tb_free_walker;
     for (int k = 0; k < Banks; k++) begin
       int b;
       b = (start + k) % Banks;
+      if (b == avoid_bank) continue;
       if (free_rows[b].size() != 0 && cycle >= row_freed[b][free_rows[b][0]] + ReuseGap) begin
         return b;
       end
@@ -286,15 +292,18 @@ module tb_free_walker;
   endfunction
 
   // Length is the chain written, cells the count carried by the job. A
-  // first bank or a source of -1 is picked at random.
+  // first bank, a bank of the other cells or a source of -1 is picked at
+  // random.
   function automatic bit create_job(input int unsigned length, input int unsigned cells,
                                     input int kind, input int unsigned hold,
-                                    input int first_bank = -1, input int source = -1);
+                                    input int first_bank = -1, input int source = -1,
+                                    input int rest_bank = -1);
     cell_id_t chain[$];
     int       id;
     for (int k = 0; k < int'(length); k++) begin
       int b;
-      b = (k == 0 && first_bank >= 0) ? first_bank : pick_bank();
+      b = (k == 0 && first_bank >= 0) ? first_bank : (k != 0 && rest_bank >= 0) ? rest_bank :
+          pick_bank();
       if (b < 0) begin
         foreach (chain[j]) begin
           row_state[chain[j].bank][chain[j].row] = ROW_FREE;
@@ -442,7 +451,7 @@ module tb_free_walker;
       end else if ($urandom_range(99) < urgent_run_pct) begin
         urgent_left[b] = UrgentRun;
       end
-      if (urgent_left[b] != 0 || grant_block) wk_gnt[b] = 1'b0;
+      if (urgent_left[b] != 0 || grant_block || bank_blocked[b]) wk_gnt[b] = 1'b0;
     end
   endtask
 
@@ -638,9 +647,12 @@ module tb_free_walker;
            job_desc[id].pg
            ));
     end
-    if (32'(request.tag) >= Chains) fail($sformatf("walker tag %0d out of range", request.tag));
+    if (!one_cell && request.tag != '0) begin
+      fail($sformatf("walker request on bank %0d carries tag %0d", b, request.tag));
+    end
     if (trace) begin
-      $display("cycle %0d %s %0d/%0d job %0d chain %0d", cycle, path, b, r, id, request.tag);
+      $display("cycle %0d %s %0d/%0d job %0d chain %0d", cycle, path, b, r, id,
+               one_cell ? -1 : int'(dut.u_free_walker.slot_idx[b]));
     end
     row_state[b][r] = ROW_FREE;
     row_freed[b][r] = cycle;
@@ -797,7 +809,7 @@ module tb_free_walker;
     for (int b = 0; b < Banks; b++) begin
       if (trace && wk_req_valid[b]) begin
         $display("cycle %0d bank %0d request row %0d chain %0d grant %0b bits %h", cycle, b,
-                 wk_req[b].addr.row, wk_req[b].tag, wk_gnt[b], wk_req[b]);
+                 wk_req[b].addr.row, dut.u_free_walker.slot_idx[b], wk_gnt[b], wk_req[b]);
       end
       if (wk_req_valid[b] === 1'bx) fail($sformatf("wk_req_valid[%0d] unknown", b));
       if (wk_free_valid[b] === 1'bx) fail($sformatf("wk_free_valid[%0d] unknown", b));
@@ -1324,9 +1336,9 @@ module tb_free_walker;
           end
         end
         if (expected_rel[b] != 0) begin
-          // The bank's chain release goes ahead of these to its lane, whose
-          // intake serves Ports / 4 + Banks / 4 sources in turn
-          if (release_first[b] > start + 3 + Ports / 4 + Banks / 4) begin
+          // The bank's chain release goes ahead of these and takes a chain of
+          // the bank in the cycle it is offered
+          if (release_first[b] > start + 3 + 1) begin
             fail($sformatf(
                  "bank %0d freed its first release %0d cycles after the handover",
                  b,

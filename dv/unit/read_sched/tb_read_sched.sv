@@ -125,11 +125,12 @@ module tb_read_sched;
     return request;
   endfunction
 
-  // The walker frees every cell it reads and names its chain in the tag
+  // The walker frees every cell it reads. Its tag is 0, but any tag must be
+  // copied to bank_rd, so the tag stays random here.
   function automatic rd_req_t walker_request(input int bank);
     rd_req_t request;
     request        = random_req(1'b0, bank);
-    request.tag    = TAG_W'($urandom_range(WALK_CHAINS - 1));
+    request.tag    = TAG_W'($urandom);
     request.free   = 1'b1;
     request.urgent = 1'b0;
     request.tc     = '0;
