@@ -1427,6 +1427,93 @@ module tb_free_walker;
     drain(400);
   endtask
 
+  // Every source but one fills its own chains with jobs that wait for bank
+  // 0, which is never granted, and keeps one more job waiting. The remaining
+  // source then offers two-cell jobs outside bank 0 every 5 cycles, as a
+  // port at one beat per cycle writes them. Its two chains each free such a
+  // job in 7 cycles, so every job must be taken in the cycle it is offered.
+  // The remaining source is a port in the first round and a bank in the
+  // second.
+  task automatic test_own_chains();
+    localparam int unsigned StuckJobs = SourceChains + 1;
+    localparam int unsigned VictimJobs = 40;
+    localparam int unsigned Pace = 5;
+    port_load_pct = 0;
+    port_read_pct = 0;
+    for (int round = 0; round < 2; round++) begin
+      int          victim;
+      int          victim_ids[$];
+      int unsigned waited;
+      int unsigned victim_wait;
+      int unsigned victim_freed;
+
+      victim = (round == 0) ? $urandom_range(Ports - 1) : Ports + $urandom_range(1, Banks - 1);
+      bank_blocked[0] = 1'b1;
+      for (int src = 0; src < int'(Ports + Banks); src++) begin
+        if (src == victim) continue;
+        for (int k = 0; k < int'(StuckJobs); k++) begin
+          bit made;
+          if (src < int'(Ports)) made = create_job(2, 2, 0, 0, 0, src);
+          else made = create_job(2, 2, 1, 0, src - Ports, -1, 0);
+          if (!made) fail("no rows for a job held on bank 0");
+        end
+      end
+      waited = 0;
+      while (held_jobs.size() != 0) begin
+        step();
+        if (++waited > 2000) fail("jobs held on bank 0 not handed over");
+      end
+      repeat (20) step();
+      for (int src = 0; src < int'(Ports + Banks); src++) begin
+        if (src == victim) continue;
+        for (int c = 0; c < int'(SourceChains); c++) begin
+          if (dut.u_free_walker.chain_idle[src*SourceChains+c]) begin
+            fail($sformatf("source %0d has an idle chain with jobs held on bank 0", src));
+          end
+        end
+        if ((src < int'(Ports) ? port_jobs[src].size() : bank_jobs[src-Ports].size()) == 0) begin
+          fail($sformatf("source %0d has no job waiting behind its chains", src));
+        end
+      end
+
+      // Jobs of the remaining source, every cell outside bank 0
+      avoid_bank  = 0;
+      victim_wait = 0;
+      for (int n = 0; n < int'(VictimJobs); n++) begin
+        bit made;
+        if (victim < int'(Ports)) made = create_job(2, 2, 0, 0, -1, victim);
+        else made = create_job(2, 2, 1, 0, victim - Ports);
+        if (!made) fail("no rows for a job outside bank 0");
+        victim_ids.push_back(next_job - 1);
+        repeat (Pace) begin
+          step();
+          if (source_wait[victim] > victim_wait) victim_wait = source_wait[victim];
+        end
+      end
+      avoid_bank = -1;
+      waited     = 0;
+      do begin
+        step();
+        if (source_wait[victim] > victim_wait) victim_wait = source_wait[victim];
+        victim_freed = 0;
+        foreach (victim_ids[k]) victim_freed += job_freed[victim_ids[k]];
+        if (++waited > 200) begin
+          fail($sformatf("%0d of %0d cells of source %0d freed beside the held chains",
+                         victim_freed, 2 * VictimJobs, victim));
+        end
+      end while (victim_freed != 2 * VictimJobs);
+      $display("round %0d: source %0d freed %0d jobs beside %0d held sources, longest wait %0d",
+               round, victim, VictimJobs, Ports + Banks - 1, victim_wait);
+      if (victim_wait != 0) begin
+        fail($sformatf("source %0d waited %0d cycles with chains held on bank 0 by other sources",
+                       victim, victim_wait));
+      end
+
+      bank_blocked[0] = 1'b0;
+      drain(4000);
+    end
+  endtask
+
   // Last flags and pointers share a RAM word per row. Bursts in which every
   // port with a cell waiting on the bank ends its frame there fill all
   // pending slots, and random traffic reads rows while their flag is pending
@@ -1540,6 +1627,7 @@ module tb_free_walker;
       "discard_busy":   test_discard_busy();
       "one_cell_rate":  test_one_cell_rate();
       "release_starve": test_release_starve();
+      "own_chains":     test_own_chains();
       "reset":          test_reset();
       "link_flags":     test_link_flags();
       default:          fail("unknown test");
@@ -1561,6 +1649,7 @@ module tb_free_walker;
         "discard_busy",
         "one_cell_rate",
         "release_starve",
+        "own_chains",
         "reset",
         "link_flags"
     };
