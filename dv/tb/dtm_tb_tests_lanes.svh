@@ -1,5 +1,5 @@
 // =============================================================================
-// dtm_tb_tests_lanes.svh : chain jobs held up in a shared walker lane
+// dtm_tb_tests_lanes.svh : chain jobs of one port beside held walker jobs
 // =============================================================================
 
 // =============================================================================
@@ -129,19 +129,19 @@ task automatic lane_drain_classes(logic [15:0] ports, logic [CLASSES-1:0] classe
 endtask
 
 // =============================================================================
-// Chain jobs of one port behind those of another source of its lane
+// Chain jobs of one port beside those of other sources held on bank 0
 // =============================================================================
 
-// Lane k of the free walker takes the chain jobs of ports k, k+4, ... and the
-// release jobs of banks k, k+4, ... (architecture, Section 4.6). A paused
-// class holds one-cell multicast frames in bank 0, and once released it keeps
-// bank 0 read in nearly every cycle, so a walker read of bank 0 is granted
-// only when it falls due. Other sources of lane 0 fill the lane with chains
-// that wait for bank 0, and the watched ingress of the lane then sends errored
-// two-cell frames into banks that no egress port reads. The interface
-// specification (Section 3.4) lets s_axis_tready fall only while a chain job
-// of the port waits for a bank read, so the test fails on any low cycle of
-// the watched ingress before its first cell in a bank read in the window.
+// A paused class holds one-cell multicast frames in bank 0, and once released
+// it keeps bank 0 read in nearly every cycle, so a walker read of bank 0 is
+// granted only when it falls due. Other job sources fill the walker with
+// chains that wait for bank 0: ingresses 8 and 12 in the full build and the
+// release jobs of bank 0 in the reduced build. The watched ingress then
+// sends errored two-cell frames into banks that no egress port reads. The
+// interface specification (Section 3.4) lets s_axis_tready fall only while a
+// chain job of the port waits for a bank read, so the test fails on any low
+// cycle of the watched ingress before its first cell in a bank read in the
+// window.
 //
 // A first cell goes to the least-occupied bank, so bank 0 must hold more
 // cells than the banks meant for the watched ingress. The fill writer puts
@@ -156,15 +156,13 @@ endtask
 // ingress 4 because two-cell frames would put both cells into banks 1 to 4,
 // as those of ingress 4 are. The registers keep their reset values.
 //
-// In the reduced build lane k takes port k alone, so the other source is the
-// release jobs of bank 0. The backlog starts with 20 two-cell multicast
-// frames for egress ports 0 and 1, whose first cells lie in bank 0, while
-// ports 2 and 3 keep bank 0 busy with one-cell copies. The 20 releases are
-// four more than the chains and the job FIFO of the lane hold, because the
-// walker also takes bank 0 in the few cycles that no egress port asks for
-// it. Ingress 0 sends once the two-cell copies have left, so that no egress
-// port reads banks 1 to 3. The shared pool, the lead-class queue shift and
-// the descriptor limits are raised to hold the backlog.
+// In the reduced build the backlog starts with 20 two-cell multicast frames
+// for egress ports 0 and 1, whose first cells lie in bank 0, while ports 2
+// and 3 keep bank 0 busy with one-cell copies. Their 20 release jobs wait
+// for bank 0 on the chains of bank 0 and behind them. Ingress 0 sends once
+// the two-cell copies have left, so that no egress port reads banks 1 to 3.
+// The shared pool, the lead-class queue shift and the descriptor limits are
+// raised to hold the backlog.
 task automatic test_walk_lane_block();
 `ifdef DTM_TB_GATE
   fail("walk_lane_block needs the ingress and egress probes of the RTL build");
@@ -306,7 +304,7 @@ task automatic test_walk_lane_block();
   release_cycle    = tb_cycle;
   pause_hold_only();
 
-  // Other sources of lane 0
+  // Other sources held on bank 0
   deadline = tb_cycle + 5000;
   if (full) begin
     for (int n = 0; n < BLOCKER_FRAMES; n++) begin
@@ -323,14 +321,14 @@ task automatic test_walk_lane_block();
       while (blockers[p] && walker_ready_low[p] == 0) begin
         @(posedge clk);
         if (tb_cycle > deadline) begin
-          fail($sformatf("%s: s_axis_tready[%0d] stayed high, so its chains never filled lane 0",
+          fail($sformatf("%s: s_axis_tready[%0d] stayed high, so its chains never filled",
                          what, p));
         end
       end
     end
     cycles(100);
   end else begin
-    // The two-cell copies are read first, and their releases go to lane 0
+    // The two-cell copies are read first, and their releases wait for bank 0
     for (int p = 0; p < P; p++) begin
       while (chain_readers[p] && mac_frames[p] < frames_before[p] + chains) begin
         @(posedge clk);
@@ -391,7 +389,7 @@ task automatic test_walk_lane_block();
     end
   end
   if (blockers != 0) begin
-    $display("INFO %s: cells of the other ingresses of lane 0 per bank%s", what, placed);
+    $display("INFO %s: cells of the other ingresses per bank%s", what, placed);
   end
 
   // Low cycles before the first watched cell in a read bank

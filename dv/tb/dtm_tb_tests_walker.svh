@@ -184,9 +184,8 @@ endtask
 // runs of cycles, and each egress dequeues a one-cell copy every second cycle,
 // the most its scheduler gives. Each bank also takes about one discard job
 // every second cycle and the releases of the copies, which can be more than
-// the cycles the reads leave to the walker. The job FIFO of a bank then
-// fills, and with it the discard-job queue of an ingress whose next job lies
-// in that bank. Every
+// the cycles the reads leave to the walker, so a discard that waited for a
+// read of its bank would fill the discard-job queue of its ingress. Every
 // ingress keeps to one frame every second cycle, so s_axis_tready must stay
 // high. The first rounds keep the reset values, which allow 48 queued copies
 // per port. The later rounds raise the descriptor limits to queue 150.
@@ -235,7 +234,7 @@ endtask
 // Chained discards beside urgent reads
 // =============================================================================
 
-localparam int unsigned WALK_LANES = 4;
+localparam int unsigned PORT_GROUPS = 4;
 
 bit              chain_watch = 1'b0;
 int              chain_jobs        [MAX_PORTS];
@@ -315,17 +314,18 @@ task automatic send_chained(logic [15:0] mask, int unsigned per_port);
   end
 endtask
 
-function automatic logic [15:0] lane_ports(int unsigned lane);
+// Ports group, group + PORT_GROUPS, ...
+function automatic logic [15:0] group_ports(int unsigned group);
   logic [15:0] mask;
   mask = '0;
-  for (int p = lane; p < P; p += WALK_LANES) mask[p] = 1'b1;
+  for (int p = group; p < P; p += PORT_GROUPS) mask[p] = 1'b1;
   return mask;
 endfunction
 
 // Ingress 0 fills paused queues with one-beat frames to every port, as in
 // discard_fill, and every read of the drain is urgent (EGR_LOW 15). While the
-// egress ports drain, the ports of one job lane send errored frames of two
-// cells at line rate, and in the later rounds every port does. One-cell
+// egress ports drain, every fourth port sends errored frames of two cells at
+// line rate, and in the later rounds every port does. One-cell
 // discard jobs are never sent, so only chains can hold up the discard-job
 // queue of an ingress. The interface specification (Section 3.4) lets
 // s_axis_tready fall while the cells of discarded frames wait, so its low
@@ -350,7 +350,7 @@ task automatic test_chain_fill();
 
   for (int round = 0; round < ROUNDS; round++) begin
     logic [15:0] senders;
-    senders = (round < ROUNDS / 2) ? lane_ports(round % WALK_LANES) : all_ports();
+    senders = (round < ROUNDS / 2) ? group_ports(round % PORT_GROUPS) : all_ports();
 
     // Backlog of one-cell copies in paused queues
     set_pause_all('1);
