@@ -35,7 +35,6 @@ module dtm_free_walker #(
 );
 
   localparam int unsigned Sources = Ports + Banks;
-  localparam int unsigned SourceChains = Chains / Sources;
   localparam int unsigned ReturnLat = 3;
   localparam int unsigned ReleaseDepth = 4;
   localparam int unsigned ReleaseCountW = $clog2(ReleaseDepth + 1);
@@ -55,7 +54,8 @@ module dtm_free_walker #(
   // ---------------------------------------------------------------------------
   // Job sources
   // ---------------------------------------------------------------------------
-  // Source s is port s or bank s - Ports and owns chains s * SourceChains up.
+  // Source s is port s or bank s - Ports and owns the chains from
+  // walk_source_base up.
   // A chain job starts on the lowest idle chain of its source in the cycle it
   // is offered, and a job without cells is taken without a chain. One-cell
   // jobs skip the chains, discards on single_job and releases through the
@@ -92,18 +92,21 @@ module dtm_free_walker #(
   end
 
   for (genvar s = 0; s < Sources; s++) begin : g_source
-    logic [SourceChains-1:0] idle;
-    logic [SourceChains-1:0] first_idle;
+    localparam int unsigned Base = dtm_pkg::walk_source_base(CFG, s);
+    localparam int unsigned Owned = dtm_pkg::walk_source_chains(CFG, s);
 
-    assign idle         = chain_idle[s*SourceChains+:SourceChains];
+    logic [Owned-1:0] idle;
+    logic [Owned-1:0] first_idle;
+
+    assign idle         = chain_idle[Base+:Owned];
     assign first_idle   = idle & ~(idle - 1'b1);
     assign src_empty[s] = (src_job[s].cells == '0);
     assign src_take[s]  = src_valid[s] && (src_empty[s] || idle != '0);
 
-    assign start[s*SourceChains+:SourceChains] = (src_take[s] && !src_empty[s]) ? first_idle : '0;
+    assign start[Base+:Owned] = (src_take[s] && !src_empty[s]) ? first_idle : '0;
 
-    for (genvar c = 0; c < SourceChains; c++) begin : g_chain_job
-      assign chain_job[s*SourceChains+c] = src_job[s];
+    for (genvar c = 0; c < Owned; c++) begin : g_chain_job
+      assign chain_job[Base+c] = src_job[s];
     end
   end
 
@@ -484,10 +487,13 @@ module dtm_free_walker #(
   logic source_idle[Sources];
 
   for (genvar s = 0; s < Sources; s++) begin : g_source_checks
+    localparam int unsigned Base = dtm_pkg::walk_source_base(CFG, s);
+    localparam int unsigned Owned = dtm_pkg::walk_source_chains(CFG, s);
+
     always_comb begin
       source_idle[s] = 1'b0;
-      for (int c = 0; c < SourceChains; c++) begin
-        source_idle[s] |= (chain_state[s*SourceChains+c] == CHAIN_IDLE);
+      for (int c = 0; c < Owned; c++) begin
+        source_idle[s] |= (chain_state[Base+c] == CHAIN_IDLE);
       end
     end
 
@@ -497,7 +503,7 @@ module dtm_free_walker #(
 
     a_start_onehot :
     assert property (@(posedge clk) disable iff (!rst_n)
-        $onehot0(start[s*SourceChains+:SourceChains]))
+        $onehot0(start[Base+:Owned]))
     else $error("source %0d started a job on two chains", s);
   end
 
@@ -718,8 +724,8 @@ module dtm_free_walker #(
   end
 
   initial begin
-    assert (Chains % Sources == 0 && SourceChains >= 2)
-    else $fatal(1, "walker chains must give every source the same two or more");
+    assert (Chains == dtm_pkg::walk_source_base(CFG, Sources))
+    else $fatal(1, "walker chains do not match the chains of the sources");
   end
 `endif
 

@@ -199,9 +199,23 @@ package dtm_pkg;
     return cfg.slice_lanes * cfg.lane_descs;
   endfunction
 
-  // Free walker chains: two per job source (port or bank), 32 at least
+  // Free walker chains of each job source. A port can have 7 chain jobs of
+  // frames of at most MAX_CELLS cells in flight at one beat per cycle.
+  localparam int unsigned WALK_PORT_CHAINS = 7;
+  localparam int unsigned WALK_BANK_CHAINS = 2;
+
   function automatic int unsigned walk_chains(cfg_t cfg);
-    return (2 * (cfg.ports + cfg.banks) > 32) ? 2 * (cfg.ports + cfg.banks) : 32;
+    return cfg.ports * WALK_PORT_CHAINS + cfg.banks * WALK_BANK_CHAINS;
+  endfunction
+
+  // First chain of job source s, the ports first and then the banks
+  function automatic int unsigned walk_source_base(cfg_t cfg, int unsigned source);
+    return (source < cfg.ports) ? source * WALK_PORT_CHAINS
+                                : cfg.ports * WALK_PORT_CHAINS + (source - cfg.ports) * WALK_BANK_CHAINS;
+  endfunction
+
+  function automatic int unsigned walk_source_chains(cfg_t cfg, int unsigned source);
+    return (source < cfg.ports) ? WALK_PORT_CHAINS : WALK_BANK_CHAINS;
   endfunction
 
   // Hsiao (72,64) parity-check column of a data bit

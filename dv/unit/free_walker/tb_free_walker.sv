@@ -9,7 +9,6 @@ module tb_free_walker;
   `include "dtm_types.svh"
 
   localparam int unsigned Chains = walk_chains(CFG);
-  localparam int unsigned SourceChains = Chains / (Ports + Banks);
   localparam int unsigned WalkerAge = 16;
   localparam int unsigned ReuseGap = 4;
   localparam int unsigned PortLoadPct = 31;
@@ -1430,12 +1429,11 @@ module tb_free_walker;
   // Every source but one fills its own chains with jobs that wait for bank
   // 0, which is never granted, and keeps one more job waiting. The remaining
   // source then offers two-cell jobs outside bank 0 every 5 cycles, as a
-  // port at one beat per cycle writes them. Its two chains each free such a
+  // port at one beat per cycle writes them. Each of its chains frees such a
   // job in 7 cycles, so every job must be taken in the cycle it is offered.
   // The remaining source is a port in the first round and a bank in the
   // second.
   task automatic test_own_chains();
-    localparam int unsigned StuckJobs = SourceChains + 1;
     localparam int unsigned VictimJobs = 40;
     localparam int unsigned Pace = 5;
     port_load_pct = 0;
@@ -1451,7 +1449,7 @@ module tb_free_walker;
       bank_blocked[0] = 1'b1;
       for (int src = 0; src < int'(Ports + Banks); src++) begin
         if (src == victim) continue;
-        for (int k = 0; k < int'(StuckJobs); k++) begin
+        for (int k = 0; k <= int'(walk_source_chains(CFG, src)); k++) begin
           bit made;
           if (src < int'(Ports)) made = create_job(2, 2, 0, 0, 0, src);
           else made = create_job(2, 2, 1, 0, src - Ports, -1, 0);
@@ -1466,8 +1464,8 @@ module tb_free_walker;
       repeat (20) step();
       for (int src = 0; src < int'(Ports + Banks); src++) begin
         if (src == victim) continue;
-        for (int c = 0; c < int'(SourceChains); c++) begin
-          if (dut.u_free_walker.chain_idle[src*SourceChains+c]) begin
+        for (int c = 0; c < int'(walk_source_chains(CFG, src)); c++) begin
+          if (dut.u_free_walker.chain_idle[walk_source_base(CFG, src)+c]) begin
             fail($sformatf("source %0d has an idle chain with jobs held on bank 0", src));
           end
         end
