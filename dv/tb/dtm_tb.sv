@@ -786,6 +786,7 @@ module dtm_tb
   `include "dtm_tb_tests_early.svh"
   `include "dtm_tb_tests_wait.svh"
   `include "dtm_tb_tests_lanes.svh"
+  `include "dtm_tb_tests_source.svh"
 
   // ===========================================================================
   // Test selection

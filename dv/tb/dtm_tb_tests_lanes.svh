@@ -454,6 +454,6 @@ task automatic run_test_lanes(string name, output bit found);
   found = 1'b1;
   case (name)
     "walk_lane_block": test_walk_lane_block();
-    default:           found = 1'b0;
+    default:           run_test_source(name, found);
   endcase
 endtask
