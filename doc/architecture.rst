@@ -1008,17 +1008,17 @@ other job is a chain job and is walked on a chain.
 
 Each job source owns its chains. The sources are the ingress ports, with
 their discard jobs on ``walk_job``, and the banks, with their release jobs on
-``rel_job``. The number of chains is given by ``walk_chains(CFG)`` in
-``dtm_pkg``, the larger of 32 and two per source, as listed below. Source
-``s`` owns ``C`` consecutive chains from chain ``s x C``, ports first and then
-banks.
+``rel_job``. A port owns ``WALK_PORT_CHAINS`` (7) chains and a bank
+``WALK_BANK_CHAINS`` (2), numbered from chain 0 with the ports first and then
+the banks (``walk_source_base`` in ``dtm_pkg``). The counts of the two builds
+are listed below.
 
-==============  ==========  ==========  ==========================
-Build           Sources     Chains      Chains per source (``C``)
-==============  ==========  ==========  ==========================
-Full            32          64          2
-Reduced         8           32          4
-==============  ==========  ==========  ==========================
+==============  ==========  ==========  ==========
+Build           Ports       Banks       Chains
+==============  ==========  ==========  ==========
+Full            16          16          144
+Reduced         4           4           36
+==============  ==========  ==========  ==========
 
 A chain job is taken in the cycle it is offered if one of its source's
 chains is idle, and it starts on the lowest-numbered of them. A job with a
@@ -1047,14 +1047,13 @@ lies in the bank, and only chains use the slot. A grant frees the row. When
 the cell count is reached the chain goes idle at the grant and can start a new
 job in the next cycle. Otherwise it waits for the pointer, which returns 3
 cycles after the grant, and offers the next cell to its slot in the same
-cycle. A chain therefore loops from grant to grant in 4 cycles. The 64 chains
-of the full build free up to 16 cells per cycle, as many as its 16 banks can
-grant. The 32 chains of the reduced build could free 8, and its 4 banks bound
-them to 4. A returned flag ends the chain even if cells are left in the count.
-The pointer of a chain's last read by count returns while the chain no longer
+cycle. A chain therefore loops from grant to grant in 4 cycles, so the
+chains of either build can free a cell on every bank in every cycle. A
+returned flag ends the chain even if cells are left in the count. The
+pointer of a chain's last read by count returns while the chain no longer
 waits and is ignored, and it must carry the flag.
 
-The read tag has 5 bits and cannot name 64 chains, so a walker request
+The read tag has 5 bits and cannot name every chain, so a walker request
 carries ``tag`` 0. The walker keeps, per bank, the index of the chain of each
 grant for 3 cycles. The link memory returns the pointer and the flag of a
 walker read per bank, 3 cycles after the grant, and the walker hands each
@@ -1065,14 +1064,30 @@ the bank slots of the source's own cells, whose grants are bounded by the read
 scheduler (Section 4.9). A chain frees a job of ``n`` cells in ``4n - 1``
 cycles from the cycle the job is taken when each of its slot requests is
 granted at once. A port at one beat per cycle writes a frame of ``n`` cells in
-no fewer than ``4(n - 1) + 1`` cycles, and hands over its job after the last
-cell. Two chains per source therefore keep up with a port at line rate. This
-holds for a run of frames of one length. A long frame holds one chain for up
-to 287 cycles, and two-cell frames of up to 144 bytes that follow it at line
-rate arrive faster than the other chain alone frees them (a 129-byte frame
-every 6.4 cycles against a job every 7). The release jobs of a bank are
-bounded by the reads of the bank, because each follows the last read of a
-packet whose head lies in the bank.
+no fewer than ``4n - 3`` cycles and hands over its job after the last cell,
+so jobs are handed over at least ``4n - 3`` cycles apart, with ``n`` the
+cells of the later job.
+
+A port's jobs can therefore overlap only while each earlier job still runs
+after every later one has been handed over. The ``k``-th job from the last
+needs ``4n - 1`` cycles more than the sum of ``4n - 3`` over the later ones,
+which gives at least 2, 2, 3, 6, 11, 21 and 41 cells for the last seven jobs,
+and an eighth would need 82. A frame holds at most 72 cells (9,216 bytes), so
+at most 7 jobs of one port run at once, and a port's 7 chains take every job
+in the cycle it is handed over while no slot request waits. A job whose
+hand-over is delayed, for example behind the admission decision of a short
+frame, and then follows the next job closely, waits in the ingress walk FIFO,
+whose 2 entries hold it until a chain is idle. Any further wait of a job is
+the wait of one of its port's chains for a bank read, which interface
+specification Section 3.4 allows.
+
+The release jobs of a bank are bounded by the reads of the bank, because
+each follows the last read of a packet whose head lies in the bank. A bank's
+2 chains free a two-cell release job every 3.5 cycles, against about one in
+12 cycles per bank for 16 ports of 129-byte multicast frames at line rate.
+A release job that finds both chains busy waits in the reference counts'
+release FIFO, which holds the egress reports behind it, and never holds an
+ingress.
 
 A one-cell job uses neither the slot nor the read scheduler, and its row is
 not read. Discards and releases take separate free ports of the bank, because
@@ -1184,13 +1199,14 @@ One-cell discard, per bank       1 (output    One per cycle, never waits
 Release queue, per bank          4            Reads without ``free`` of the bank in the
                                               reference counts' lag, then ``rel_ready`` low
 Ingress walk FIFO                2            Full only behind a chain job not yet taken
-Chains, per source               2 (4         A job waits only while every chain of its
-                                 reduced)     source is busy
+Chains, per port                 7            At most 7 jobs of a port run at once while
+                                              no slot request waits
+Chains, per bank                 2            A release job waits only while both are busy
 ===============================  ===========  ===============================================
 
 The ingress walk FIFO holds chain jobs only, so 2 entries remain enough. An
-ingress is held by it only while a chain job waits for the port's own chains,
-which wait for bank reads of the port's own cells.
+ingress is held by it only while its port's chains wait for bank reads of the
+port's own cells.
 
 ``dtm_desc_pool`` is one lane's descriptor pool: a descriptor RAM and a
 next-descriptor RAM of ``lane_descs`` words, and a free list in a FIFO RAM fed
