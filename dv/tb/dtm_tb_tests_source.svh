@@ -463,6 +463,196 @@ task automatic test_walk_source_rate();
 endtask
 
 // =============================================================================
+// Walker rate behind runs of falling length
+// =============================================================================
+
+// Every frame has the shortest length for its cell count (128(n-1)+1 bytes,
+// 4n-3 beats), and each cell count is the least whose job, at 4n-1 cycles
+// (architecture, Section 4.6), is still being freed when every later frame of
+// the run has been handed over. A run so keeps all its jobs in the walker at
+// once. The tail run
+// appends two-cell frames, whose jobs take 7 cycles against one every 5, and
+// the jumbo run puts a 9,216-byte frame ahead of the plain run.
+localparam int unsigned SOURCE_RUN_LENGTH = 7;
+localparam int unsigned SOURCE_RUN_CELLS[SOURCE_RUN_LENGTH] = '{41, 21, 11, 6, 3, 2, 2};
+localparam int unsigned SOURCE_RUNS = 9;
+localparam int unsigned SOURCE_TAIL_FRAMES = 24;
+
+typedef enum {
+  RUN_PLAIN,
+  RUN_TAIL,
+  RUN_JUMBO
+} source_run_e;
+
+function automatic source_run_e source_run_kind(int unsigned run);
+  if (run == SOURCE_RUNS / 3) return RUN_JUMBO;
+  if (run == 2 * SOURCE_RUNS / 3) return RUN_TAIL;
+  return RUN_PLAIN;
+endfunction
+
+// Each port sends to its own egress queue, so that the queue threshold of
+// Section 6.2 sees the cells of one port only and admits every frame.
+function automatic frame_t source_discarded(int unsigned src, int unsigned bytes);
+  frame_t frame;
+  frame     = make_frame(src, (src + 1) % P, bytes, ERRORED_CLASS, PGS - 1);
+  frame.err = 1'b1;
+  return frame;
+endfunction
+
+function automatic int unsigned source_send_run(int unsigned p, source_run_e kind, int unsigned gap);
+  int unsigned cells[$];
+  int unsigned frames;
+  frames = 0;
+  for (int k = 0; k < SOURCE_RUN_LENGTH; k++) begin
+    if (kind == RUN_TAIL && k >= SOURCE_RUN_LENGTH - 2) break;
+    cells.push_back(SOURCE_RUN_CELLS[k]);
+  end
+  if (kind == RUN_TAIL) for (int k = 0; k < SOURCE_TAIL_FRAMES; k++) cells.push_back(2);
+
+  if (kind == RUN_JUMBO) begin
+    frame_t frame;
+    frame     = source_discarded(p, MAX_FRAME);
+    frame.gap = gap;
+    send(frame);
+    gap = 0;
+    frames++;
+  end
+  foreach (cells[k]) begin
+    frame_t frame;
+    frame     = source_discarded(p, CELL_BYTES * (cells[k] - 1) + 1);
+    frame.gap = gap;
+    send(frame);
+    gap = 0;
+    frames++;
+  end
+  return frames;
+endfunction
+
+// One phase of runs from the senders, checked on every port
+task automatic source_lengths_phase(string what, logic [15:0] senders);
+  localparam int unsigned FREE_LIMIT = 1000;
+  longint unsigned rx_err_before [MAX_PORTS];
+  longint unsigned rx_drop_before[MAX_PORTS];
+  longint unsigned sent_before   [MAX_PORTS];
+  longint unsigned mac_before    [MAX_PORTS];
+  longint unsigned frames        [MAX_PORTS];
+  longint unsigned start;
+  longint unsigned last_frame;
+  longint unsigned waited;
+  longint unsigned low_total;
+  int              queue_peak;
+
+  // Counters before the phase
+  for (int p = 0; p < P; p++) begin
+    read_counter64(reg_stat(p, OFS_RX_ERR), rx_err_before[p]);
+    read_counter64(reg_stat(p, OFS_RX_DROP), rx_drop_before[p]);
+    sent_before[p] = src_frames_sent[p];
+    mac_before[p]  = mac_frames[p];
+    frames[p]      = 0;
+  end
+
+  // Runs at one beat per cycle
+  walker_watch_start();
+  chain_watch_start();
+  for (int p = 0; p < P; p++) begin
+    src_stall_cycles[p] = 0;
+    if (senders[p]) offer_every_cycle(p);
+  end
+  start = tb_cycle;
+  for (int p = 0; p < P; p++) begin
+    if (!senders[p]) continue;
+    for (int run = 0; run < SOURCE_RUNS; run++) begin
+      frames[p] += source_send_run(p, source_run_kind(run), (run == 0) ? $urandom % 5 : 0);
+    end
+  end
+  wait_sources();
+  last_frame = tb_cycle;
+  cycles(16);
+  walker_watch = 1'b0;
+  chain_watch  = 1'b0;
+  source_rates_restore();
+  source_free_cells(what, last_frame, FREE_LIMIT, waited);
+
+  // Figures and checks per port
+  low_total  = 0;
+  queue_peak = 0;
+  for (int p = 0; p < P; p++) begin
+    longint unsigned rx_err;
+    longint unsigned rx_drop;
+    longint unsigned sent;
+    read_counter64(reg_stat(p, OFS_RX_ERR), rx_err);
+    read_counter64(reg_stat(p, OFS_RX_DROP), rx_drop);
+    sent = src_frames_sent[p] - sent_before[p];
+    low_total += walker_ready_low[p];
+    if (chain_jobs_peak[p] > queue_peak) queue_peak = chain_jobs_peak[p];
+    $display("INFO %s: ingress %0d sent %0d frames, RX_ERR +%0d, RX_DROP +%0d, s_axis_tready low %0d cycles, longest run %0d, beats held off %0d, discard-job queue peak %0d, two jobs queued %0d cycles",
+             what, p, sent, rx_err - rx_err_before[p], rx_drop - rx_drop_before[p],
+             walker_ready_low[p], chain_longest_low[p], src_stall_cycles[p], chain_jobs_peak[p],
+             chain_full_cycles[p]);
+
+    source_check(walker_ready_low[p] == 0,
+                 $sformatf("%s: s_axis_tready[%0d] low for %0d cycles from cycle %0d, %0d of them with two discard jobs queued",
+                           what, p, walker_ready_low[p], walker_first_low[p],
+                           chain_full_cycles[p]));
+    source_check(src_stall_cycles[p] == 0,
+                 $sformatf("%s: ingress %0d held a beat off for %0d cycles", what, p,
+                           src_stall_cycles[p]));
+    source_check(sent == frames[p], $sformatf("%s: ingress %0d sent %0d of %0d frames", what, p,
+                                              sent, frames[p]));
+    source_check(rx_err - rx_err_before[p] == frames[p] && rx_drop == rx_drop_before[p],
+                 $sformatf("%s: ingress %0d counted %0d errored and %0d dropped of %0d frames",
+                           what, p, rx_err - rx_err_before[p], rx_drop - rx_drop_before[p],
+                           frames[p]));
+    source_check(mac_frames[p] == mac_before[p],
+                 $sformatf("%s: egress %0d sent %0d frames", what, p,
+                           mac_frames[p] - mac_before[p]));
+    source_check(chain_probe_errors[p] == 0,
+                 $sformatf("%s: discard-job count of ingress %0d disagreed with walk_valid in %0d cycles",
+                           what, p, chain_probe_errors[p]));
+    source_check(chain_jobs[p] == 0,
+                 $sformatf("%s: ingress %0d left %0d discard jobs queued", what, p, chain_jobs[p]));
+  end
+  $display("INFO %s: senders %04h, %0d cycles of traffic, s_axis_tready low %0d port cycles, discard-job queue peak %0d, FREE_CELLS whole %0d cycles after the last frame",
+           what, senders, last_frame - start, low_total, queue_peak, waited);
+  $display("RESULT %s.ready_low %0d target 0", what, low_total);
+  $display("RESULT %s.free_cycles %0d limit %0d", what, waited, FREE_LIMIT);
+
+  // The model holds walker frees in its band for WALKER_WINDOW cycles
+  cycles(WALKER_WINDOW);
+endtask
+
+// One ingress sends alone, then every ingress sends at once. The buffer is
+// empty and no frame is read, so no chain waits for an urgent read and
+// s_axis_tready must stay high on every port (interface specification,
+// Section 3.4). Every frame must be counted in RX_ERR, none may leave, and
+// FREE_CELLS must return to the whole buffer after the last frame.
+task automatic test_walk_source_lengths();
+`ifdef DTM_TB_GATE
+  fail("walk_source_lengths needs the ingress probes of the RTL build");
+`else
+  int unsigned lone;
+  string       plan;
+  watchdog_limit = 200000;
+  drain_limit    = 100000;
+  clear_stats();
+  source_begin();
+
+  plan = "";
+  for (int k = 0; k < SOURCE_RUN_LENGTH; k++) plan = {plan, $sformatf(" %0d", SOURCE_RUN_CELLS[k])};
+  $display("INFO walk_source_lengths: %0d runs of%s cells, run %0d behind a %0d-byte frame, run %0d ending in %0d two-cell frames",
+           SOURCE_RUNS, plan, SOURCE_RUNS / 3, MAX_FRAME, 2 * SOURCE_RUNS / 3,
+           SOURCE_TAIL_FRAMES);
+
+  lone = $urandom % P;
+  source_lengths_phase($sformatf("walk_source_lengths ingress %0d", lone), 16'(1) << lone);
+  source_lengths_phase("walk_source_lengths every ingress", all_ports());
+
+  source_egress_checks("walk_source_lengths");
+  source_verdict("walk_source_lengths", "");
+`endif
+endtask
+
+// =============================================================================
 // Release jobs of a busy bank beside ingress chains
 // =============================================================================
 
@@ -848,6 +1038,7 @@ task automatic run_test_source(string name, output bit found);
   found = 1'b1;
   case (name)
     "walk_source_rate":     test_walk_source_rate();
+    "walk_source_lengths":  test_walk_source_lengths();
     "walk_release_block":   test_walk_release_block();
     "walk_lane_block_many": test_walk_lane_block_many();
     default:                found = 1'b0;
