@@ -603,6 +603,13 @@ module tb_read_sched;
   // Request policies
   // ---------------------------------------------------------------------------
 
+  // A new walker read of the bank, not yet aged
+  task automatic post_walker(input int bank);
+    walker_valid[bank] = 1'b1;
+    walker_req[bank]   = walker_request(bank);
+    walker_age[bank]   = 0;
+  endtask
+
   // Random traffic: each free request slot is refilled with some probability.
   // An urgent request is a Start one with probability start_pct, at held 3.
   // With split ranks one request of a port reads the frame being sent, urgent
@@ -647,9 +654,7 @@ module tb_read_sched;
     end
     for (int b = 0; b < Banks; b++) begin
       if (!walker_valid[b] && $urandom_range(99) < walker_pct) begin
-        walker_valid[b] = 1'b1;
-        walker_req[b]   = walker_request(b);
-        walker_age[b]   = 0;
+        post_walker(b);
       end
     end
   endtask
@@ -776,16 +781,57 @@ module tb_read_sched;
     if (walker_grants == 0) fail("walker never granted");
   endtask
 
+  // Four deadlines of a walker on one bank that every port keeps asking for
+  // with urgent reads, Start ones when start_reads is set. The walker must win
+  // exactly at its deadline. Beside Start reads each port also holds a plain
+  // read of the bank, which must never be served.
+  task automatic due_walker_rounds(input bit start_reads, input string rivals);
+    int bank;
+    int waited;
+    bank = $urandom_range(Banks - 1);
+    post_walker(bank);
+    waited = 0;
+    for (int c = 0; c < 4 * (WalkerDeadline + 1); c++) begin
+      for (int p = 0; p < Ports; p++) begin
+        if (!port_valid[p][0]) begin
+          port_valid[p][0] = 1'b1;
+          port_req[p][0]   = start_reads ? start_req(bank) : random_req(1'b1, bank);
+        end
+        if (start_reads && !port_valid[p][1]) begin
+          port_valid[p][1] = 1'b1;
+          port_req[p][1]   = random_req(1'b0, bank);
+        end
+      end
+      step();
+      for (int p = 0; p < Ports; p++) begin
+        if (granted_port[p][1]) begin
+          fail($sformatf("plain request of port %0d served beside %s", p, rivals));
+        end
+      end
+      if (granted_walker[bank]) begin
+        if (waited != WalkerDeadline) begin
+          fail($sformatf("walker granted after %0d cycles beside %s", waited, rivals));
+        end
+        post_walker(bank);
+        waited = 0;
+      end else begin
+        waited++;
+      end
+    end
+    if (due_walker_wins != 4)
+      fail($sformatf("%0d due walker grants beside %s in 4 deadlines", due_walker_wins, rivals));
+    clear_requests();
+    idle(2);
+  endtask
+
   // Walker behind a bank that non-urgent ports keep busy
   task automatic test_walker_age();
     for (int round = 0; round < 10; round++) begin
       int bank;
       int waited;
-      bank               = $urandom_range(Banks - 1);
-      walker_valid[bank] = 1'b1;
-      walker_req[bank]   = walker_request(bank);
-      walker_age[bank]   = 0;
-      waited             = 0;
+      bank = $urandom_range(Banks - 1);
+      post_walker(bank);
+      waited = 0;
       while (walker_valid[bank]) begin
         for (int p = 0; p < Ports; p++) begin
           if (!port_valid[p][0]) begin
@@ -804,39 +850,7 @@ module tb_read_sched;
     if (aged_walker_wins == 0) fail("walker never had to win by age");
 
     // Urgent ports keep the bank from an aged walker until it is due
-    begin
-      int bank;
-      int waited;
-      bank               = $urandom_range(Banks - 1);
-      walker_valid[bank] = 1'b1;
-      walker_req[bank]   = walker_request(bank);
-      walker_age[bank]   = 0;
-      waited             = 0;
-      for (int c = 0; c < 4 * (WalkerDeadline + 1); c++) begin
-        for (int p = 0; p < Ports; p++) begin
-          if (!port_valid[p][0]) begin
-            port_valid[p][0] = 1'b1;
-            port_req[p][0]   = random_req(1'b1, bank);
-          end
-        end
-        step();
-        if (granted_walker[bank]) begin
-          if (waited != WalkerDeadline) begin
-            fail($sformatf("walker granted after %0d cycles beside urgent ports", waited));
-          end
-          walker_valid[bank] = 1'b1;
-          walker_req[bank]   = walker_request(bank);
-          walker_age[bank]   = 0;
-          waited             = 0;
-        end else begin
-          waited++;
-        end
-      end
-      if (due_walker_wins != 4)
-        fail($sformatf("%0d due walker grants in 4 deadlines", due_walker_wins));
-      clear_requests();
-      idle(2);
-    end
+    due_walker_rounds(1'b0, "urgent ports");
   endtask
 
   // Heavy contention at one urgency level, every port served within the bound
@@ -1075,46 +1089,7 @@ module tb_read_sched;
     end
 
     // Start requests keep their bank from an aged walker until it is due
-    begin
-      int bank;
-      int waited;
-      bank               = $urandom_range(Banks - 1);
-      walker_valid[bank] = 1'b1;
-      walker_req[bank]   = walker_request(bank);
-      walker_age[bank]   = 0;
-      waited             = 0;
-      for (int c = 0; c < 4 * (WalkerDeadline + 1); c++) begin
-        for (int p = 0; p < Ports; p++) begin
-          if (!port_valid[p][0]) begin
-            port_valid[p][0] = 1'b1;
-            port_req[p][0]   = start_req(bank);
-          end
-          if (!port_valid[p][1]) begin
-            port_valid[p][1] = 1'b1;
-            port_req[p][1]   = random_req(1'b0, bank);
-          end
-        end
-        step();
-        for (int p = 0; p < Ports; p++) begin
-          if (granted_port[p][1]) fail($sformatf("plain request of port %0d served beside Start", p));
-        end
-        if (granted_walker[bank]) begin
-          if (waited != WalkerDeadline) begin
-            fail($sformatf("walker granted after %0d cycles beside Start requests", waited));
-          end
-          walker_valid[bank] = 1'b1;
-          walker_req[bank]   = walker_request(bank);
-          walker_age[bank]   = 0;
-          waited             = 0;
-        end else begin
-          waited++;
-        end
-      end
-      if (due_walker_wins != 4)
-        fail($sformatf("%0d due walker grants beside Start requests in 4 deadlines", due_walker_wins));
-      clear_requests();
-      idle(2);
-    end
+    due_walker_rounds(1'b1, "Start requests");
 
     // Frame reads and Start reads of split ports on few banks, checked by the
     // rules of every cycle
