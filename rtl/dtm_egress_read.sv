@@ -843,19 +843,28 @@ module dtm_egress_read #(
   // Start age of cut-through frames still being written
   // The gate is looked up again from the slot's start count and the port
   // speed at the take, and checked against the age seen when the frame began.
+  // The engine's gate is keyed by the start count at the take. A short frame
+  // made whole later starts at a larger count, which is safe because all its
+  // cells are read before the start and the last only once the packet is
+  // complete. A frame still being written must therefore start at the count
+  // of its take.
   for (genvar e = 0; e < 2; e++) begin : g_start_age
     logic [SPEED_W-1:0] take_speed;
+    logic [  NeedW-1:0] take_need;
     logic               young_head;
     age_t               head_age;
     age_t               head_gate;
+    logic [  NeedW-1:0] head_need;
 
     always_ff @(posedge clk) begin
       if (engine_load[e]) begin
         take_speed <= cfg.port_speed[PORT];
+        take_need  <= desc_packet.need;
       end
       young_head <= rst_n && !sending && engine_head[e] && !complete_q[e] && !watch_complete[e];
       head_age   <= watch_q[e].age;
       head_gate  <= AgeGate[take_speed][slot_need[engine_sop_slot[e]]];
+      head_need  <= slot_need[engine_sop_slot[e]];
     end
 
     a_ct_start_age :
@@ -863,6 +872,11 @@ module dtm_egress_read #(
         young_head && sending |-> head_age >= head_gate)
     else $error("port %0d: cut-through frame still being written started at age %0d, gate %0d",
                 PORT, head_age, head_gate);
+    a_ct_start_need :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        young_head && sending |-> head_need == take_need)
+    else $error("port %0d: cut-through frame still being written started at need %0d, taken at %0d",
+                PORT, head_need, take_need);
   end
 
   // ---------------------------------------------------------------------------
