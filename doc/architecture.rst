@@ -1942,7 +1942,10 @@ hold of each engine to the output side (``age_wait``), which matches it to
 the head slot as for the speed rule. The read side counts a held frame as
 not yet due, so its reads keep the rank of a packet that has not started
 (Section 4.10.1). ``dtm_egress_read`` asserts that no such frame starts
-below its gate (``a_ct_start_age``).
+below its gate (``a_ct_start_age``) and that a frame held at its start keeps
+the start count its gate was taken with (``a_ct_start_need``). A short frame
+made whole later takes a larger count, but its last cell is then committed,
+so it is never held.
 
 A frame whose first grant comes later than ``AGE_LEAD`` after its first beat
 starts later than the gate needs, by the difference. At 100 and 50 Gb/s the
