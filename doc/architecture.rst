@@ -1023,9 +1023,10 @@ Reduced         4           4           36
 A chain job is taken in the cycle it is offered if one of its source's
 chains is idle, and it starts on the lowest-numbered of them. A job with a
 cell count of 0 is taken in the cycle it is offered and dropped without a
-chain. The walker has no job queue and no arbitration between sources, so
-``walk_ready`` and ``rel_ready`` of a chain job are formed only from the
-job's valid and cell count and the states of the source's own chains.
+chain. Jobs are taken without a queue and without arbitration between
+sources, so ``walk_ready`` and ``rel_ready`` of a chain job are formed only
+from the job's valid and cell count and the states of the source's own
+chains.
 
 A chain holds the job's current cell, the cells left, the ingress port and
 the priority group. Its states are given in the table below.

@@ -1044,3 +1044,157 @@ Specification Section 4.4 cannot be met below 100 Gb/s, because at 25 Gb/s
 the third cell of a frame arrives about 60 cycles after its first beat. The
 bound is a target of a 100 Gb/s switch, so Section 4.4 now states it for
 ingress and egress ports at 100 Gb/s.
+
+9 Review of the walker job sources
+==================================
+
+A review of the job handling of the free walker was made on the documents of
+this tree after the change that gives every ingress port 7 chains and every
+bank 2, with walker pointers returned per bank. It read Interface
+Specification Sections 3, 4.3 and 4.4, Debrecen-TM Architecture Sections 3,
+4.1, 4.2.1, 4.4, 4.6, 4.9, 4.9.1, 4.10, 6.3 and 8.2, the earlier sections of
+this review and the last three revisions of the architecture, and not the RTL
+or the testbench. The case of DR-55 is mended in the text, because ingress 4
+now waits only for its own chains, whose cells lie in banks that no egress
+port reads. No traffic within the rule of Interface Specification Section 3.4
+was found that lowers ``s_axis_tready`` while no chain of the port waits for a
+bank read. The decision delay of a short frame and the 2-cycle grant spacing
+delay the hand-over of the later, shorter jobs of a falling series, so they
+lengthen the series rather than shorten it (DR-59). Admission decides at the
+first beat and never ends a frame midway. A frame cut at its reservation hands
+over its job with its last written cell, and its tail only widens the gap to
+the next job. A cut-through frame ended errored leaves no walk job, and an
+errored stored multicast frame is a discard job of its port like a unicast
+one. The release queues and the release FIFOs of the reference counts hold
+release jobs only, so no ingress waits on them, and the walker bound of
+Section 4.9 still applies to one slot per bank, so Section 4.9.1 still counts
+one due walker read per bank in 33 cycles. A held release never ends a frame
+in an underrun, because an engine waits for its report only before it takes
+its next packet. The chain counts of both builds, the 32 release chains of
+Section 6.3, the tag 0 of walker reads and the budgets of Section 8.2 for the
+ready outputs of the link memory agree across the Interface Specification, the
+Architecture and the verification plan.
+
+No finding is of high severity. Four findings of moderate severity, where a
+stated rule does not hold or a throughput target is put at risk, are listed in
+the table below. Lossless classes on the egress ports named in DR-57 and DR-58
+slow or stop with those ports and raise XOFF for as long as they are held, but
+lose no frame.
+
+=========  ==================================================  ==================================================  ==========================================
+ID         Failing case                                        Fix                                                 Covered by
+=========  ==================================================  ==================================================  ==========================================
+DR-57      Full build at the reset values, stored frames.      Let a release job take any idle chain of a pool     Not tested yet.
+           Bank 0 is emptied below a paused backlog of about   shared by the banks, for example the 32 release
+           500 cells in every other bank. Ingresses 0 to 3     chains with a round robin over the banks' offers,
+           send 1,024-byte multicast frames (8 cells) to two   and keep the 7 chains of every port its own, so
+           ports each, 4 and 5, 6 and 7, 8 and 9, 10 and 11,   that the pool never holds an ingress.
+           with the first beat of ingress p in cycles 48k +    ``rel_ready`` then follows that round robin, and
+           p, below line rate. Cells after the first of a      its budget in Section 8.2 must be checked again.
+           multicast packet are not ranked and the first       Otherwise state in Sections 4.6 and 6.3 that the
+           cells of the four ingresses request in different    packets whose heads lie in one bank are released
+           cycles, so every head is the only ranked request    at no more than 0.5 cells per cycle, and list the
+           of its cycle and takes bank 0 as the                case as not covered.
+           least-occupied open bank, and cells 1 to 7 avoid
+           it (Architecture Section 4.4). Every release job
+           then belongs to bank 0, 0.083 per cycle, and each
+           holds one of its 2 chains for about 31 cycles, so
+           they free 0.065 per cycle with every read granted
+           at once. The release FIFO of bank 0 in the
+           reference counts fills within a few hundred cycles
+           and its decrements stop, so every completion of
+           ports 4 to 11 waits behind one of bank 0. Their
+           engines take no new packet until their reports
+           move, and each port sends about one copy in 62
+           cycles against one in 48 offered. Predicted: the
+           eight ports at about three quarters of the offered
+           rate, their queues full and copies dropped at
+           admission, where the ideal output-queued switch
+           sends every frame. Section 6.3 requires the walker
+           to free up to 5 cells per cycle, and Section 4.6
+           finds 2 chains per bank enough only for heads
+           spread evenly over the banks, while the first
+           cells of packets have no excluded bank and gather
+           in the emptiest.
+DR-58      Full build at the reset values. As in DR-55, bank   Refill each bank slot round robin over the sources  Not tested yet.
+           0 serves Start-level reads in almost every cycle    first and then over the chains of the chosen
+           for about 1,800 cycles, and its walker slot is      source, so that every source with a chain waiting
+           granted only when due, once in 33 cycles.           at a bank gets one of every 32 walker grants of
+           Ingresses 8 and 12 send errored two-cell frames at  that bank, at least one in about 1,060 cycles
+           line rate with a cell of each in bank 0, so up to   while port reads hold the bank. State that bound
+           14 of their chains wait at the slot of bank 0 and   in Section 4.6 and in Interface Specification
+           their walk FIFOs keep them there. Ingress 1 sends   Section 3.4, and say there that chain reads of
+           a two-cell multicast frame to ports 2 and 3,        other ports can go ahead of a port's chain read.
+           outside the nine draining ports, every 100 cycles,
+           with its head in bank 5 and its second cell in
+           bank 0, placements the distributor allows. The
+           slot is refilled round robin over all chains whose
+           current cell lies in the bank (Architecture
+           Section 4.6), so a release chain of bank 5 gets
+           one grant in 16 and waits about 530 cycles for its
+           cell in bank 0. Both chains of bank 5 wait so, its
+           release FIFO fills, and the completions of ports 2
+           and 3 stop behind one of bank 5. Predicted: ports
+           2 and 3 send about two frames in 530 cycles,
+           unicast included, for as long as bank 0 stays
+           busy. In the same way an ingress whose chain cells
+           lie in bank 0 has each of them read about once in
+           530 cycles instead of 33. Section 4.6 states that
+           a source's chains wait only for the slots of its
+           own cells, whose grants the read scheduler bounds,
+           and Interface Specification Section 3.4 names only
+           urgent egress reads as going ahead of a chain
+           read, for up to 32 cycles at a time, while here
+           the discard reads of other ports go ahead for
+           hundreds of cycles.
+DR-59      Any build, one ingress at one beat per cycle. An    Give the spacing in Section 4.6 from the last       Not tested yet.
+           errored 129-byte frame (5 beats, 2 cells) arrives   beats of the jobs and the range of the lag from
+           from t and an errored 513-byte frame (17 beats, 5   the last beat to the hand-over, and derive the
+           cells) from t + 5, with decisions at t + 7 and t +  number of running jobs from them. State the lag of
+           12 (Architecture Section 3). The cells of the       the write-grant waits of Section 4.4 that the 7
+           short frame wait for its decision, so its last      chains and the 2 entries of the walk FIFO cover.
+           cell is granted at about t + 13. The beats of the
+           long frame staged meanwhile drain two per cycle,
+           and its last cell is granted at about t + 25. The
+           jobs are handed over 12 cycles apart, against at
+           least 4n - 3 = 17 in Section 4.6, from which the
+           count of at most 7 running jobs is built.
+           Predicted: nothing fails in this case, because the
+           late hand-over is the earlier one, but a checker
+           of the stated spacing fails on it. Counted from
+           the last beats, which are at least 4n - 3 cycles
+           apart, a job is handed over from about 3 cycles
+           after its last beat, when its first cell was
+           granted before that beat, to about 10 for a
+           two-cell frame, so the short later jobs of a
+           falling series come late and 7 jobs at once need a
+           longer series than 2, 2, 3, 6, 11, 21 and 41
+           cells. An eighth needs every earlier hand-over to
+           lag its last beat by a few cycles more than the
+           last one's, which only write-grant waits (Section
+           4.4) can add, and the walk FIFO then holds it.
+DR-60      Any build. Six chains of ingress 4 wait for bank 0  Allow the fall in Interface Specification Section   Not tested yet.
+           while Start-level reads hold it, as in DR-58, and   3.4 only while the port's walk FIFO holds two
+           its seventh chain walks errored 129-byte frames     chain jobs and a chain of the port waits for such
+           (two cells) in unread banks that arrive at line     a bank read, every other chain of the port being
+           rate, one job in 6.35 cycles against one freed in   busy with its own jobs, and state the same
+           7 cycles by one chain. The walk FIFO gains a job    condition in Architecture Section 4.6.
+           about every 70 cycles and fills, and
+           ``s_axis_tready[4]`` falls while the first job of
+           the FIFO waits for a chain and the seventh chain
+           runs without a wait. Interface Specification
+           Section 3.4 allows the fall only while the first
+           of two waiting chain jobs waits for a bank read,
+           which no waiting job of the new walker does,
+           because jobs wait for chains and only chains wait
+           for reads. Architecture Section 4.6 allows it
+           while the port's chains wait for bank reads of its
+           own cells. Predicted: every such fall breaks a
+           check built on the interface text, and this one
+           also breaks a check built on the architecture
+           text, because one chain does not wait.
+=========  ==================================================  ==================================================  ==========================================
+
+Architecture Section 4.6 said that the walker has no arbitration between
+sources, which the round robin of its bank slots contradicts. It now says that
+jobs are taken without a queue and without arbitration between sources.
