@@ -1009,24 +1009,30 @@ other job is a chain job and is walked on a chain.
 Each job source owns its chains. The sources are the ingress ports, with
 their discard jobs on ``walk_job``, and the banks, with their release jobs on
 ``rel_job``. A port owns ``WALK_PORT_CHAINS`` (7) chains and a bank
-``WALK_BANK_CHAINS`` (2), numbered from chain 0 with the ports first and then
-the banks (``walk_source_base`` in ``dtm_pkg``). The counts of the two builds
-are listed below.
+``WALK_BANK_CHAINS`` (2). The banks also share a pool of release chains, one
+per bank (``walk_pool_chains``), which a port never uses. The chains are
+numbered from chain 0 with the ports first, then the banks and then the pool
+(``walk_source_base`` in ``dtm_pkg``). The counts of the two builds are
+listed below.
 
-==============  ==========  ==========  ==========
-Build           Ports       Banks       Chains
-==============  ==========  ==========  ==========
-Full            16          16          144
-Reduced         4           4           36
-==============  ==========  ==========  ==========
+==============  ==========  ==========  ==========  ==========
+Build           Ports       Banks       Pool        Chains
+==============  ==========  ==========  ==========  ==========
+Full            16          16          16          160
+Reduced         4           4           4           40
+==============  ==========  ==========  ==========  ==========
 
 A chain job is taken in the cycle it is offered if one of its source's
 chains is idle, and it starts on the lowest-numbered of them. A job with a
 cell count of 0 is taken in the cycle it is offered and dropped without a
-chain. Jobs are taken without a queue and without arbitration between
-sources, so ``walk_ready`` and ``rel_ready`` of a chain job are formed only
-from the job's valid and cell count and the states of the source's own
-chains.
+chain. A release job of two cells or more whose bank has no idle chain of its
+own asks the pool instead. The pool starts at most one job per cycle, on its
+lowest-numbered idle chain, and picks among the asking banks round robin, so
+an asking bank waits at most ``Banks`` - 1 cycles while a pool chain is idle.
+Jobs are taken without a queue. ``walk_ready`` of a chain job is formed only
+from the job's valid and cell count and the states of the port's own chains.
+``rel_ready`` is formed from the same signals of the bank, the states of the
+pool chains and the pool's round robin over the requests of all banks.
 
 A chain holds the job's current cell, the cells left, the ingress port and
 the priority group. Its states are given in the table below.
@@ -1042,9 +1048,17 @@ Wait         The cell was granted and freed, its pointer has not returned
 
 Each bank has one slot, a registered request toward the read scheduler. A slot
 holds its request until it is granted and is refilled in the cycle of the
-grant, so the walker can take a grant from every bank in every cycle. The
-refill comes from a round-robin arbiter over the chains whose current cell
-lies in the bank, and only chains use the slot. A grant frees the row. When
+grant, so the walker can take a grant from every bank in every cycle. Only
+chains use the slot. The refill considers the chains whose current cell lies
+in the bank. It picks an owner of such a chain round robin and then one of
+that owner's chains round robin, with one arbiter over the owners and one
+per owner over its chains in every bank. The owners are the ports, the banks
+and the pool, ``S`` = ``Ports`` + ``Banks`` + 1 of them (33 in the full build,
+9 in the reduced build), and each of them can have a chain waiting at any
+bank. An owner with a chain waiting at a bank therefore sees at most ``S`` - 1
+refills of the slot for other owners before one of its chains is picked, and
+an owner with ``m`` chains waiting there picks each of them within ``m`` of
+its own refills. A grant frees the row. When
 the cell count is reached the chain goes idle at the grant and can start a new
 job in the next cycle. Otherwise it waits for the pointer, which returns 3
 cycles after the grant, and offers the next cell to its slot in the same
@@ -1060,35 +1074,65 @@ grant for 3 cycles. The link memory returns the pointer and the flag of a
 walker read per bank, 3 cycles after the grant, and the walker hands each
 return to the chain kept for its bank.
 
-A source's chain job waits only for its own chains, and these wait only for
-the bank slots of the source's own cells, whose grants are bounded by the read
-scheduler (Section 4.9). A chain frees a job of ``n`` cells in ``4n - 1``
-cycles from the cycle the job is taken when each of its slot requests is
-granted at once. A port at one beat per cycle writes a frame of ``n`` cells in
-no fewer than ``4n - 3`` cycles and hands over its job after the last cell,
-so jobs are handed over at least ``4n - 3`` cycles apart, with ``n`` the
-cells of the later job.
+A port's chain job waits only for the port's own chains, and a release job
+only for its bank's chains and the pool. A chain waits only for the slots of
+its own cells. Its request in a slot waits no longer than the read scheduler
+allows (Section 4.9), and before that the chain waits at most ``S`` - 1
+grants of the bank beyond the read scheduler's own bound, for the other
+owners' requests. While port reads hold a bank and its walker request is
+granted only when due, once in 33 cycles, every owner with a chain waiting
+there is so granted within 34 grants of the bank, about 1,120 cycles in the
+full build.
 
-A port's jobs can therefore overlap only while each earlier job still runs
-after every later one has been handed over. The ``k``-th job from the last
-needs ``4n - 1`` cycles more than the sum of ``4n - 3`` over the later ones,
-which gives at least 2, 2, 3, 6, 11, 21 and 41 cells for the last seven jobs,
-and an eighth would need 82. A frame holds at most 72 cells (9,216 bytes), so
-at most 7 jobs of one port run at once, and a port's 7 chains take every job
-in the cycle it is handed over while no slot request waits. A job whose
-hand-over is delayed, for example behind the admission decision of a short
-frame, and then follows the next job closely, waits in the ingress walk FIFO,
-whose 2 entries hold it until a chain is idle. Any further wait of a job is
-the wait of one of its port's chains for a bank read, which interface
-specification Section 3.4 allows.
+A chain frees a job of ``n`` cells in ``4n - 1`` cycles from the cycle the
+job is taken when each of its slot requests is granted at once. A port at one
+beat per cycle takes at least ``4n - 3`` cycles for a frame of ``n`` cells,
+so the last beats of two frames are at least ``4n - 3`` cycles apart, with
+``n`` the cells of the later frame. A job is handed over after the grant of
+its last cell, some cycles after the last beat. This lag is about 3 cycles
+when the first cell of the frame was granted before the last beat. It is
+longer for a short frame, whose cells wait for the admission decision
+(Section 3), and reaches about 10 cycles for a frame of two cells.
+
+A port's jobs can overlap only while each earlier job still runs after every
+later one has been handed over. With equal lags, the ``k``-th job from the
+last needs ``4n - 1`` cycles more than the sum of ``4n - 3`` over the later
+ones, which gives at least 2, 2, 3, 6, 11, 21 and 41 cells for the last seven
+jobs, and an eighth would need 82. A frame holds at most 72 cells (9,216
+bytes). The long lags belong to the short frames, which come last in such a
+falling series, and a late last hand-over only raises the cells the earlier
+jobs need. More jobs at once need every earlier hand-over to lag its last
+beat by more than the last one does, as listed in the table below.
+
+==================  ===================================  ==============================
+Jobs of one port    Extra lag of the earlier hand-overs  Held by
+==================  ===================================  ==============================
+7                   0 cycles                             Chains
+8                   2 cycles                             Chains, 1 walk FIFO entry
+9                   7 cycles                             Chains, 2 walk FIFO entries
+10                  12 cycles                            Not covered
+==================  ===================================  ==============================
+
+Such an extra lag comes only from waits for write grants (Section 4.4) of
+the earlier, longer frames, which end by the third request cycle in normal
+operation. The 7 chains and the 2 entries of the ingress walk FIFO therefore
+take every job while no slot request of the port waits, and cover write-grant
+waits that make the earlier lags exceed the last one by up to 11 cycles. Any
+further wait of a job is the wait of a chain of the port for a bank read of
+the port's own cells.
 
 The release jobs of a bank are bounded by the reads of the bank, because
 each follows the last read of a packet whose head lies in the bank. A bank's
 2 chains free a two-cell release job every 3.5 cycles, against about one in
 12 cycles per bank for 16 ports of 129-byte multicast frames at line rate.
-A release job that finds both chains busy waits in the reference counts'
-release FIFO, which holds the egress reports behind it, and never holds an
-ingress.
+The heads of packets can gather in one bank, because the first cell of a
+packet has no excluded bank and takes the least-occupied open bank (Section
+4.4). The 2 chains of a bank free an 8-cell job only every 15.5 cycles, and
+with the whole pool its jobs hold 18 chains, which free one every 1.7 cycles.
+A release job that finds its bank's chains and the pool busy waits in the
+reference counts' release FIFO, which holds the egress reports behind it, and
+never holds an ingress. A bank whose chains wait for the reads of a busy bank
+can take the whole pool, but never the chains of another bank.
 
 A one-cell job uses neither the slot nor the read scheduler, and its row is
 not read. Discards and releases take separate free ports of the bank, because
@@ -1157,8 +1201,8 @@ Port                           Dir   Type              Function
 ``walk_ready[P]``
 ``single_valid[P]``,           in    ``walk_job_t``    One-cell discard jobs, taken by the bank of
 ``single_job[P]``                                      ``head`` in the cycle they are offered
-``rel_valid[Banks]``,          in,   ``walk_job_t``    Release jobs, bank ``b`` to its own chains or,
-``rel_job[Banks]``,            out                     for one cell, to release queue ``b``
+``rel_valid[Banks]``,          in,   ``walk_job_t``    Release jobs, bank ``b`` to its own chains, the
+``rel_job[Banks]``,            out                     pool or, for one cell, release queue ``b``
 ``rel_ready[Banks]``
 ``read_free[Banks]``           in    logic             ``bank_rd`` of the bank frees a row this cycle
 ``wk_req_valid[Banks]``,       out   ``rd_req_t``      reg. Bank slots, chain cells only, ``tag`` = 0
@@ -1202,12 +1246,16 @@ Release queue, per bank          4            Reads without ``free`` of the bank
 Ingress walk FIFO                2            Full only behind a chain job not yet taken
 Chains, per port                 7            At most 7 jobs of a port run at once while
                                               no slot request waits
-Chains, per bank                 2            A release job waits only while both are busy
+Chains, per bank                 2            A release job asks the pool only while both
+                                              are busy
+Release pool                     16 (4 in     A release job waits only while the pool is
+                                 reduced)     busy, or for at most ``Banks`` - 1 cycles
 ===============================  ===========  ===============================================
 
 The ingress walk FIFO holds chain jobs only, so 2 entries remain enough. An
-ingress is held by it only while its port's chains wait for bank reads of the
-port's own cells.
+ingress is held by it only while the FIFO holds two chain jobs and a chain of
+the port waits for a bank read of the port's own cells, every other chain of
+the port being busy with its own jobs.
 
 ``dtm_desc_pool`` is one lane's descriptor pool: a descriptor RAM and a
 next-descriptor RAM of ``lane_descs`` words, and a free list in a FIFO RAM fed
@@ -2283,9 +2331,13 @@ the full build.
 
 Multicast cells are freed only by the free walker, after the last copy is
 read. The walker must therefore free up to 5 cells per cycle, the worst-case
-cell arrival rate. The two chains of each bank, 32 in the full build, free
-up to 8 cells per cycle of release jobs, and the walker may take a grant from
-every bank in one cycle. Its release-job queues are sized for that rate. A
+cell arrival rate. Each bank has two release chains of its own, and the banks
+share a pool of one more chain per bank. The 48 release chains of the full
+build free up to 12 cells per cycle of release jobs, and the walker may take
+a grant from every bank in one cycle. The jobs of one bank can hold its own
+chains and the whole pool, 18 chains that free 4.5 cells per cycle, so
+packets whose heads gather in one bank are released as fast as they are
+read. Its release-job queues are sized for that rate. A
 one-cell release job skips the chains and is freed without a read through the
 release queue of its bank, on the bank's read-list port in a cycle without a
 read free or on its walker-list port in a cycle without a discard (Section

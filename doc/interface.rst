@@ -179,17 +179,24 @@ port then holds ``s_axis_tready`` low for part of the time and takes one frame
 every second cycle. Such frames are never lost or reordered, and each has the
 outcome of Section 3.3.
 
-A discarded frame of one cell is freed without a bank read and never holds
-the port, at any rate of errored frames and of multicast releases. A discarded
-frame of two cells or more (a chain job) is freed through bank reads of its
-cells, and the egress ports' urgent reads of a bank go ahead of those for up
-to 32 cycles at a time. ``s_axis_tready`` may fall only while the port has
-two chain jobs waiting and the first of them waits for such a bank read. This
-can happen when a port receives errored frames of two cells or more while the
-egress ports drain a backlog from the same banks. The block reads at least
-one waiting chain cell of the bank in every 33 cycles, so the port always
-resumes (Debrecen-TM Architecture, Section 4.6). Outside this case and the
-cases above, ``s_axis_tready`` stays high.
+A discarded frame of one cell is freed without a bank read and never holds the
+port, at any rate of errored frames and of multicast releases. A discarded
+frame of two cells or more (a chain job) is freed on one of the port's own
+walker chains through bank reads of its cells. The egress ports' urgent reads
+of a bank go ahead of such a read for up to 32 cycles at a time. Chain reads
+of other ports and of multicast releases with cells in the same bank can also
+go ahead of it. The walker serves the sources of a bank in turn, so at most 32
+of them in the full build (8 in the reduced build) are requested ahead of the
+port's next chain read of that bank, beyond the read already waiting for its
+grant. ``s_axis_tready`` may fall only while the port's walk FIFO holds two
+chain jobs and a chain of the port waits for a bank read of the port's own
+cells, every other chain of the port being busy with its own jobs. This can
+happen when a port receives errored frames of two cells or more while the
+egress ports drain a backlog from the same banks. The block reads at least one
+waiting chain cell of a bank in every 33 cycles, so a chain read of the port
+is granted within about 1,120 cycles and the port always resumes (Debrecen-TM
+Architecture, Section 4.6). Outside this case and the cases above,
+``s_axis_tready`` stays high.
 
 4 Egress
 ========
