@@ -35,6 +35,10 @@ module dtm_free_walker #(
 );
 
   localparam int unsigned Sources = Ports + Banks;
+  localparam int unsigned Owners = dtm_pkg::walk_owners(CFG);
+  localparam int unsigned OwnerW = dtm_pkg::clog2_min1(Owners);
+  localparam int unsigned PoolBase = dtm_pkg::walk_source_base(CFG, Sources);
+  localparam int unsigned PoolChains = dtm_pkg::walk_pool_chains(CFG);
   localparam int unsigned ReturnLat = 3;
   localparam int unsigned ReleaseDepth = 4;
   localparam int unsigned ReleaseCountW = $clog2(ReleaseDepth + 1);
@@ -68,6 +72,8 @@ module dtm_free_walker #(
   logic                      src_valid   [Sources];
   walk_job_t                 src_job     [Sources];
   logic                      src_empty   [Sources];
+  logic                      src_own_idle[Sources];
+  logic                      src_pooled  [Sources];
   logic                      src_take    [Sources];
   logic                      rel_single  [  Banks];
   logic                      rel_queue_ok[  Banks];
@@ -81,6 +87,7 @@ module dtm_free_walker #(
   for (genvar p = 0; p < Ports; p++) begin : g_port_source
     assign src_valid[p]  = walk_valid[p];
     assign src_job[p]    = walk_job[p];
+    assign src_pooled[p] = 1'b0;
     assign walk_ready[p] = src_take[p];
   end
 
@@ -98,16 +105,60 @@ module dtm_free_walker #(
     logic [Owned-1:0] idle;
     logic [Owned-1:0] first_idle;
 
-    assign idle         = chain_idle[Base+:Owned];
-    assign first_idle   = idle & ~(idle - 1'b1);
-    assign src_empty[s] = (src_job[s].cells == '0);
-    assign src_take[s]  = src_valid[s] && (src_empty[s] || idle != '0);
+    assign idle            = chain_idle[Base+:Owned];
+    assign first_idle      = idle & ~(idle - 1'b1);
+    assign src_empty[s]    = (src_job[s].cells == '0);
+    assign src_own_idle[s] = (idle != '0);
+    assign src_take[s]     = src_valid[s] && (src_empty[s] || src_own_idle[s] || src_pooled[s]);
 
     assign start[Base+:Owned] = (src_take[s] && !src_empty[s]) ? first_idle : '0;
 
     for (genvar c = 0; c < Owned; c++) begin : g_chain_job
       assign chain_job[Base+c] = src_job[s];
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Release pool
+  // ---------------------------------------------------------------------------
+  // A chain release whose bank has no idle chain of its own asks the pool.
+  // One bank per cycle starts on the lowest idle pool chain, round robin.
+
+  logic      [     Banks-1:0] pool_want;
+  logic      [     Banks-1:0] pool_grant;
+  logic      [     BankW-1:0] pool_bank;
+  logic                       pool_asked;
+  logic      [PoolChains-1:0] pool_idle;
+  logic      [PoolChains-1:0] pool_first_idle;
+  logic                       pool_take;
+  walk_job_t                  pool_job;
+
+  for (genvar b = 0; b < Banks; b++) begin : g_pool_want
+    assign pool_want[b] = src_valid[Ports+b] && !src_empty[Ports+b] && !src_own_idle[Ports+b];
+    assign src_pooled[Ports+b] = pool_grant[b] && pool_idle != '0;
+  end
+
+  dtm_rr_arb #(
+      .N(Banks)
+  ) u_pool_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (pool_want),
+      .advance    (pool_take),
+      .grant      (pool_grant),
+      .grant_idx  (pool_bank),
+      .grant_valid(pool_asked)
+  );
+
+  assign pool_idle       = chain_idle[PoolBase+:PoolChains];
+  assign pool_first_idle = pool_idle & ~(pool_idle - 1'b1);
+  assign pool_take       = pool_asked && pool_idle != '0;
+  assign pool_job        = rel_job[pool_bank];
+
+  assign start[PoolBase+:PoolChains] = pool_take ? pool_first_idle : '0;
+
+  for (genvar c = 0; c < PoolChains; c++) begin : g_pool_job
+    assign chain_job[PoolBase+c] = pool_job;
   end
 
   // ---------------------------------------------------------------------------
@@ -186,12 +237,17 @@ module dtm_free_walker #(
   // Bank slots
   // ---------------------------------------------------------------------------
   // Each bank holds one chain request until the read scheduler grants it, and
-  // refills in the cycle of the grant.
+  // refills in the cycle of the grant. The refill picks an owner round robin,
+  // then one of its chains round robin, so that no owner's chains can crowd
+  // out another owner at a busy bank.
 
   logic                 slot_valid[Banks];
   logic    [Chains-1:0] slot_chain[Banks];
   rd_req_t              slot_req  [Banks];
   logic                 slot_room [Banks];
+  logic    [Owners-1:0] owner_want[Banks];
+  logic    [Owners-1:0] owner_pick[Banks];
+  logic    [OwnerW-1:0] owner_idx [Banks];
   logic    [Chains-1:0] bank_pick [Banks];
   logic    [ChainW-1:0] pick_idx  [Banks];
   logic                 pick_any  [Banks];
@@ -201,6 +257,7 @@ module dtm_free_walker #(
 
   for (genvar b = 0; b < Banks; b++) begin : g_slot
     logic [Chains-1:0] bank_want;
+    logic [ChainW-1:0] owner_chain[Owners];
 
     always_comb begin
       for (int i = 0; i < Chains; i++) begin
@@ -211,17 +268,44 @@ module dtm_free_walker #(
     assign slot_room[b]  = !slot_valid[b] || wk_gnt[b];
     assign take_chain[b] = slot_room[b] && pick_any[b];
 
+    // Chain pick within each owner
+    for (genvar o = 0; o < Owners; o++) begin : g_owner
+      localparam int unsigned Base = dtm_pkg::walk_source_base(CFG, o);
+      localparam int unsigned Owned = dtm_pkg::walk_source_chains(CFG, o);
+      localparam int unsigned LocalW = dtm_pkg::clog2_min1(Owned);
+
+      logic [ Owned-1:0] local_pick;
+      logic [LocalW-1:0] local_idx;
+
+      dtm_rr_arb #(
+          .N(Owned)
+      ) u_chain_arb (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .req        (bank_want[Base+:Owned]),
+          .advance    (take_chain[b] && owner_pick[b][o]),
+          .grant      (local_pick),
+          .grant_idx  (local_idx),
+          .grant_valid(owner_want[b][o])
+      );
+
+      assign bank_pick[b][Base+:Owned] = owner_pick[b][o] ? local_pick : '0;
+      assign owner_chain[o]            = ChainW'(Base) + ChainW'(local_idx);
+    end
+
     dtm_rr_arb #(
-        .N(Chains)
-    ) u_pick_arb (
+        .N(Owners)
+    ) u_owner_arb (
         .clk        (clk),
         .rst_n      (rst_n),
-        .req        (bank_want),
+        .req        (owner_want[b]),
         .advance    (take_chain[b]),
-        .grant      (bank_pick[b]),
-        .grant_idx  (pick_idx[b]),
+        .grant      (owner_pick[b]),
+        .grant_idx  (owner_idx[b]),
         .grant_valid(pick_any[b])
     );
+
+    assign pick_idx[b] = owner_chain[owner_idx[b]];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -609,10 +693,61 @@ module dtm_free_walker #(
         rel_valid[b] && rel_single[b] |-> rel_job[b].head.bank == BankW'(b))
     else $error("one-cell release job of bank %0d names bank %0d", b, rel_job[b].head.bank);
 
+    // A chain release waits only while the bank's own chains are busy and the
+    // pool is full or starts another bank's job
     a_release_refused_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rel_valid[b] && !rel_single[b] && !rel_ready[b] |-> !source_idle[Ports+b])
-    else $error("chain release of bank %0d refused while a chain of the bank is idle", b);
+        rel_valid[b] && !rel_single[b] && !rel_ready[b] |-> !source_idle[Ports+b]
+        && (pool_idle == '0 || pool_asked && !pool_grant[b]))
+    else $error("chain release of bank %0d refused while a chain is idle for it", b);
+
+    a_pool_own_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pool_take && pool_grant[b] |-> !source_idle[Ports+b])
+    else $error("bank %0d took a pool chain with a chain of its own idle", b);
+
+    // Round robin of the pool over the banks that ask it
+    int unsigned pool_passed;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pool_passed <= 0;
+      end else if (!pool_want[b] || pool_take && pool_grant[b]) begin
+        pool_passed <= 0;
+      end else if (pool_take) begin
+        pool_passed <= pool_passed + 1;
+      end
+    end
+
+    a_pool_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) pool_passed < Banks)
+    else $error("bank %0d passed over by %0d pool starts", b, pool_passed);
+
+    // Round robin of the slot over the owners. An owner with a chain waiting
+    // for the bank sees at most Owners - 1 refills of other owners.
+    int unsigned slot_passed[Owners];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int o = 0; o < Owners; o++) begin
+          slot_passed[o] <= 0;
+        end
+      end else begin
+        for (int o = 0; o < Owners; o++) begin
+          if (!owner_want[b][o] || take_chain[b] && owner_pick[b][o]) begin
+            slot_passed[o] <= 0;
+          end else if (take_chain[b]) begin
+            slot_passed[o] <= slot_passed[o] + 1;
+          end
+        end
+      end
+    end
+
+    for (genvar o = 0; o < Owners; o++) begin : g_owner_wait
+      a_slot_wait :
+      assert property (@(posedge clk) disable iff (!rst_n) slot_passed[o] < Owners)
+      else $error("owner %0d waited %0d refills of bank %0d", o, slot_passed[o], b);
+    end
 
     // One discard per bank and cycle, and one free per discard
     a_single_once :
@@ -723,8 +858,12 @@ module dtm_free_walker #(
     else $error("chain %0d started on a job of %0d cells", i, chain_job[i].cells);
   end
 
+  a_pool_start_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(start[PoolBase+:PoolChains]))
+  else $error("walker started two pool chains in one cycle");
+
   initial begin
-    assert (Chains == dtm_pkg::walk_source_base(CFG, Sources))
+    assert (Chains == dtm_pkg::walk_source_base(CFG, Sources) + PoolChains)
     else $fatal(1, "walker chains do not match the chains of the sources");
   end
 `endif

@@ -204,18 +204,30 @@ package dtm_pkg;
   localparam int unsigned WALK_PORT_CHAINS = 7;
   localparam int unsigned WALK_BANK_CHAINS = 2;
 
-  function automatic int unsigned walk_chains(cfg_t cfg);
-    return cfg.ports * WALK_PORT_CHAINS + cfg.banks * WALK_BANK_CHAINS;
+  // Release chains shared by the banks, one per bank
+  function automatic int unsigned walk_pool_chains(cfg_t cfg);
+    return cfg.banks;
   endfunction
 
-  // First chain of job source s, the ports first and then the banks
+  function automatic int unsigned walk_chains(cfg_t cfg);
+    return cfg.ports * WALK_PORT_CHAINS + cfg.banks * WALK_BANK_CHAINS + walk_pool_chains(cfg);
+  endfunction
+
+  // Owners of the chains: the ports, then the banks, then the pool
+  function automatic int unsigned walk_owners(cfg_t cfg);
+    return cfg.ports + cfg.banks + 1;
+  endfunction
+
+  // First chain of owner s
   function automatic int unsigned walk_source_base(cfg_t cfg, int unsigned source);
     return (source < cfg.ports) ? source * WALK_PORT_CHAINS
                                 : cfg.ports * WALK_PORT_CHAINS + (source - cfg.ports) * WALK_BANK_CHAINS;
   endfunction
 
   function automatic int unsigned walk_source_chains(cfg_t cfg, int unsigned source);
-    return (source < cfg.ports) ? WALK_PORT_CHAINS : WALK_BANK_CHAINS;
+    return (source < cfg.ports)             ? WALK_PORT_CHAINS
+         : (source < cfg.ports + cfg.banks) ? WALK_BANK_CHAINS
+                                            : walk_pool_chains(cfg);
   endfunction
 
   // Hsiao (72,64) parity-check column of a data bit

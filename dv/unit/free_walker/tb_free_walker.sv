@@ -17,6 +17,9 @@ module tb_free_walker;
   // up to 16 one-beat frames in its staging buffer before s_axis_tready falls
   localparam int unsigned PortJobLimit = 2 + 16;
   localparam int unsigned UrgentRun = 8;
+  localparam int unsigned Owners = walk_owners(CFG);
+  localparam int unsigned PoolBase = walk_source_base(CFG, Ports + Banks);
+  localparam int unsigned PoolChains = walk_source_chains(CFG, Ports + Banks);
 
   // A one-cell discard reaches the walker one cycle after its commit and is
   // never held there. The testbench offers one per bank and cycle, as the
@@ -155,6 +158,10 @@ module tb_free_walker;
   port_return_t port_expect          [      Ports] [   $];
   bit           grant_block;
   bit           bank_blocked         [      Banks];
+  int           rare_bank;
+  int unsigned  rare_period;
+  int           rare_owner;
+  int unsigned  rare_passed;
   int           avoid_bank;
   bit           read_free_before     [      Banks];
   int unsigned  release_walker_frees;
@@ -451,6 +458,7 @@ module tb_free_walker;
         urgent_left[b] = UrgentRun;
       end
       if (urgent_left[b] != 0 || grant_block || bank_blocked[b]) wk_gnt[b] = 1'b0;
+      if (b == rare_bank && cycle % rare_period != 0) wk_gnt[b] = 1'b0;
     end
   endtask
 
@@ -802,6 +810,13 @@ module tb_free_walker;
       if (source_wait[s] > max_wait) max_wait = source_wait[s];
       if (s < Ports && source_wait[s] > max_port_wait) max_port_wait = source_wait[s];
       if (s >= Ports && source_wait[s] > max_rel_wait) max_rel_wait = source_wait[s];
+    end
+
+    // Grants of the rare bank that refill its slot past a waiting owner
+    if (rare_bank >= 0 && rare_owner >= 0 && wk_gnt[rare_bank] &&
+        dut.u_free_walker.owner_want[rare_bank][rare_owner] &&
+        !dut.u_free_walker.owner_pick[rare_bank][rare_owner]) begin
+      rare_passed++;
     end
 
     // Walker requests and grants
@@ -1427,12 +1442,12 @@ module tb_free_walker;
   endtask
 
   // Every source but one fills its own chains with jobs that wait for bank
-  // 0, which is never granted, and keeps one more job waiting. The remaining
-  // source then offers two-cell jobs outside bank 0 every 5 cycles, as a
-  // port at one beat per cycle writes them. Each of its chains frees such a
-  // job in 7 cycles, so every job must be taken in the cycle it is offered.
-  // The remaining source is a port in the first round and a bank in the
-  // second.
+  // 0, which is never granted, and keeps one more job waiting. The banks
+  // among them fill the release pool as well. The remaining source then
+  // offers two-cell jobs outside bank 0 every 5 cycles, as a port at one
+  // beat per cycle writes them. Each of its chains frees such a job in 7
+  // cycles, so every job must be taken in the cycle it is offered. The
+  // remaining source is a port in the first round and a bank in the second.
   task automatic test_own_chains();
     localparam int unsigned VictimJobs = 40;
     localparam int unsigned Pace = 5;
@@ -1448,8 +1463,11 @@ module tb_free_walker;
       victim = (round == 0) ? $urandom_range(Ports - 1) : Ports + $urandom_range(1, Banks - 1);
       bank_blocked[0] = 1'b1;
       for (int src = 0; src < int'(Ports + Banks); src++) begin
+        int unsigned jobs;
         if (src == victim) continue;
-        for (int k = 0; k <= int'(walk_source_chains(CFG, src)); k++) begin
+        jobs = walk_source_chains(CFG, src) + 1;
+        if (src >= int'(Ports)) jobs += PoolChains;
+        for (int k = 0; k < int'(jobs); k++) begin
           bit made;
           if (src < int'(Ports)) made = create_job(2, 2, 0, 0, 0, src);
           else made = create_job(2, 2, 1, 0, src - Ports, -1, 0);
@@ -1471,6 +1489,11 @@ module tb_free_walker;
         end
         if ((src < int'(Ports) ? port_jobs[src].size() : bank_jobs[src-Ports].size()) == 0) begin
           fail($sformatf("source %0d has no job waiting behind its chains", src));
+        end
+      end
+      for (int c = 0; c < int'(PoolChains); c++) begin
+        if (dut.u_free_walker.chain_idle[PoolBase+c]) begin
+          fail("the release pool has an idle chain with jobs held on bank 0");
         end
       end
 
@@ -1510,6 +1533,155 @@ module tb_free_walker;
       bank_blocked[0] = 1'b0;
       drain(4000);
     end
+  endtask
+
+  // Two ports keep all their chains and walk FIFOs busy with jobs whose first
+  // cell lies in one bank, whose walker slot is granted once in 33 cycles.
+  // Release jobs of other banks, one at a time, have their second cell in
+  // that bank. While a release chain waits there, every grant of the bank
+  // that refills the slot with another owner's cell is counted. The bound
+  // is Owners - 1, and with three owners waiting the round robin gives at
+  // most 2.
+  task automatic test_slot_fair();
+    localparam int unsigned Rounds = 12;
+    localparam int unsigned PortJobs = 60;
+    int          ports      [$];
+    int unsigned worst;
+    int unsigned total_waits;
+    port_load_pct = 0;
+    port_read_pct = 0;
+    rare_bank     = $urandom_range(Banks - 1);
+    rare_period   = 33;
+    for (int p = 0; p < int'(Ports); p++) ports.push_back(p);
+    ports.shuffle();
+    for (int k = 0; k < int'(PortJobs); k++) begin
+      for (int n = 0; n < 2; n++) begin
+        if (!create_job(2, 2, 0, 0, rare_bank, ports[n])) fail("no rows for a port job");
+      end
+    end
+    repeat (200) step();
+    for (int n = 0; n < 2; n++) begin
+      if (port_jobs[ports[n]].size() == 0) fail($sformatf("port %0d has no job queued", ports[n]));
+    end
+
+    worst       = 0;
+    total_waits = 0;
+    for (int round = 0; round < int'(Rounds); round++) begin
+      int          bank;
+      int          id;
+      int unsigned waited;
+      do bank = $urandom_range(Banks - 1); while (bank == rare_bank);
+      if (!create_job(2, 2, 1, 0, bank, -1, rare_bank)) fail("no rows for a release job");
+      id          = next_job - 1;
+      rare_owner  = Ports + bank;
+      rare_passed = 0;
+      waited      = 0;
+      while (job_freed[id] != 2) begin
+        step();
+        if (++waited > 40 * rare_period) fail("release chain at the rare bank not served");
+      end
+      rare_owner = -1;
+      total_waits += rare_passed;
+      if (rare_passed > worst) worst = rare_passed;
+      if (port_jobs[ports[0]].size() == 0 || port_jobs[ports[1]].size() == 0) begin
+        fail("a port ran out of jobs at the rare bank");
+      end
+    end
+    $display("bank %0d: longest release wait %0d grants, %0d in %0d rounds, bound %0d", rare_bank,
+             worst, total_waits, Rounds, Owners - 1);
+    if (worst > Owners - 1) fail($sformatf("a release chain waited %0d grants", worst));
+    if (worst > 2) fail($sformatf("a release chain waited %0d grants beside two ports", worst));
+    if (total_waits == 0) fail("no release chain waited behind the ports");
+    rare_bank = -1;
+    drain(8000);
+  endtask
+
+  function automatic int unsigned pool_busy();
+    int unsigned busy;
+    busy = 0;
+    for (int c = 0; c < int'(PoolChains); c++) begin
+      busy += int'(!dut.u_free_walker.chain_idle[PoolBase+c]);
+    end
+    return busy;
+  endfunction
+
+  // Four banks offer 8-cell release jobs together every 12 cycles, faster
+  // than their own 2 chains free them (one in 15.5 cycles), so the pool must
+  // take the rest. One pool chain starts per cycle, round robin over the
+  // banks, so no job waits more than Banks - 1 cycles. Then one bank fills
+  // its own chains and the pool with jobs held on a bank that is never
+  // granted, and every other bank must still take a two-cell job every 10
+  // cycles in the cycle it is offered, on its own chains.
+  task automatic test_release_pool();
+    localparam int unsigned Jobs = 60;
+    localparam int unsigned Pace = 12;
+    localparam int unsigned Cells = 8;
+    localparam int unsigned OtherJobs = 30;
+    int          banks    [$];
+    int          held_bank;
+    int unsigned pool_peak;
+    int unsigned wait_peak;
+    int unsigned waited;
+    port_load_pct = 0;
+    port_read_pct = 0;
+    for (int b = 1; b < int'(Banks); b++) banks.push_back(b);
+    banks.shuffle();
+    pool_peak = 0;
+    wait_peak = 0;
+    for (int n = 0; n < int'(Jobs); n++) begin
+      for (int k = 0; k < 4; k++) begin
+        if (!create_job(Cells, Cells, 1, 0, banks[k])) fail("no rows for a release job");
+      end
+      repeat (Pace) begin
+        step();
+        if (pool_busy() > pool_peak) pool_peak = pool_busy();
+        for (int k = 0; k < 4; k++) begin
+          if (source_wait[Ports+banks[k]] > wait_peak) wait_peak = source_wait[Ports+banks[k]];
+        end
+      end
+    end
+    drain(4000);
+    $display("%0d release jobs of %0d cells from 4 banks, pool peak %0d chains, longest wait %0d",
+             4 * Jobs, Cells, pool_peak, wait_peak);
+    if (pool_peak == 0) fail("no release job went to the pool");
+    if (wait_peak > Banks - 1) fail($sformatf("a release job waited %0d cycles", wait_peak));
+
+    // One bank holds its own chains and the pool on bank 0
+    held_bank       = banks[0];
+    bank_blocked[0] = 1'b1;
+    for (int k = 0; k < int'(WALK_BANK_CHAINS + PoolChains + 1); k++) begin
+      if (!create_job(2, 2, 1, 0, held_bank, -1, 0)) fail("no rows for a job held on bank 0");
+    end
+    waited = 0;
+    while (held_jobs.size() != 0) begin
+      step();
+      if (++waited > 2000) fail("jobs held on bank 0 not handed over");
+    end
+    repeat (20) step();
+    if (pool_busy() != PoolChains) fail($sformatf("%0d pool chains busy", pool_busy()));
+    if (bank_jobs[held_bank].size() == 0) fail("no job waits behind the held bank");
+
+    avoid_bank = 0;
+    wait_peak  = 0;
+    for (int n = 0; n < int'(OtherJobs); n++) begin
+      for (int b = 1; b < int'(Banks); b++) begin
+        if (b == held_bank) continue;
+        if (!create_job(2, 2, 1, 0, b)) fail("no rows for a job outside bank 0");
+      end
+      repeat (10) begin
+        step();
+        if (pool_busy() != PoolChains) fail("a pool chain went idle beside the held bank");
+        for (int b = 1; b < int'(Banks); b++) begin
+          if (b != held_bank && source_wait[Ports+b] > wait_peak) wait_peak = source_wait[Ports+b];
+        end
+      end
+    end
+    avoid_bank = -1;
+    $display("bank %0d holds its chains and the pool, others waited at most %0d cycles", held_bank,
+             wait_peak);
+    if (wait_peak != 0) fail($sformatf("a bank waited %0d cycles beside the held pool", wait_peak));
+    bank_blocked[0] = 1'b0;
+    drain(4000);
   endtask
 
   // Last flags and pointers share a RAM word per row. Bursts in which every
@@ -1605,6 +1777,9 @@ module tb_free_walker;
     rel_pct              = 50;
     link_mode            = 1'b0;
     grant_block          = 1'b0;
+    rare_bank            = -1;
+    rare_period          = 1;
+    rare_owner           = -1;
     hold_jobs            = 1'b0;
     slot_frees           = 0;
     release_walker_frees = 0;
@@ -1626,6 +1801,8 @@ module tb_free_walker;
       "one_cell_rate":  test_one_cell_rate();
       "release_starve": test_release_starve();
       "own_chains":     test_own_chains();
+      "slot_fair":      test_slot_fair();
+      "release_pool":   test_release_pool();
       "reset":          test_reset();
       "link_flags":     test_link_flags();
       default:          fail("unknown test");
@@ -1648,6 +1825,8 @@ module tb_free_walker;
         "one_cell_rate",
         "release_starve",
         "own_chains",
+        "slot_fair",
+        "release_pool",
         "reset",
         "link_flags"
     };
