@@ -1029,11 +1029,13 @@ and 10 Gb/s in an underrun before the fix (5 to 10 of 10 at 50 Gb/s, none at
 100 Gb/s, seeds 1 and 2 on both builds), and none after it. The gate delays a
 frame whose beats keep to the line rate by up to 7 cycles at 25 Gb/s and 31
 cycles at 10 Gb/s, because its first grant comes later than the 11 cycles the
-gate assumes, and leaves 100 and 50 Gb/s unchanged. DR-55 is not fixed.
-``walk_lane_block`` holds ``s_axis_tready[4]`` low for about 1,100 of 1,290
-cycles on the full build and ``s_axis_tready[0]`` for about 180 of 335 on the
-reduced build, while none of that port's cells lies in a bank that an egress
-port reads, and both entries are listed. DR-56 was not reproduced.
+gate assumes, and leaves 100 and 50 Gb/s unchanged. DR-55 is fixed. Before
+the fix ``walk_lane_block`` held ``s_axis_tready[4]`` low for about 1,100 of
+1,290 cycles on the full build and ``s_axis_tready[0]`` for about 180 of 335
+on the reduced build, while none of that port's cells lay in a bank that an
+egress port reads. Every job source now owns its walker chains
+(Architecture, Section 4.6), and the test holds ``s_axis_tready`` high on
+both builds. The change was reviewed again from the documents (Section 9). DR-56 was not reproduced.
 ``ct_write_wait_crowd`` reaches the crowd with a late next cell 34 to 53 times
 on full seeds 1 to 3 on the RTL before DR-54 was fixed, and the smallest read
 lead it measures there is 7 cycles, with no underrun, so the case the review
@@ -1084,8 +1086,8 @@ lose no frame.
 =========  ==================================================  ==================================================  ==========================================
 ID         Failing case                                        Fix                                                 Covered by
 =========  ==================================================  ==================================================  ==========================================
-DR-57      Full build at the reset values, stored frames.      Let a release job take any idle chain of a pool     Not tested yet.
-           Bank 0 is emptied below a paused backlog of about   shared by the banks, for example the 32 release
+DR-57      Full build at the reset values, stored frames.      Let a release job take any idle chain of a pool     ``unit_free_walker_release_pool``
+           Bank 0 is emptied below a paused backlog of about   shared by the banks, for example the 32 release     (unit level only)
            500 cells in every other bank. Ingresses 0 to 3     chains with a round robin over the banks' offers,
            send 1,024-byte multicast frames (8 cells) to two   and keep the 7 chains of every port its own, so
            ports each, 4 and 5, 6 and 7, 8 and 9, 10 and 11,   that the pool never holds an ingress.
@@ -1116,8 +1118,8 @@ DR-57      Full build at the reset values, stored frames.      Let a release job
            spread evenly over the banks, while the first
            cells of packets have no excluded bank and gather
            in the emptiest.
-DR-58      Full build at the reset values. As in DR-55, bank   Refill each bank slot round robin over the sources  Not tested yet.
-           0 serves Start-level reads in almost every cycle    first and then over the chains of the chosen
+DR-58      Full build at the reset values. As in DR-55, bank   Refill each bank slot round robin over the sources  ``unit_free_walker_slot_fair``
+           0 serves Start-level reads in almost every cycle    first and then over the chains of the chosen        (unit level only)
            for about 1,800 cycles, and its walker slot is      source, so that every source with a chain waiting
            granted only when due, once in 33 cycles.           at a bank gets one of every 32 walker grants of
            Ingresses 8 and 12 send errored two-cell frames at  that bank, at least one in about 1,060 cycles
@@ -1147,8 +1149,8 @@ DR-58      Full build at the reset values. As in DR-55, bank   Refill each bank 
            read, for up to 32 cycles at a time, while here
            the discard reads of other ports go ahead for
            hundreds of cycles.
-DR-59      Any build, one ingress at one beat per cycle. An    Give the spacing in Section 4.6 from the last       Not tested yet.
-           errored 129-byte frame (5 beats, 2 cells) arrives   beats of the jobs and the range of the lag from
+DR-59      Any build, one ingress at one beat per cycle. An    Give the spacing in Section 4.6 from the last       ``top_walk_source_lengths``,
+           errored 129-byte frame (5 beats, 2 cells) arrives   beats of the jobs and the range of the lag from     ``top_r_walk_source_lengths``
            from t and an errored 513-byte frame (17 beats, 5   the last beat to the hand-over, and derive the
            cells) from t + 5, with decisions at t + 7 and t +  number of running jobs from them. State the lag of
            12 (Architecture Section 3). The cells of the       the write-grant waits of Section 4.4 that the 7
@@ -1173,7 +1175,7 @@ DR-59      Any build, one ingress at one beat per cycle. An    Give the spacing 
            lag its last beat by a few cycles more than the
            last one's, which only write-grant waits (Section
            4.4) can add, and the walk FIFO then holds it.
-DR-60      Any build. Six chains of ingress 4 wait for bank 0  Allow the fall in Interface Specification Section   Not tested yet.
+DR-60      Any build. Six chains of ingress 4 wait for bank 0  Allow the fall in Interface Specification Section   No test checks the new condition
            while Start-level reads hold it, as in DR-58, and   3.4 only while the port's walk FIFO holds two
            its seventh chain walks errored 129-byte frames     chain jobs and a chain of the port waits for such
            (two cells) in unread banks that arrive at line     a bank read, every other chain of the port being
@@ -1198,3 +1200,16 @@ DR-60      Any build. Six chains of ingress 4 wait for bank 0  Allow the fall in
 Architecture Section 4.6 said that the walker has no arbitration between
 sources, which the round robin of its bank slots contradicts. It now says that
 jobs are taken without a queue and without arbitration between sources.
+
+All four are fixed. A bank's release job that finds its own 2 chains busy
+takes a chain of a pool of one per bank, so one bank's release jobs can hold
+18 chains while every other bank keeps its own 2 (DR-57). Each bank slot is
+refilled round robin over the chain owners (ports, banks and the pool) and
+then over the chains of the chosen owner, so an owner waits at most 32 refills
+of other owners in the full build (DR-58). Architecture Section 4.6 gives the
+spacing of jobs from the last beats of their frames with the lag to the
+hand-over (DR-59), and Interface Specification Section 3.4 allows the fall of
+``s_axis_tready`` only while the walk FIFO holds two chain jobs and a chain
+of the port waits for a bank read of its own cells (DR-60). The pool and the
+owner round robin are checked by unit tests only. No top-level test gathers
+release heads in one bank as DR-57 describes.
