@@ -47,6 +47,10 @@ File                          Contents
                               frames
 ``dtm_tb_tests_ctplace.svh``  Cut-through write gaps and placement checks
 ``dtm_tb_tests_rank.svh``     Start reads ranked beside started frames
+``dtm_tb_tests_early.svh``    Cut-through frames with an early head
+``dtm_tb_tests_wait.svh``     Write waits of crowded cut-through cells
+``dtm_tb_tests_lanes.svh``    Chain jobs of one port beside held walker jobs
+``dtm_tb_tests_source.svh``   Walker jobs of each ingress and release source
 ``dtm_sched_model.svh``       Deficit round robin reference of one port
 ``dtm_regs_dpi.c``            Register table of ``sw/dtm_regs.h`` through DPI-C
 ``tb.f``                      File list, paths relative to the repository root
@@ -557,20 +561,22 @@ Test                   Stimulus and checks                                      
                        equal to the buffer at the end. With mutant M44 the
                        walk FIFO overflow assertion of an ingress fires
 ``chain_fill``         Eight rounds with the backlog of ``discard_fill`` at 150   3.4, 8
-                       copies per port and ``EGR_LOW`` 15. While it drains,
-                       ports ``k``, ``k+4``, ... (``k`` = 0 to 3 in turn), then
-                       every port, send errored frames of 129 to 160 bytes at
-                       line rate, so every discard job is a chain of two cells.
-                       Checks as in ``discard_fill`` but the ready checks,
-                       because the cells of these frames wait for reads of
-                       their banks. The low cycles of ``s_axis_tready`` and the
-                       cycles in which the discard-job queue of each ingress
-                       holds 2 jobs (counted from ``wr_gnt_valid``,
-                       ``cell_data.tag`` and the walk handshake at the ingress)
-                       are reported. A queue fills only while the chains of
-                       its own port wait for reads of that port's cells. With
-                       mutant M44 the walk FIFO overflow assertion of an
-                       ingress fires in the full build
+                       copies per port, with ``EGR_CFG`` written as
+                       ``EGR_START`` 2 and ``EGR_LOW`` 15. While it drains,
+                       every fourth port (ports ``k``, ``k+4``, ... with ``k``
+                       the round number) sends in the first four rounds, and
+                       every port in the last four, 60 errored frames of 129 to
+                       160 bytes at line rate to random ports, so every discard
+                       job is a chain of two cells. Checks as in
+                       ``discard_fill`` but the ready checks, because the cells
+                       of these frames wait for reads of their banks. The
+                       discard-job count of each ingress, taken from
+                       ``wr_gnt_valid``, ``cell_data.tag`` and the walk
+                       handshake at the ingress, must agree with ``walk_valid``
+                       in every cycle and be zero at the end. The low cycles of
+                       ``s_axis_tready`` and the cycles in which a queue holds 2
+                       jobs are reported. With mutant M44 the walk FIFO overflow
+                       assertion of an ingress fires in the full build
 ``urgent_crowd``       Four rounds. Even rounds fill paused queues through one    3.4, 4.1, 8
                        ingress at half rate, so that every frame starts in
                        bank 0, and release every port in one cycle beside
@@ -605,6 +611,34 @@ Test                   Stimulus and checks                                      
                        ``TX_UNDERRUN``, ``TX_ERR`` and ``INT_STATUS`` bit 3
                        zero after each round, every frame intact and in
                        order. The share of the cells in bank 0 is reported
+``mixed_speed_start``  Bank 0 is emptied as in ``stored_crowd``, and ports 2 to   4.3, DR-30
+                       7 (2 and 3 reduced) run at 10 Gb/s. Four rounds follow.
+                       In each, ingress 0 writes at half rate, into paused
+                       queues, two stored frames for port 1 at 100 Gb/s (257 to
+                       384 bytes, then 257 to 640) and two of 257 to 768 bytes
+                       for each slower port, in rising port order in even rounds
+                       and falling in odd ones. The class is released on every
+                       port in one cycle. Checks as in ``stored_crowd``, and the
+                       share of the cells in bank 0 is reported
+``start_walker``       Bank 0 is emptied as in ``stored_crowd`` and four rounds   4.3, DR-31
+                       follow. In each, ingress 0 writes at half rate, into
+                       paused queues, 12 stored frames of 257 to 384 bytes for
+                       each of ports 1 to 5 (8 for every port reduced), of one
+                       length across the ports at each position. Every ingress
+                       then sends errored two-cell frames of 129 to 256 bytes to
+                       port ``p+2`` with gaps of up to 8 cycles, and 20 cycles
+                       later the class is released on every port in one cycle.
+                       Checks as in ``stored_crowd``, and the shares of the
+                       cells written to bank 0 are reported
+``jumbo_allowance``    Bank 0 is emptied as in ``stored_crowd`` and three rounds  4.3, DR-35
+                       follow, which write one, two and three 9,216-byte stored
+                       frames, each for its own port, at half rate into paused
+                       queues (one such frame and a 20-cell frame for another
+                       port reduced). The MAC sinks are idle during the write,
+                       so each bucket holds its two beats. Every ingress sends
+                       errored two-cell frames, and 20 cycles later the class is
+                       released on every port in one cycle. Checks as in
+                       ``stored_crowd``
 ``release_meet_max``   Bank 0 is emptied as in ``stored_crowd`` and four          3.4, 8
                        rounds follow. In each, ingress 0 writes one-cell copy
                        pairs (120 reduced, 256 full) to every port into
@@ -618,6 +652,21 @@ Test                   Stimulus and checks                                      
                        sent once, no flagged frame, every frame intact and
                        in order. The low cycles of ``s_axis_tready`` are
                        reported
+``release_starve``     Three rounds with ``SLICE_DESC_LIMIT`` 320,                3.4, 11, DR-33
+                       ``PORT_DESC_LIMIT`` 160 and bank 0 emptied as in
+                       ``stored_crowd``. In each, ingress 0 writes at half rate,
+                       into paused queues, 64 one-cell copy pairs among ports 1
+                       to 5 (24 among every port reduced) and then 12 stored
+                       frames of three cells for each of those ports (6
+                       reduced). The class is released while ingresses 0 to 13
+                       (0 to 2 reduced) send errored one-beat frames of 27 to 32
+                       bytes every second cycle and the other ingresses errored
+                       two-cell frames. Checks: every frame of the round sent
+                       once, ``s_axis_tready`` high and no beat held off on the
+                       one-beat senders, no flagged frame and no underrun beat,
+                       ``TX_UNDERRUN``, ``TX_ERR`` and ``INT_STATUS`` bit 3
+                       zero, ``FREE_CELLS`` equal to the buffer after the last
+                       drain. The time the class takes to drain is reported
 ``short_crowd``        Banks 0 to 2 are emptied below a paused backlog, and four  4.1, 4.3
                        rounds follow. In each, ingress 0 writes at a quarter of
                        its line rate, into paused queues of class 6, eight
@@ -644,6 +693,36 @@ Test                   Stimulus and checks                                      
                        underrun beat, ``TX_UNDERRUN``, ``TX_ERR`` and
                        ``INT_STATUS`` bit 3 zero, every frame intact and in
                        order
+``ct_low_mark_crowd``  Three rounds. ``EGR_CFG`` is written with ``EGR_LOW`` 0,   4.4, DR-41
+                       1 and 2 in turn but not committed, so its reset value
+                       stays active. Bank 0 is emptied below a paused backlog,
+                       and ingress 0 writes at half rate, into paused queues, 24
+                       one-cell frames of 97 to 128 bytes (20 reduced) for each
+                       of ports 12 to 15 (2 and 3 reduced). Ingresses 1 to 8 (1
+                       and 2 reduced) then send 8 frames each (16 reduced) of
+                       257 to 1,518 bytes at line rate, cut through to ports 0
+                       to 7 (0 and 1), and the one-cell frames are released 120
+                       cycles later. The round fails unless three quarters of
+                       the one-cell frames lie in bank 0 and bank 0 takes at
+                       least twice as many cut-through cells as there are
+                       writers. Checks: no writer held off, then as in
+                       ``stored_crowd``. The cut-through cells in bank 0 are
+                       reported
+``ct_short_tails``     Bank 0 is emptied as in ``stored_crowd``. Ports 0 to       4.4, DR-34
+                       ``P-2`` cut through to the next of them and send, in four
+                       rounds, 16 frames each (24 reduced) at line rate, with
+                       one full cell in the first round and one more in each
+                       later round, and a last cell of 1 to 32 bytes. The length
+                       at each position is equal across the ports. The ports
+                       start in three groups 2 cycles apart, so that the short
+                       last cells of the groups can reach bank 0 at t, t + 2 and
+                       t + 4. Port ``P-1`` sends errored two-cell frames to
+                       itself. A probe at the write grants counts the last cells
+                       in bank 0 that follow two others within 4 cycles and
+                       fails at zero. Checks: ``s_axis_tready`` high and no beat
+                       held off on the senders, no flagged frame and no underrun
+                       beat, ``TX_UNDERRUN``, ``TX_ERR`` and ``INT_STATUS`` bit
+                       3 zero after each round, every frame intact and in order
 ``ct_paused_crowd``    Bank 0 is emptied below a paused backlog, and three        4.4, DR-42
                        rounds follow. In each, ingress 0 sends 8-cell frames at
                        line rate, cut through to every port, into paused queues
@@ -682,6 +761,11 @@ Test                   Stimulus and checks                                      
                        left in the shared pool (``SHARED_SIZE`` 1), so its
                        pairings differ per queue. Every counter must match
                        one pairing of each pair
+``one_byte_same_sig``  Port 0 has class 2 paused while ingress ``P-1`` sends it   4.2, 5.3
+                       a one-byte frame of class 2. Ingress 1 then sends a
+                       one-byte frame of class 1 with the same payload byte and
+                       a 32-byte frame behind it, which leave while the first
+                       frame waits. Every frame must be credited to its own flow
 ``adm_drop``           Spaced frames into paused queues with lowered thresholds,  6
                        in four phases: queue threshold (``SHARED_SIZE`` 400,
                        ``QUEUE_DT`` 2), group threshold of a lossless class
@@ -693,6 +777,13 @@ Test                   Stimulus and checks                                      
                        then drop. Every phase is committed. ``Q_DEPTH`` and
                        ``FREE_CELLS`` are compared exactly in each phase, then
                        the queues drain and the defaults are restored
+``desc_limit_busy``    Every ingress but port 0 sends 400 lossy 64-byte frames    6.1, 6.2
+                       (200 reduced) of class 0 back to back to port 0, with
+                       ``PG_MIN`` of group 0 at 0, so that its queue holds
+                       ``PORT_DESC_LIMIT`` descriptors while the port sends at
+                       line rate. Checks: every copy within the descriptor
+                       limits at its delivery (Section 2.4), ``Q_DROP_DESC`` of
+                       queue 0 above zero
 ``reset_traffic``      Reset at a random point of a cycle in random traffic,      9
                        and again soon after. Traffic after the resets must pass
                        and the counters match the traffic after the last reset
@@ -715,6 +806,99 @@ Test                   Stimulus and checks                                      
                        the count before or after the frame. The counter
                        comparison is skipped
 =====================  =========================================================  ===========================
+
+The tests of the walker's job sources are listed in the table below. In each,
+errored frames of two cells or more become chain jobs of their ingress, and at
+every ingress the test watches, the discard-job count of the probe of
+``chain_fill`` must agree with ``walk_valid`` in every cycle. The tests that
+drain a backlog from bank 0 fail on any low cycle of ``s_axis_tready`` at a
+watched ingress before its first cell in a bank that an egress port read in
+the window.
+
+===========================  ======================================================  ===============
+Test                         Stimulus and checks                                     Specification
+===========================  ======================================================  ===============
+``walk_source_rate``         Every ingress sends 300 errored frames of two cells     3.4, 8
+                             (129 to 160 bytes), then 300 of three cells (257 to
+                             288 bytes), at one beat per cycle to random ports of
+                             an empty block. Checks in each phase:
+                             ``s_axis_tready`` high in every cycle and no beat held
+                             off, every frame sent and counted in ``RX_ERR`` with
+                             ``RX_DROP`` unchanged, no frame at any egress port,
+                             ``FREE_CELLS`` equal to the buffer within 1,000 cycles
+                             of the last frame. After both phases no flagged frame
+                             and no underrun beat, and ``TX_UNDERRUN``, ``TX_ERR``
+                             and ``INT_STATUS`` bit 3 zero. The discard-job queue
+                             peak and the cycles with two jobs queued are reported
+``walk_source_lengths``      Nine runs per sender of errored frames at one beat per  3.4, 8, DR-59
+                             cycle to the next port, each frame the shortest of its
+                             cell count (``128(n-1) + 1`` bytes). A run holds
+                             frames of 41, 21, 11, 6, 3, 2 and 2 cells. The fourth
+                             run follows a 9,216-byte frame, and the seventh ends
+                             in 24 two-cell frames in place of its last two. One
+                             ingress drawn from the seed sends alone, then every
+                             ingress. Checks as in ``walk_source_rate``, and no
+                             discard job left queued after each phase
+``walk_lane_block``          Full build at the reset values. Ingress 0 writes into   3.4, DR-55
+                             paused queues 200 one-cell copies in bank 0 for ports
+                             1 to 9 and 40 one-cell spacers, each beside a frame
+                             over banks 1 to 4 and one over banks 5 to 15. The
+                             spacers and the frames over banks 1 to 4 are then
+                             sent, which empties banks 1 to 4 and leaves bank 0
+                             below banks 5 to 15. The fill fails unless every copy
+                             lies in bank 0 and the levels are 20 cells apart. Once
+                             the copies are released, ingresses 8 and 12 send 40
+                             errored five-cell frames (513 to 640 bytes) each, and
+                             the test fails unless both hold ``s_axis_tready`` low
+                             within 5,000 cycles. Ingress 4 then sends 24 errored
+                             two-cell frames (129 to 160 bytes). In the reduced
+                             build the backlog starts with 20 two-cell copies for
+                             ports 0 and 1, and ingress 0 sends once those copies
+                             have left and their release jobs wait for bank 0.
+                             ``SHARED_SIZE``, the queue shift of the class and both
+                             descriptor limits are raised there to hold the
+                             backlog. Checks: every chain job of the watched
+                             ingress handed over, at least 4 of its cells written
+                             before its first in a read bank. The reads and the
+                             cells of every sender per bank are reported
+``walk_lane_block_many``     The full-build backlog of ``walk_lane_block``, without  3.4, DR-55
+                             two-cell copies. Ingresses 0, 8 and 12 send 40 errored
+                             five-cell frames each at one beat per cycle, and the
+                             test fails unless each of them holds ``s_axis_tready``
+                             low within 5,000 cycles. Ingress 4 then sends 24
+                             errored two-cell frames. In the reduced build
+                             ingresses 1 to 3 send three-cell frames (257 to 384
+                             bytes) and ingress 0 sends 16 two-cell frames, with
+                             136 copies and 24 spacers, banks 1 and 2 emptied, bank
+                             3 kept above bank 0 and the limits raised as in
+                             ``walk_lane_block``. Checks: bank 0 read by egress
+                             ports in at least three quarters of the window's
+                             cycles, a cell of every blocking ingress in bank 0, at
+                             least 4 cells of the watched ingress before its first
+                             in a read bank, no flagged frame or underrun on any
+                             port after the drain. The low cycles of the blocking
+                             ingresses are reported
+``walk_release_block``       ``EGR_CFG`` written as ``EGR_START`` 2 and ``EGR_LOW``  3.4, DR-55
+                             15, so every egress read is urgent. The fill of
+                             ``walk_lane_block`` is preceded by 90 two-cell copies
+                             for ports 1 and 2, with their first cells in bank 0,
+                             and empties banks 1 to 7. Ports 1 and 2 must send
+                             those copies within 5,000 cycles of the release, and
+                             their release jobs then wait for bank 0 while
+                             ingresses 0, 4, 8 and 12 send 16 errored two-cell
+                             frames (129 to 256 bytes) each. In the reduced build
+                             every port reads, ports 0 and 1 take 20 two-cell
+                             copies, banks 1 to 3 are emptied and ingresses 0 and 1
+                             send, with the limits raised as in
+                             ``walk_lane_block``. Checks: at least 8 cells of every
+                             sending ingress before its first in a read bank, bank
+                             0 read by egress ports in three quarters of the
+                             window's cycles, at least one release job still
+                             waiting at the end of the window (the two-cell packets
+                             less the cycles without an egress read of bank 0 since
+                             its first), no flagged frame or underrun on any port
+                             after the drain
+===========================  ======================================================  ===============
 
 The multicast, cut-through and speed tests are listed in the table below.
 The design-review findings they cover are named in the last column.
@@ -755,6 +939,13 @@ Test                    Stimulus and checks                                     
                         bank, and fails at zero. Checks: ``s_axis_tready``
                         high in every cycle, no frame dropped or flagged,
                         every frame intact and in order
+``mc_spread_ready``     Ingress 1 sends 12 group frames of 2,048 bytes to ports   3.4, 7, DR-37
+                        1 and 2 at one beat per cycle. Then every ingress ``p``
+                        sends such frames to ports ``p+1`` and ``p+2`` in class
+                        ``p`` mod 8 at one beat per cycle, one frame fewer than
+                        the reset thresholds admit for certain and at most 12.
+                        Checks: ``s_axis_tready`` of every sender high in every
+                        cycle, no copy dropped
 ``mc_group_b2b``        Every port sends bursts of 2 to 6 frames with no idle      3.3, 7
                         cycle between them: group frames of one beat (1 to 32
                         bytes) and of two beats (33 to 64 bytes) and unicast
@@ -764,6 +955,12 @@ Test                    Stimulus and checks                                     
                         same port pair. The bursts are spaced so that at least
                         95% of the copies are certain of admission, and every
                         copy is checked by the reference model
+``ct_latency``          Four pairs, each an ingress cutting through to an idle    4.4, DR-1,
+                        egress port with 250 probes of 256 to 1,518 bytes,        DR-50
+                        beside random traffic of 64 to 1,518 bytes at 90% load
+                        between the other ports (Section 4). Checks: every probe
+                        cut through, first-beat latency at most 48 cycles and
+                        spread at most 4
 ``ct_link_conflict``    All pairs cut through, even ports at 100 Gb/s and odd     4.4, DR-4
                         ports at 50, 25 and 10 Gb/s, every port sending 129 to
                         256 bytes, then up to 1,518 bytes, to random targets
@@ -771,6 +968,18 @@ Test                    Stimulus and checks                                     
                         lower speed queue in a paused class, the egress is
                         raised to 100 Gb/s while one frame is still arriving,
                         then released. No frame may carry the error flag
+``ct_early_head``       Ingress 0 cuts through to port 1 at 25, 10, 50 and 100    4.3, 4.4, DR-54
+                        Gb/s in turn, with ports 0, 1 and 2 at the same speed.
+                        In each phase 10 frames of 1,518 bytes send their first
+                        12 beats back to back and every later beat ``n`` at
+                        ``n`` beat times of the line rate after the first beat,
+                        rounded down. They start into an idle port, and at 50
+                        Gb/s while port 1 still has 1 to 16 beats of a stored
+                        frame of ingress 2 to send. Checks: every frame cut
+                        through, every beat on its schedule and none held off,
+                        every frame intact, ``TX_UNDERRUN`` and ``TX_ERR`` zero
+                        on every port. The first-beat latencies of each phase
+                        are reported
 ``ct_short``            A cut-through frame declaring 10 cells ends after 5       4.4, DR-13
                         (or 4.75), its class paused while its ingress sends
                         30 more frames. The frame must be flagged or discarded
@@ -835,10 +1044,11 @@ Test                       Stimulus and checks                                  
                            ``FREE_CELLS`` must equal the buffer before each round
 =========================  ======================================================  ===============
 
-The tests of the rank of unstarted reads, the stored and cut-through starts
-and the cut-through write gap are listed in the table below. Each probes that
-the placement it builds was reached and fails otherwise, and every round is
-checked as in ``stored_crowd``.
+The tests of the rank of unstarted reads, the stored and cut-through starts,
+the placement of cells and the write gap and write wait of cut-through cells
+are listed in the table below. Each probes that the placement it builds was
+reached and fails otherwise, and every round is checked as in
+``stored_crowd``.
 
 ===========================  ======================================================  ===============
 Test                         Stimulus and checks                                     Specification
@@ -857,6 +1067,21 @@ Test                         Stimulus and checks                                
                              read is granted within ``2P + ceil(2P / 33)``
                              cycles and its frame leaves within that bound plus
                              the pause, choice and first-beat times
+``plain_start_wait``         Bank 0 emptied below a paused backlog. Three rounds,    4.3
+                             in each of which ingress 0 writes at half rate, into
+                             paused queues, one stored frame of 40 cells (24
+                             reduced) for every port but port 1, then 12 stored
+                             frames of 2 to 6 cells (8 reduced) for port 1. Written
+                             alone, a long frame has at most one cell in every
+                             ``S + 1`` in bank 0. The round fails unless bank 0
+                             holds three quarters of the long-frame cells the rule
+                             allows there and every first cell of port 1. After the
+                             release every start read of port 1 must be granted
+                             within the plain bound ``2P - 1 + ceil(2P / 16)``,
+                             widened by the bank 0 reads that the other ports and
+                             the due walker read can bring into the wait (81 cycles
+                             full, 15 reduced). The longest wait and the longest
+                             gap before a frame of port 1 are reported
 ``start_latency_crowd``      Ports 1 to 15 at 90% load of 24-cell stored frames      4.4, DR-50
                              meeting bank 0, idle port 0 receiving cut-through
                              probes whose first cell lies in bank 0. First beat
@@ -866,11 +1091,27 @@ Test                         Stimulus and checks                                
                              distinct banks and cell 2 in bank 2, released in one
                              cycle beside errored two-cell frames, at the reset
                              ``EGR_START`` (full build only)
+``short_spread_crowd``       Banks 0 to 2 emptied equally below a paused backlog.    4.3, DR-51
+                             Three rounds, in each of which ingress 0 writes at a
+                             quarter of its line rate, into paused queues, 6 stored
+                             frames of exactly 3 cells (257 to 320 bytes) for every
+                             port (8 reduced). The round fails unless three
+                             quarters of the third cells lie in one bank. Released
+                             on every port in one cycle
 ``short_spread_crowd_4``     ``short_spread_crowd`` with stored frames of 4 cells,   4.3, DR-51
                              positions 2 and 3 probed (full build only)
 ``ct_short_spread_crowd``    ``short_spread_crowd`` with cut-through frames of       4.4, DR-53
                              exactly 3 cells from ingress 0 at line rate, which
                              must never be held off
+``ct_paused_spread_crowd``   Banks 0 to 7 (0 to 2 reduced) emptied equally and       4.4, DR-53
+                             every pair allowed to cut through. Three rounds, in
+                             each of which every ingress in turn sends cut-through
+                             frames of exactly 8 cells (3 reduced) at line rate
+                             into paused queues, one frame at a time, 2 per ingress
+                             (4 reduced) to ports that move on with each frame. The
+                             round fails unless three quarters of the third cells
+                             lie in one bank and no ingress was held off. Released
+                             on every port in one cycle
 ``perf_perm_three_cells``    Permutation rounds with 257 to 384-byte stored frames   4.3, DR-52
                              to port 0 beside long stored frames of the same wire
                              time to the other ports. Port 0 against the ideal
@@ -881,6 +1122,27 @@ Test                         Stimulus and checks                                
                              line rate to the next port. No bank takes cut-through
                              cells in consecutive cycles while a bank is left
                              unwritten, and no underrun
+``ct_write_wait_crowd``      Three rounds, each with bank 0 emptied below a paused   4.4, DR-56
+                             backlog. Ingresses 0 to ``P-2`` send 32 frames each
+                             (48 reduced) of 513 to 768 bytes at line rate, cut
+                             through to the next of them and started 2 cycles
+                             apart, and ingress ``P-1`` sends errored two-cell
+                             frames to itself. The test fails unless at least one
+                             crowd of cut-through cells of three ingresses written
+                             to bank 0 at t, t + 2 and t + 4 had a next cell
+                             granted 3 or more request cycles after its first
+                             request. No writer may be held off. The write waits,
+                             the crowds reached and the smallest read leads,
+                             overall and at crowded cells, are reported
+``least_occupied_stored``    Bank 0 emptied below a paused backlog, with the cells   DR-43
+                             of every bank counted from the grants of the fill.
+                             Ingress 0 alone writes 6 stored frames of 40 cells (3
+                             reduced) at line rate into a paused queue of port 1.
+                             Each cell must lie in a bank holding no more than the
+                             least-occupied bank it may use, the banks of its
+                             packet's previous ``S`` cells left out, and at least
+                             half of them must find bank 0 two cells or more below
+                             bank 1
 ``least_occupied_two``       Banks 9 and 10 filled lowest, two stored 40-cell        4.4, DR-49
                              frames with first beats in one cycle. Each cell in
                              the least-occupied allowed bank, or in a bank the
@@ -889,6 +1151,16 @@ Test                         Stimulus and checks                                
                              frames of 8 cells for every port in paused queues,
                              cell ``k`` of every frame in bank ``k``, released
                              together. No underrun
+``ct_paused_spread_crowd2``  Bank 0 emptied below a paused backlog and every pair    4.4, DR-42
+                             allowed to cut through. Three rounds, in each of which
+                             every ingress in turn sends cut-through frames at line
+                             rate into paused queues, one frame at a time, first a
+                             frame of ``S + 2`` cells (9, reduced 4) for each port
+                             and then 3 two-cell frames per port (6 reduced). The
+                             round fails unless three quarters of the first cells
+                             lie in bank 0 and no ingress was held off. The share
+                             of the long frames' last cells in bank 0 is reported.
+                             Released on every port in one cycle
 ===========================  ======================================================  ===============
 
 3.1 Pause
@@ -1056,11 +1328,12 @@ whose ideal queue is always backlogged, and ports 2 to 15.
 5 Flow control, shaping, ECC and register tests
 ===============================================
 
-These tests are in ``dtm_tb_tests_qos.svh``. They use the harness, the models
-and the scoreboard of Section 2, and add monitors of their own at the pins of
-the block. Every frame a test builds is known at the egress by the first word
-of its payload, which the payload hash makes unique per frame number. Each test
-ends with the counter comparison of Section 2.5 unless stated otherwise.
+Most of these tests are in ``dtm_tb_tests_qos.svh``. They use the harness, the
+models and the scoreboard of Section 2, and add monitors of their own at the
+pins of the block. Every frame a test builds is known at the egress by the
+first word of its payload, which the payload hash makes unique per frame
+number. Each test ends with the counter comparison of Section 2.5 unless
+stated otherwise.
 
 5.1 Pin monitors and the upstream MAC
 -------------------------------------
@@ -1123,6 +1396,20 @@ Test                         Stimulus and checks                                
 ``pfc_hysteresis``           Ten 10-cell frames and one 72-cell frame into a paused            6.1, 6.3
                              queue, ``SHARED_SIZE`` 260, ``PG_DT`` 0, ``PG_MIN`` 0, XOFF
                              point 150. Rounds with ``XON_HYST`` 20 and 60
+``xoff_release``             ``SHARED_SIZE`` 42 and class 3 lossless. Port 0 is paused in      6.3, DR-39
+                             every class, and ingress 1 sends it 64-byte frames of class 3
+                             every 28 cycles until ``xoff_tx`` of group 3 rises, which must
+                             happen within 200 frames. After the last frame the model must
+                             still hold the group in XOFF and ``xoff_tx`` must stay high.
+                             Once the pause is lifted and the queue drained, ``FREE_CELLS``
+                             must return to the buffer within 2,000 cycles, and from 20
+                             cycles later ``xoff_tx`` must stay low for 3,000 cycles. Then
+                             class 2 is made lossless and ``PG_DT`` of group 2 is set to 6,
+                             so its XOFF point rounds to 0, and its ``xoff_tx`` must stay low
+                             on every port for 3,000 cycles with no frame sent to it.
+                             Throughout, ``xoff_tx`` of every lossless group must fall within
+                             20 cycles of the model placing the group below its XON level,
+                             and no lossless frame may be dropped
 ``pfc_mixed``                Classes 5 and 3 lossless and class 1 lossy, all into port 0.      6.3, 10.3
                              Class 3 is switched to lossy and back and the XOFF points
                              are changed, each by a commit under traffic. Checks: no drop
@@ -1219,6 +1506,9 @@ Test                         Stimulus and checks                                
 ``ecc``                      Bit flips in the buffer RAM model while frames are held           8, 10.4
                              (Section 5.6)
 ``counters``                 Counters and watermarks (Section 5.7)                             10.2, 10.4
+``counter_flush``            Queue counters read beside the counter sweep under line-rate      10.2
+                             traffic (Section 5.7). The other queues of the egress port must
+                             count nothing
 ``regs``                     Register map walk and the software header (Section 3.2)           10
 ===========================  ================================================================  ==============
 
