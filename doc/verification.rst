@@ -542,8 +542,8 @@ Test                   Stimulus and checks                                      
                        egress port, then lifts the pause while every ingress
                        sends errored one-beat frames (1 to 32 bytes, class and
                        group 7) with first beats 2 cycles apart. The first
-                       round keeps ``EGR_CFG`` at its reset value, the others
-                       write ``EGR_LOW`` 15 so that every read is urgent.
+                       round writes ``EGR_START`` 2 and ``EGR_LOW`` 3, the
+                       others ``EGR_LOW`` 15 so that every read is urgent.
                        Checks: ``s_axis_tready`` high in every cycle, no
                        flagged frame and no underrun beat, ``TX_UNDERRUN``,
                        ``TX_ERR`` and ``INT_STATUS`` bit 3 zero after each
@@ -558,8 +558,7 @@ Test                   Stimulus and checks                                      
                        with urgent reads, which hold the bank read ports while
                        the walker frees the one-cell discard jobs. Checks
                        as in ``urgent_hold`` but the rate, and ``FREE_CELLS``
-                       equal to the buffer at the end. With mutant M44 the
-                       walk FIFO overflow assertion of an ingress fires
+                       equal to the buffer at the end
 ``chain_fill``         Eight rounds with the backlog of ``discard_fill`` at 150   3.4, 8
                        copies per port, with ``EGR_CFG`` written as
                        ``EGR_START`` 2 and ``EGR_LOW`` 15. While it drains,
@@ -693,9 +692,8 @@ Test                   Stimulus and checks                                      
                        underrun beat, ``TX_UNDERRUN``, ``TX_ERR`` and
                        ``INT_STATUS`` bit 3 zero, every frame intact and in
                        order
-``ct_low_mark_crowd``  Three rounds. ``EGR_CFG`` is written with ``EGR_LOW`` 0,   4.4, DR-41
-                       1 and 2 in turn but not committed, so its reset value
-                       stays active. Bank 0 is emptied below a paused backlog,
+``ct_low_mark_crowd``  Three rounds with ``EGR_START`` 2 and ``EGR_LOW`` 0, 1     4.4, DR-41
+                       and 2 in turn. Bank 0 is emptied below a paused backlog,
                        and ingress 0 writes at half rate, into paused queues, 24
                        one-cell frames of 97 to 128 bytes (20 reduced) for each
                        of ports 12 to 15 (2 and 3 reduced). Ingresses 1 to 8 (1

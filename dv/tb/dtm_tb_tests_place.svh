@@ -308,6 +308,7 @@ task automatic test_ct_low_mark_crowd();
     int unsigned     bank;
     what = $sformatf("ct_low_mark_crowd EGR_LOW %0d", round);
     set_egr_cfg(2, round);
+    commit();
     mark_round(frames_before, queued);
 
     // One-cell frames of the readers in bank 0, paused

@@ -99,7 +99,7 @@ endtask
 // every port while every ingress sends errored one-beat frames every second
 // cycle. The egress ports drain at line rate, so their FIFOs stay low and
 // their reads urgent, while each errored frame becomes a one-cell discard job.
-// The first round keeps the reset value of EGR_CFG. The later rounds write
+// The first round writes EGR_START 2 and EGR_LOW 3. The later rounds write
 // EGR_LOW at 15, above the FIFO depth, so every read of the drain is urgent.
 task automatic test_urgent_hold();
   localparam int unsigned ROUNDS = 3;
