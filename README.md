@@ -41,7 +41,8 @@ The design is hand-written SystemVerilog for one 533 MHz clock on ASAP7.
   error log;
 - multicast by descriptor through a 4,096-entry group table with one replica
   per ingress port and one for register reads, reference counts per packet
-  and a 32-chain free walker;
+  and a free walker whose chains belong to each ingress port and bank, with
+  a pool shared by the banks' releases;
 - shared-pool admission with per-group minimums, dynamic shared and queue
   thresholds, descriptor limits per slice and per port, lossless headroom
   with XOFF and XON for priority flow control, WRED and ECN marking;
@@ -536,10 +537,8 @@ The architecture (Section 8.3) gives the stages and the placement rules.
 This is not a release. Every feature of the interface specification is in
 the RTL and wired to the top level of both builds, and every verdict that
 could have been a lost or corrupted frame has been traced to its cause
-(items 2 and 3). The block is not ready for release for four reasons.
-An ingress can be held off by other ports' chain jobs in its walker lane,
-which the interface specification does not allow, and `walk_lane_block`
-shows it on both builds (item 26). The read lead covers the reads of one bank only up to a budget, and the
+(items 2 and 3). The block is not ready for release for three reasons.
+The read lead covers the reads of one bank only up to a budget, and the
 placements beyond it that the distributor allows, such as nine stored starts
 with their fourth cells in one bank beside the due walker and release reads,
 or five starts at 2 cells of complete cut-through frames in one bank, can
