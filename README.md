@@ -275,11 +275,11 @@ tests every port sends to a different output in each round.
 | Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | every unit meets on this tree's RTL before the start age of cut-through frames, worst +10.7 ps (distributor), admission +52.6 ps, egress +477.9 ps; the egress and the ingress were not synthesized again with it (Synthesis, Known issues, item 26) | | `make synth` |
 | Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 4.0 and 333.2 ps setup, 47.8 and 0.0 ps hold, no DRC violation, with the read grant due at 1,100 ps (Layout) | `make pnr` |
 | Cell bank placed and routed (26,401 cells, 38 macros, die of 29,664 um²) | routed, slack 0 or more | | routed without DRC violations, setup 163.0 and 374.1 ps, hold 46.8 and 5.4 ps, 13,096 MB | `make pnr` |
-| Egress scheduler and replicator placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | under the budgets of this tree: 88.1 and 350.1 ps, 45.1 and 26.1 ps; 172.7 and 332.6 ps (timed again at outputs due at 1,407 ps), 47.9 and 7.8 ps (Layout) | `make pnr` |
-| Other units of the reduced build placed and routed | routed, slack 0 or more | | every unit and partition routes without a DRC violation and meets both corners under the budgets of this tree, five of them once their routed databases were timed again with split budgets (Layout, Known issues, item 7) | `make pnr` |
-| Gate-level checks of unit netlists from X and against RTL | pass | | reset from X passes on this tree's netlists of the read scheduler, the egress and the distributor, and on netlists of this tree before the Start level for admission, the link memory and the other units, the testbenches now sized from the netlist's ports; cell bank comparison (9,570 reads) passed after the earlier floorplan changes, not rerun (Known issues, item 9) | `make gate`, `make gate-units` |
+| Egress scheduler and replicator placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | under the budgets of this tree: 88.1 and 350.1 ps, 45.1 and 26.1 ps; 182.2 and 338.2 ps, 46.1 and 7.5 ps (Layout) | `make pnr` |
+| Other units of the reduced build placed and routed | routed, slack 0 or more | | every unit and partition routes without a DRC violation and meets both corners under the budgets of this tree as routed, none timed again (Layout, Known issues, item 7) | `make pnr` |
+| Gate-level checks of unit netlists from X and against RTL | pass | | reset from X passes on netlists of the read scheduler and the distributor with this tree's RTL, of the egress before its start age, and of admission, the link memory (before its chains per source) and the other units on the RTL before the Start level, the testbenches sized from the netlist's ports; cell bank comparison (9,570 reads) passed after the earlier floorplan changes, not rerun (Known issues, item 9) | `make gate`, `make gate-units` |
 | Reduced-build netlist (1,070,944 cells) from X through reset in Icarus | pass | | pass on the RTL before the walker's one-cell frees, not rerun | `make gate` |
-| Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | whole netlist not run (its Verilator build needs more than this machine). One unit's netlist at a time instead: both pass for this tree's netlists of the read scheduler, the egress and the distributor, and passed for every other unit on the RTL of earlier trees, seed 1 (Known issues, item 9) | `make gate-units` |
+| Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | whole netlist not run (its Verilator build needs more than this machine). One unit's netlist at a time instead: both pass for netlists of the read scheduler and the distributor with this tree's RTL and of the egress before its start age, and passed for every other unit on the RTL of earlier trees, seed 1 (Known issues, item 9) | `make gate-units` |
 | Continuous integration, `.ci/run` from a clean clone with an empty HOME | 30 min on 8 cores, within 120 min | 78.2 min on 2 cores (Building and testing); not measured on 8 cores (Known issues, item 16) | | `.ci/run` |
 
 ## Synthesis
@@ -379,62 +379,34 @@ gate-level runs. Ports sit one track apart on M4 and M5, and a floorplan hook
 lowers the utilization only when the ports need a longer perimeter.
 
 The units in the table below were routed under the budgets of this tree,
-each on a copy of its RTL in this tree before the start age of cut-through
-frames, which the egress and `ingress_main` have not been routed with, at most two at a time beside a CI
-run or the unit tests on cores of their own, with the peak memory of each
-run in its row. The read scheduler, the distributor, the egress, the cell
-bank and `control_shadow` were routed on this tree's final RTL and SDC,
-`admission_main`, `qm_slice_main`, `control_main` and `control_queues` on
-the tree before, the reference counts, `qm_slice_lanes`, the link memory,
-the cell assembly of the ingress and the admission counters on the tree
-before that, and the other rows on earlier trees, each with the same RTL of
-its unit and the same budgets of its ports as here. The units timed again
-were timed with OpenSTA on their routed databases, with the database's SDC
-replaced by the tree's and `syn/pnr/signoff.tcl` run again, by a script
-kept outside the tree, whose databases are not on this machine.
-The replicator was routed with outputs due at 750 ps and then timed again
-on its routed database with every output due at 1,407 ps, which is the
-figure in brackets. The intake missed the output budget of its staging heads
-by 15.4 ps at the slow corner, while the cell assembly took them with
-219.9 ps to spare, so 50 ps of the ingress cut moved to the intake (outputs
-due at 675 ps), and both routed databases were timed again with the new
-split, the figure in brackets for the intake. The link memory missed its
-output budget on `walk_ready`, `rel_ready` and `rel_free_valid` by up to
-349.1 ps, because these follow the walker's lane arbitration in the same
-cycle, so they were given split budgets and its routed database was timed
-again with them. `control_main` missed its output budget on the queue
-counters' read start by 119.9 ps, because it follows the AXI read
-handshake, so the read start and read queue got split budgets from their
-routed arrivals, and its routed database was timed again with them.
-`qm_slice_lanes` was timed again with the slice's new split budgets on its
-write enables, link index and allocation acknowledge. The figures in
-brackets are those of the database timed again. The reference counts and
-the cell assembly were routed with the split in place, and
-`control_queues` with every budget of this tree. The replicator and the
-egress scheduler now take `stream_ack` at 585 ps and `q_backlog` at
-500 ps, 116 and 31 ps later than in their runs, so every path from those
-inputs keeps at least 56.7 and 57.1 ps of setup slack at the slow corner.
-Their databases were not timed again. Every unit in the table routed
-without a DRC violation and meets both corners once timed again
-(`syn/pnr/check.sh`, slow and fast corner).
+at most two at a time beside a CI run or tests on cores of their own, with
+the peak memory of each run in its row. The egress, both partitions of the
+ingress, the replicator, the egress scheduler, `qm_slice_lanes`,
+`control_main` and the link memory were routed in one series of runs on
+this tree's RTL and SDC (the egress before the assertion `a_ct_start_need`
+was added to it, which synthesis ignores). The other rows come from runs on
+earlier trees, each with the same RTL of its unit and the same budgets of
+its ports as here. No routed database was timed again with other budgets
+after its run. Every unit in the table routed without a DRC violation and
+meets both corners (`syn/pnr/check.sh`, slow and fast corner).
 
 | Unit | Cells | Macros | Die (um²) | Setup slack (ps) | Hold slack (ps) | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|
 | Reference counts | 23,122 | 0 | 8,450.9 | 90.1 / 285.4 | 63.5 / 37.7 | 2,956 s | 7,188 MB |
-| Egress scheduler | 19,044 | 0 | 6,959.4 | 88.1 / 350.1 | 45.1 / 26.1 | 3,739 s | 6,412 MB |
-| Replicator | 18,826 | 0 | 6,519.1 | 498.6 / 956.0 (172.7 / 332.6) | 47.9 / 7.8 | 5,916 s | 6,244 MB |
+| Egress scheduler | 19,044 | 0 | 6,959.4 | 88.1 / 350.1 | 45.1 / 26.1 | 2,555 s | 6,456 MB |
+| Replicator | 18,826 | 0 | 6,519.1 | 182.2 / 338.2 | 46.1 / 7.5 | 3,101 s | 6,129 MB |
 | Read scheduler | 3,113 | 0 | 1,162.9 | 4.0 / 333.2 | 47.8 / 0.0 | 2,424 s | 3,602 MB |
-| Ingress, cell assembly (`ingress_main`) | 22,485 | 0 | 8,904.8 | 107.2 / 302.8 | 36.4 / 9.6 | 4,267 s | 9,093 MB |
+| Ingress, cell assembly (`ingress_main`) | 22,254 | 0 | 8,824.2 | 91.6 / 286.8 | 39.2 / 6.9 | 3,768 s | 7,887 MB |
 | Ingress, intake (`ingress_intake`) | 31,896 | 0 | 11,346.5 | -15.4 / 269.6 (34.6 / 319.6) | 49.3 / 8.4 | 6,007 s | 10,122 MB |
-| Link memory | 19,405 | 8 | 13,033.9 | -349.1 / -160.8 (78.6 / 248.6) | 40.8 / 11.1 | 3,633 s | 7,901 MB |
+| Link memory | 18,458 | 8 | 12,472.9 | 18.6 / 241.2 | 30.0 / 12.7 | 3,956 s | 7,877 MB |
 | Admission, counters (`admission_counters`) | 40,911 | 0 | 14,141.5 | 36.6 / 332.1 | 30.1 / 5.5 | 3,629 s | 13,085 MB |
-| Queue-manager slice, pools (`qm_slice_lanes`) | 38,436 | 0 | 14,274.5 | 296.5 / 393.6 (97.3 / 236.6) | 70.7 / 9.1 | 5,463 s | 11,879 MB |
+| Queue-manager slice, pools (`qm_slice_lanes`) | 38,436 | 0 | 14,274.5 | 88.7 / 232.6 | 55.3 / 11.7 | 2,584 s | 12,420 MB |
 | Admission, main (`admission_main`) | 36,290 | 0 | 12,338.1 | 2.8 / 204.0 | 29.7 / 6.6 | 8,239 s | 12,242 MB |
 | Distributor | 5,606 | 16 | 14,216.3 | 226.5 / 361.5 | 53.8 / 10.7 | 5,471 s | 4,593 MB |
-| Control, main (`control_main`) | 35,125 | 0 | 13,211.4 | -119.9 / -56.7 (17.4 / 218.3) | 40.3 / 8.4 | 5,487 s | 12,098 MB |
+| Control, main (`control_main`) | 35,125 | 0 | 13,211.4 | 8.7 / 211.3 | 39.4 / 7.2 | 2,536 s | 12,601 MB |
 | Control, queue counters (`control_queues`) | 42,286 | 10 | 19,161.5 | 37.0 / 234.5 | 30.4 / 10.5 | 7,405 s | 15,165 MB |
 | Queue-manager slice, main (`qm_slice_main`) | 47,145 | 0 | 15,381.5 | 7.4 / 66.4 | 21.8 / 11.1 | 9,298 s | 14,238 MB |
-| Egress | 7,341 | 23 | 17,755.2 | 240.6 / 371.1 | 58.2 / 8.0 | 5,118 s | 8,016 MB |
+| Egress | 7,726 | 23 | 18,000.9 | 174.1 / 334.9 | 43.3 / 9.6 | 2,962 s | 7,791 MB |
 | Cell bank | 26,401 | 38 | 29,664.3 | 163.0 / 374.1 | 46.8 / 5.4 | 5,539 s | 13,096 MB |
 | Control, shadow registers (`control_shadow`) | 43,343 | 0 | 17,133.8 | 118.6 / 363.9 | 27.8 / 7.9 | 9,612 s | 16,383 MB |
 
@@ -451,14 +423,21 @@ slice's cut is checked from both sides as well. The read scheduler's grant
 passes the bank picks of its five urgent levels and the port precedence,
 and its output budget for `rd_gnt` is 776 ps, so the grant arrives at the
 egress at 1,100 ps. Routed, it meets that budget with 4.0 ps to spare and
-holds with exactly 0 ps at the fast corner, and the egress takes `rd_gnt` at
-1,100 ps with 240.6 ps to spare. The walker grant keeps 1,020 ps, which the
-link memory was timed with.
+holds with exactly 0 ps at the fast corner, and the egress was routed with
+`rd_gnt` arriving at 1,100 ps (worst setup slack 174.1 ps). The walker grant keeps 1,020 ps, which the
+link memory was timed with. The link memory's `walk_ready`, `rel_ready` and
+`rel_free_valid` leave on split budgets, because they follow the job offers
+and the read frees of the same cycle, and `rel_ready` also passes the
+release pool's round robin over the banks. Its worst setup path keeps 18.6 ps
+at the slow corner, `control_main` 8.7 ps.
 
 The cell bank routed alone in 13,096 MB, and `control_shadow` beside the
 read scheduler in 16,383 MB. Each of them needs most of the machine's
 memory, so the egress was stopped in detailed routing while
-`control_shadow` routed, and run again afterwards.
+`control_shadow` routed, and run again afterwards. `qm_slice_lanes` and
+`control_main` routed alone on four cores. A first run of the intake beside
+the link memory was stopped by the kernel in detailed routing at 7.4 GB,
+while a synthesis and a CI build ran beside them, and was run again.
 
 A unit of more than about 50,000 cells is brought under that size first.
 The link memory and the distributor lower the wrapper's bound to 1,024 bits
@@ -665,14 +644,11 @@ or `make test-extended`.
    meets both corners under budgets that add up with the budget of the port
    it connects to (architecture, Section 8.2), every output holds for 50 ps,
    and the chip ready outputs are gated by copies of the reset
-   synchronizer's last stage (Layout). The link memory, `qm_slice_lanes`,
-   `control_main`, the intake of the ingress and the replicator meet only
-   once their routed databases were timed again with split budgets set from
-   their routed arrivals, and the replicator and the egress scheduler take
-   `stream_ack` and `q_backlog` later than in their runs, which is bounded
-   from their routed slack and not timed again. Those databases and the
-   script that timed them are not on this machine, so those figures cannot
-   be reproduced from the tree alone. Three paths cross a cut without a flop
+   synchronizer's last stage (Layout). The units that once met only after
+   their routed databases were timed again with split budgets (the link
+   memory, `qm_slice_lanes`, `control_main`, the intake of the ingress and
+   the replicator), and the egress scheduler, were routed again with the
+   SDC of this tree and meet as routed. Three paths cross a cut without a flop
    on either side (the admission limit compare, the slice's `alloc_valid`
    after `alloc_taken`, and the ingress staging heads), and each is timed
    only in parts through the split budgets and as a whole in `make synth`
@@ -962,14 +938,13 @@ or `make test-extended`.
     The egress and the ingress were not synthesized or laid out again with
     the age and its 9-bit compare, so their figures in Synthesis and Layout
     are of the RTL before it, and no gate-level run has their new netlists.
-    An ingress can be held off by chain jobs of other sources of its walker
-    lane that wait for a busy bank (DR-55). `walk_lane_block` holds
-    `s_axis_tready[4]` low for 1,094 of 1,291 cycles on the full build and
-    `s_axis_tready[0]` for 178 of 334 on the reduced build while none of
-    the port's cells lies in a bank that an egress port reads, which
-    interface specification Section 3.4 does not allow. Both entries fail
-    and are listed, and the lanes are not changed yet (a chain and a job
-    entry per source of a lane would mend it). On the reduced build the
+    An ingress could be held off by chain jobs of other sources of its
+    walker lane that waited for a busy bank (DR-55). `walk_lane_block`
+    held `s_axis_tready[4]` low for 1,094 of 1,291 cycles on the full
+    build and `s_axis_tready[0]` for 178 of 334 on the reduced build
+    while none of the port's cells lay in a bank that an egress port
+    reads. The lanes are gone (item 27), and the test holds
+    `s_axis_tready` high on both builds. On the reduced build the
     test reaches its case only with 20 two-cell multicast frames in its
     backlog, not with 16 or 24. The write wait of a withheld and held
     cut-through cell (DR-56) was predicted to leave a read about 1 cycle of
@@ -977,3 +952,30 @@ or `make test-extended`.
     the full build (34 to 53 times on seeds 1 to 3 on the RTL before the
     start age) and measures at least 8 cycles of lead there (7 before),
     with no underrun, so the fault has not been shown.
+27. The free walker has no job lanes. Every ingress port owns 7 chains,
+    every bank 2 for its multi-cell releases, and a pool of one chain per
+    bank takes the releases of a bank whose own chains are busy (160
+    chains on the full build, 40 on the reduced build). Each bank slot is
+    refilled round robin over the chain owners and then over the chains of
+    the chosen owner, and the walker's pointer returns come per bank, so
+    the read tag no longer names a chain (architecture, Section 4.6). A
+    port can have at most 7 chain jobs of frames of up to 72 cells running
+    at once at one beat per cycle, so its chains take every job at once
+    while no slot request waits, and `walk_source_lengths` sends the
+    falling series of frame lengths that reaches that count from every
+    port with `s_axis_tready` high throughout. A review of the new text
+    (design review, Section 9) found four faults of moderate severity in
+    its first form, which had 2 chains for every source and a slot round
+    robin over all chains (DR-57 to DR-60), and all four are mended. The
+    pool and the owner round robin are checked by the unit tests
+    `release_pool` and `slot_fair` only, and no top-level test gathers
+    release heads in one emptied bank as DR-57 describes.
+    `walk_release_block` was written to hold release jobs of bank 0 behind
+    busy reads beside ports that discard into idle banks, and it fails on
+    both builds only in its check that the case was reached, because the
+    walker now frees those jobs before any of them waits through the
+    window (full build: ingress 4 writes only one cell before one lies in
+    a read bank; reduced build: bank 0 is open in 20 cycles for 20 release
+    jobs). Both entries stay listed. The link memory's `rel_ready` now
+    passes the pool's round robin over the banks, in the same cycle as the
+    job, within its split output budget (Layout).
