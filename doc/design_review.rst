@@ -54,7 +54,7 @@ Two moderate findings of the first review are listed below.
 ID      Failing case                                        Fix or reason for none                              Covered by
 ======  ==================================================  ==================================================  ==========================================
 DR-11   The free walker followed one chain at a time and    The walker keeps 32 chains in four lanes (see       Superseded by DR-16: the walker now keeps
-        freed 0.14 cells per cycle.                         DR-16).                                             32 chains. ``unit_free_walker_rate``.
+        freed 0.14 cells per cycle.                         DR-16).                                             more chains (Section 9). ``unit_free_walker_rate``.
 DR-12   Group-table reads have no margin at the AXI burst   Superseded by DR-20: every port has its own         ``top_mc_line_rate``,
         rate (8 per cycle against 8).                       replica, so reads have 16 slots against 8 needed.   ``top_mc_group_b2b``.
 ======  ==================================================  ==================================================  ==========================================

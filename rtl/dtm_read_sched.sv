@@ -397,7 +397,7 @@ module dtm_read_sched #(
     end
   end
 
-  // A walker read carries its chain index in the tag and port 0.
+  // A walker read carries the walker's tag, 0, and port 0.
   always_ff @(posedge clk) begin
     for (int b = 0; b < Banks; b++) begin
       bank_walker_q[b] <= !bank_port_win[b];

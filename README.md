@@ -175,10 +175,16 @@ are given in the table below.
 All figures are from seed 1 unless a row names its seeds, with flops and
 RAMs starting from random values. The figures of rows that name `make test`
 come from the logs of the 2-core `.ci/run` of this tree, and those that name
-`make test-extended` from one run of `make test-extended` on this tree's
-RTL, in which every entry passed except the four listed failures
-(`start_latency_crowd`, `ct_paused_crowd` and both builds of
-`walk_lane_block`). The rows of `make synth`, `make pnr` and `make gate`
+`make test-extended` from one run of `make test-extended` on the RTL before
+the walker's chains per source (Known issues, item 27), in which every entry
+passed except the four listed failures (`start_latency_crowd`,
+`ct_paused_crowd` and both builds of `walk_lane_block`). The full-build
+figures of the walker, release and multicast rows come instead from one run
+of fifteen of its entries on this tree's RTL (`walk_lane_block`,
+`walk_lane_block_many`, `walk_release_block`, `walker_mix`,
+`release_meet`, `release_meet_max`, `release_starve`, `mc_line_rate`,
+`mc_jumbo_all`, `mc_broadcast`, `mc_err`, `mc_reset`, `mc_link_conflict`,
+`urgent_crowd` and `ct_low_mark_crowd`). The rows of `make synth`, `make pnr` and `make gate`
 name their runs, and the gate-level rows name the tree of each netlist.
 The throughput tests offer every port its line rate (23.45 bytes per
 cycle at 100 Gb/s and 533 MHz, 20 bytes of preamble and gap per frame) and
@@ -226,9 +232,9 @@ tests every port sends to a different output in each round.
 | Large-frame backlogs drained with urgent reads beside errored one-beat frames on every port, `s_axis_tready` high, no underrun | pass | pass on seed 1, and on seeds 2 and 3 on an earlier tree | pass on seed 1, egress at 99.6% of line rate while draining, and on seeds 2 and 3 on an earlier tree | `make test` (`urgent_hold`) |
 | One-cell multicast copies drained beside errored one-beat frames on every port, `s_axis_tready` high | pass | pass on seed 1, and on seeds 2 and 3 on an earlier tree | pass on seeds 1 and 4, and on seeds 2, 3 and 5 to 10 on an earlier tree | `make test` (`discard_fill`) |
 | Errored two-cell frames at line rate beside one-cell multicast drains with urgent reads, discard-job queues filled, no frame lost | pass | pass on seed 1, all 16 queues filled, `s_axis_tready` low in runs of up to 28 cycles (Known issues, item 1), and on seeds 2 and 3 on an earlier tree | pass on seed 1, no queue filled | `make test` (`chain_fill`) |
-| Aligned stored backlogs released on every port at once, and cut-through frames at line rate written mostly into one bank, beside errored two-cell frames, no underrun | pass | pass on seed 1, 13.1% to 13.3% of the cut-through cells in bank 0, and on seeds 2 to 10, 12.6% to 13.5% of the cut-through cells in bank 0 over the ten seeds | pass on seeds 1 to 5 | `make test` (reduced), `make test-extended` (full and further seeds) (`urgent_crowd`) |
-| Releases of one-cell copy pairs meeting errored one-cell frames at one bank, `s_axis_tready` high | pass | pass on seeds 1, 2 and 3, no discard-job queue ever holds a job (Known issues, item 1) | pass on seeds 1 to 5, no discard-job queue ever holds a job | `make test` (reduced), `make test-extended` (full) (`release_meet`) |
-| One-cell copies of bank 0 drained on every egress port beside errored one-cell frames at line rate, `s_axis_tready` high in every cycle | pass | pass on seeds 1, 2 and 3 | pass on seeds 1 to 5 | `make test` (reduced), `make test-extended` (full) (`release_meet_max`) |
+| Aligned stored backlogs released on every port at once, and cut-through frames at line rate written mostly into one bank, beside errored two-cell frames, no underrun | pass | pass on seed 1, 12.8% and 13.1% of the cut-through cells in bank 0, and on seeds 2 to 10 on the RTL before the chains per source, 12.6% to 13.5% over those seeds | pass on seeds 1 to 5 | `make test` (reduced), `make test-extended` (full and further seeds) (`urgent_crowd`) |
+| Releases of one-cell copy pairs meeting errored one-cell frames at one bank, `s_axis_tready` high | pass | pass on seed 1, and on seeds 2 and 3 on the RTL before the chains per source, no discard-job queue ever holds a job (Known issues, item 1) | pass on seeds 1 to 5, no discard-job queue ever holds a job | `make test` (reduced), `make test-extended` (full) (`release_meet`) |
+| One-cell copies of bank 0 drained on every egress port beside errored one-cell frames at line rate, `s_axis_tready` high in every cycle | pass | pass on seed 1, and on seeds 2 and 3 on the RTL before the chains per source | pass on seeds 1 to 5 | `make test` (reduced), `make test-extended` (full) (`release_meet_max`) |
 | Stored reads of every port crowded on one bank at line rate, repeated, long frames included, no underrun | pass | pass on seeds 1, 2 and 3, 20.0% of each round's cells in bank 0 where 90.6% to 93.4% were before the cells of a packet were kept apart (Known issues, item 18) | pass on seeds 1 to 5 | `make test` (reduced), `make test-extended` (full and further seeds) (`stored_crowd`) |
 | Multicast at one beat per cycle from one port, and from every port to groups of two ports, `s_axis_tready` high | pass | pass | pass, where the earlier RTL held `s_axis_tready[1]` low for 109 cycles | `make test` (`mc_spread_ready`) |
 | A lossless group released once it empties with its XOFF point below `XON_HYST`, and never raised at an XOFF point of 0 | pass | pass | pass | `make test` (`xoff_release`) |
@@ -244,7 +250,7 @@ tests every port sends to a different output in each round.
 | Cut-through frames from paused queues crowding one bank, no underrun | pass | fails before the release, its cells no longer crowd bank 0 (Known issues, item 18) | fails the same way | `make test` (reduced), `make test-extended` (full) (`ct_paused_crowd`) |
 | Three-cell stored frames of every port with their last cells in one bank, no underrun | pass | pass, 128 of 128 last cells in bank 2 once waiting cells take the least-occupied allowed bank, the frames starting whole (Known issues, item 18) | pass | `make test` (reduced), `make test-extended` (full) (`short_crowd`) |
 | Three-cell stored frames of every port with their last cells crowded on one bank by the placement rule, no underrun | pass | pass on seeds 1 to 3, 96 of 96 last cells in bank 2 in every round, with stored frames of up to 3 cells started whole (Known issues, item 18) | pass on seed 1, 32 of 32 last cells of each round in one bank, and on seeds 2 and 3 on an earlier tree | `make test` (reduced), `make test-extended` (full and further seeds) (`short_spread_crowd`) |
-| Cut-through reads crowded on one bank at `EGR_LOW` 0, 1 and 2, no underrun | pass | pass on seed 1, and on seeds 2 and 3 on an earlier tree, with every read of a started frame urgent at its held level (Known issues, item 17) | pass on seed 1, and on seeds 2 and 3 on an earlier tree | `make test` (reduced), `make test-extended` (full) (`ct_low_mark_crowd`) |
+| Cut-through reads crowded on one bank at `EGR_LOW` 0, 1 and 2, no underrun | pass | pass on seed 1 (Known issues, item 17). Earlier runs, seeds 2 and 3 among them, wrote the marks without a commit and so ran at the reset `EGR_CFG` | pass on seed 1, with the same caveat for the earlier runs | `make test` (reduced), `make test-extended` (full) (`ct_low_mark_crowd`) |
 | Complete 9-cell cut-through frames of every port in paused queues, first cells and ninth cells in bank 0, released together, no underrun | pass | pass on seeds 1 to 3, every first cell and 16 of 16 ninth cells in bank 0 in every round (Known issues, item 18) | pass on seed 1, and on seeds 2 and 3 on an earlier tree | `make test` (reduced), `make test-extended` (full and further seeds) (`ct_paused_spread_crowd2`) |
 | Start reads of one port's stored frames in a bank crowded by other ports' long frames, longest wait | 81 cycles (15 reduced), no underrun | 15 on seed 1, 13 and 12 on seeds 2 and 3 | 3 on seed 1 | `make test` (reduced), `make test-extended` (full) (`plain_start_wait`) |
 | Cells of 40-cell stored frames placed in the least-occupied bank they may use | pass | pass on seed 1, 240 of 240 cells, and on seeds 2 and 3 on an earlier tree (Known issues, item 18) | pass on seed 1, 120 of 120 cells, and on seeds 2 and 3 on an earlier tree | `make test` (reduced), `make test-extended` (full) (`least_occupied_stored`) |
@@ -263,16 +269,19 @@ tests every port sends to a different output in each round.
 | Complete 8-cell cut-through frames of every port in paused queues, cell `k` of every frame in bank `k`, released together, no underrun | pass | pass | pass | `make test` (reduced), `make test-extended` (full) (`ct_paused_crowd_fill`) |
 | Cut-through frames with their first 12 beats back to back and the rest on the line-rate schedule, at 25, 10, 50 and 100 Gb/s, no underrun | pass | pass on seeds 1 and 2 (seed 2 run outside the lists on this RTL), first-beat latency 74, 164, 44 and 36 cycles. On the RTL before the start age every frame at 25 and 10 Gb/s underran (Known issues, item 26) | pass on seeds 1 and 2 (seed 2 outside the lists), the same latencies | `make test` (reduced), `make test-extended` (full) (`ct_early_head`) |
 | Cut-through cells of a bank-0 crowd whose next cell is granted late, no underrun | pass | pass on seed 1, the crowd with a late next cell reached 34 times, smallest read lead there 8 cycles, and on seeds 2 and 3 on this tree's RTL before the start age | pass, the crowd reached 3 times | `make test` (reduced), `make test-extended` (full) (`ct_write_wait_crowd`) |
-| Chain jobs of one ingress in a walker lane whose other sources wait for a busy bank, `s_axis_tready` high while none of its cells waits for a read | pass | fails on seed 1, `s_axis_tready[4]` low for 1,094 of 1,291 cycles, and on seed 2 on this tree's RTL before the start age (Known issues, item 26) | fails on seed 1, `s_axis_tready[0]` low for 178 of 334 cycles, and on seed 2 on this tree's RTL before the start age | `make test-extended` (`walk_lane_block`) |
-| Top-level tests | | the 43 full-build entries of `make test` pass in the timed CI run of this tree. In one run of `make test-extended` on this tree's RTL, 90 of its 94 entries pass and the four listed fail: `start_latency_crowd`, `ct_paused_crowd` and both builds of `walk_lane_block` (Known issues, items 17, 18 and 26) | 121 of 125 pass, the 4 listed fail | `make test`, `make test-extended` |
-| Unit tests (six units) | | | 70 of 70 pass | `make test` |
+| Chain jobs of one ingress beside other ports' chain jobs waiting for a busy bank, one blocker per build and three, `s_axis_tready` high while none of its cells waits for a read | pass | pass on seed 1, `s_axis_tready[4]` high in all 178 cycles of the case while ingresses 8 and 12 wait for their own cells (low 191 and 192 cycles), and in all 187 with three blockers. On the RTL with job lanes it was low for 1,094 of 1,291 (Known issues, item 26) | pass on seed 1, `s_axis_tready[0]` high in all 178 cycles of the case, and in all 129 with three blockers. On the RTL with job lanes it was low for 178 of 334 (Known issues, item 26) | `make test` (reduced), `make test-extended` (full) (`walk_lane_block`, `walk_lane_block_many`) |
+| Errored two- and three-cell frames at one beat per cycle on every port into an empty buffer, `s_axis_tready` high | pass | pass, 300 frames of each length per port, no low cycle, discard-job queue peak 1 | pass, the same | `make test` (`walk_source_rate`) |
+| Errored frames in runs of falling length (41, 21, 11, 6, 3, 2 and 2 cells, also behind a 9,216-byte frame) at one beat per cycle, one port and then every port, `s_axis_tready` high | pass | pass, 86 frames per port, no low cycle, discard-job queue peak 1 for one port and 2 for every port | pass, no low cycle, queue peak 1 | `make test` (`walk_source_lengths`) |
+| Release jobs of a bank held by busy reads beside ports discarding into idle banks, `s_axis_tready` high on those ports | pass | fails its check that the case was reached (ingress 4 writes only one cell before one in a read bank), ingresses 0, 4, 8 and 12 high in all 168 cycles | fails its check that the case was reached (bank 0 open in 20 cycles for 20 release jobs), ports 0 and 1 high in all 165 cycles (Known issues, item 27) | `make test` (reduced), `make test-extended` (full) (`walk_release_block`) |
+| Top-level tests | | the 45 full-build entries of `make test` pass in the timed CI run of this tree. Of `make test-extended`, 90 of 94 entries passed in one run on the RTL before the walker's chains per source and the four listed failed (`start_latency_crowd`, `ct_paused_crowd` and both builds of `walk_lane_block`), and of the fifteen entries rerun on this tree's RTL, 14 pass and `walk_release_block` fails as listed (Known issues, items 17, 18, 26 and 27) | 125 of 130 pass, the 5 listed fail | `make test`, `make test-extended` |
+| Unit tests (six units) | | | 73 of 73 pass | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
 | Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 895 s of CPU time in all in the timed CI run, the distributor proof 336 s against the limit of 900 s | | `make formal` |
 | RTL line and branch coverage, unit and reduced-build tests | 90% | | 98.65% of lines and 99.53% of branches, from the data of the timed CI run of this tree with the constant gate functions of the egress excluded; that run reported 98.06% and 98.84% before the exclusion was added | `make coverage` |
 | Cover points of the verification plan | all hit | | 10 of 10 hit | `make coverage` |
 | Mutants killed, deliberate one-line faults | 30 | 72 rows, 70 of the 70 rows with a CI mark killed by `make mutants` in the timed CI run of this tree; two rows waived, M90 and M91 (the whole start of short stored frames), because at the reset `EGR_START` of 3 that start changes nothing (Known issues, item 18) | | `make mutants` |
-| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | every unit meets on this tree's RTL before the start age of cut-through frames, worst +10.7 ps (distributor), admission +52.6 ps, egress +477.9 ps; the egress and the ingress were not synthesized again with it (Synthesis, Known issues, item 26) | | `make synth` |
+| Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | every unit but the link memory meets on this tree's RTL, worst +10.7 ps (distributor); the link memory misses by 800.4 ps with 5,642 failing endpoints in its walker (Synthesis, Known issues, item 28) | | `make synth` |
 | Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 4.0 and 333.2 ps setup, 47.8 and 0.0 ps hold, no DRC violation, with the read grant due at 1,100 ps (Layout) | `make pnr` |
 | Cell bank placed and routed (26,401 cells, 38 macros, die of 29,664 um²) | routed, slack 0 or more | | routed without DRC violations, setup 163.0 and 374.1 ps, hold 46.8 and 5.4 ps, 13,096 MB | `make pnr` |
 | Egress scheduler and replicator placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | under the budgets of this tree: 88.1 and 350.1 ps, 45.1 and 26.1 ps; 182.2 and 338.2 ps, 46.1 and 7.5 ps (Layout) | `make pnr` |
@@ -293,37 +302,40 @@ input starts at the measured arrival of the unit output that drives it plus
 50 ps, iterated until the arrivals settle (architecture, Section 3.1). Chip
 inputs start at 150 ps and chip outputs are due at 938 ps. The top is the sum
 of its units. The table below comes from one whole run of `make synth` on
-this tree's RTL before the start age of cut-through frames, which changes
-only the egress and the ingress (Known issues, item 26) (about 6,400 s with `SYN_JOBS=2` on two cores beside two
-layout flows, a CI run and top-level tests). `syn/sta_unit.tcl` sets no false path from `rst_n`, and `syn/time_units.sh` found no data
-path from it in any unit (`reset_data_paths` 0 in all twelve reports).
+this tree's RTL (7,865 s with `SYN_JOBS=2` on two cores beside layout flows,
+a CI run and top-level tests). `syn/sta_unit.tcl` sets no false path from
+`rst_n`, and `syn/time_units.sh` found no data path from it in any unit
+(`reset_data_paths` 0 in all twelve reports).
 
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Worst slack (ps) | Failing endpoints | Worst path |
 |---|---|---|---|---|---|---|---|---|
 | buffer | 1 | 1,040,267 | 89,136 | 16 | 133,391 | +796.3 | 0 | bank read data to a bank flop |
 | distributor | 1 | 66,560 | 5,104 | 32 | 8,549 | +10.7 | 0 | distributor flop to a prefetch flop |
-| admission | 1 | 585,272 | 27,908 | 0 | 69,291 | +52.6 | 0 | counter flop to counter flop |
-| qm_slice | 8 | 85,370 | 8,262 | 24 | 10,683 | +116.3 | 0 | slice flop to an enqueue-arbiter flop |
-| link_memory | 1 | 91,868 | 9,508 | 16 | 11,941 | +256.2 | 0 | free-walker flop to a free-walker flop |
+| admission | 1 | 586,152 | 27,908 | 0 | 69,363 | +55.2 | 0 | counter flop to counter flop |
+| qm_slice | 8 | 86,158 | 8,262 | 24 | 10,726 | +68.1 | 0 | slice flop to an enqueue-arbiter flop |
+| link_memory | 1 | 266,857 | 15,812 | 16 | 30,626 | -800.4 | 5,642 | free-walker flop to a free-walker flop (Known issues, item 28) |
 | mc_refcount | 1 | 42,755 | 4,336 | 16 | 5,266 | +71.3 | 0 | input flop to a count |
-| egress | 16 | 7,993 | 1,201 | 1 | 1,057 | +477.9 | 0 | `rd_gnt` to the read engine |
-| ingress | 16 | 47,373 | 9,584 | 0 | 7,067 | +100.7 | 0 | intake flop to the cell queue |
+| egress | 16 | 8,678 | 1,237 | 1 | 1,128 | +543.1 | 0 | `rd_gnt` to the read engine |
+| ingress | 16 | 46,960 | 9,593 | 0 | 7,067 | +170.9 | 0 | intake flop to the cell queue |
 | egress_sched | 16 | 16,725 | 1,686 | 0 | 2,252 | +432.6 | 0 | scheduler flop to a maximum shaper |
 | replicator | 1 | 35,221 | 7,248 | 17 | 5,065 | +960.2 | 0 | `stream_ack` to a stream flop |
-| read_sched | 1 | 60,175 | 736 | 0 | 6,305 | +438.2 | 0 | `rd_req` to a scheduler flop |
-| control | 1 | 648,328 | 80,107 | 1 | 89,091 | +225.7 | 0 | queue counter flop to queue counter flop |
-| top |  | 4,406,862 | 489,715 | 306 | 580,370 | +10.7 | 0 | distributor |
+| read_sched | 1 | 59,238 | 736 | 0 | 6,133 | +398.6 | 0 | `rd_req` to a scheduler flop |
+| control | 1 | 643,382 | 80,107 | 1 | 88,664 | +181.3 | 0 | queue counter flop to queue counter flop |
+| top |  | 4,587,504 | 496,739 | 306 | 600,014 | -800.4 | | link memory |
 
-Every unit meets 1,876 ps. The distributor's worst path runs from one of
-its own flops into a bank's prefetch pointer. The read scheduler's Start level and port precedence add
-about 42 ps to its same-cycle grant, which the egress takes at a later
-arrival (Layout). The admission counters add their returns and
-charges in carry-save trees, and control's queue counters, its ECC log and
-its error counts add their terms in carry-save trees with a prefix adder.
+Every unit but the link memory meets 1,876 ps. The link memory misses by
+800.4 ps on the full build, where its walker has 160 chains and 33 chain
+owners per bank slot (Known issues, item 28). The distributor's worst path
+runs from one of its own flops into a bank's prefetch pointer. The read
+scheduler's Start level and port precedence add to its same-cycle grant,
+which the egress takes at a later arrival (Layout). The admission counters
+add their returns and charges in carry-save trees, and control's queue
+counters, its ECC log and its error counts add their terms in carry-save
+trees with a prefix adder.
 
 The distributor's second free-row list per bank adds 16 macros and 576 flops
 to it. Admission's walker returns add 640 flops, and its worst path is inside
-the counters (+52.6 ps). Control's registered shadow
+the counters (+55.2 ps). Control's registered shadow
 read word adds 32 flops, and its queue counters stay the worst path of the
 build. The slice's `stream_ack` passes two gates from its hold flops into
 the replicator, and that path is timed only through the settled arrivals,
@@ -397,7 +409,7 @@ meets both corners (`syn/pnr/check.sh`, slow and fast corner).
 | Replicator | 18,826 | 0 | 6,519.1 | 182.2 / 338.2 | 46.1 / 7.5 | 3,101 s | 6,129 MB |
 | Read scheduler | 3,113 | 0 | 1,162.9 | 4.0 / 333.2 | 47.8 / 0.0 | 2,424 s | 3,602 MB |
 | Ingress, cell assembly (`ingress_main`) | 22,254 | 0 | 8,824.2 | 91.6 / 286.8 | 39.2 / 6.9 | 3,768 s | 7,887 MB |
-| Ingress, intake (`ingress_intake`) | 31,896 | 0 | 11,346.5 | -15.4 / 269.6 (34.6 / 319.6) | 49.3 / 8.4 | 6,007 s | 10,122 MB |
+| Ingress, intake (`ingress_intake`) | 31,896 | 0 | 11,346.5 | 9.2 / 319.3 | 51.2 / 9.8 | 2,580 s | 10,564 MB |
 | Link memory | 18,458 | 8 | 12,472.9 | 18.6 / 241.2 | 30.0 / 12.7 | 3,956 s | 7,877 MB |
 | Admission, counters (`admission_counters`) | 40,911 | 0 | 14,141.5 | 36.6 / 332.1 | 30.1 / 5.5 | 3,629 s | 13,085 MB |
 | Queue-manager slice, pools (`qm_slice_lanes`) | 38,436 | 0 | 14,274.5 | 88.7 / 232.6 | 55.3 / 11.7 | 2,584 s | 12,420 MB |
@@ -429,7 +441,7 @@ link memory was timed with. The link memory's `walk_ready`, `rel_ready` and
 `rel_free_valid` leave on split budgets, because they follow the job offers
 and the read frees of the same cycle, and `rel_ready` also passes the
 release pool's round robin over the banks. Its worst setup path keeps 18.6 ps
-at the slow corner, `control_main` 8.7 ps.
+at the slow corner, `control_main` 8.7 ps and the intake 9.2 ps.
 
 The cell bank routed alone in 13,096 MB, and `control_shadow` beside the
 read scheduler in 16,383 MB. Each of them needs most of the machine's
@@ -499,8 +511,8 @@ In the ingress the staging heads pass the staging buffer's read select, and
 the stage pops follow them in the same cycle.
 
 Each of the three paths lies inside one unit in `make synth`, which times
-them without wires and meets 1,876 ps in admission (+52.6 ps), in the slice
-(+116.3 ps) and in the ingress (+100.7 ps). The cell bank's die is sized to
+them without wires and meets 1,876 ps in admission (+55.2 ps), in the slice
+(+68.1 ps) and in the ingress (+170.9 ps). The cell bank's die is sized to
 its macros, 352.0 by 84.3 um at 52% utilization and a core aspect of 0.23,
 with channels of at least 8.64 um.
 
@@ -516,8 +528,10 @@ The architecture (Section 8.3) gives the stages and the placement rules.
 This is not a release. Every feature of the interface specification is in
 the RTL and wired to the top level of both builds, and every verdict that
 could have been a lost or corrupted frame has been traced to its cause
-(items 2 and 3). The block is not ready for release for three reasons.
-The read lead covers the reads of one bank only up to a budget, and the
+(items 2 and 3). The block is not ready for release for four reasons.
+The link memory misses 1,876 ps by 800.4 ps in full-build synthesis, because
+the walker's chains per source put a wide owner pick into the same cycle as
+a pointer return (item 28). The read lead covers the reads of one bank only up to a budget, and the
 placements beyond it that the distributor allows, such as nine stored starts
 with their fourth cells in one bank beside the due walker and release reads,
 or five starts at 2 cells of complete cut-through frames in one bank, can
@@ -559,12 +573,12 @@ or `make test-extended`.
    of two cells or more still walk their chain through bank reads, which
    the read scheduler gives the walker at least once in 33 cycles over
    urgent reads. `chain_fill` sends errored two-cell frames at line rate
-   beside urgent drains and fills every discard-job queue of the full
-   build, so `s_axis_tready` falls there, which the interface specification
-   (Section 3.4) allows for such traffic, and no frame is lost. On the
-   reduced build one port feeds each job lane and no queue fills. M44 (an
-   ingress discard-job queue taking one entry too many) is killed by the
-   full-build `chain_fill` only. The head of a release queue waits at most
+   beside urgent drains, and with 7 chains per port it fills no
+   discard-job queue on either build. The blocked ports of
+   `walk_lane_block_many` fill theirs while their own cells wait for bank
+   0, which the interface specification (Section 3.4) allows, and M44 (an
+   ingress discard-job queue taking one entry too many) is killed there on
+   the reduced build. The head of a release queue waits at most
    the bank's rows (2,048 full, 256 reduced), because it waits only while
    the bank has both a read free and a discard in the same cycle. The
    number of releases queued has no fixed bound, because the lag of the
@@ -623,7 +637,7 @@ or `make test-extended`.
    the ECC log and the control counters are written as carry-save trees of
    full adders, the control ones with a Sklansky prefix adder, so that
    their depth no longer rests on the mapper. Admission meets 1,876 ps in
-   `make synth` with +52.6 ps and control with +225.7 ps (Synthesis). The
+   `make synth` with +55.2 ps and control with +181.3 ps (Synthesis). The
    later sums of the admission counters, which add counters and not
    returns (`port_shared_d`, the settled totals, `free_wide`), and the
    per-bank ranks of the ECC log remain chains of adds, whose paths are
@@ -935,9 +949,9 @@ or `make test-extended`.
     counts from the grant of the first cell, the gate also delays a frame
     sent at its line rate by up to 7 cycles at 25 Gb/s and 31 cycles at
     10 Gb/s. Counting from the first beat in the intake would remove that.
-    The egress and the ingress were not synthesized or laid out again with
-    the age and its 9-bit compare, so their figures in Synthesis and Layout
-    are of the RTL before it, and no gate-level run has their new netlists.
+    The egress and the ingress were synthesized and laid out again with the
+    age and its 9-bit compare (Synthesis, Layout), and no gate-level run
+    has their new netlists.
     An ingress could be held off by chain jobs of other sources of its
     walker lane that waited for a busy bank (DR-55). `walk_lane_block`
     held `s_axis_tready[4]` low for 1,094 of 1,291 cycles on the full
@@ -979,3 +993,18 @@ or `make test-extended`.
     jobs). Both entries stay listed. The link memory's `rel_ready` now
     passes the pool's round robin over the banks, in the same cycle as the
     job, within its split output budget (Layout).
+28. The link memory misses 1,876 ps in `make synth` by 800.4 ps, with 5,642
+    failing endpoints, all in the walker of the full build. Its worst path
+    runs from the registered pointer return of the link RAM through the
+    return select of each chain, the bank compare of the returned cell,
+    the chain pick of each owner and the subtracting round robin over the 33
+    owners of a bank slot, to the owner pointer and the slot request. The
+    reduced build's link memory (40 chains, 9 owners, 4 banks) routes and
+    meets both corners with 18.6 ps to spare (Layout). A trial outside this
+    tree registered each chain's return select a cycle ahead and found the
+    owner by prefix ORs with the picked fields taken by one-hot select; the
+    same unit synthesized alone with every input at 469 ps then missed by
+    252.3 ps, its worst path now ending at the owner pointer's increment. The
+    remedy still needed is of that kind (for example a one-hot owner pointer
+    and a pick of the owner from the previous cycle's wants), and the unit's
+    netlist here is the one that misses.
