@@ -286,9 +286,9 @@ tests every port sends to a different output in each round.
 | Cell bank placed and routed (26,401 cells, 38 macros, die of 29,664 um²) | routed, slack 0 or more | | routed without DRC violations, setup 163.0 and 374.1 ps, hold 46.8 and 5.4 ps, 13,096 MB | `make pnr` |
 | Egress scheduler and replicator placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | under the budgets of this tree: 88.1 and 350.1 ps, 45.1 and 26.1 ps; 182.2 and 338.2 ps, 46.1 and 7.5 ps (Layout) | `make pnr` |
 | Other units of the reduced build placed and routed | routed, slack 0 or more | | every unit and partition routes without a DRC violation and meets both corners under the budgets of this tree as routed, none timed again (Layout, Known issues, item 7) | `make pnr` |
-| Gate-level checks of unit netlists from X and against RTL | pass | | reset from X passes on netlists of the read scheduler and the distributor with this tree's RTL, of the egress before its start age, and of admission, the link memory (before its chains per source) and the other units on the RTL before the Start level, the testbenches sized from the netlist's ports; cell bank comparison (9,570 reads) passed after the earlier floorplan changes, not rerun (Known issues, item 9) | `make gate`, `make gate-units` |
+| Gate-level checks of unit netlists from X and against RTL | pass | | reset from X passes on netlists of the read scheduler, the distributor, the link memory and the egress with this tree's RTL, and of admission and the other units on the RTL before the Start level, the testbenches sized from the netlist's ports; cell bank comparison (9,570 reads) passed after the earlier floorplan changes, not rerun (Known issues, item 9) | `make gate`, `make gate-units` |
 | Reduced-build netlist (1,070,944 cells) from X through reset in Icarus | pass | | pass on the RTL before the walker's one-cell frees, not rerun | `make gate` |
-| Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | whole netlist not run (its Verilator build needs more than this machine). One unit's netlist at a time instead: both pass for netlists of the read scheduler and the distributor with this tree's RTL and of the egress before its start age, and passed for every other unit on the RTL of earlier trees, seed 1 (Known issues, item 9) | `make gate-units` |
+| Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | whole netlist not run (its Verilator build needs more than this machine). One unit's netlist at a time instead: both pass for netlists of the read scheduler, the distributor and the link memory with this tree's RTL and of the egress before its start age, and passed for every other unit on the RTL of earlier trees, seed 1 (Known issues, item 9) | `make gate-units` |
 | Continuous integration, `.ci/run` from a clean clone with an empty HOME | 30 min on 8 cores, within 120 min | 78.2 min on 2 cores (Building and testing); not measured on 8 cores (Known issues, item 16) | | `.ci/run` |
 
 ## Synthesis
@@ -691,8 +691,9 @@ or `make test-extended`.
    netlist at a time in place of its RTL (`make gate-unit-top-UNIT`,
    architecture, Section 8.4), on seed 1 and the RTL of earlier trees, and
    both pass for all twelve units, the cell bank included, which is
-   synthesized from its RTL module for its turn. The new netlists of the
-   read scheduler, the egress and the distributor of this tree ran both
+   synthesized from its RTL module for its turn. Netlists of the read
+   scheduler and the distributor with this tree's RTL, of the egress before
+   its start age, and of the link memory with this tree's walker ran both
    tests again and pass. No run
    has two units' netlists together, and the tests are short (6,052 and
    8,797 cycles). The reset testbenches from X take their port widths from a
@@ -702,9 +703,12 @@ or `make test-extended`.
    `free_cells` stayed unknown after reset because its testbench left the
    release-free valid open, which was a fault of the testbench. On
    netlists of this tree before the Start level and the cut-through hold,
-   the reset checks of admission, the link memory, the distributor, the
-   egress and the other units pass, and on this tree's final netlists the
-   reset checks of the read scheduler, the egress and the distributor pass.
+   the reset checks of admission, the distributor, the egress and the other
+   units pass, on the netlists named above the reset checks of the read
+   scheduler, the distributor and the link memory pass, and so does the
+   reset check of the egress with this tree's start age. No top-level test
+   has run with that egress netlist, and no gate-level run has the ingress
+   with the start age.
    The reset check of the whole reduced netlist has not been run on this
    tree.
    The link memory's and the distributor's gate-level netlists keep their
@@ -950,8 +954,8 @@ or `make test-extended`.
     sent at its line rate by up to 7 cycles at 25 Gb/s and 31 cycles at
     10 Gb/s. Counting from the first beat in the intake would remove that.
     The egress and the ingress were synthesized and laid out again with the
-    age and its 9-bit compare (Synthesis, Layout), and no gate-level run
-    has their new netlists.
+    age and its 9-bit compare (Synthesis, Layout). Of the gate-level runs
+    only the egress's reset check has their new netlists (item 9).
     An ingress could be held off by chain jobs of other sources of its
     walker lane that waited for a busy bank (DR-55). `walk_lane_block`
     held `s_axis_tready[4]` low for 1,094 of 1,291 cycles on the full
