@@ -2130,10 +2130,10 @@ slice             (k-induction, ``bitwuzla``)
                   Cover                            18     319      314
 ================  ===============================  =====  =======  ========
 
-In the timed CI run of this tree the target used 895 seconds of CPU time in
-all on one core beside the builds. The distributor proof took 336 seconds
+In the timed CI run of this tree the target used 845 seconds of CPU time in
+all on one core beside the builds. The distributor proof took 312 seconds
 with the cut-through reservations held for the write gap, and the
-read-scheduler proofs 163 and 133 with the Start level and the port
+read-scheduler proofs 137 and 130 with the Start level and the port
 precedence, well under the limit per proof (Section 6). The distributor harness also proves the spreading rule: the
 rank order with banks given a cut-through cell in the previous cycle placed
 last is strict, a ranked write goes to such a bank only when every other open

@@ -277,7 +277,7 @@ tests every port sends to a different output in each round.
 | Unit tests (six units) | | | 73 of 73 pass | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
-| Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 895 s of CPU time in all in the timed CI run, the distributor proof 336 s against the limit of 900 s | | `make formal` |
+| Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 845 s of CPU time in all in the timed CI run, the distributor proof 312 s against the limit of 900 s | | `make formal` |
 | RTL line and branch coverage, unit and reduced-build tests | 90% | | 98.65% of lines and 99.53% of branches, from the data of the timed CI run of this tree with the constant gate functions of the egress excluded; that run reported 98.06% and 98.84% before the exclusion was added | `make coverage` |
 | Cover points of the verification plan | all hit | | 10 of 10 hit | `make coverage` |
 | Mutants killed, deliberate one-line faults | 30 | 72 rows, 70 of the 70 rows with a CI mark killed by `make mutants` in the timed CI run of this tree; two rows waived, M90 and M91 (the whole start of short stored frames), because at the reset `EGR_START` of 3 that start changes nothing (Known issues, item 18) | | `make mutants` |
