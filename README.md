@@ -156,19 +156,20 @@ below.
 | Each proof, all its processes together | 900 s | `FORMAL_CPU_LIMIT` | ten times the limit (`FORMAL_WALL_LIMIT`) |
 
 One `.ci/run` of this tree from a clean clone with an empty HOME,
-restricted to cores 0 and 1 with `taskset`, passed in 4,691 s
-(78.2 minutes), under the aim of 100 minutes and the limit of 120,
-with test runs of other work on the other six cores throughout. The tree
-handed over differs from the timed one only in the README, the design
-review, the verification plan and one coverage exclusion (Measured
-results). The stages of the run
-are given in the table below.
+restricted to cores 0 and 1 with `taskset`, passed in 5,334 s
+(88.9 minutes), under the aim of 100 minutes and the limit of 120,
+with layout flows, a synthesis and test runs of other work on the other
+six cores throughout. The tree handed over differs from the timed one only
+in the README, the design review, the verification plan and a comment of
+the read scheduler (Measured results). An earlier run of the same RTL
+failed in its mutant stage, because M44 was then tried against
+`chain_fill` only. The stages of the run are given in the table below.
 
 | Stage | Wall | CPU |
 |---|---|---|
-| Builds (lint, elaboration, simulation forms, proofs, eight testbenches) | 1,412 s | 2,696 s |
-| Tests and coverage | 2,018 s | 4,025 s |
-| Mutants | 1,260 s | 2,501 s |
+| Builds (lint, elaboration, simulation forms, proofs, eight testbenches) | 1,523 s | 2,987 s |
+| Tests and coverage | 2,149 s | 4,290 s |
+| Mutants | 1,661 s | 3,216 s |
 
 ## Measured results
 
@@ -278,9 +279,9 @@ tests every port sends to a different output in each round.
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | clean | `make lint` |
 | Elaboration, latches, loops, multiple or missing drivers | none | none | none | `make elab` |
 | Formal proofs, five units at small sizes | all pass | all five unbounded, ten proofs with the covers, all pass, 845 s of CPU time in all in the timed CI run, the distributor proof 312 s against the limit of 900 s | | `make formal` |
-| RTL line and branch coverage, unit and reduced-build tests | 90% | | 98.65% of lines and 99.53% of branches, from the data of the timed CI run of this tree with the constant gate functions of the egress excluded; that run reported 98.06% and 98.84% before the exclusion was added | `make coverage` |
+| RTL line and branch coverage, unit and reduced-build tests | 90% | | 98.65% of lines and 99.53% of branches in the timed CI run of this tree, with the constant gate functions of the egress excluded | `make coverage` |
 | Cover points of the verification plan | all hit | | 10 of 10 hit | `make coverage` |
-| Mutants killed, deliberate one-line faults | 30 | 72 rows, 70 of the 70 rows with a CI mark killed by `make mutants` in the timed CI run of this tree; two rows waived, M90 and M91 (the whole start of short stored frames), because at the reset `EGR_START` of 3 that start changes nothing (Known issues, item 18) | | `make mutants` |
+| Mutants killed, deliberate one-line faults | 30 | 78 rows, 76 of the 76 rows with a CI mark killed by `make mutants` in the timed CI run of this tree; two rows waived, M90 and M91 (the whole start of short stored frames), because at the reset `EGR_START` of 3 that start changes nothing (Known issues, item 18) | | `make mutants` |
 | Clock, every unit at 1,876 ps, slow corner | 533 MHz on ASAP7 | every unit but the link memory meets on this tree's RTL, worst +10.7 ps (distributor); the link memory misses by 800.4 ps with 5,642 failing endpoints in its walker (Synthesis, Known issues, item 28) | | `make synth` |
 | Read scheduler placed and routed, worst setup and hold slack, slow and fast corners | 0 or more | | 4.0 and 333.2 ps setup, 47.8 and 0.0 ps hold, no DRC violation, with the read grant due at 1,100 ps (Layout) | `make pnr` |
 | Cell bank placed and routed (26,401 cells, 38 macros, die of 29,664 um²) | routed, slack 0 or more | | routed without DRC violations, setup 163.0 and 374.1 ps, hold 46.8 and 5.4 ps, 13,096 MB | `make pnr` |
@@ -289,7 +290,7 @@ tests every port sends to a different output in each round.
 | Gate-level checks of unit netlists from X and against RTL | pass | | reset from X passes on netlists of the read scheduler, the distributor, the link memory and the egress with this tree's RTL, and of admission and the other units on the RTL before the Start level, the testbenches sized from the netlist's ports; cell bank comparison (9,570 reads) passed after the earlier floorplan changes, not rerun (Known issues, item 9) | `make gate`, `make gate-units` |
 | Reduced-build netlist (1,070,944 cells) from X through reset in Icarus | pass | | pass on the RTL before the walker's one-cell frees, not rerun | `make gate` |
 | Top-level tests on the reduced-build netlist (`sf_directed`, `mc_groups`) | pass | | whole netlist not run (its Verilator build needs more than this machine). One unit's netlist at a time instead: both pass for netlists of the read scheduler, the distributor and the link memory with this tree's RTL and of the egress before its start age, and passed for every other unit on the RTL of earlier trees, seed 1 (Known issues, item 9) | `make gate-units` |
-| Continuous integration, `.ci/run` from a clean clone with an empty HOME | 30 min on 8 cores, within 120 min | 78.2 min on 2 cores (Building and testing); not measured on 8 cores (Known issues, item 16) | | `.ci/run` |
+| Continuous integration, `.ci/run` from a clean clone with an empty HOME | 30 min on 8 cores, within 120 min | 88.9 min on 2 cores (Building and testing); not measured on 8 cores (Known issues, item 16) | | `.ci/run` |
 
 ## Synthesis
 
@@ -932,11 +933,11 @@ or `make test-extended`.
     synthesis tool may merge into the last stage of the synchronizer when
     the top level is synthesized whole. The unit flows never see them
     together, and no keep attribute is set.
-25. The 2-core `.ci/run` of this tree took 78.2 minutes, so the
-    full-build crowd, start, release, placement, flow-control and
-    throughput entries that left `make ci` could come back to it within the
-    aim of 100 minutes. They stay in `make test-extended` until a timed run
-    with them is made. The admission counters' carry-save sums made their
+25. The 2-core `.ci/run` of this tree took 88.9 minutes beside layouts
+    and a synthesis on the other cores, 10.7 minutes more than the run of
+    the tree before with six more mutants, so the full-build crowd, start,
+    release, placement, flow-control and throughput entries stay in
+    `make test-extended`, which is not part of `make ci`. The admission counters' carry-save sums made their
     unit tests and the full-build tests slower (item 6), and a faster
     simulation form of the distributor, proved equal to its RTL like the
     other simulation forms, has not been written.
