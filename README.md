@@ -1000,10 +1000,11 @@ or `make test-extended`.
     job, within its split output budget (Layout).
 28. The link memory misses 1,876 ps in `make synth` by 800.4 ps, with 5,642
     failing endpoints, all in the walker of the full build. Its worst path
-    runs from the registered pointer return of the link RAM through the
-    return select of each chain, the bank compare of the returned cell,
-    the chain pick of each owner and the subtracting round robin over the 33
-    owners of a bank slot, to the owner pointer and the slot request. The
+    runs from a walker flop through the chain pick of an owner and the
+    subtracting round robin over the 33 owners of a bank slot to the index
+    select of the picked chain's fields and a walker flop, and the paths
+    from the pointer returns pass the same picks after the return select of
+    each chain and the bank compare of the returned cell. The
     reduced build's link memory (40 chains, 9 owners, 4 banks) routes and
     meets both corners with 18.6 ps to spare (Layout). A trial outside this
     tree registered each chain's return select a cycle ahead and found the
